@@ -1,0 +1,316 @@
+Raglan-VPU interface specification
+==================================
+
+Raglan-VPU executes a subset of RVV 1.0 Zve32x for an RV32 scalar core. VLEN is 512 bits and ELEN is 32 bits. SEW 8, 16 and 32 and LMUL 1, 2, 4 and 8 are supported. The block has one clock, shared with the scalar core, and one active-low asynchronous reset.
+
+This document specifies what is seen at the block's ports and vector CSRs. It is written so that a testbench and a reference model can be built from it alone. Instruction semantics are those of the RISC-V "V" Vector Extension, version 1.0, restricted to the subset below. Where RVV 1.0 leaves a choice to the implementation, the choice is given here.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, rising edge
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously by the integrator
+   * - ``issue_valid_i``
+     - in
+     - 1
+     - an instruction is offered
+   * - ``issue_ready_o``
+     - out
+     - 1
+     - the block accepts the offered instruction
+   * - ``issue_insn_i``
+     - in
+     - 32
+     - instruction word
+   * - ``issue_rs1_i``
+     - in
+     - 32
+     - value of the instruction's rs1 register
+   * - ``issue_rs2_i``
+     - in
+     - 32
+     - value of the instruction's rs2 register
+   * - ``issue_tag_i``
+     - in
+     - 3
+     - tag chosen by the scalar core, echoed in the response
+   * - ``resp_valid_o``
+     - out
+     - 1
+     - a response is offered
+   * - ``resp_ready_i``
+     - in
+     - 1
+     - the scalar core takes the response
+   * - ``resp_tag_o``
+     - out
+     - 3
+     - tag of the instruction
+   * - ``resp_trap_o``
+     - out
+     - 1
+     - the instruction trapped
+   * - ``resp_data_o``
+     - out
+     - 32
+     - scalar result, or tval when ``resp_trap_o`` is set
+   * - ``resp_cause_o``
+     - out
+     - 5
+     - trap cause, zero when ``resp_trap_o`` is clear
+   * - ``resp_vstart_o``
+     - out
+     - 9
+     - vstart of the trap, zero when ``resp_trap_o`` is clear
+   * - ``busy_o``
+     - out
+     - 1
+     - an accepted instruction has no response yet
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 manager: 4-bit ID, 32-bit address, 128-bit data
+
+An instruction is accepted in a cycle in which ``issue_valid_i`` and ``issue_ready_o`` are both high at the rising edge. A response is taken in a cycle in which ``resp_valid_o`` and ``resp_ready_i`` are both high. The usual valid/ready rules hold on both: once ``issue_valid_i`` is raised, the instruction and its operands stay stable until accepted, and once ``resp_valid_o`` is raised, the response stays stable until taken. ``issue_ready_o`` may depend on nothing but the block's own state, so the scalar core can wait for it before raising ``issue_valid_i``. ``resp_valid_o`` never depends on ``resp_ready_i``.
+
+The AXI4 manager uses the signal names of the AXI4 specification with the prefix ``m_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``. Every transaction is a single beat (``AxLEN`` 0, ``AxBURST`` INCR) with ID 0. Up to 8 reads and 8 writes are outstanding. ``SLVERR`` and ``DECERR`` both mark an access fault.
+
+Instructions and operands
+-------------------------
+
+The scalar core sends every vector instruction and every Zicsr instruction whose CSR number is one of the vector CSRs. It sends an instruction only once the instruction is non-speculative in the scalar core, so the block has no kill input. ``issue_rs1_i`` and ``issue_rs2_i`` carry the values of the registers named by the instruction's rs1 and rs2 fields, with x0 reading as zero. They are used as follows, and ignored otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - ``issue_rs1_i``
+     - ``issue_rs2_i``
+   * - ``.vx`` arithmetic, ``vmv.v.x``, ``vmv.s.x``, ``vslideup.vx``, ``vslidedown.vx``
+     - scalar operand
+     - 
+   * - ``vsetvli``, ``vsetvl``
+     - AVL
+     - new vtype (``vsetvl``)
+   * - loads and stores
+     - base address
+     - byte stride (strided forms)
+   * - ``csrrw``, ``csrrs``, ``csrrc``
+     - source value
+     - 
+
+The scalar core writes the response data to rd for instructions that have a scalar destination (``vset{i}vl{i}``, ``vmv.x.s`` and the CSR instructions). Whether rd is x0 is seen by the block only through the instruction word, which matters for the AVL rules of ``vsetvli`` and ``vsetvl``.
+
+Responses
+---------
+
+Every accepted instruction gets exactly one response, and responses come in the order in which instructions were accepted. The one exception is a trap: every instruction accepted after a trapping instruction is discarded and gets no response. The scalar core must send those instructions again after it has handled the trap. A response carries the tag that came with its instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - ``resp_data_o``
+   * - ``vsetvli``, ``vsetivli``, ``vsetvl``
+     - the new vl
+   * - CSR instruction
+     - the CSR's value before the instruction
+   * - ``vmv.x.s``
+     - element 0 of vs2, sign-extended from SEW to 32 bits (also when vl is 0)
+   * - any trap
+     - tval, as given under Traps
+   * - every other instruction
+     - zero
+
+A response is sent only after every effect of the instruction on the register file, the CSRs and memory is complete. For a store, this means every write response has been received.
+
+Traps
+-----
+
+A trap is precise. When the response with ``resp_trap_o`` set is offered, every older instruction has completed, the trapping instruction has written exactly its elements below ``resp_vstart_o``, and no younger instruction has left any visible effect. The vstart CSR then holds ``resp_vstart_o``, and vtype, vl, vxrm and vxsat hold the values they had before the trapping instruction, except that vxsat includes saturation by the elements written below vstart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - tval (``resp_data_o``)
+     - vstart
+   * - 2
+     - illegal instruction
+     - the instruction word
+     - unchanged
+   * - 4
+     - load address misaligned
+     - the element's address
+     - the element's index
+   * - 5
+     - load access fault
+     - the element's address
+     - the element's index
+   * - 6
+     - store address misaligned
+     - the element's address
+     - the element's index
+   * - 7
+     - store access fault
+     - the element's address
+     - the element's index
+   * - 24
+     - register file uncorrectable error
+     - the bad word: bits 11:5 the element group address (register times 4 plus element group), bits 1:0 the lane
+     - first unwritten element of the oldest instruction
+   * - 25
+     - control state uncorrectable error
+     - zero
+     - first unwritten element of the oldest instruction
+
+A reduction that traps with cause 24 or 25 reports vstart 0 and has written nothing.
+
+An illegal instruction is any encoding outside the subset, any encoding that RVV 1.0 reserves (misaligned register groups, forbidden overlaps, EEW or EMUL out of range), any vector instruction other than ``vset{i}vl{i}`` while vtype.vill is set, a reduction with vstart not zero, a write to a read-only CSR, and a CSR number that is not a vector CSR.
+
+Subset
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Instructions
+   * - integer
+     - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``, ``vsrl``, ``vsra``, ``vminu``, ``vmin``, ``vmaxu``, ``vmax``, ``vmerge``, ``vmv.v.v``, ``vmv.v.x``, ``vmv.v.i``
+   * - compares
+     - ``vmseq``, ``vmsne``, ``vmsltu``, ``vmslt``, ``vmsleu``, ``vmsle``, ``vmsgtu``, ``vmsgt``
+   * - fixed point
+     - ``vsaddu``, ``vsadd``, ``vssubu``, ``vssub``, ``vaaddu``, ``vaadd``, ``vasubu``, ``vasub``, ``vnclipu``, ``vnclip``, ``vsmul``
+   * - widening and narrowing
+     - ``vwaddu``, ``vwadd``, ``vwsubu``, ``vwsub`` (``.vv``, ``.vx``, ``.wv``, ``.wx``), ``vnsrl``, ``vnsra``
+   * - multiply
+     - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, ``vwmul``, ``vwmulu``, ``vwmulsu``, ``vmacc``, ``vnmsac``
+   * - reduction and permute
+     - ``vredsum``, ``vredmax``, ``vredmaxu``, ``vredmin``, ``vredminu``, ``vwredsum``, ``vwredsumu``, ``vslideup`` and ``vslidedown`` (``.vx``, ``.vi``), ``vmv.x.s``, ``vmv.s.x``
+   * - memory
+     - ``vle``, ``vse``, ``vlse``, ``vsse``, ``vluxei``, ``vsuxei`` with EEW 8, 16 and 32
+   * - configuration
+     - ``vsetvli``, ``vsetivli``, ``vsetvl``, and ``csrrw``, ``csrrs``, ``csrrc``, ``csrrwi``, ``csrrsi``, ``csrrci`` on the vector CSRs
+
+Each instruction is supported in every operand form (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``) and masking that RVV 1.0 defines for it. Widening and narrowing forms need SEW 8 or 16 and LMUL 4 or less. Indexed accesses need a data EEW equal to SEW.
+
+Implementation choices
+~~~~~~~~~~~~~~~~~~~~~~
+
+- Inactive elements (prestart, masked-off and tail elements) are left undisturbed under both the agnostic and the undisturbed policies, which RVV 1.0 allows. The same holds for the tail bits of a mask result.
+- vtype.vma and vtype.vta are stored and read back as written.
+- An instruction with vl equal to 0, or with vstart not below vl, writes no element and still gets a response. It resets vstart to 0.
+- ``vmv.s.x`` with vl equal to 0 writes nothing.
+- ``vslidedown`` reads zero for source elements at or above VLMAX.
+
+Vector CSRs
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Number
+     - Access
+     - Reset value
+     - Contents
+   * - vstart
+     - 0x008
+     - read/write
+     - 0
+     - bits 8:0, higher bits read as zero and are ignored on write
+   * - vxsat
+     - 0x009
+     - read/write
+     - 0
+     - bit 0
+   * - vxrm
+     - 0x00A
+     - read/write
+     - 0
+     - bits 1:0
+   * - vcsr
+     - 0x00F
+     - read/write
+     - 0
+     - bits 2:1 vxrm, bit 0 vxsat
+   * - vl
+     - 0xC20
+     - read only
+     - 0
+     - bits 9:0
+   * - vtype
+     - 0xC21
+     - read only
+     - 0x80000000 (vill)
+     - bit 31 vill, bit 7 vma, bit 6 vta, bits 5:3 vsew, bits 2:0 vlmul
+   * - vlenb
+     - 0xC22
+     - read only
+     - 64
+     - VLEN in bytes
+
+CSR instructions follow the Zicsr rules: ``csrrs`` and ``csrrc`` with rs1 = x0 (or a zero immediate in the ``i`` forms) do not write, and a read-only CSR is illegal only when the instruction writes it. A CSR instruction takes effect after every older instruction has taken effect, and every younger instruction sees its effect. In particular a read of vxsat or vcsr includes the saturation of every older instruction, and a write of vstart applies to the next vector instruction.
+
+vsetvli, vsetivli and vsetvl follow RVV 1.0. VLMAX is LMUL times 512 divided by SEW. With rs1 not x0 the AVL is ``issue_rs1_i`` (the uimm field for ``vsetivli``) and vl becomes the smaller of AVL and VLMAX. With rs1 = x0 and rd not x0, vl becomes VLMAX. With rs1 = x0 and rd = x0, vl is kept, and a new vtype whose VLMAX differs from the current one sets vill. A vtype with fractional LMUL, SEW 64, a reserved vsew or vlmul value, or any nonzero bit in 30:8 sets vill, and vill sets vl to 0.
+
+Every vector instruction that completes without a trap sets vstart to 0. Zicsr instructions do not change vstart unless they write it.
+
+Ordering
+--------
+
+The results of a sequence of accepted instructions are those of executing them one at a time in the order accepted. The block overlaps them internally, but no overlap is visible at the ports, except in the following points, where the order is free:
+
+- Loads may read memory before older instructions have completed, and before older loads have returned. A load never reads bytes that an older store has not yet written.
+- The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
+
+Memory accesses
+~~~~~~~~~~~~~~~
+
+Unit-stride accesses use aligned 16-byte beats, with ``AxSIZE`` 4 and ``WSTRB`` set for the bytes of active elements. Strided and indexed accesses use one transaction per active element, with ``AxSIZE`` equal to the element width. An element whose address is not a multiple of its width raises an address-misaligned trap (cause 4 or 6) before any access for it is issued.
+
+Reset
+-----
+
+The block has one reset domain. While ``rst_ni`` is low, ``issue_ready_o``, ``resp_valid_o``, ``busy_o`` and every AXI valid and ready output are low. Reset discards every accepted instruction without a response. Transactions outstanding on the AXI port at reset are abandoned. The memory system must be reset together with the block, because a response that arrives after reset is not expected.
+
+After ``rst_ni`` rises, the block clears the register file to zero with valid check bits, which takes 64 cycles. ``issue_ready_o`` stays low until the clear has finished and rises in the following cycle. The CSRs take their reset values. An instruction offered in the first cycle in which ``issue_ready_o`` is high is accepted.
+
+Radiation
+---------
+
+Each 32-bit register-file word is stored with 7 check bits of a SECDED code, and the scoreboard is held in three voted copies. A single-bit error in a word read by an instruction is corrected, the word in the register file is rewritten, and the instruction continues, at a cost of at most 14 cycles. A double-bit error in a word read by an instruction raises cause 24. Two scoreboard copies that fail in the same cycle raise cause 25.
+
+Test access
+-----------
+
+Tests reach internal state through the following hierarchical names below the instance of ``rgv_top``. They are test access only: nothing in normal operation uses them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Meaning
+   * - ``u_vrf.g_lane[L].u_lane.g_word[A].word_q``
+     - register-file word of lane L (0 to 3) at element group address A (0 to 127): bits 31:0 data, bits 38:32 check bits
+   * - ``u_vrf.wp_valid_wb``
+     - bit p is set in a cycle in which write port p writes the register file
+   * - ``u_vrf.wp_addr_wb``
+     - element group address written by write port p, bits 7p+6 to 7p
+   * - ``u_sb.g_copy[C].u_copy.entry_q``
+     - scoreboard copy C (0 to 2): for register r, bits 9r+8 to 9r hold parity, valid, 3-bit writer tag and 4 ready bits (from the most significant end)

@@ -1,0 +1,395 @@
+// Raglan-VPU top level: issue, register file, scoreboard, execution units and commit.
+module rgv_top (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // issue port
+    input  wire        issue_valid_i,
+    output wire        issue_ready_o,
+    input  wire [31:0] issue_insn_i,
+    input  wire [31:0] issue_rs1_i,
+    input  wire [31:0] issue_rs2_i,
+    input  wire [ 2:0] issue_tag_i,
+
+    // response port
+    output wire        resp_valid_o,
+    input  wire        resp_ready_i,
+    output wire [ 2:0] resp_tag_o,
+    output wire        resp_trap_o,
+    output wire [31:0] resp_data_o,
+    output wire [ 4:0] resp_cause_o,
+    output wire [ 8:0] resp_vstart_o,
+    output wire        busy_o,
+
+    // AXI4 manager
+    output wire [  3:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 31:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready
+);
+
+`include "rgv_defines.vh"
+
+  localparam integer NU = RGV_NUNIT;
+
+  // DISPATCH BUS
+  wire [        NU-1:0] ds_valid;
+  wire [        NU-1:0] ex_busy;
+  wire [  RGV_OP_W-1:0] ds_op;
+  wire                  ds_masked;
+  wire [           1:0] ds_opnd;
+  wire                  ds_wide_vs2;
+  wire [ RGV_REG_W-1:0] ds_vd;
+  wire [ RGV_REG_W-1:0] ds_vs1;
+  wire [ RGV_REG_W-1:0] ds_vs2;
+  wire [RGV_XLEN-1:0]   ds_scalar;
+  wire [RGV_XLEN-1:0]   ds_rs2;
+  wire [           1:0] ds_sew;
+  wire [           1:0] ds_lmul;
+  wire [  RGV_VL_W-1:0] ds_vl;
+  wire [RGV_VSTART_W-1:0] ds_vstart;
+  wire [           1:0] ds_vxrm;
+  wire [ RGV_ROB_W-1:0] ds_rob;
+  wire [           3:0] ds_chk;
+  wire [        NU-1:0] ds_prod;
+  wire [           1:0] ds_mop;
+  wire [           1:0] ds_eew;
+
+  // ROB ALLOCATION
+  wire                    alloc_valid;
+  wire [   RGV_TAG_W-1:0] alloc_tag;
+  wire [  RGV_UNIT_W-1:0] alloc_unit;
+  wire                    alloc_done;
+  wire                    alloc_trap;
+  wire [ RGV_CAUSE_W-1:0] alloc_cause;
+  wire [    RGV_XLEN-1:0] alloc_data;
+  wire [RGV_VSTART_W-1:0] alloc_vstart;
+  wire [   RGV_ROB_W-1:0] rob_tail;
+  wire [   RGV_ROB_W-1:0] rob_head;
+  wire                    rob_full;
+  wire                    rob_empty;
+
+  // SCOREBOARD DISPATCH
+  wire                         sb_ds_valid;
+  wire [         RGV_NREG-1:0] sb_ds_regs;
+  wire [          RGV_NEG-1:0] sb_ds_clr;
+  wire [          RGV_NEG-1:0] sb_ready;
+  wire [         RGV_NREG-1:0] sb_busy;
+  wire [RGV_NREG*RGV_ROB_W-1:0] sb_tag;
+  wire                         sb_fault;
+
+  // MICRO-OP REQUESTS AND GRANTS
+  wire [                NU-1:0] gr_req;
+  wire [      NU*RGV_NRD-1:0]   gr_rd_en;
+  wire [NU*RGV_NRD*RGV_EGA_W-1:0] gr_rd_addr;
+  wire [      NU*RGV_NRD-1:0]   gr_rd_chk;
+  wire [                NU-1:0] gr_wr_en;
+  wire [      NU*RGV_EGA_W-1:0] gr_wr_addr;
+  wire [      NU*RGV_ROB_W-1:0] gr_rob;
+  wire [             NU*NU-1:0] gr_prod;
+  wire [                NU-1:0] gr_gnt;
+  wire                          gnt_hold;
+
+  // OPERANDS AND WRITE-BACK
+  wire [NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
+  wire [       NU*RGV_EG_W-1:0] wb_data;
+  wire [       NU*RGV_EG_W-1:0] wb_bmask;
+  wire [            RGV_NWR-1:0] wp_valid;
+  wire [  RGV_NWR*RGV_EGA_W-1:0] wp_addr;
+  wire [  RGV_NWR*RGV_ROB_W-1:0] wp_rob;
+  wire                           vrf_clear_busy;
+
+  // COMPLETION
+  wire [         NU-1:0] sat_valid;
+  wire [NU*RGV_ROB_W-1:0] sat_rob;
+  wire [         NU-1:0] cpl_valid;
+  wire [NU*RGV_ROB_W-1:0] cpl_rob;
+  wire [ NU*RGV_XLEN-1:0] cpl_data;
+
+  // COMMIT
+  wire                    cmt_valid;
+  wire                    cmt_vxsat;
+  wire                    cmt_trap;
+  wire [RGV_VSTART_W-1:0] cmt_trap_vstart;
+  wire                    iq_busy;
+  wire                    rob_busy;
+
+  // RADIATION REPORTS
+  wire                 rd_err_single;
+  wire                 rd_err_double;
+  wire [RGV_EGA_W-1:0] rd_err_addr;
+  wire [          1:0] rd_err_lane;
+  wire                 rd_guard_fail;
+
+  assign busy_o = iq_busy | rob_busy;
+
+  // ISSUE AND CONFIGURATION
+  rgv_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .issue_valid_i    (issue_valid_i),
+      .issue_ready_o    (issue_ready_o),
+      .issue_insn_i     (issue_insn_i),
+      .issue_rs1_i      (issue_rs1_i),
+      .issue_rs2_i      (issue_rs2_i),
+      .issue_tag_i      (issue_tag_i),
+      .ds_valid_o       (ds_valid),
+      .ex_busy_i        (ex_busy),
+      .ds_op_o          (ds_op),
+      .ds_masked_o      (ds_masked),
+      .ds_opnd_o        (ds_opnd),
+      .ds_wide_vs2_o    (ds_wide_vs2),
+      .ds_vd_o          (ds_vd),
+      .ds_vs1_o         (ds_vs1),
+      .ds_vs2_o         (ds_vs2),
+      .ds_scalar_o      (ds_scalar),
+      .ds_rs2_o         (ds_rs2),
+      .ds_sew_o         (ds_sew),
+      .ds_lmul_o        (ds_lmul),
+      .ds_vl_o          (ds_vl),
+      .ds_vstart_o      (ds_vstart),
+      .ds_vxrm_o        (ds_vxrm),
+      .ds_rob_o         (ds_rob),
+      .ds_chk_o         (ds_chk),
+      .ds_prod_o        (ds_prod),
+      .ds_mop_o         (ds_mop),
+      .ds_eew_o         (ds_eew),
+      .alloc_valid_o    (alloc_valid),
+      .alloc_tag_o      (alloc_tag),
+      .alloc_unit_o     (alloc_unit),
+      .alloc_done_o     (alloc_done),
+      .alloc_trap_o     (alloc_trap),
+      .alloc_cause_o    (alloc_cause),
+      .alloc_data_o     (alloc_data),
+      .alloc_vstart_o   (alloc_vstart),
+      .rob_tail_i       (rob_tail),
+      .rob_full_i       (rob_full),
+      .rob_empty_i      (rob_empty),
+      .sb_ds_valid_o    (sb_ds_valid),
+      .sb_ds_regs_o     (sb_ds_regs),
+      .sb_ds_clr_o      (sb_ds_clr),
+      .sb_busy_i        (sb_busy),
+      .sb_tag_i         (sb_tag),
+      .cpl_valid_i      (cpl_valid),
+      .cpl_rob_i        (cpl_rob),
+      .cmt_valid_i      (cmt_valid),
+      .cmt_vxsat_i      (cmt_vxsat),
+      .cmt_trap_i       (cmt_trap),
+      .cmt_trap_vstart_i(cmt_trap_vstart),
+      .vrf_clear_busy_i (vrf_clear_busy),
+      .iq_busy_o        (iq_busy)
+  );
+
+  // REGISTER FILE, READ STAGE AND ARBITER
+  rgv_vrf u_vrf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (gr_req),
+      .req_rd_en_i    (gr_rd_en),
+      .req_rd_addr_i  (gr_rd_addr),
+      .req_rd_chk_i   (gr_rd_chk),
+      .req_wr_en_i    (gr_wr_en),
+      .req_wr_addr_i  (gr_wr_addr),
+      .req_rob_i      (gr_rob),
+      .req_prod_i     (gr_prod),
+      .gnt_o          (gr_gnt),
+      .gnt_hold_i     (gnt_hold),
+      .rob_head_i     (rob_head),
+      .sb_ready_i     (sb_ready),
+      .opd_o          (ex_opd),
+      .wb_data_i      (wb_data),
+      .wb_bmask_i     (wb_bmask),
+      .wp_valid_o     (wp_valid),
+      .wp_addr_o      (wp_addr),
+      .wp_rob_o       (wp_rob),
+      .clear_busy_o   (vrf_clear_busy),
+      .rd_err_single_o(rd_err_single),
+      .rd_err_double_o(rd_err_double),
+      .rd_err_addr_o  (rd_err_addr),
+      .rd_err_lane_o  (rd_err_lane),
+      .rd_guard_fail_o(rd_guard_fail)
+  );
+
+  // SCOREBOARD
+  rgv_sb #(
+      .NREG(RGV_NREG),
+      .EGS (RGV_EGS)
+  ) u_sb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ds_valid_i (sb_ds_valid),
+      .ds_regs_i  (sb_ds_regs),
+      .ds_clr_i   (sb_ds_clr),
+      .ds_rob_i   (ds_rob),
+      .wb_valid_i (wp_valid),
+      .wb_addr_i  (wp_addr),
+      .wb_rob_i   (wp_rob),
+      .cpl_valid_i(cpl_valid),
+      .cpl_rob_i  (cpl_rob),
+      .ready_o    (sb_ready),
+      .busy_o     (sb_busy),
+      .tag_o      (sb_tag),
+      .fault_o    (sb_fault)
+  );
+
+  // ALU 0 AND ALU 1
+  genvar alu_index;
+  generate
+    for (alu_index = 0; alu_index < 2; alu_index = alu_index + 1) begin : g_alu
+      rgv_alu #(
+          .UNIT(alu_index)
+      ) u_alu (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .ds_valid_i   (ds_valid[alu_index]),
+          .ex_busy_o    (ex_busy[alu_index]),
+          .ds_op_i      (ds_op),
+          .ds_masked_i  (ds_masked),
+          .ds_opnd_i    (ds_opnd),
+          .ds_wide_vs2_i(ds_wide_vs2),
+          .ds_vd_i      (ds_vd),
+          .ds_vs1_i     (ds_vs1),
+          .ds_vs2_i     (ds_vs2),
+          .ds_scalar_i  (ds_scalar),
+          .ds_sew_i     (ds_sew),
+          .ds_lmul_i    (ds_lmul),
+          .ds_vl_i      (ds_vl),
+          .ds_vstart_i  (ds_vstart),
+          .ds_vxrm_i    (ds_vxrm),
+          .ds_rob_i     (ds_rob),
+          .ds_chk_i     (ds_chk),
+          .ds_prod_i    (ds_prod),
+          .gr_req_o     (gr_req[alu_index]),
+          .gr_rd_en_o   (gr_rd_en[alu_index*RGV_NRD+:RGV_NRD]),
+          .gr_rd_addr_o (gr_rd_addr[alu_index*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
+          .gr_rd_chk_o  (gr_rd_chk[alu_index*RGV_NRD+:RGV_NRD]),
+          .gr_wr_en_o   (gr_wr_en[alu_index]),
+          .gr_wr_addr_o (gr_wr_addr[alu_index*RGV_EGA_W+:RGV_EGA_W]),
+          .gr_rob_o     (gr_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .gr_prod_o    (gr_prod[alu_index*NU+:NU]),
+          .gr_gnt_i     (gr_gnt[alu_index]),
+          .ex_opd_i     (ex_opd[alu_index*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
+          .wb_data_o    (wb_data[alu_index*RGV_EG_W+:RGV_EG_W]),
+          .wb_bmask_o   (wb_bmask[alu_index*RGV_EG_W+:RGV_EG_W]),
+          .sat_valid_o  (sat_valid[alu_index]),
+          .sat_rob_o    (sat_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .cpl_valid_o  (cpl_valid[alu_index]),
+          .cpl_rob_o    (cpl_rob[alu_index*RGV_ROB_W+:RGV_ROB_W])
+      );
+      assign cpl_data[alu_index*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
+    end
+  endgenerate
+
+  // UNITS NOT YET BUILT
+  // Multiply, reduction/permute and load-store instructions trap as illegal
+  // in the issue unit, so these request and completion slots stay idle.
+  genvar idle_unit;
+  generate
+    for (idle_unit = RGV_UNIT_MUL; idle_unit < NU; idle_unit = idle_unit + 1) begin : g_idle
+      assign ex_busy[idle_unit] = 1'b1;
+      assign gr_req[idle_unit] = 1'b0;
+      assign gr_rd_en[idle_unit*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
+      assign gr_rd_addr[idle_unit*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W] = {RGV_NRD * RGV_EGA_W{1'b0}};
+      assign gr_rd_chk[idle_unit*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
+      assign gr_wr_en[idle_unit] = 1'b0;
+      assign gr_wr_addr[idle_unit*RGV_EGA_W+:RGV_EGA_W] = {RGV_EGA_W{1'b0}};
+      assign gr_rob[idle_unit*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+      assign gr_prod[idle_unit*NU+:NU] = {NU{1'b0}};
+      assign wb_data[idle_unit*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
+      assign wb_bmask[idle_unit*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
+      assign sat_valid[idle_unit] = 1'b0;
+      assign sat_rob[idle_unit*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+      assign cpl_valid[idle_unit] = 1'b0;
+      assign cpl_rob[idle_unit*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+      assign cpl_data[idle_unit*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
+    end
+  endgenerate
+
+  // AXI PORT, IDLE UNTIL THE LOAD-STORE UNIT IS BUILT
+  assign m_axi_awid    = 4'd0;
+  assign m_axi_awaddr  = 32'd0;
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = 3'd0;
+  assign m_axi_awburst = 2'd1;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata   = 128'd0;
+  assign m_axi_wstrb   = 16'd0;
+  assign m_axi_wlast   = 1'b0;
+  assign m_axi_wvalid  = 1'b0;
+  assign m_axi_bready  = 1'b0;
+  assign m_axi_arid    = 4'd0;
+  assign m_axi_araddr  = 32'd0;
+  assign m_axi_arlen   = 8'd0;
+  assign m_axi_arsize  = 3'd0;
+  assign m_axi_arburst = 2'd1;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_rready  = 1'b0;
+
+  // COMMIT
+  rgv_cmt u_cmt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_tag_i      (alloc_tag),
+      .alloc_unit_i     (alloc_unit),
+      .alloc_done_i     (alloc_done),
+      .alloc_trap_i     (alloc_trap),
+      .alloc_cause_i    (alloc_cause),
+      .alloc_data_i     (alloc_data),
+      .alloc_vstart_i   (alloc_vstart),
+      .rob_tail_o       (rob_tail),
+      .rob_head_o       (rob_head),
+      .rob_full_o       (rob_full),
+      .rob_empty_o      (rob_empty),
+      .cpl_valid_i      (cpl_valid),
+      .cpl_rob_i        (cpl_rob),
+      .cpl_data_i       (cpl_data),
+      .sat_valid_i      (sat_valid),
+      .sat_rob_i        (sat_rob),
+      .resp_valid_o     (resp_valid_o),
+      .resp_ready_i     (resp_ready_i),
+      .resp_tag_o       (resp_tag_o),
+      .resp_trap_o      (resp_trap_o),
+      .resp_data_o      (resp_data_o),
+      .resp_cause_o     (resp_cause_o),
+      .resp_vstart_o    (resp_vstart_o),
+      .cmt_valid_o      (cmt_valid),
+      .cmt_vxsat_o      (cmt_vxsat),
+      .cmt_trap_o       (cmt_trap),
+      .cmt_trap_vstart_o(cmt_trap_vstart),
+      .rd_err_single_i  (rd_err_single),
+      .rd_err_double_i  (rd_err_double),
+      .rd_err_addr_i    (rd_err_addr),
+      .rd_err_lane_i    (rd_err_lane),
+      .rd_guard_fail_i  (rd_guard_fail),
+      .sb_fault_i       (sb_fault),
+      .gnt_hold_o       (gnt_hold),
+      .busy_o           (rob_busy)
+  );
+
+endmodule
