@@ -294,7 +294,9 @@ After ``rst_ni`` rises, the block clears the register file to zero with valid ch
 Radiation
 ---------
 
-Each 32-bit register-file word is stored with 7 check bits of a SECDED code, and the scoreboard is held in three voted copies. A single-bit error in a word read by an instruction is corrected, the word in the register file is rewritten, and the instruction continues, at a cost of at most 14 cycles. A double-bit error in a word read by an instruction raises cause 24. Two scoreboard copies that fail in the same cycle raise cause 25.
+Each 32-bit register-file word is stored with 7 check bits of an extended Hamming code, and the scoreboard is held in three voted copies.
+
+The code numbers the positions of a Hamming codeword from 1 to 38. Positions 1, 2, 4, 8, 16 and 32 hold check bits c0 to c5, and data bits d0 to d31 fill the other positions in increasing order (d0 at position 3, d1 at 5, d2 at 6, and so on up to d31 at 38). Check bit ci is the XOR of the data bits whose position has bit i set. The stored word holds d31 to d0 in bits 31:0, c5 to c0 in bits 37:32 and, in bit 38, the XOR of all data and check bits, so that the 39 stored bits have even parity. A word of all zeros is a valid codeword. A single-bit error in a word read by an instruction is corrected, the word in the register file is rewritten, and the instruction continues, at a cost of at most 14 cycles. A double-bit error in a word read by an instruction raises cause 24. Two scoreboard copies that fail in the same cycle raise cause 25.
 
 Test access
 -----------
