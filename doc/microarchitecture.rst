@@ -258,4 +258,26 @@ Each lane slice holds 128 words of 39 bits in flip-flops, one register per word 
 Radiation handling
 ------------------
 
-The RD stage reports a single-bit error, a double-bit error and a failed guard vote with the EG address and lane, and the scoreboard reports two copies failing parity in one cycle. Replay of single-bit errors, the uncorrectable-error traps and the undo log are specified in the architecture plan and are not built yet: the reports are raised but not acted on.
+The RD stage reports a single-bit error, a double-bit error and a failed guard vote with the EG address and lane, and the scoreboard reports two copies failing parity in one cycle. The rules below are the design. Replay, the uncorrectable-error traps and the undo log are not built yet, so today the reports are raised and not acted on (see the known-issues list in the README).
+
+Scoreboard copies
+~~~~~~~~~~~~~~~~~
+
+The three copies are registers with the same inputs, clock and reset value, so a synthesis tool that merges equivalent registers would keep one copy and turn the voter into a wire. Every function of the design would be unchanged, and every simulation and equivalence check would still pass. Each copy is therefore a separate module instance whose hierarchy and registers are kept through synthesis and layout, and the synthesized netlist is checked to hold all 864 scoreboard flops (three copies of 32 entries of 9 bits).
+
+Single-bit error (replay)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RD finds a correctable error in a word read in cycle c. In c+1 the faulting micro-op is killed in EX, every micro-op in RD is squashed, and every grant is cancelled. Each sequencer rewinds to its oldest killed or squashed micro-op. A sequencer that lost no micro-op does not rewind, and micro-ops further along finish normally, so no EG is written twice and an accumulating instruction (``vmacc``) never adds a product twice. The corrected EG is written back at the first free write slot, and grants then resume.
+
+Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) keep what they have collected across a replay. They update it only from micro-ops that were not killed and resume at the faulting source EG, so the cost does not grow with the position of the upset. The budget of 14 cycles holds for every instruction.
+
+Uncorrectable error (trap)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An uncorrectable operand word (cause 24) or two scoreboard copies failing parity in one cycle (cause 25) is latched, all grants stop, and the trap is taken at the oldest uncommitted instruction. That instruction stops at its first unwritten element, which becomes vstart. If the oldest instruction has already finished all its writes, it commits normally and the trap is taken at the next instruction. If no instruction is in flight, the error is held for the next one accepted. This avoids restarting a reduction or an in-place update that has already written its whole result. Younger work is flushed, vtype, vl and vstart are restored, and the undo log is written back newest first after the trap response has gone out.
+
+Memory faults
+~~~~~~~~~~~~~
+
+An element of a strided or indexed access whose address is not a multiple of its width raises cause 4 (load) or 6 (store) at the first such active element, before any transaction for it is issued. An AXI error on a unit-stride beat is resolved to the element by retrying the beat's active elements one transaction each.
