@@ -1,0 +1,3 @@
++incdir+.
+rgv_secded_enc.v
+rgv_secded_dec.v

@@ -1,0 +1,6 @@
++incdir+.
+-F rgv_secded.f
+rgv_vrf_lane.v
+rgv_vrf_wport.v
+rgv_vrf_arb.v
+rgv_vrf.v
