@@ -1,0 +1,2 @@
++incdir+.
+rgv_cmt.v

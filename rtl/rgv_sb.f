@@ -1,0 +1,3 @@
++incdir+.
+rgv_sb_copy.v
+rgv_sb.v

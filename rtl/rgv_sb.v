@@ -1,0 +1,138 @@
+// Scoreboard: writer tag and per-EG ready bits per register, held in three voted copies with parity.
+module rgv_sb #(
+    parameter integer NREG = 32,
+    parameter integer EGS  = 4
+) (
+    clk_i,
+    rst_ni,
+    ds_valid_i,
+    ds_regs_i,
+    ds_clr_i,
+    ds_rob_i,
+    wb_valid_i,
+    wb_addr_i,
+    wb_rob_i,
+    cpl_valid_i,
+    cpl_rob_i,
+    ready_o,
+    set_o,
+    busy_o,
+    tag_o,
+    fault_o
+);
+
+  `include "rgv_defines.vh"
+
+  // ENTRY LAYOUT
+  localparam integer TAG_LSB = EGS;
+  localparam integer VALID_BIT = EGS + RGV_ROB_W;
+  localparam integer PARITY_BIT = VALID_BIT + 1;
+  localparam integer ENTRY_W = PARITY_BIT + 1;
+  localparam integer SB_W = NREG * ENTRY_W;
+  localparam integer NEG = NREG * EGS;
+  localparam integer NCOPY = 3;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire ds_valid_i;
+  input wire [NREG-1:0] ds_regs_i;
+  input wire [NEG-1:0] ds_clr_i;
+  input wire [RGV_ROB_W-1:0] ds_rob_i;
+  input wire [RGV_NWR-1:0] wb_valid_i;
+  input wire [RGV_NWR*RGV_EGA_W-1:0] wb_addr_i;
+  input wire [RGV_NWR*RGV_ROB_W-1:0] wb_rob_i;
+  input wire [RGV_NUNIT-1:0] cpl_valid_i;
+  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
+  output wire [NEG-1:0] ready_o;
+  output wire [NEG-1:0] set_o;  // ready bits that this cycle's write-backs set
+  output wire [NREG-1:0] busy_o;
+  output wire [NREG*RGV_ROB_W-1:0] tag_o;
+  output wire fault_o;
+
+  wire [NCOPY*SB_W-1:0] sb_copy_q;
+
+  // COPIES
+  genvar copy_index;
+  generate
+    for (copy_index = 0; copy_index < NCOPY; copy_index = copy_index + 1) begin : g_copy
+      (* keep_hierarchy = "yes" *)
+      rgv_sb_copy #(
+          .NREG(NREG),
+          .EGS (EGS)
+      ) u_copy (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .copies_i   (sb_copy_q),
+          .ds_valid_i (ds_valid_i),
+          .ds_regs_i  (ds_regs_i),
+          .ds_clr_i   (ds_clr_i),
+          .ds_rob_i   (ds_rob_i),
+          .wb_valid_i (wb_valid_i),
+          .wb_addr_i  (wb_addr_i),
+          .wb_rob_i   (wb_rob_i),
+          .cpl_valid_i(cpl_valid_i),
+          .cpl_rob_i  (cpl_rob_i),
+          .entry_o    (sb_copy_q[copy_index*SB_W+:SB_W])
+      );
+    end
+  endgenerate
+
+  // READ VOTE AND PARITY CHECK
+  wire [NREG-1:0] sb_double_fail;
+
+  genvar reg_index;
+  generate
+    for (reg_index = 0; reg_index < NREG; reg_index = reg_index + 1) begin : g_reg
+      localparam integer BASE = reg_index * ENTRY_W;
+
+      wire [ENTRY_W-1:0] copy_a = sb_copy_q[0*SB_W+BASE+:ENTRY_W];
+      wire [ENTRY_W-1:0] copy_b = sb_copy_q[1*SB_W+BASE+:ENTRY_W];
+      wire [ENTRY_W-1:0] copy_c = sb_copy_q[2*SB_W+BASE+:ENTRY_W];
+      wire [PARITY_BIT-1:0] vote = (copy_a[PARITY_BIT-1:0] & copy_b[PARITY_BIT-1:0]) |
+                                   (copy_a[PARITY_BIT-1:0] & copy_c[PARITY_BIT-1:0]) |
+                                   (copy_b[PARITY_BIT-1:0] & copy_c[PARITY_BIT-1:0]);
+
+      assign ready_o[reg_index*EGS+:EGS] = vote[0+:EGS];
+      assign busy_o[reg_index] = vote[VALID_BIT];
+      assign tag_o[reg_index*RGV_ROB_W+:RGV_ROB_W] = vote[TAG_LSB+:RGV_ROB_W];
+
+      // WRITE-BACK SETS
+      genvar eg_index;
+      for (eg_index = 0; eg_index < EGS; eg_index = eg_index + 1) begin : g_set
+        localparam integer SET_INDEX = reg_index * EGS + eg_index;
+        localparam [RGV_EGA_W-1:0] SET_ADDR = SET_INDEX[RGV_EGA_W-1:0];
+        reg set_hit;
+        integer port_index;
+        always @(*) begin
+          set_hit = 1'b0;
+          for (port_index = 0; port_index < RGV_NWR; port_index = port_index + 1) begin
+            if (wb_valid_i[port_index]
+                && wb_addr_i[port_index*RGV_EGA_W+:RGV_EGA_W] == SET_ADDR
+                && wb_rob_i[port_index*RGV_ROB_W+:RGV_ROB_W] == vote[TAG_LSB+:RGV_ROB_W]) begin
+              set_hit = vote[VALID_BIT];
+            end
+          end
+        end
+        assign set_o[reg_index*EGS+eg_index] = set_hit;
+      end
+
+      wire fail_a = ^copy_a;
+      wire fail_b = ^copy_b;
+      wire fail_c = ^copy_c;
+      assign sb_double_fail[reg_index] = (fail_a & fail_b) | (fail_a & fail_c) | (fail_b & fail_c);
+    end
+  endgenerate
+
+  // FAULT REPORT
+  reg sb_fault_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_fault_q <= 1'b0;
+    end else begin
+      sb_fault_q <= |sb_double_fail;
+    end
+  end
+
+  assign fault_o = sb_fault_q;
+
+endmodule
