@@ -1,0 +1,109 @@
+// Handshake and completion checks for one ALU instance.
+
+// The properties sample rst_ni through disable iff while the design resets
+// asynchronously, which Verilator reports as a mixed use of one net.
+/* verilator lint_off SYNCASYNCNET */
+module rgv_alu_chk (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         ds_valid_i,
+    input logic         ex_busy_o,
+    input logic [  2:0] ds_rob_i,
+    input logic         gr_req_o,
+    input logic [  2:0] gr_rd_en_o,
+    input logic [ 20:0] gr_rd_addr_o,
+    input logic [  2:0] gr_rd_chk_o,
+    input logic         gr_wr_en_o,
+    input logic [  6:0] gr_wr_addr_o,
+    input logic [  2:0] gr_rob_o,
+    input logic [  4:0] gr_prod_o,
+    input logic         gr_gnt_i,
+    input logic [127:0] wb_bmask_o,
+    input logic         sat_valid_o,
+    input logic [  2:0] sat_rob_o,
+    input logic         cpl_valid_o,
+    input logic [  2:0] cpl_rob_o
+);
+
+  localparam int RobDepth = 8;
+
+  logic write_grant;
+  assign write_grant = gr_req_o && gr_gnt_i && gr_wr_en_o;
+
+  // DISPATCHED AND NOT YET COMPLETED
+  logic [RobDepth-1:0] open_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_q <= '0;
+    else begin
+      if (cpl_valid_o) open_q[cpl_rob_o] <= 1'b0;
+      if (ds_valid_i) open_q[ds_rob_i] <= 1'b1;
+    end
+  end
+
+  // REQUESTS
+  property p_req_held;
+    @(posedge clk_i) disable iff (!rst_ni) gr_req_o && !gr_gnt_i |=> gr_req_o && $stable(
+        gr_rd_en_o
+    ) && $stable(
+        gr_rd_addr_o
+    ) && $stable(
+        gr_rd_chk_o
+    ) && $stable(
+        gr_wr_en_o
+    ) && $stable(
+        gr_wr_addr_o
+    ) && $stable(
+        gr_rob_o
+    ) && $stable(
+        gr_prod_o
+    );
+  endproperty
+  a_req_held :
+  assert property (p_req_held);
+
+  a_idle_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ex_busy_o |-> !gr_req_o);
+
+  a_dispatch_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i |-> !ex_busy_o);
+
+  a_write_enabled_only_on_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_wr_en_o |-> gr_req_o);
+
+  // WRITE-BACK TIMING
+  a_bmask_after_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |wb_bmask_o |-> $past(write_grant, 3));
+
+  a_sat_after_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sat_valid_o |-> $past(write_grant, 3));
+
+  a_sat_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sat_valid_o |-> open_q[sat_rob_o]);
+
+  // COMPLETION
+  a_cpl_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> open_q[cpl_rob_o]);
+
+endmodule
+
+bind rgv_alu rgv_alu_chk u_alu_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ds_valid_i  (ds_valid_i),
+    .ex_busy_o   (ex_busy_o),
+    .ds_rob_i    (ds_rob_i),
+    .gr_req_o    (gr_req_o),
+    .gr_rd_en_o  (gr_rd_en_o),
+    .gr_rd_addr_o(gr_rd_addr_o),
+    .gr_rd_chk_o (gr_rd_chk_o),
+    .gr_wr_en_o  (gr_wr_en_o),
+    .gr_wr_addr_o(gr_wr_addr_o),
+    .gr_rob_o    (gr_rob_o),
+    .gr_prod_o   (gr_prod_o),
+    .gr_gnt_i    (gr_gnt_i),
+    .wb_bmask_o  (wb_bmask_o),
+    .sat_valid_o (sat_valid_o),
+    .sat_rob_o   (sat_rob_o),
+    .cpl_valid_o (cpl_valid_o),
+    .cpl_rob_o   (cpl_rob_o)
+);

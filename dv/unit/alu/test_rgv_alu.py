@@ -1,0 +1,451 @@
+"""Unit tests of rgv_alu: dispatch bus, grants, operand reads and write-back merge
+against the RVV element model in rvv_model."""
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import rvv_model as model
+
+EG = 16  # bytes per element group
+MASK128 = (1 << 128) - 1
+WATCHDOG = 200  # cycles without progress before the test fails
+OPND = {"vv": 0, "vx": 1, "vi": 2}
+SEW_CODE = {8: 0, 16: 1, 32: 2}
+LMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
+CHK_VS2, CHK_VS1, CHK_VD, CHK_V0 = 0, 1, 2, 3
+
+
+def expected_uops(ins):
+    """Micro-ops of one instruction in grant order: (reads {slot: (addr, chk)}, write addr or None)."""
+    sew, vl, vstart = ins["sew"], ins["vl"], ins["vstart"]
+    if vl == 0 or vstart >= vl:
+        return []
+    op = ins["op"]
+    chk = ins["chk"]
+    per_eg = 128 // sew
+    vv = ins["opnd"] == "vv"
+    steps = []  # (first element, reads, write)
+    if op in model.WIDENING:
+        per = per_eg // 2
+        for d in range(vstart // per, (vl - 1) // per + 1):
+            reads = {0: (ins["vs2"] * 4 + (d if ins["wide_vs2"] else d // 2), (chk >> CHK_VS2) & 1)}
+            if vv:
+                reads[1] = (ins["vs1"] * 4 + d // 2, (chk >> CHK_VS1) & 1)
+            steps.append((d * per, reads, ins["vd"] * 4 + d))
+    elif op in model.NARROWING:
+        for d in range(vstart // per_eg, (vl - 1) // per_eg + 1):
+            for half in (0, 1):
+                reads = {0: (ins["vs2"] * 4 + 2 * d + half, (chk >> CHK_VS2) & 1)}
+                if vv:
+                    reads[1] = (ins["vs1"] * 4 + d, (chk >> CHK_VS1) & 1)
+                steps.append((d * per_eg + half * per_eg // 2, reads, ins["vd"] * 4 + d if half else None))
+    else:
+        first, last = vstart // per_eg, (vl - 1) // per_eg
+        for d in range(first, last + 1):
+            reads = {}
+            if ins["masked"] or op != "MERGE":
+                reads[0] = (ins["vs2"] * 4 + d, (chk >> CHK_VS2) & 1)
+            if vv:
+                reads[1] = (ins["vs1"] * 4 + d, (chk >> CHK_VS1) & 1)
+            if op in model.COMPARES:
+                base = d * per_eg
+                done = (base + per_eg) % 128 == 0 or d == last
+                write = ins["vd"] * 4 + base // 128 if done else None
+            else:
+                write = ins["vd"] * 4 + d
+            steps.append((d * per_eg, reads, write))
+    uops = []
+    loaded = None
+    for base, reads, write in steps:
+        if ins["masked"] and base // 128 != loaded:
+            loaded = base // 128
+            uops.append(({0: (loaded, (chk >> CHK_V0) & 1)}, None))
+        uops.append((reads, write))
+    return uops
+
+
+def expected_writes(ins):
+    return sum(1 for _, write in expected_uops(ins) if write is not None)
+
+
+class Bench:
+    def __init__(self, dut, stall=0.0, gap=0.0, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.stall = stall
+        self.gap = gap
+        self.cycle = 0
+        self.vrf = model.Vrf()
+        self.ref = model.Vrf()
+        self.pending_ops = {}  # cycle -> captured operand slots
+        self.reservations = {}  # cycle -> (addr, rob)
+        self.inflight = {}  # rob -> record
+        self.done = []
+        self.deferred = 0
+        self.errors = []
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    def random_vrf(self):
+        data = bytearray()
+        for _ in range(model.NREG * model.VLEN_BYTES):
+            data.append(self.rng.choice([0x00, 0x7F, 0x80, 0xFF, 0x01, self.rng.randrange(256),
+                                         self.rng.randrange(256), self.rng.randrange(256)]))
+        self.vrf = model.Vrf(data)
+        self.ref = model.Vrf(data)
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        for name in ("ds_valid_i", "ds_op_i", "ds_masked_i", "ds_opnd_i", "ds_wide_vs2_i", "ds_vd_i",
+                     "ds_vs1_i", "ds_vs2_i", "ds_scalar_i", "ds_sew_i", "ds_lmul_i", "ds_vl_i",
+                     "ds_vstart_i", "ds_vxrm_i", "ds_rob_i", "ds_chk_i", "ds_prod_i", "gr_gnt_i",
+                     "ex_opd_i"):
+            getattr(dut, name).value = 0
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    def drive_dispatch(self, ins, rob):
+        dut = self.dut
+        dut.ds_valid_i.value = 1
+        dut.ds_op_i.value = model.OPCODE[ins["op"]]
+        dut.ds_masked_i.value = int(ins["masked"])
+        dut.ds_opnd_i.value = OPND[ins["opnd"]]
+        dut.ds_wide_vs2_i.value = int(ins["wide_vs2"])
+        dut.ds_vd_i.value = ins["vd"]
+        dut.ds_vs1_i.value = ins["vs1"]
+        dut.ds_vs2_i.value = ins["vs2"]
+        dut.ds_scalar_i.value = ins["scalar"]
+        dut.ds_sew_i.value = SEW_CODE[ins["sew"]]
+        dut.ds_lmul_i.value = LMUL_CODE[ins["lmul"]]
+        dut.ds_vl_i.value = ins["vl"]
+        dut.ds_vstart_i.value = ins["vstart"]
+        dut.ds_vxrm_i.value = ins["vxrm"]
+        dut.ds_rob_i.value = rob
+        dut.ds_chk_i.value = ins["chk"]
+        dut.ds_prod_i.value = ins["prod"]
+
+    def observe(self):
+        """Write-back, saturation and completion outputs of this cycle."""
+        dut = self.dut
+        now = self.cycle
+        bmask = int(dut.wb_bmask_o.value)
+        reservation = self.reservations.pop(now, None)
+        if reservation is None:
+            if bmask:
+                self.error(f"cycle {now}: write-back mask without a write grant")
+        else:
+            addr, rob = reservation
+            data = int(dut.wb_data_o.value)
+            old = self.vrf.eg(addr)
+            self.vrf.put_eg(addr, (old & ~bmask & MASK128) | (data & bmask))
+            record = self.inflight[rob]
+            record["writes"] += 1
+            record["last_write"] = now
+            expect = record["after"].eg(addr)
+            if self.vrf.eg(addr) != expect:
+                self.error(f"cycle {now}: {record['text']} EG {addr}: got {self.vrf.eg(addr):032x} "
+                           f"expected {expect:032x}")
+        if int(dut.sat_valid_o.value):
+            rob = int(dut.sat_rob_o.value)
+            if reservation is None or rob not in self.inflight:
+                self.error(f"cycle {now}: saturation report without a write-back")
+            else:
+                self.inflight[rob]["sat_seen"] = True
+        if int(dut.cpl_valid_o.value):
+            rob = int(dut.cpl_rob_o.value)
+            record = self.inflight.pop(rob, None)
+            if record is None:
+                self.error(f"cycle {now}: completion of rob {rob}, which is not in flight")
+                return
+            text = record["text"]
+            if record["uops"]:
+                self.error(f"{text}: completed with {len(record['uops'])} micro-ops not granted")
+            if any(r == rob for _, r in self.reservations.values()):
+                self.error(f"{text}: completed before its last write-back")
+            if record["writes"] != record["expected_writes"]:
+                self.error(f"{text}: {record['writes']} writes, expected {record['expected_writes']}")
+            if record["expected_writes"]:
+                if record["last_write"] != now:
+                    self.error(f"{text}: completion at {now}, last write-back at {record['last_write']}")
+            else:
+                if now == record["dispatched"] + 2:
+                    self.deferred += 1
+                elif now != record["dispatched"] + 1:
+                    self.error(f"{text}: empty instruction completed at {now}, dispatched {record['dispatched']}")
+            if record["sat_seen"] != record["sat"]:
+                self.error(f"{text}: saturation reported {record['sat_seen']}, expected {record['sat']}")
+            self.done.append(record)
+
+    def grant(self):
+        """Grant decision for the request presented in this cycle."""
+        dut = self.dut
+        now = self.cycle
+        if not int(dut.gr_req_o.value):
+            dut.gr_gnt_i.value = 0
+            return False
+        rd_en = int(dut.gr_rd_en_o.value)
+        rd_addr = int(dut.gr_rd_addr_o.value)
+        rd_chk = int(dut.gr_rd_chk_o.value)
+        wr_en = int(dut.gr_wr_en_o.value)
+        wr_addr = int(dut.gr_wr_addr_o.value)
+        rob = int(dut.gr_rob_o.value)
+        reads = {s: ((rd_addr >> (7 * s)) & 0x7F, (rd_chk >> s) & 1) for s in range(3) if (rd_en >> s) & 1}
+        later = {addr for cycle, (addr, _) in self.reservations.items() if cycle > now}
+        hazard = any(addr in later for addr, _ in reads.values())
+        if hazard or self.rng.random() < self.stall:
+            dut.gr_gnt_i.value = 0
+            return False
+        dut.gr_gnt_i.value = 1
+        record = self.inflight.get(rob)
+        if record is None or not record["uops"]:
+            self.error(f"cycle {now}: request from rob {rob} with no micro-op expected")
+            return True
+        want_reads, want_write = record["uops"].pop(0)
+        got_write = wr_addr if wr_en else None
+        if reads != want_reads or got_write != want_write:
+            self.error(f"cycle {now}: {record['text']} micro-op reads {reads} write {got_write}, "
+                       f"expected reads {want_reads} write {want_write}")
+        if int(dut.gr_prod_o.value) != record["ins"]["prod"]:
+            self.error(f"cycle {now}: gr_prod_o differs from ds_prod_i")
+        slots = [self.rng.getrandbits(128) for _ in range(3)]
+        for slot, (addr, _) in reads.items():
+            slots[slot] = self.vrf.eg(addr)
+        self.pending_ops[now + 2] = slots
+        if wr_en:
+            self.reservations[now + 3] = (wr_addr, rob)
+        return True
+
+    def drive_operands(self):
+        slots = self.pending_ops.pop(self.cycle, None)
+        if slots is None:
+            slots = [self.rng.getrandbits(128) for _ in range(3)]
+        self.dut.ex_opd_i.value = slots[0] | (slots[1] << 128) | (slots[2] << 256)
+
+    async def run(self, program):
+        """Dispatches every instruction of program and waits until all have completed."""
+        dut = self.dut
+        queue = list(program)
+        next_rob = 0
+        idle = 0
+        while queue or self.inflight:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            before = (len(queue), len(self.done))
+            self.observe()
+            granted = self.grant()
+            self.drive_operands()
+            dut.ds_valid_i.value = 0
+            if queue and not int(dut.ex_busy_o.value) and next_rob not in self.inflight \
+                    and self.rng.random() >= self.gap:
+                ins = queue.pop(0)
+                after = self.ref.copy()
+                sat = model.execute(after, ins)
+                self.ref = after
+                self.inflight[next_rob] = {
+                    "ins": ins, "text": describe(ins), "uops": expected_uops(ins), "after": after,
+                    "sat": sat, "sat_seen": False, "writes": 0,
+                    "expected_writes": expected_writes(ins), "last_write": None,
+                    "dispatched": self.cycle,
+                }
+                self.drive_dispatch(ins, next_rob)
+                next_rob = (next_rob + 1) % 8
+            if granted or (len(queue), len(self.done)) != before:
+                idle = 0
+            else:
+                idle += 1
+                if idle > WATCHDOG:
+                    self.error(f"watchdog: no progress for {WATCHDOG} cycles, in flight "
+                               f"{[r['text'] for r in self.inflight.values()]}")
+                    break
+            if len(self.errors) > 50:
+                break
+        await FallingEdge(dut.clk_i)
+        self.dut.ds_valid_i.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            self.observe()
+            self.dut.gr_gnt_i.value = 0
+        if self.vrf.data != self.ref.data:
+            for addr in range(128):
+                if self.vrf.eg(addr) != self.ref.eg(addr):
+                    self.error(f"final register file differs at EG {addr}")
+                    break
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+def describe(ins):
+    return (f"{ins['op']}.{ins['opnd']}{'w' if ins['wide_vs2'] else ''} sew{ins['sew']} m{ins['lmul']} "
+            f"vl{ins['vl']} vstart{ins['vstart']} {'masked ' if ins['masked'] else ''}vxrm{ins['vxrm']} "
+            f"vd{ins['vd']} vs2 {ins['vs2']} vs1 {ins['vs1']} x{ins['scalar']:08x}")
+
+
+# INSTRUCTION GENERATION
+def overlaps(base_a, size_a, base_b, size_b):
+    return base_a < base_b + size_b and base_b < base_a + size_a
+
+
+def pick_registers(rng, op, lmul, masked, opnd):
+    """Register numbers that RVV 1.0 allows for the instruction."""
+    for _ in range(1000):
+        if op in model.WIDENING:
+            vd = rng.randrange(0, 32, 2 * lmul)
+            vs2_size = 2 * lmul if opnd.endswith("w") else lmul
+            vs2 = rng.randrange(0, 32, vs2_size)
+            vs1 = rng.randrange(0, 32, lmul)
+            if not opnd.endswith("w") and overlaps(vd, 2 * lmul, vs2, lmul):
+                continue
+            if opnd.startswith("vv") and overlaps(vd, 2 * lmul, vs1, lmul):
+                continue
+            dst_size = 2 * lmul
+        elif op in model.NARROWING:
+            vd = rng.randrange(0, 32, lmul)
+            vs2 = rng.randrange(0, 32, 2 * lmul)
+            vs1 = rng.randrange(0, 32, lmul)
+            if overlaps(vd, lmul, vs2, 2 * lmul) and vd != vs2:
+                continue
+            if opnd.startswith("vv") and overlaps(vd, lmul, vs1, lmul) and vd != vs1:
+                continue
+            dst_size = lmul
+        elif op in model.COMPARES:
+            vd = rng.randrange(0, 32)
+            vs2 = rng.randrange(0, 32, lmul)
+            vs1 = rng.randrange(0, 32, lmul)
+            if overlaps(vd, 1, vs2, lmul) and vd != vs2:
+                continue
+            if opnd.startswith("vv") and overlaps(vd, 1, vs1, lmul) and vd != vs1:
+                continue
+            return vd, vs1, vs2
+        else:
+            vd = rng.randrange(0, 32, lmul)
+            vs2 = rng.randrange(0, 32, lmul)
+            vs1 = rng.randrange(0, 32, lmul)
+            dst_size = lmul
+        if masked and vd == 0:
+            continue
+        del dst_size
+        return vd, vs1, vs2
+    raise RuntimeError("no legal registers")
+
+
+def make_ins(rng, op, sew=None, lmul=None, vl=None, vstart=None, masked=None, opnd=None, vxrm=None):
+    narrow_or_wide = op in model.WIDENING or op in model.NARROWING
+    if sew is None:
+        sew = rng.choice([8, 16] if narrow_or_wide else [8, 16, 32])
+    if lmul is None:
+        lmul = rng.choice([1, 2, 4] if narrow_or_wide else [1, 2, 4, 8])
+    vlmax = lmul * 512 // sew
+    per_eg = 128 // sew
+    if vl is None:
+        vl = rng.choice([0, 1, vlmax, vlmax, vlmax - 1, per_eg, per_eg + 1, rng.randrange(vlmax + 1),
+                         rng.randrange(vlmax + 1)])
+    if vstart is None:
+        vstart = rng.choice([0, 0, 0, 1, per_eg - 1, per_eg, rng.randrange(max(vl, 1)),
+                             vl, vl + rng.randrange(3), max(vl - 1, 0)])
+        vstart = min(vstart, 511)
+    if masked is None:
+        masked = rng.random() < 0.4
+    if opnd is None:
+        opnd = rng.choice(model.FORMS[op].split())
+    wide_vs2 = op in model.NARROWING
+    if op in model.WIDENING and rng.random() < 0.5:
+        wide_vs2 = True
+    vd, vs1, vs2 = pick_registers(rng, op, lmul, masked, opnd + ("w" if wide_vs2 else ""))
+    if opnd == "vi":
+        imm = rng.randrange(32)
+        if op not in model.UIMM and imm >= 16:
+            imm -= 32
+        scalar = imm & 0xFFFFFFFF
+    else:
+        scalar = rng.choice([0, 1, 0x7F, 0x80, 0xFF, 0x7FFF, 0x8000, 0xFFFF, 0x7FFFFFFF, 0x80000000,
+                             0xFFFFFFFF, rng.getrandbits(32), rng.getrandbits(32), rng.randrange(40)])
+    return {
+        "op": op, "sew": sew, "lmul": lmul, "vl": vl, "vstart": vstart, "masked": masked,
+        "opnd": opnd, "wide_vs2": wide_vs2, "vd": vd, "vs1": vs1, "vs2": vs2, "scalar": scalar,
+        "vxrm": rng.randrange(4) if vxrm is None else vxrm, "chk": rng.randrange(16),
+        "prod": rng.randrange(32),
+    }
+
+
+# TESTS
+@cocotb.test()
+async def test_every_op_edges(dut):
+    """Every operation, SEW and operand form at vl and vstart edges, with all four rounding modes."""
+    rng = random.Random(11)
+    bench = Bench(dut, seed=11)
+    bench.random_vrf()
+    await bench.reset()
+    program = []
+    for op in model.OPS:
+        sews = [8, 16] if op in model.WIDENING or op in model.NARROWING else [8, 16, 32]
+        lmuls = [1, 2, 4] if op in model.WIDENING or op in model.NARROWING else [1, 2, 4, 8]
+        for sew in sews:
+            for opnd in model.FORMS[op].split():
+                for index, (lmul, edge) in enumerate(zip(lmuls * 2, ["max", "one", "partial", "start",
+                                                                      "zero", "past", "max", "lastelem"])):
+                    vlmax = lmul * 512 // sew
+                    vl, vstart = {
+                        "max": (vlmax, 0), "one": (1, 0), "partial": (vlmax - 3, 5),
+                        "start": (vlmax, vlmax - 1), "zero": (0, 0), "past": (7, 7),
+                        "lastelem": (vlmax, 128 // sew + 1),
+                    }[edge]
+                    program.append(make_ins(rng, op, sew=sew, lmul=lmul, vl=vl, vstart=vstart,
+                                            masked=bool(index % 2), opnd=opnd, vxrm=index % 4))
+    await bench.run(program)
+    dut._log.info(f"{len(bench.done)} instructions checked")
+
+
+@cocotb.test()
+async def test_fixed_point_rounding(dut):
+    """Averaging and clip instructions over all four rounding modes at full vl."""
+    rng = random.Random(12)
+    bench = Bench(dut, seed=12)
+    bench.random_vrf()
+    await bench.reset()
+    program = []
+    for op in ["AADDU", "AADD", "ASUBU", "ASUB", "NCLIPU", "NCLIP", "SADDU", "SADD", "SSUBU", "SSUB"]:
+        for vxrm in range(4):
+            for _ in range(4):
+                ins = make_ins(rng, op, vl=None, vstart=0, vxrm=vxrm)
+                ins["vl"] = ins["lmul"] * 512 // ins["sew"]
+                program.append(ins)
+    await bench.run(program)
+    assert sum(r["sat"] for r in bench.done) > 10, "too few saturating instructions"
+
+
+@cocotb.test()
+async def test_random_stalls(dut):
+    """Random instruction stream with random grant stalls and dispatch gaps."""
+    rng = random.Random(13)
+    bench = Bench(dut, stall=0.3, gap=0.3, seed=13)
+    bench.random_vrf()
+    await bench.reset()
+    program = [make_ins(rng, rng.choice(model.OPS)) for _ in range(500)]
+    await bench.run(program)
+    dut._log.info(f"{len(bench.done)} instructions, {bench.deferred} deferred empty completions")
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Instructions dispatched as soon as the unit is free, many with nothing to write."""
+    rng = random.Random(14)
+    bench = Bench(dut, stall=0.1, gap=0.5, seed=14)
+    bench.random_vrf()
+    await bench.reset()
+    program = []
+    for _ in range(400):
+        ins = make_ins(rng, rng.choice(model.OPS), lmul=1)
+        if rng.random() < 0.4:
+            ins["vl"] = 0
+        program.append(ins)
+    await bench.run(program)
+    assert bench.deferred > 0, "no empty instruction met a write-back completion"

@@ -1,0 +1,4 @@
++incdir+.
+rgv_alu_add.v
+rgv_alu_dp.v
+rgv_alu.v

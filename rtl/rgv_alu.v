@@ -1,0 +1,532 @@
+// Integer and fixed-point ALU: sequencer, read and execute pipeline, mask buffer and write-back.
+module rgv_alu #(
+    parameter integer UNIT = 0
+) (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // dispatch
+    input  wire        ds_valid_i,
+    output wire        ex_busy_o,
+    input  wire [ 5:0] ds_op_i,
+    input  wire        ds_masked_i,
+    input  wire [ 1:0] ds_opnd_i,
+    input  wire        ds_wide_vs2_i,
+    input  wire [ 4:0] ds_vd_i,
+    input  wire [ 4:0] ds_vs1_i,
+    input  wire [ 4:0] ds_vs2_i,
+    input  wire [31:0] ds_scalar_i,
+    input  wire [ 1:0] ds_sew_i,
+    input  wire [ 1:0] ds_lmul_i,
+    input  wire [ 9:0] ds_vl_i,
+    input  wire [ 8:0] ds_vstart_i,
+    input  wire [ 1:0] ds_vxrm_i,
+    input  wire [ 2:0] ds_rob_i,
+    input  wire [ 3:0] ds_chk_i,
+    input  wire [ 4:0] ds_prod_i,
+
+    // micro-op request and grant
+    output wire        gr_req_o,
+    output wire [ 2:0] gr_rd_en_o,
+    output wire [20:0] gr_rd_addr_o,
+    output wire [ 2:0] gr_rd_chk_o,
+    output wire        gr_wr_en_o,
+    output wire [ 6:0] gr_wr_addr_o,
+    output wire [ 2:0] gr_rob_o,
+    output wire [ 4:0] gr_prod_o,
+    input  wire        gr_gnt_i,
+
+    // operands and write-back
+    input  wire [383:0] ex_opd_i,
+    output wire [127:0] wb_data_o,
+    output wire [127:0] wb_bmask_o,
+    output wire         sat_valid_o,
+    output wire [  2:0] sat_rob_o,
+    output wire         cpl_valid_o,
+    output wire [  2:0] cpl_rob_o
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer ELEMS_W = 16;  // most elements in one micro-op
+  localparam integer IDX_W = 5;  // element group index within a register group
+  localparam integer BASE_W = 9;  // element index of a micro-op's first element
+  localparam integer POS_W = 7;  // element index within one mask element group
+  localparam integer QUAD_W = 5;  // the same in units of four elements
+  localparam integer HALF_W = 64;
+
+  // Unused inputs: vl never exceeds VLMAX, so the group size is not needed, and
+  // the ALU never reads its destination, so the vd check bit is not either.
+  wire unused_inputs = &{1'b0, ds_lmul_i, ds_chk_i[RGV_CHK_VD], UNIT[0]};
+
+  // For the same reason the group index of a body element fits in five bits.
+  wire unused_index_bits;
+
+  // DISPATCH DECODE
+  wire ds_widen = (ds_op_i == RGV_ALU_WADDU) || (ds_op_i == RGV_ALU_WADD) ||
+                  (ds_op_i == RGV_ALU_WSUBU) || (ds_op_i == RGV_ALU_WSUB);
+  wire ds_narrow = (ds_op_i == RGV_ALU_NSRL) || (ds_op_i == RGV_ALU_NSRA) ||
+                   (ds_op_i == RGV_ALU_NCLIPU) || (ds_op_i == RGV_ALU_NCLIP);
+  wire [2:0] ds_lg = 3'd4 - {1'b0, ds_sew_i};  // log2 of elements per group at SEW
+  wire [2:0] ds_lg_dst = ds_widen ? ds_lg - 3'd1 : ds_lg;
+  wire [RGV_VL_W-1:0] ds_vl_last = ds_vl_i - 10'd1;
+  wire ds_empty = (ds_vl_i == 10'd0) || ({1'b0, ds_vstart_i} >= ds_vl_i);
+  wire [RGV_VSTART_W-1:0] ds_first_wide = ds_vstart_i >> ds_lg_dst;
+  wire [RGV_VL_W-1:0] ds_last_wide = ds_vl_last >> ds_lg_dst;
+  assign unused_index_bits = &{1'b0, ds_first_wide[RGV_VSTART_W-1:IDX_W], ds_last_wide[RGV_VL_W-1:IDX_W]};
+
+  // SEQUENCER STATE
+  reg busy_q;
+  reg seq_valid_q;
+  reg seq_zero_q;
+  reg [5:0] seq_op_q;
+  reg seq_widen_q;
+  reg seq_narrow_q;
+  reg seq_cmp_q;
+  reg seq_masked_q;
+  reg [1:0] seq_opnd_q;
+  reg seq_wide_vs2_q;
+  reg [RGV_REG_W-1:0] seq_vd_q;
+  reg [RGV_REG_W-1:0] seq_vs1_q;
+  reg [RGV_REG_W-1:0] seq_vs2_q;
+  reg [RGV_XLEN-1:0] seq_scalar_q;
+  reg [1:0] seq_sew_q;
+  reg [RGV_VL_W-1:0] seq_vl_q;
+  reg [RGV_VSTART_W-1:0] seq_vstart_q;
+  reg [1:0] seq_vxrm_q;
+  reg [RGV_ROB_W-1:0] seq_rob_q;
+  reg [3:0] seq_chk_q;
+  reg [RGV_NUNIT-1:0] seq_prod_q;
+  reg [IDX_W-1:0] seq_idx_q;
+  reg [IDX_W-1:0] seq_last_q;
+  reg seq_half_q;
+  reg mask_loaded_q;
+  reg [1:0] mask_group_q;
+
+  // NEXT MICRO-OP
+  wire [2:0] seq_lg = 3'd4 - {1'b0, seq_sew_q};
+  wire [2:0] seq_lg_dst = seq_widen_q ? seq_lg - 3'd1 : seq_lg;
+  wire [2:0] uop_lg = seq_narrow_q ? seq_lg - 3'd1 : seq_lg_dst;
+  wire [BASE_W-1:0] idx_wide = {{(BASE_W - IDX_W) {1'b0}}, seq_idx_q};
+  wire [BASE_W-1:0] half_wide = {{(BASE_W - 1) {1'b0}}, seq_half_q};
+  wire [     BASE_W-1:0] uop_base = seq_narrow_q ? (idx_wide << seq_lg) | (half_wide << uop_lg)
+                                                 : idx_wide << seq_lg_dst;
+  wire [BASE_W-1:0] uop_count = {{(BASE_W - 1) {1'b0}}, 1'b1} << uop_lg;
+  wire [1:0] uop_mask_group = uop_base[BASE_W-1:POS_W];
+  wire uop_mload = seq_masked_q && (!mask_loaded_q || (mask_group_q != uop_mask_group));
+  wire uop_last = (seq_idx_q == seq_last_q) && (!seq_narrow_q || seq_half_q);
+  wire uop_mask_full = ((uop_base[POS_W-1:0] | (uop_count[POS_W-1:0] - 7'd1)) == 7'h7f);
+  wire uop_write = !uop_mload && (seq_narrow_q ? seq_half_q :
+                                  seq_cmp_q ? (uop_mask_full || uop_last) : 1'b1);
+  wire uop_read_vs2 = uop_mload || seq_masked_q || (seq_op_q != RGV_ALU_MERGE);
+  wire uop_read_vs1 = !uop_mload && (seq_opnd_q == RGV_OPND_VV);
+
+  reg [IDX_W-1:0] vs2_index;
+  always @* begin
+    if (seq_narrow_q) vs2_index = {seq_idx_q[IDX_W-2:0], seq_half_q};
+    else if (seq_widen_q && !seq_wide_vs2_q) vs2_index = seq_idx_q >> 1;
+    else vs2_index = seq_idx_q;
+  end
+  wire [IDX_W-1:0] vs1_index = seq_widen_q ? seq_idx_q >> 1 : seq_idx_q;
+
+  wire [RGV_EGA_W-1:0] vs2_addr = {seq_vs2_q, 2'b00} + {2'b00, vs2_index};
+  wire [RGV_EGA_W-1:0] vs1_addr = {seq_vs1_q, 2'b00} + {2'b00, vs1_index};
+  wire [RGV_EGA_W-1:0] mask_addr = {5'd0, uop_mask_group};
+  wire [  RGV_EGA_W-1:0] vd_addr = seq_cmp_q ? {seq_vd_q, uop_mask_group}
+                                             : {seq_vd_q, 2'b00} + {2'b00, seq_idx_q};
+
+  // body elements of the micro-op, before masking
+  wire signed [BASE_W+1:0] body_lo = $signed({2'b00, seq_vstart_q}) - $signed({2'b00, uop_base});
+  wire signed [BASE_W+1:0] body_hi = $signed({1'b0, seq_vl_q}) - $signed({2'b00, uop_base});
+  reg [ELEMS_W-1:0] uop_body;
+  integer j;
+  always @* begin
+    for (j = 0; j < ELEMS_W; j = j + 1) begin
+      uop_body[j] = ($signed(j[BASE_W+1:0]) >= body_lo) && ($signed(j[BASE_W+1:0]) < body_hi) &&
+          (j[BASE_W-1:0] < uop_count);
+    end
+  end
+
+  // REQUEST
+  assign gr_req_o = seq_valid_q;
+  assign gr_rd_en_o = {1'b0, uop_read_vs1, uop_read_vs2};
+  assign gr_rd_addr_o = {
+    {RGV_EGA_W{1'b0}},
+    uop_read_vs1 ? vs1_addr : {RGV_EGA_W{1'b0}},
+    uop_mload ? mask_addr : (uop_read_vs2 ? vs2_addr : {RGV_EGA_W{1'b0}})
+  };
+  assign gr_rd_chk_o = {
+    1'b0,
+    uop_read_vs1 & seq_chk_q[RGV_CHK_VS1],
+    uop_mload ? seq_chk_q[RGV_CHK_V0] : (uop_read_vs2 & seq_chk_q[RGV_CHK_VS2])
+  };
+  assign gr_wr_en_o = seq_valid_q && uop_write;
+  assign gr_wr_addr_o = uop_write ? vd_addr : {RGV_EGA_W{1'b0}};
+  assign gr_rob_o = seq_rob_q;
+  assign gr_prod_o = seq_prod_q;
+  assign ex_busy_o = busy_q;
+
+  wire grant = seq_valid_q && gr_gnt_i;
+
+  // SEQUENCER
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      seq_valid_q <= 1'b0;
+      seq_zero_q <= 1'b0;
+      seq_op_q <= 6'd0;
+      seq_widen_q <= 1'b0;
+      seq_narrow_q <= 1'b0;
+      seq_cmp_q <= 1'b0;
+      seq_masked_q <= 1'b0;
+      seq_opnd_q <= RGV_OPND_VV;
+      seq_wide_vs2_q <= 1'b0;
+      seq_vd_q <= {RGV_REG_W{1'b0}};
+      seq_vs1_q <= {RGV_REG_W{1'b0}};
+      seq_vs2_q <= {RGV_REG_W{1'b0}};
+      seq_scalar_q <= {RGV_XLEN{1'b0}};
+      seq_sew_q <= RGV_SEW_8;
+      seq_vl_q <= {RGV_VL_W{1'b0}};
+      seq_vstart_q <= {RGV_VSTART_W{1'b0}};
+      seq_vxrm_q <= RGV_VXRM_RNU;
+      seq_rob_q <= {RGV_ROB_W{1'b0}};
+      seq_chk_q <= 4'd0;
+      seq_prod_q <= {RGV_NUNIT{1'b0}};
+      seq_idx_q <= {IDX_W{1'b0}};
+      seq_last_q <= {IDX_W{1'b0}};
+      seq_half_q <= 1'b0;
+      mask_loaded_q <= 1'b0;
+      mask_group_q <= 2'd0;
+    end else if (ds_valid_i) begin
+      busy_q <= 1'b1;
+      seq_valid_q <= !ds_empty;
+      seq_zero_q <= ds_empty;
+      seq_op_q <= ds_op_i;
+      seq_widen_q <= ds_widen;
+      seq_narrow_q <= ds_narrow;
+      seq_cmp_q <= ds_op_i[5];
+      seq_masked_q <= ds_masked_i;
+      seq_opnd_q <= ds_opnd_i;
+      seq_wide_vs2_q <= ds_wide_vs2_i;
+      seq_vd_q <= ds_vd_i;
+      seq_vs1_q <= ds_vs1_i;
+      seq_vs2_q <= ds_vs2_i;
+      seq_scalar_q <= ds_scalar_i;
+      seq_sew_q <= ds_sew_i;
+      seq_vl_q <= ds_vl_i;
+      seq_vstart_q <= ds_vstart_i;
+      seq_vxrm_q <= ds_vxrm_i;
+      seq_rob_q <= ds_rob_i;
+      seq_chk_q <= ds_chk_i;
+      seq_prod_q <= ds_prod_i;
+      seq_idx_q <= ds_first_wide[IDX_W-1:0];
+      seq_last_q <= ds_last_wide[IDX_W-1:0];
+      seq_half_q <= 1'b0;
+      mask_loaded_q <= 1'b0;
+    end else begin
+      seq_zero_q <= 1'b0;
+      if (seq_zero_q) busy_q <= 1'b0;
+      if (grant && uop_mload) begin
+        mask_loaded_q <= 1'b1;
+        mask_group_q  <= uop_mask_group;
+      end else if (grant) begin
+        if (uop_last) begin
+          seq_valid_q <= 1'b0;
+          busy_q <= 1'b0;
+        end
+        if (seq_narrow_q) seq_half_q <= !seq_half_q;
+        if (!seq_narrow_q || seq_half_q) seq_idx_q <= seq_idx_q + 5'd1;
+      end
+    end
+  end
+
+  // READ STAGE
+  reg                 rd_valid_q;
+  reg                 rd_mload_q;
+  reg                 rd_write_q;
+  reg                 rd_last_q;
+  reg [RGV_ROB_W-1:0] rd_rob_q;
+  reg [          5:0] rd_op_q;
+  reg [          1:0] rd_sew_q;
+  reg                 rd_vv_q;
+  reg                 rd_wide_vs2_q;
+  reg                 rd_half_q;
+  reg [          1:0] rd_vxrm_q;
+  reg                 rd_masked_q;
+  reg [ RGV_XLEN-1:0] rd_scalar_q;
+  reg [   QUAD_W-1:0] rd_pos_q;
+  reg [  ELEMS_W-1:0] rd_body_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_mload_q <= 1'b0;
+      rd_write_q <= 1'b0;
+      rd_last_q <= 1'b0;
+      rd_rob_q <= {RGV_ROB_W{1'b0}};
+      rd_op_q <= 6'd0;
+      rd_sew_q <= RGV_SEW_8;
+      rd_vv_q <= 1'b0;
+      rd_wide_vs2_q <= 1'b0;
+      rd_half_q <= 1'b0;
+      rd_vxrm_q <= RGV_VXRM_RNU;
+      rd_masked_q <= 1'b0;
+      rd_scalar_q <= {RGV_XLEN{1'b0}};
+      rd_pos_q <= {QUAD_W{1'b0}};
+      rd_body_q <= {ELEMS_W{1'b0}};
+    end else begin
+      rd_valid_q <= grant;
+      if (grant) begin
+        rd_mload_q <= uop_mload;
+        rd_write_q <= uop_write;
+        rd_last_q <= !uop_mload && uop_last;
+        rd_rob_q <= seq_rob_q;
+        rd_op_q <= seq_op_q;
+        rd_sew_q <= seq_sew_q;
+        rd_vv_q <= (seq_opnd_q == RGV_OPND_VV);
+        rd_wide_vs2_q <= seq_wide_vs2_q;
+        rd_half_q <= seq_widen_q ? seq_idx_q[0] : seq_half_q;
+        rd_vxrm_q <= seq_vxrm_q;
+        rd_masked_q <= seq_masked_q;
+        rd_scalar_q <= seq_scalar_q;
+        rd_pos_q <= uop_base[POS_W-1:POS_W-QUAD_W];
+        rd_body_q <= uop_body;
+      end
+    end
+  end
+
+  // EXECUTE STAGE
+  reg                 ex_valid_q;
+  reg                 ex_mload_q;
+  reg                 ex_write_q;
+  reg                 ex_last_q;
+  reg [RGV_ROB_W-1:0] ex_rob_q;
+  reg [          5:0] ex_op_q;
+  reg [          1:0] ex_sew_q;
+  reg                 ex_vv_q;
+  reg                 ex_wide_vs2_q;
+  reg                 ex_half_q;
+  reg [          1:0] ex_vxrm_q;
+  reg                 ex_masked_q;
+  reg [ RGV_XLEN-1:0] ex_scalar_q;
+  reg [   QUAD_W-1:0] ex_pos_q;
+  reg [  ELEMS_W-1:0] ex_body_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_valid_q <= 1'b0;
+      ex_mload_q <= 1'b0;
+      ex_write_q <= 1'b0;
+      ex_last_q <= 1'b0;
+      ex_rob_q <= {RGV_ROB_W{1'b0}};
+      ex_op_q <= 6'd0;
+      ex_sew_q <= RGV_SEW_8;
+      ex_vv_q <= 1'b0;
+      ex_wide_vs2_q <= 1'b0;
+      ex_half_q <= 1'b0;
+      ex_vxrm_q <= RGV_VXRM_RNU;
+      ex_masked_q <= 1'b0;
+      ex_scalar_q <= {RGV_XLEN{1'b0}};
+      ex_pos_q <= {QUAD_W{1'b0}};
+      ex_body_q <= {ELEMS_W{1'b0}};
+    end else begin
+      ex_valid_q <= rd_valid_q;
+      if (rd_valid_q) begin
+        ex_mload_q <= rd_mload_q;
+        ex_write_q <= rd_write_q;
+        ex_last_q <= rd_last_q;
+        ex_rob_q <= rd_rob_q;
+        ex_op_q <= rd_op_q;
+        ex_sew_q <= rd_sew_q;
+        ex_vv_q <= rd_vv_q;
+        ex_wide_vs2_q <= rd_wide_vs2_q;
+        ex_half_q <= rd_half_q;
+        ex_vxrm_q <= rd_vxrm_q;
+        ex_masked_q <= rd_masked_q;
+        ex_scalar_q <= rd_scalar_q;
+        ex_pos_q <= rd_pos_q;
+        ex_body_q <= rd_body_q;
+      end
+    end
+  end
+
+  wire [RGV_EG_W-1:0] ex_vs2 = ex_opd_i[RGV_SLOT_VS2*RGV_EG_W+:RGV_EG_W];
+  wire [RGV_EG_W-1:0] ex_vs1 = ex_opd_i[RGV_SLOT_VS1*RGV_EG_W+:RGV_EG_W];
+  wire [RGV_EG_W-1:0] unused_opd = ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W];
+
+  wire ex_widen = (ex_op_q == RGV_ALU_WADDU) || (ex_op_q == RGV_ALU_WADD) ||
+                  (ex_op_q == RGV_ALU_WSUBU) || (ex_op_q == RGV_ALU_WSUB);
+  wire ex_narrow = (ex_op_q == RGV_ALU_NSRL) || (ex_op_q == RGV_ALU_NSRA) ||
+                   (ex_op_q == RGV_ALU_NCLIPU) || (ex_op_q == RGV_ALU_NCLIP);
+  wire ex_cmp = ex_op_q[5];
+  wire ex_compute = ex_valid_q && !ex_mload_q;
+
+  // MASK BUFFER
+  reg [RGV_EG_W-1:0] mask_buf_q;
+  wire [RGV_EG_W+ELEMS_W-1:0] mask_pad = {{ELEMS_W{1'b0}}, mask_buf_q};
+  wire [ELEMS_W-1:0] mask_slice = mask_pad[{1'b0, ex_pos_q, 2'b00}+:ELEMS_W];
+  wire [ELEMS_W-1:0] ex_active = ex_body_q &
+      ((ex_masked_q && (ex_op_q != RGV_ALU_MERGE)) ? mask_slice : {ELEMS_W{1'b1}});
+
+  always @(posedge clk_i) begin
+    if (ex_valid_q && ex_mload_q) mask_buf_q <= ex_vs2;
+  end
+
+  // DATAPATH
+  wire [RGV_EG_W-1:0] dp_res;
+  wire [  HALF_W-1:0] dp_narrow;
+  wire [ ELEMS_W-1:0] dp_cmp;
+  wire [ ELEMS_W-1:0] dp_sat;
+
+  rgv_alu_dp u_dp (
+      .op_i      (ex_op_q),
+      .sew_i     (ex_sew_q),
+      .vv_i      (ex_vv_q),
+      .wide_vs2_i(ex_wide_vs2_q),
+      .half_i    (ex_half_q),
+      .vxrm_i    (ex_vxrm_q),
+      .sel_i     (ex_masked_q ? mask_slice : {ELEMS_W{1'b1}}),
+      .vs2_i     (ex_vs2),
+      .vs1_i     (ex_vs1),
+      .scalar_i  (ex_scalar_q),
+      .res_o     (dp_res),
+      .narrow_o  (dp_narrow),
+      .cmp_o     (dp_cmp),
+      .sat_o     (dp_sat)
+  );
+
+  wire ex_sat = |(dp_sat & ex_active);
+
+  // BYTE ENABLES
+  wire [1:0] ex_dst_sew = ex_widen ? ex_sew_q + 2'd1 : ex_sew_q;
+  reg [RGV_EG_W-1:0] ex_bmask;
+  integer b;
+  always @* begin
+    for (b = 0; b < RGV_EG_BYTES; b = b + 1) begin
+      case (ex_dst_sew)
+        RGV_SEW_8:  ex_bmask[8*b+:8] = {8{ex_active[b]}};
+        RGV_SEW_16: ex_bmask[8*b+:8] = {8{ex_active[b/2]}};
+        default:    ex_bmask[8*b+:8] = {8{ex_active[b/4]}};
+      endcase
+    end
+  end
+
+  // COMPARE COLLECTION
+  reg [RGV_EG_W-1:0] cmp_data_q;
+  reg [RGV_EG_W-1:0] cmp_en_q;
+  reg [RGV_EG_W-1:0] cmp_bits;
+  reg [RGV_EG_W-1:0] cmp_window;
+  integer i;
+  always @* begin
+    for (i = 0; i < RGV_EG_W; i = i + 1) begin
+      case (ex_sew_q)
+        RGV_SEW_8: begin
+          cmp_bits[i]   = dp_cmp[i%16] & ex_active[i%16];
+          cmp_window[i] = ex_active[i%16] && (i / 16 == {29'd0, ex_pos_q[4:2]});
+        end
+        RGV_SEW_16: begin
+          cmp_bits[i]   = dp_cmp[i%8] & ex_active[i%8];
+          cmp_window[i] = ex_active[i%8] && (i / 8 == {28'd0, ex_pos_q[4:1]});
+        end
+        default: begin
+          cmp_bits[i]   = dp_cmp[i%4] & ex_active[i%4];
+          cmp_window[i] = ex_active[i%4] && (i / 4 == {27'd0, ex_pos_q});
+        end
+      endcase
+    end
+  end
+
+  wire [RGV_EG_W-1:0] cmp_data_next = cmp_data_q | (cmp_bits & cmp_window);
+  wire [RGV_EG_W-1:0] cmp_en_next = cmp_en_q | cmp_window;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_data_q <= {RGV_EG_W{1'b0}};
+      cmp_en_q   <= {RGV_EG_W{1'b0}};
+    end else if (ex_compute && ex_cmp) begin
+      cmp_data_q <= ex_write_q ? {RGV_EG_W{1'b0}} : cmp_data_next;
+      cmp_en_q   <= ex_write_q ? {RGV_EG_W{1'b0}} : cmp_en_next;
+    end
+  end
+
+  // NARROWING COLLECTION
+  reg [HALF_W-1:0] nar_data_q;
+  reg [HALF_W-1:0] nar_en_q;
+  reg              nar_sat_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nar_data_q <= {HALF_W{1'b0}};
+      nar_en_q   <= {HALF_W{1'b0}};
+      nar_sat_q  <= 1'b0;
+    end else if (ex_compute && ex_narrow && !ex_half_q) begin
+      nar_data_q <= dp_narrow;
+      nar_en_q   <= ex_bmask[HALF_W-1:0];
+      nar_sat_q  <= ex_sat;
+    end
+  end
+
+  // WRITE-BACK STAGE
+  reg  [ RGV_EG_W-1:0] wb_data_q;
+  reg  [ RGV_EG_W-1:0] wb_bmask_q;
+  reg                  wb_sat_q;
+  reg                  wb_last_q;
+  reg  [RGV_ROB_W-1:0] wb_rob_q;
+  wire                 ex_wb = ex_compute && ex_write_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_bmask_q <= {RGV_EG_W{1'b0}};
+      wb_sat_q   <= 1'b0;
+      wb_last_q  <= 1'b0;
+      wb_rob_q   <= {RGV_ROB_W{1'b0}};
+    end else begin
+      wb_sat_q  <= 1'b0;
+      wb_last_q <= ex_wb && ex_last_q;
+      if (ex_wb) wb_rob_q <= ex_rob_q;
+      if (!ex_wb) wb_bmask_q <= {RGV_EG_W{1'b0}};
+      else if (ex_cmp) wb_bmask_q <= cmp_en_next;
+      else if (ex_narrow) begin
+        wb_bmask_q <= {ex_bmask[HALF_W-1:0], nar_en_q};
+        wb_sat_q   <= nar_sat_q | ex_sat;
+      end else begin
+        wb_bmask_q <= ex_bmask;
+        wb_sat_q   <= ex_sat;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (ex_wb) begin
+      if (ex_cmp) wb_data_q <= cmp_data_next;
+      else if (ex_narrow) wb_data_q <= {dp_narrow, nar_data_q};
+      else wb_data_q <= dp_res;
+    end
+  end
+
+  assign wb_data_o   = wb_data_q;
+  assign wb_bmask_o  = wb_bmask_q;
+  assign sat_valid_o = wb_sat_q;
+  assign sat_rob_o   = wb_rob_q;
+
+  // COMPLETION
+  // An instruction with nothing to write completes in the cycle after dispatch,
+  // unless the previous instruction's last write-back takes that cycle: it then
+  // completes one cycle later.
+  reg                 cpl_defer_q;
+  reg [RGV_ROB_W-1:0] cpl_defer_rob_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_defer_q <= 1'b0;
+      cpl_defer_rob_q <= {RGV_ROB_W{1'b0}};
+    end else begin
+      cpl_defer_q <= wb_last_q && seq_zero_q;
+      cpl_defer_rob_q <= seq_rob_q;
+    end
+  end
+
+  assign cpl_valid_o = wb_last_q || cpl_defer_q || seq_zero_q;
+  assign cpl_rob_o   = wb_last_q ? wb_rob_q : (cpl_defer_q ? cpl_defer_rob_q : seq_rob_q);
+
+endmodule
