@@ -1,0 +1,587 @@
+"""Unit test of the multiply unit against a reference model of the RVV 1.0 multiply instructions."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+# CONSTANTS OF THE DISPATCH BUS AND REGISTER FILE
+VLEN_BYTES = 64
+EG_BYTES = 16
+NREG = 32
+NEG = 128
+LAT = 5
+EG_MASK = (1 << 128) - 1
+
+MUL, MULH, MULHU, MULHSU, WMUL, WMULU, WMULSU, MACC, NMSAC, SMUL = range(10)
+OP_NAMES = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vwmul", "vwmulu", "vwmulsu", "vmacc", "vnmsac", "vsmul"]
+WIDENING = (WMUL, WMULU, WMULSU)
+ACCUMULATE = (MACC, NMSAC)
+ALL_OPS = list(range(10))
+
+OPND_VV, OPND_VX = 0, 1
+SEW_CODE = {8: 0, 16: 1, 32: 2}
+LMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
+CHK_VS2, CHK_VS1, CHK_VD, CHK_V0 = 0, 1, 2, 3
+RNU, RNE, RDN, ROD = 0, 1, 2, 3
+
+
+# REFERENCE MODEL
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def round_increment(v, d, vxrm):
+    """Rounding increment of roundoff_signed(v, d), RVV 1.0 fixed-point rounding mode."""
+    bit = lambda k: (v >> k) & 1
+    below = v & ((1 << d) - 1)
+    if vxrm == RNU:
+        return bit(d - 1)
+    if vxrm == RNE:
+        return bit(d - 1) & int((v & ((1 << (d - 1)) - 1)) != 0 or bit(d) == 1)
+    if vxrm == RDN:
+        return 0
+    return int(bit(d) == 0 and below != 0)
+
+
+class VRegs:
+    """The architectural register file as bytes, with element access by EEW."""
+
+    def __init__(self, data=None):
+        self.data = bytearray(data) if data is not None else bytearray(NREG * VLEN_BYTES)
+
+    def copy(self):
+        return VRegs(self.data)
+
+    def get(self, reg, index, eew):
+        nbytes = eew // 8
+        offset = reg * VLEN_BYTES + index * nbytes
+        return int.from_bytes(self.data[offset:offset + nbytes], "little")
+
+    def put(self, reg, index, eew, value):
+        nbytes = eew // 8
+        offset = reg * VLEN_BYTES + index * nbytes
+        self.data[offset:offset + nbytes] = (value & ((1 << eew) - 1)).to_bytes(nbytes, "little")
+
+    def mask_bit(self, index):
+        return (self.data[index // 8] >> (index % 8)) & 1
+
+    def eg(self, address):
+        return int.from_bytes(self.data[address * EG_BYTES:(address + 1) * EG_BYTES], "little")
+
+    def set_eg(self, address, value):
+        self.data[address * EG_BYTES:(address + 1) * EG_BYTES] = value.to_bytes(EG_BYTES, "little")
+
+
+def execute(ins, regs):
+    """Executes one instruction on a copy of regs. Returns the new registers and vxsat."""
+    sew = ins["sew"]
+    op = ins["op"]
+    deew = 2 * sew if op in WIDENING else sew
+    out = regs.copy()
+    saturated = False
+    results = []
+    for i in range(ins["vstart"], ins["vl"]):
+        if ins["masked"] and not regs.mask_bit(i):
+            continue
+        a = regs.get(ins["vs2"], i, sew)
+        if ins["opnd"] == OPND_VV:
+            b = regs.get(ins["vs1"], i, sew)
+        else:
+            b = ins["scalar"] & ((1 << sew) - 1)
+        sa, sb = to_signed(a, sew), to_signed(b, sew)
+        if op == MUL:
+            r = a * b
+        elif op == MULH:
+            r = (sa * sb) >> sew
+        elif op == MULHU:
+            r = (a * b) >> sew
+        elif op == MULHSU:
+            r = (sa * b) >> sew
+        elif op == WMUL:
+            r = sa * sb
+        elif op == WMULU:
+            r = a * b
+        elif op == WMULSU:
+            r = sa * b
+        elif op == MACC:
+            r = a * b + regs.get(ins["vd"], i, sew)
+        elif op == NMSAC:
+            r = -(a * b) + regs.get(ins["vd"], i, sew)
+        else:
+            v = sa * sb
+            r = (v >> (sew - 1)) + round_increment(v, sew - 1, ins["vxrm"])
+            high, low = (1 << (sew - 1)) - 1, -(1 << (sew - 1))
+            if r > high:
+                r, saturated = high, True
+            elif r < low:
+                r, saturated = low, True
+        results.append((i, r))
+    for i, r in results:
+        out.put(ins["vd"], i, deew, r)
+    return out, saturated
+
+
+def expected_uops(ins):
+    """Micro-op sequence the unit requests, as the microarchitecture describes it."""
+    sew = ins["sew"]
+    wide = ins["op"] in WIDENING
+    deew = 2 * sew if wide else sew
+    per_eg = 128 // deew
+    uops = []
+    if ins["vl"] == 0 or ins["vstart"] >= ins["vl"]:
+        return uops
+    loaded = None
+    chk = ins["chk"]
+    for d in range(ins["vstart"] // per_eg, (ins["vl"] - 1) // per_eg + 1):
+        mask_eg = d * per_eg // 128
+        if ins["masked"] and mask_eg != loaded:
+            uops.append({"rd_en": 1, "addr": [mask_eg, None, None], "chk": (chk >> CHK_V0) & 1, "wr_en": 0})
+            loaded = mask_eg
+        src = d // 2 if wide else d
+        vv = ins["opnd"] == OPND_VV
+        acc = ins["op"] in ACCUMULATE
+        rd_en = 1 | (int(vv) << 1) | (int(acc) << 2)
+        addr = [ins["vs2"] * 4 + src, ins["vs1"] * 4 + src if vv else None, ins["vd"] * 4 + d if acc else None]
+        slot_chk = ((chk >> CHK_VS2) & 1) | (((chk >> CHK_VS1) & 1) << 1) | (((chk >> CHK_VD) & 1) << 2)
+        uops.append({"rd_en": rd_en, "addr": addr, "chk": slot_chk & rd_en, "wr_en": 1, "wr_addr": ins["vd"] * 4 + d})
+    return uops
+
+
+# STIMULUS
+def vlmax(sew, lmul):
+    return lmul * VLEN_BYTES * 8 // sew
+
+
+def groups(size, exclude_v0=False):
+    return [r for r in range(0, NREG, size) if not (exclude_v0 and r == 0)]
+
+
+def overlaps(a, a_size, b, b_size):
+    return a < b + b_size and b < a + a_size
+
+
+def make_instr(rng, op, sew, lmul, opnd=None, masked=None, vl=None, vstart=None, vxrm=None, vd=None):
+    wide = op in WIDENING
+    dsize = 2 * lmul if wide else lmul
+    if opnd is None:
+        opnd = rng.choice([OPND_VV, OPND_VX])
+    if masked is None:
+        masked = rng.random() < 0.4
+    if vl is None:
+        vl = rng.choice([vlmax(sew, lmul), rng.randint(1, vlmax(sew, lmul)), rng.randint(0, vlmax(sew, lmul))])
+    if vstart is None:
+        vstart = 0 if rng.random() < 0.7 else rng.randint(0, min(511, vlmax(sew, lmul)))
+    if vxrm is None:
+        vxrm = rng.randint(0, 3)
+    for _ in range(100):
+        vd_pick = vd if vd is not None else rng.choice(groups(dsize, exclude_v0=True))
+        vs2 = rng.choice(groups(lmul))
+        vs1 = rng.choice(groups(lmul))
+        if wide and (overlaps(vd_pick, dsize, vs2, lmul) or (opnd == OPND_VV and overlaps(vd_pick, dsize, vs1, lmul))):
+            continue
+        break
+    else:
+        raise ValueError("no legal register choice")
+    chk = rng.randint(0, 15) & ~(1 << CHK_VD)
+    return {
+        "op": op, "sew": sew, "lmul": lmul, "opnd": opnd, "masked": masked, "vl": vl, "vstart": vstart,
+        "vxrm": vxrm, "vd": vd_pick, "vs1": vs1, "vs2": vs2, "scalar": rng.getrandbits(32),
+        "chk": chk, "prod": rng.getrandbits(5), "wide_vs2": 0,
+    }
+
+
+def random_op_config(rng):
+    op = rng.choice(ALL_OPS)
+    if op in WIDENING:
+        sew = rng.choice([8, 16])
+        lmul = rng.choice([1, 2, 4])
+    else:
+        sew = rng.choice([8, 16, 32])
+        lmul = rng.choice([1, 2, 4, 8])
+    return op, sew, lmul
+
+
+def fill_registers(rng, regs, extremes=0.2):
+    for r in range(NREG * VLEN_BYTES // 4):
+        roll = rng.random()
+        if roll < extremes:
+            word = rng.choice([0x80808080, 0x80008000, 0x80000000, 0x7F7F7F7F, 0x7FFF7FFF, 0x7FFFFFFF,
+                               0xFFFFFFFF, 0x00000000, 0x01010101, 0xC0C0C0C0])
+        else:
+            word = rng.getrandbits(32)
+        regs.data[4 * r:4 * r + 4] = word.to_bytes(4, "little")
+
+
+# CYCLE ENGINE
+class MulBench:
+    """Drives the dispatch bus, grants micro-ops with random stalls, serves operands from a register array
+    and merges write-backs, checking every grant and completion against the reference model."""
+
+    def __init__(self, dut, rng, grant_rate=0.7, dispatch_rate=0.8, cycle_limit=200000):
+        self.dut = dut
+        self.rng = rng
+        self.grant_rate = grant_rate
+        self.dispatch_rate = dispatch_rate
+        self.cycle_limit = cycle_limit
+        self.array = VRegs()
+        self.model = VRegs()
+        self.cycle = 0
+        self.reservations = []  # (write cycle, EG address)
+        self.grants = {}  # grant cycle -> micro-op record
+        self.reads = {}  # grant cycle -> operand values
+        self.outstanding = []
+        self.current = None
+        self.next_rob = 0
+        self.prev_req = None
+        self.completed = []
+        self.uop_grant_cycles = []
+
+    def load(self, regs):
+        self.array = regs.copy()
+        self.model = regs.copy()
+
+    def val(self, name):
+        return int(getattr(self.dut, name).value)
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        dut.rst_ni.value = 0
+        self.drive_idle_dispatch()
+        dut.gr_gnt_i.value = 0
+        dut.ex_opd_i.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.checker_failures = int(dut.u_mul_chk.failures.value)
+
+    def drive_idle_dispatch(self):
+        dut = self.dut
+        rng = self.rng
+        dut.ds_valid_i.value = 0
+        dut.ds_op_i.value = rng.getrandbits(6)
+        dut.ds_masked_i.value = rng.getrandbits(1)
+        dut.ds_opnd_i.value = rng.getrandbits(2)
+        dut.ds_wide_vs2_i.value = rng.getrandbits(1)
+        dut.ds_vd_i.value = rng.getrandbits(5)
+        dut.ds_vs1_i.value = rng.getrandbits(5)
+        dut.ds_vs2_i.value = rng.getrandbits(5)
+        dut.ds_scalar_i.value = rng.getrandbits(32)
+        dut.ds_sew_i.value = rng.getrandbits(2)
+        dut.ds_lmul_i.value = rng.getrandbits(2)
+        dut.ds_vl_i.value = rng.getrandbits(10)
+        dut.ds_vstart_i.value = rng.getrandbits(9)
+        dut.ds_vxrm_i.value = rng.getrandbits(2)
+        dut.ds_rob_i.value = rng.getrandbits(3)
+        dut.ds_chk_i.value = rng.getrandbits(4)
+        dut.ds_prod_i.value = rng.getrandbits(5)
+
+    def drive_dispatch(self, ins):
+        dut = self.dut
+        dut.ds_valid_i.value = 1
+        dut.ds_op_i.value = ins["op"]
+        dut.ds_masked_i.value = int(ins["masked"])
+        dut.ds_opnd_i.value = ins["opnd"]
+        dut.ds_wide_vs2_i.value = ins["wide_vs2"]
+        dut.ds_vd_i.value = ins["vd"]
+        dut.ds_vs1_i.value = ins["vs1"]
+        dut.ds_vs2_i.value = ins["vs2"]
+        dut.ds_scalar_i.value = ins["scalar"]
+        dut.ds_sew_i.value = SEW_CODE[ins["sew"]]
+        dut.ds_lmul_i.value = LMUL_CODE[ins["lmul"]]
+        dut.ds_vl_i.value = ins["vl"]
+        dut.ds_vstart_i.value = ins["vstart"]
+        dut.ds_vxrm_i.value = ins["vxrm"]
+        dut.ds_rob_i.value = ins["rob"]
+        dut.ds_chk_i.value = ins["chk"]
+        dut.ds_prod_i.value = ins["prod"]
+
+    def name(self, ins):
+        form = "vv" if ins["opnd"] == OPND_VV else "vx"
+        return (f"{OP_NAMES[ins['op']]}.{form} v{ins['vd']},v{ins['vs2']},v{ins['vs1']} sew{ins['sew']} "
+                f"lmul{ins['lmul']} vl{ins['vl']} vstart{ins['vstart']} vm{int(not ins['masked'])} "
+                f"vxrm{ins['vxrm']} rob{ins['rob']}")
+
+    async def run(self, program):
+        """Runs a list of instructions to completion."""
+        dut = self.dut
+        pending = list(program)
+        idle_after = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            n = self.cycle
+            assert n < self.cycle_limit, "cycle watchdog: the unit stopped making progress"
+            self.read_stage(n)
+            self.write_back(n)
+            self.completion(n)
+            self.drive_operands(n)
+            self.grant(n)
+            busy = self.val("ex_busy_o")
+            if pending and not busy and self.rng.random() < self.dispatch_rate:
+                self.dispatch(pending.pop(0), n)
+            else:
+                self.drive_idle_dispatch()
+            if not pending and not self.outstanding:
+                idle_after += 1
+                if idle_after > LAT + 3:
+                    break
+        assert self.val("gr_req_o") == 0
+        assert self.val("ex_busy_o") == 0
+        failures = int(dut.u_mul_chk.failures.value) - self.checker_failures
+        assert failures == 0, f"the bound checker reported {failures} failed properties"
+
+    def dispatch(self, ins, n):
+        ins = dict(ins)
+        ins["rob"] = self.next_rob
+        self.next_rob = (self.next_rob + 1) % 8
+        after, saturated = execute(ins, self.model)
+        self.model = after
+        entry = {
+            "ins": ins, "regs": after.copy(), "sat": saturated, "uops": expected_uops(ins),
+            "dispatch": n, "sat_seen": False, "older": len(self.outstanding), "granted": 0,
+        }
+        self.outstanding.append(entry)
+        self.current = entry
+        self.drive_dispatch(ins)
+
+    def read_stage(self, n):
+        record = self.grants.get(n - 1)
+        if record is None:
+            return
+        values = []
+        for slot in range(3):
+            if (record["rd_en"] >> slot) & 1:
+                values.append(self.array.eg(record["addr"][slot]))
+            else:
+                values.append(None)
+        self.reads[n - 1] = values
+
+    def write_back(self, n):
+        record = self.grants.pop(n - LAT, None)
+        sat_valid = self.val("sat_valid_o")
+        if record is None or not record["wr_en"]:
+            assert not sat_valid, f"cycle {n}: saturation report without a write-back"
+            return
+        data = self.val("wb_data_o")
+        bmask = self.val("wb_bmask_o")
+        old = self.array.eg(record["wr_addr"])
+        self.array.set_eg(record["wr_addr"], (old & ~bmask & EG_MASK) | (data & bmask))
+        self.reservations = [r for r in self.reservations if r[0] > n]
+        if sat_valid:
+            assert self.val("sat_rob_o") == record["rob"], f"cycle {n}: saturation report names the wrong ROB entry"
+            record["entry"]["sat_seen"] = True
+
+    def completion(self, n):
+        if not self.val("cpl_valid_o"):
+            return
+        assert self.outstanding, f"cycle {n}: completion with nothing outstanding"
+        entry = self.outstanding.pop(0)
+        ins = entry["ins"]
+        assert self.val("cpl_rob_o") == ins["rob"], f"cycle {n}: completion of ROB {self.val('cpl_rob_o')}, expected {ins['rob']}"
+        assert entry["granted"] == len(entry["uops"]), f"{self.name(ins)}: completed after {entry['granted']} of {len(entry['uops'])} micro-ops"
+        assert not any(g["entry"] is entry for g in self.grants.values() if g["wr_en"]), f"{self.name(ins)}: completed before its last write-back"
+        if not entry["uops"]:
+            latency = n - entry["dispatch"]
+            limit = 1 if entry["older"] == 0 else LAT + 1
+            assert 1 <= latency <= limit, f"{self.name(ins)}: no-work completion {latency} cycles after dispatch"
+        if self.array.data != entry["regs"].data:
+            for address in range(NEG):
+                got, want = self.array.eg(address), entry["regs"].eg(address)
+                if got != want:
+                    raise AssertionError(f"{self.name(ins)}: v{address // 4} EG {address % 4} is {got:032x}, expected {want:032x}")
+        assert entry["sat_seen"] == entry["sat"], f"{self.name(ins)}: vxsat report {entry['sat_seen']}, expected {entry['sat']}"
+        self.completed.append(entry)
+
+    def drive_operands(self, n):
+        values = self.reads.pop(n - 2, None)
+        word = 0
+        for slot in range(3):
+            value = values[slot] if values is not None and values[slot] is not None else self.rng.getrandbits(128)
+            word |= value << (128 * slot)
+        self.dut.ex_opd_i.value = word
+
+    def grant(self, n):
+        dut = self.dut
+        if not self.val("gr_req_o"):
+            assert self.prev_req is None, f"cycle {n}: request dropped before its grant"
+            dut.gr_gnt_i.value = 0
+            return
+        fields = {
+            "rd_en": self.val("gr_rd_en_o"),
+            "addr": [(self.val("gr_rd_addr_o") >> (7 * s)) & 0x7F for s in range(3)],
+            "chk": self.val("gr_rd_chk_o"),
+            "wr_en": self.val("gr_wr_en_o"),
+            "wr_addr": self.val("gr_wr_addr_o"),
+            "rob": self.val("gr_rob_o"),
+            "prod": self.val("gr_prod_o"),
+        }
+        if self.prev_req is not None:
+            assert fields == self.prev_req, f"cycle {n}: request changed before its grant"
+        entry = self.current
+        ins = entry["ins"]
+        assert entry["granted"] < len(entry["uops"]), f"{self.name(ins)}: more micro-ops than destination element groups"
+        want = entry["uops"][entry["granted"]]
+        label = f"{self.name(ins)} micro-op {entry['granted']}"
+        assert fields["rd_en"] == want["rd_en"], f"{label}: reads {fields['rd_en']:03b}, expected {want['rd_en']:03b}"
+        for slot in range(3):
+            if want["addr"][slot] is not None:
+                assert fields["addr"][slot] == want["addr"][slot], f"{label}: slot {slot} reads EG {fields['addr'][slot]}, expected {want['addr'][slot]}"
+        assert fields["chk"] == want["chk"], f"{label}: checks {fields['chk']:03b}, expected {want['chk']:03b}"
+        assert fields["wr_en"] == want["wr_en"], f"{label}: write enable {fields['wr_en']}"
+        if want["wr_en"]:
+            assert fields["wr_addr"] == want["wr_addr"], f"{label}: writes EG {fields['wr_addr']}, expected {want['wr_addr']}"
+        assert fields["rob"] == ins["rob"] and fields["prod"] == ins["prod"], f"{label}: wrong ROB index or producers"
+        # in-pipeline rule: no read of an EG with a granted write still ahead
+        ready = all(
+            not ((fields["rd_en"] >> s) & 1) or not any(c > n and a == fields["addr"][s] for c, a in self.reservations)
+            for s in range(3)
+        )
+        if ready and self.rng.random() < self.grant_rate:
+            dut.gr_gnt_i.value = 1
+            record = dict(fields)
+            record["entry"] = entry
+            self.grants[n] = record
+            entry["granted"] += 1
+            self.uop_grant_cycles.append(n)
+            if fields["wr_en"]:
+                self.reservations.append((n + LAT, fields["wr_addr"]))
+            self.prev_req = None
+        else:
+            dut.gr_gnt_i.value = 0
+            self.prev_req = fields
+
+
+async def start(dut, seed, **options):
+    rng = random.Random(seed)
+    bench = MulBench(dut, rng, **options)
+    await bench.reset()
+    regs = VRegs()
+    fill_registers(rng, regs)
+    bench.load(regs)
+    return bench, rng
+
+
+# TESTS
+@cocotb.test()
+async def test_each_operation(dut):
+    """Every operation at every SEW, .vv and .vx, masked and unmasked, random LMUL and vl."""
+    bench, rng = await start(dut, 1)
+    program = []
+    for op in ALL_OPS:
+        for sew in ([8, 16] if op in WIDENING else [8, 16, 32]):
+            for opnd in (OPND_VV, OPND_VX):
+                for masked in (False, True):
+                    lmul = rng.choice([1, 2, 4] if op in WIDENING else [1, 2, 4, 8])
+                    program.append(make_instr(rng, op, sew, lmul, opnd=opnd, masked=masked, vstart=0))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+
+
+@cocotb.test()
+async def test_lmul_and_widening(dut):
+    """Every LMUL at full vl, widening at SEW 8 and 16 with LMUL 1 to 4."""
+    bench, rng = await start(dut, 2)
+    program = []
+    for op in ALL_OPS:
+        for sew in ([8, 16] if op in WIDENING else [8, 16, 32]):
+            for lmul in ([1, 2, 4] if op in WIDENING else [1, 2, 4, 8]):
+                program.append(make_instr(rng, op, sew, lmul, vl=vlmax(sew, lmul), vstart=0))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+
+
+@cocotb.test()
+async def test_vl_vstart_edges(dut):
+    """vl 0, vstart at or above vl, vstart and vl on and beside element group and mask group edges."""
+    bench, rng = await start(dut, 3)
+    program = []
+    for op in (MUL, WMUL, MACC, SMUL):
+        for sew in ([8, 16] if op in WIDENING else [8, 16, 32]):
+            lmul = 4 if op in WIDENING else 8
+            top = vlmax(sew, lmul)
+            per_eg = 128 // (2 * sew if op in WIDENING else sew)
+            cases = [(0, 0), (0, 5), (1, 0), (top, top - 1), (top, 0), (7, 7), (7, 9),
+                     (per_eg, per_eg - 1), (per_eg + 1, per_eg), (2 * per_eg - 1, per_eg - 1),
+                     (min(top, 129), 127), (min(top, 256), 128), (top, min(511, top)), (3, 500)]
+            for vl, vstart in cases:
+                program.append(make_instr(rng, op, sew, lmul, vl=vl, vstart=vstart, masked=rng.random() < 0.5))
+    # no-work instructions behind work still in the pipeline
+    for _ in range(10):
+        op, sew, lmul = random_op_config(rng)
+        program.append(make_instr(rng, op, sew, lmul, vstart=0))
+        program.append(make_instr(rng, op, sew, lmul, vl=0, vstart=0))
+        program.append(make_instr(rng, op, sew, lmul, vl=3, vstart=4))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+
+
+@cocotb.test()
+async def test_vsmul_rounding(dut):
+    """vsmul in every rounding mode and SEW on operands near the limits, with the vxsat reports."""
+    bench, rng = await start(dut, 4)
+    regs = VRegs()
+    fill_registers(rng, regs, extremes=0.6)
+    bench.load(regs)
+    program = []
+    for vxrm in (RNU, RNE, RDN, ROD):
+        for sew in (8, 16, 32):
+            for opnd in (OPND_VV, OPND_VX):
+                for masked in (False, True):
+                    ins = make_instr(rng, SMUL, sew, rng.choice([1, 2, 4, 8]), opnd=opnd, masked=masked, vxrm=vxrm, vstart=0)
+                    if opnd == OPND_VX:
+                        ins["scalar"] = rng.choice([0x80808080, 0x80008000, 0x80000000, 0x7FFFFFFF, rng.getrandbits(32)])
+                    program.append(ins)
+    # one lone saturating element, masked and unmasked
+    for sew in (8, 16, 32):
+        for masked in (False, True):
+            ins = make_instr(rng, SMUL, sew, 1, opnd=OPND_VX, masked=masked, vl=vlmax(sew, 1), vstart=0)
+            ins["scalar"] = 1 << (sew - 1)
+            program.append(ins)
+    await bench.run(program)
+    saturated = sum(1 for e in bench.completed if e["sat"])
+    assert 0 < saturated < len(program), f"stimulus gave {saturated} saturating vsmul of {len(program)}"
+
+
+@cocotb.test()
+async def test_macc_chain(dut):
+    """vmacc and vnmsac into v8 repeated back to back, each reading the previous result."""
+    bench, rng = await start(dut, 5, dispatch_rate=1.0, grant_rate=0.9)
+    program = []
+    for sew in (8, 16, 32):
+        for lmul in (1, 2, 8):
+            for step in range(6):
+                op = MACC if step % 3 else NMSAC
+                program.append(make_instr(rng, op, sew, lmul, vd=8, vl=vlmax(sew, lmul), vstart=0, masked=step == 4))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random operations, SEW, LMUL, forms, masks, vl and vstart with random grant stalls."""
+    bench, rng = await start(dut, 6, grant_rate=0.6, dispatch_rate=0.7)
+    program = []
+    for _ in range(250):
+        op, sew, lmul = random_op_config(rng)
+        program.append(make_instr(rng, op, sew, lmul))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """With every request granted, micro-ops of one instruction are granted on consecutive cycles."""
+    bench, rng = await start(dut, 7, grant_rate=1.0, dispatch_rate=1.0)
+    program = [make_instr(rng, MUL, 8, 8, vl=512, vstart=0, masked=False, vd=8),
+               make_instr(rng, MULHU, 32, 8, vl=128, vstart=0, masked=True, vd=16)]
+    await bench.run(program)
+    cycles = bench.uop_grant_cycles
+    first = cycles[:32]
+    assert first == list(range(first[0], first[0] + 32)), f"grants of the first instruction on cycles {first}"
+    second = cycles[32:]
+    assert len(second) == 33 and second == list(range(second[0], second[0] + 33)), f"grants of the second instruction on cycles {second}"

@@ -1,0 +1,3 @@
++incdir+.
+rgv_mul_dp.v
+rgv_mul.v

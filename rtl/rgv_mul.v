@@ -1,0 +1,597 @@
+// Raglan-VPU multiply unit: sequencer, pipeline control, mask buffer and write-back registers.
+module rgv_mul (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // dispatch
+    input  wire        ds_valid_i,
+    output wire        ex_busy_o,
+    input  wire [ 5:0] ds_op_i,
+    input  wire        ds_masked_i,
+    input  wire [ 1:0] ds_opnd_i,
+    input  wire        ds_wide_vs2_i,
+    input  wire [ 4:0] ds_vd_i,
+    input  wire [ 4:0] ds_vs1_i,
+    input  wire [ 4:0] ds_vs2_i,
+    input  wire [31:0] ds_scalar_i,
+    input  wire [ 1:0] ds_sew_i,
+    input  wire [ 1:0] ds_lmul_i,
+    input  wire [ 9:0] ds_vl_i,
+    input  wire [ 8:0] ds_vstart_i,
+    input  wire [ 1:0] ds_vxrm_i,
+    input  wire [ 2:0] ds_rob_i,
+    input  wire [ 3:0] ds_chk_i,
+    input  wire [ 4:0] ds_prod_i,
+
+    // micro-op request
+    output wire        gr_req_o,
+    output wire [ 2:0] gr_rd_en_o,
+    output wire [20:0] gr_rd_addr_o,
+    output wire [ 2:0] gr_rd_chk_o,
+    output wire        gr_wr_en_o,
+    output wire [ 6:0] gr_wr_addr_o,
+    output wire [ 2:0] gr_rob_o,
+    output wire [ 4:0] gr_prod_o,
+    input  wire        gr_gnt_i,
+
+    // operands and write-back
+    input  wire [383:0] ex_opd_i,
+    output wire [127:0] wb_data_o,
+    output wire [127:0] wb_bmask_o,
+    output wire         sat_valid_o,
+    output wire [  2:0] sat_rob_o,
+    output wire         cpl_valid_o,
+    output wire [  2:0] cpl_rob_o
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer EG_W = RGV_EG_W;
+  localparam integer EG_BYTES = RGV_EG_BYTES;
+  localparam integer EGA_W = RGV_EGA_W;
+  localparam integer REG_W = RGV_REG_W;
+  localparam integer ROB_W = RGV_ROB_W;
+  localparam integer VL_W = RGV_VL_W;
+  localparam integer VSTART_W = RGV_VSTART_W;
+  localparam integer XLEN = RGV_XLEN;
+  localparam integer NU = RGV_NUNIT;
+  localparam integer GEG_W = 5;  // element group within an LMUL 8 group
+  localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
+  localparam integer MEG_W = 2;  // element group of v0
+
+  // The multiply unit has no .wv form and finds its element groups from vl, not LMUL.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ds_wide_vs2_i ^ (^ds_lmul_i);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DISPATCH DECODE
+  wire ds_wide = (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_WMULU) | (ds_op_i == RGV_MUL_WMULSU);
+  wire ds_acc = (ds_op_i == RGV_MUL_MACC) | (ds_op_i == RGV_MUL_NMSAC);
+  wire ds_a_signed = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_MULHSU) |
+      (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_WMULSU) | (ds_op_i == RGV_MUL_SMUL);
+  wire ds_b_signed = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_SMUL);
+  wire ds_high = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_MULHU) | (ds_op_i == RGV_MUL_MULHSU);
+  wire ds_vx = (ds_opnd_i == RGV_OPND_VX);
+  wire [1:0] ds_eew = ds_wide ? ds_sew_i + 2'd1 : ds_sew_i;
+  wire ds_work = (ds_vl_i != {VL_W{1'b0}}) & ({1'b0, ds_vstart_i} < ds_vl_i);
+  // The low bits of vl-1 pick an element inside the last element group.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VL_W-1:0] ds_vl_last = ds_vl_i - {{(VL_W - 1) {1'b0}}, 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [GEG_W-1:0] ds_first_eg;
+  reg [GEG_W-1:0] ds_last_eg;
+
+  // element groups of the body, by destination EEW
+  always @(*) begin
+    case (ds_eew)
+      RGV_SEW_8: begin
+        ds_first_eg = ds_vstart_i[8:4];
+        ds_last_eg  = ds_vl_last[8:4];
+      end
+      RGV_SEW_16: begin
+        ds_first_eg = ds_vstart_i[7:3];
+        ds_last_eg  = ds_vl_last[7:3];
+      end
+      default: begin
+        ds_first_eg = ds_vstart_i[6:2];
+        ds_last_eg  = ds_vl_last[6:2];
+      end
+    endcase
+  end
+
+  reg [XLEN-1:0] ds_scalar_rep;
+
+  always @(*) begin
+    case (ds_sew_i)
+      RGV_SEW_8: ds_scalar_rep = {4{ds_scalar_i[7:0]}};
+      RGV_SEW_16: ds_scalar_rep = {2{ds_scalar_i[15:0]}};
+      default: ds_scalar_rep = ds_scalar_i;
+    endcase
+  end
+
+  // INSTRUCTION REGISTERS
+  reg [   REG_W-1:0] ins_vd_q;
+  reg [   REG_W-1:0] ins_vs1_q;
+  reg [   REG_W-1:0] ins_vs2_q;
+  reg [    XLEN-1:0] ins_scalar_q;
+  reg [         1:0] ins_sew_q;
+  reg [         1:0] ins_eew_q;
+  reg [    VL_W-1:0] ins_vl_q;
+  reg [VSTART_W-1:0] ins_vstart_q;
+  reg [         1:0] ins_vxrm_q;
+  reg [   ROB_W-1:0] ins_rob_q;
+  reg [         3:0] ins_chk_q;
+  reg [      NU-1:0] ins_prod_q;
+  reg                ins_masked_q;
+  reg                ins_vx_q;
+  reg                ins_wide_q;
+  reg                ins_acc_q;
+  reg                ins_sub_q;
+  reg                ins_smul_q;
+  reg                ins_high_q;
+  reg                ins_a_signed_q;
+  reg                ins_b_signed_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_vd_q       <= {REG_W{1'b0}};
+      ins_vs1_q      <= {REG_W{1'b0}};
+      ins_vs2_q      <= {REG_W{1'b0}};
+      ins_scalar_q   <= {XLEN{1'b0}};
+      ins_sew_q      <= RGV_SEW_8;
+      ins_eew_q      <= RGV_SEW_8;
+      ins_vl_q       <= {VL_W{1'b0}};
+      ins_vstart_q   <= {VSTART_W{1'b0}};
+      ins_vxrm_q     <= RGV_VXRM_RNU;
+      ins_rob_q      <= {ROB_W{1'b0}};
+      ins_chk_q      <= 4'd0;
+      ins_prod_q     <= {NU{1'b0}};
+      ins_masked_q   <= 1'b0;
+      ins_vx_q       <= 1'b0;
+      ins_wide_q     <= 1'b0;
+      ins_acc_q      <= 1'b0;
+      ins_sub_q      <= 1'b0;
+      ins_smul_q     <= 1'b0;
+      ins_high_q     <= 1'b0;
+      ins_a_signed_q <= 1'b0;
+      ins_b_signed_q <= 1'b0;
+    end else if (ds_valid_i) begin
+      ins_vd_q       <= ds_vd_i;
+      ins_vs1_q      <= ds_vs1_i;
+      ins_vs2_q      <= ds_vs2_i;
+      ins_scalar_q   <= ds_scalar_rep;
+      ins_sew_q      <= ds_sew_i;
+      ins_eew_q      <= ds_eew;
+      ins_vl_q       <= ds_vl_i;
+      ins_vstart_q   <= ds_vstart_i;
+      ins_vxrm_q     <= ds_vxrm_i;
+      ins_rob_q      <= ds_rob_i;
+      ins_chk_q      <= ds_chk_i;
+      ins_prod_q     <= ds_prod_i;
+      ins_masked_q   <= ds_masked_i;
+      ins_vx_q       <= ds_vx;
+      ins_wide_q     <= ds_wide;
+      ins_acc_q      <= ds_acc;
+      ins_sub_q      <= (ds_op_i == RGV_MUL_NMSAC);
+      ins_smul_q     <= (ds_op_i == RGV_MUL_SMUL);
+      ins_high_q     <= ds_high;
+      ins_a_signed_q <= ds_a_signed;
+      ins_b_signed_q <= ds_b_signed;
+    end
+  end
+
+  // SEQUENCER
+  reg              busy_q;
+  reg              seq_active_q;
+  reg              seq_mload_q;  // next micro-op loads the mask buffer
+  reg  [GEG_W-1:0] seq_eg_q;
+  reg  [GEG_W-1:0] seq_last_eg_q;
+
+  wire             seq_gnt = seq_active_q & gr_gnt_i;
+  wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
+  wire [GEG_W-1:0] seq_next_eg = seq_eg_q + {{(GEG_W - 1) {1'b0}}, 1'b1};
+  reg              seq_next_mask_edge;
+
+  // a new v0 element group starts every 128 elements
+  always @(*) begin
+    case (ins_eew_q)
+      RGV_SEW_8: seq_next_mask_edge = (seq_next_eg[2:0] == 3'd0);
+      RGV_SEW_16: seq_next_mask_edge = (seq_next_eg[3:0] == 4'd0);
+      default: seq_next_mask_edge = 1'b0;
+    endcase
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= 1'b0;
+      seq_active_q  <= 1'b0;
+      seq_mload_q   <= 1'b0;
+      seq_eg_q      <= {GEG_W{1'b0}};
+      seq_last_eg_q <= {GEG_W{1'b0}};
+    end else if (ds_valid_i) begin
+      busy_q        <= 1'b1;
+      seq_active_q  <= ds_work;
+      seq_mload_q   <= ds_masked_i;
+      seq_eg_q      <= ds_first_eg;
+      seq_last_eg_q <= ds_last_eg;
+    end else begin
+      if (!seq_active_q) begin
+        busy_q <= 1'b0;
+      end else if (seq_gnt && seq_last_uop) begin
+        busy_q       <= 1'b0;
+        seq_active_q <= 1'b0;
+      end else if (seq_gnt && seq_mload_q) begin
+        seq_mload_q <= 1'b0;
+      end else if (seq_gnt) begin
+        seq_eg_q    <= seq_next_eg;
+        seq_mload_q <= ins_masked_q & seq_next_mask_edge;
+      end
+    end
+  end
+
+  assign ex_busy_o = busy_q;
+
+  // REQUEST
+  wire [ GEG_W-1:0] src_eg = ins_wide_q ? {1'b0, seq_eg_q[GEG_W-1:1]} : seq_eg_q;
+  wire [ EGA_W-1:0] vs2_addr = {ins_vs2_q, 2'b00} + {2'b00, src_eg};
+  wire [ EGA_W-1:0] vs1_addr = {ins_vs1_q, 2'b00} + {2'b00, src_eg};
+  wire [ EGA_W-1:0] vd_addr = {ins_vd_q, 2'b00} + {2'b00, seq_eg_q};
+  reg  [ MEG_W-1:0] mask_eg;
+  reg  [MOFF_W-1:0] mask_offset;
+
+  // v0 element group and 4-bit window offset of the current destination element group
+  always @(*) begin
+    case (ins_eew_q)
+      RGV_SEW_8: begin
+        mask_eg     = seq_eg_q[4:3];
+        mask_offset = {seq_eg_q[2:0], 2'b00};
+      end
+      RGV_SEW_16: begin
+        mask_eg     = {1'b0, seq_eg_q[4]};
+        mask_offset = {seq_eg_q[3:0], 1'b0};
+      end
+      default: begin
+        mask_eg     = 2'd0;
+        mask_offset = seq_eg_q;
+      end
+    endcase
+  end
+
+  wire [2:0] uop_rd_en = seq_mload_q ? 3'b001 : {ins_acc_q, ~ins_vx_q, 1'b1};
+  wire [2:0] uop_chk = seq_mload_q ? {2'b00, ins_chk_q[RGV_CHK_V0]} :
+      {ins_chk_q[RGV_CHK_VD], ins_chk_q[RGV_CHK_VS1], ins_chk_q[RGV_CHK_VS2]};
+  wire [EGA_W-1:0] slot0_addr = seq_mload_q ? {{(EGA_W - MEG_W) {1'b0}}, mask_eg} : vs2_addr;
+
+  assign gr_req_o     = seq_active_q;
+  assign gr_rd_en_o   = uop_rd_en;
+  assign gr_rd_addr_o = {vd_addr, vs1_addr, slot0_addr};
+  assign gr_rd_chk_o  = uop_chk & uop_rd_en;
+  assign gr_wr_en_o   = ~seq_mload_q;
+  assign gr_wr_addr_o = vd_addr;
+  assign gr_rob_o     = ins_rob_q;
+  assign gr_prod_o    = ins_prod_q;
+
+  // BODY ELEMENTS
+  // Per byte of the destination element group: the element lies in [vstart, vl).
+  wire [EG_BYTES-1:0] uop_body;
+
+  genvar body_byte;
+  generate
+    for (body_byte = 0; body_byte < EG_BYTES; body_byte = body_byte + 1) begin : g_body
+      localparam [3:0] BYTE = body_byte;
+      reg [VL_W-1:0] element_index;
+
+      always @(*) begin
+        case (ins_eew_q)
+          RGV_SEW_8: element_index = {1'b0, seq_eg_q, BYTE};
+          RGV_SEW_16: element_index = {2'b00, seq_eg_q, BYTE[3:1]};
+          default: element_index = {3'b000, seq_eg_q, BYTE[3:2]};
+        endcase
+      end
+
+      assign uop_body[body_byte] = (element_index >= {1'b0, ins_vstart_q}) & (element_index < ins_vl_q);
+    end
+  endgenerate
+
+  // RD STAGE
+  // An instruction with no body element still needs an in-order completion, so when
+  // older micro-ops are in flight it enters RD as a token that writes nothing.
+  wire                pipe_busy;
+  wire                ds_token = ds_valid_i & ~ds_work & pipe_busy;
+  wire                ds_early_cpl = ds_valid_i & ~ds_work & ~pipe_busy;
+
+  reg                 rd_valid_q;
+  reg                 rd_mload_q;
+  reg                 rd_wr_q;
+  reg                 rd_last_q;
+  reg  [   ROB_W-1:0] rd_rob_q;
+  reg  [EG_BYTES-1:0] rd_body_q;
+  reg  [  MOFF_W-1:0] rd_moff_q;
+  reg  [         1:0] rd_eew_q;
+  reg                 rd_masked_q;
+  reg  [    XLEN-1:0] rd_scalar_q;
+  reg                 rd_vx_q;
+  reg  [         1:0] rd_sew_q;
+  reg                 rd_wide_q;
+  reg                 rd_half_q;
+  reg                 rd_a_signed_q;
+  reg                 rd_b_signed_q;
+  reg                 rd_high_q;
+  reg                 rd_acc_q;
+  reg                 rd_sub_q;
+  reg                 rd_smul_q;
+  reg  [         1:0] rd_vxrm_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q    <= 1'b0;
+      rd_mload_q    <= 1'b0;
+      rd_wr_q       <= 1'b0;
+      rd_last_q     <= 1'b0;
+      rd_rob_q      <= {ROB_W{1'b0}};
+      rd_body_q     <= {EG_BYTES{1'b0}};
+      rd_moff_q     <= {MOFF_W{1'b0}};
+      rd_eew_q      <= RGV_SEW_8;
+      rd_masked_q   <= 1'b0;
+      rd_scalar_q   <= {XLEN{1'b0}};
+      rd_vx_q       <= 1'b0;
+      rd_sew_q      <= RGV_SEW_8;
+      rd_wide_q     <= 1'b0;
+      rd_half_q     <= 1'b0;
+      rd_a_signed_q <= 1'b0;
+      rd_b_signed_q <= 1'b0;
+      rd_high_q     <= 1'b0;
+      rd_acc_q      <= 1'b0;
+      rd_sub_q      <= 1'b0;
+      rd_smul_q     <= 1'b0;
+      rd_vxrm_q     <= RGV_VXRM_RNU;
+    end else if (seq_gnt) begin
+      rd_valid_q    <= 1'b1;
+      rd_mload_q    <= seq_mload_q;
+      rd_wr_q       <= ~seq_mload_q;
+      rd_last_q     <= seq_last_uop;
+      rd_rob_q      <= ins_rob_q;
+      rd_body_q     <= uop_body;
+      rd_moff_q     <= mask_offset;
+      rd_eew_q      <= ins_eew_q;
+      rd_masked_q   <= ins_masked_q;
+      rd_scalar_q   <= ins_scalar_q;
+      rd_vx_q       <= ins_vx_q;
+      rd_sew_q      <= ins_sew_q;
+      rd_wide_q     <= ins_wide_q;
+      rd_half_q     <= seq_eg_q[0];
+      rd_a_signed_q <= ins_a_signed_q;
+      rd_b_signed_q <= ins_b_signed_q;
+      rd_high_q     <= ins_high_q;
+      rd_acc_q      <= ins_acc_q;
+      rd_sub_q      <= ins_sub_q;
+      rd_smul_q     <= ins_smul_q;
+      rd_vxrm_q     <= ins_vxrm_q;
+    end else if (ds_token) begin
+      rd_valid_q <= 1'b1;
+      rd_mload_q <= 1'b0;
+      rd_wr_q    <= 1'b0;
+      rd_last_q  <= 1'b1;
+      rd_rob_q   <= ds_rob_i;
+    end else begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  // EX1 STAGE
+  reg                ex1_valid_q;
+  reg                ex1_mload_q;
+  reg                ex1_wr_q;
+  reg                ex1_last_q;
+  reg [   ROB_W-1:0] ex1_rob_q;
+  reg [EG_BYTES-1:0] ex1_body_q;
+  reg [  MOFF_W-1:0] ex1_moff_q;
+  reg [         1:0] ex1_eew_q;
+  reg                ex1_masked_q;
+  reg [    XLEN-1:0] ex1_scalar_q;
+  reg                ex1_vx_q;
+  reg [         1:0] ex1_sew_q;
+  reg                ex1_wide_q;
+  reg                ex1_half_q;
+  reg                ex1_a_signed_q;
+  reg                ex1_b_signed_q;
+  reg                ex1_high_q;
+  reg                ex1_acc_q;
+  reg                ex1_sub_q;
+  reg                ex1_smul_q;
+  reg [         1:0] ex1_vxrm_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex1_valid_q    <= 1'b0;
+      ex1_mload_q    <= 1'b0;
+      ex1_wr_q       <= 1'b0;
+      ex1_last_q     <= 1'b0;
+      ex1_rob_q      <= {ROB_W{1'b0}};
+      ex1_body_q     <= {EG_BYTES{1'b0}};
+      ex1_moff_q     <= {MOFF_W{1'b0}};
+      ex1_eew_q      <= RGV_SEW_8;
+      ex1_masked_q   <= 1'b0;
+      ex1_scalar_q   <= {XLEN{1'b0}};
+      ex1_vx_q       <= 1'b0;
+      ex1_sew_q      <= RGV_SEW_8;
+      ex1_wide_q     <= 1'b0;
+      ex1_half_q     <= 1'b0;
+      ex1_a_signed_q <= 1'b0;
+      ex1_b_signed_q <= 1'b0;
+      ex1_high_q     <= 1'b0;
+      ex1_acc_q      <= 1'b0;
+      ex1_sub_q      <= 1'b0;
+      ex1_smul_q     <= 1'b0;
+      ex1_vxrm_q     <= RGV_VXRM_RNU;
+    end else begin
+      ex1_valid_q    <= rd_valid_q;
+      ex1_mload_q    <= rd_valid_q & rd_mload_q;
+      ex1_wr_q       <= rd_valid_q & rd_wr_q;
+      ex1_last_q     <= rd_valid_q & rd_last_q;
+      ex1_rob_q      <= rd_rob_q;
+      ex1_body_q     <= rd_body_q;
+      ex1_moff_q     <= rd_moff_q;
+      ex1_eew_q      <= rd_eew_q;
+      ex1_masked_q   <= rd_masked_q;
+      ex1_scalar_q   <= rd_scalar_q;
+      ex1_vx_q       <= rd_vx_q;
+      ex1_sew_q      <= rd_sew_q;
+      ex1_wide_q     <= rd_wide_q;
+      ex1_half_q     <= rd_half_q;
+      ex1_a_signed_q <= rd_a_signed_q;
+      ex1_b_signed_q <= rd_b_signed_q;
+      ex1_high_q     <= rd_high_q;
+      ex1_acc_q      <= rd_acc_q;
+      ex1_sub_q      <= rd_sub_q;
+      ex1_smul_q     <= rd_smul_q;
+      ex1_vxrm_q     <= rd_vxrm_q;
+    end
+  end
+
+  wire [EG_W-1:0] ex1_vs2 = ex_opd_i[RGV_SLOT_VS2*EG_W+:EG_W];
+  wire [EG_W-1:0] ex1_vs1 = ex_opd_i[RGV_SLOT_VS1*EG_W+:EG_W];
+  wire [EG_W-1:0] ex1_vd = ex_opd_i[RGV_SLOT_VD*EG_W+:EG_W];
+
+  // MASK BUFFER
+  // Loaded at EX1 of the mask load. A micro-op granted later takes its mask bits in its
+  // own EX1, so older micro-ops have already taken theirs from the previous v0 group.
+  reg  [EG_W-1:0] mask_q;
+
+  always @(posedge clk_i) begin
+    if (ex1_mload_q) begin
+      mask_q <= ex1_vs2;
+    end
+  end
+
+  wire [EG_W+EG_BYTES-1:0] mask_padded = {{EG_BYTES{1'b0}}, mask_q};
+  wire [EG_BYTES-1:0] mask_window = mask_padded[{1'b0, ex1_moff_q, 2'b00}+:EG_BYTES];
+  reg [EG_BYTES-1:0] mask_bytes;
+  integer mask_byte;
+
+  always @(*) begin
+    for (mask_byte = 0; mask_byte < EG_BYTES; mask_byte = mask_byte + 1) begin
+      case (ex1_eew_q)
+        RGV_SEW_8: mask_bytes[mask_byte] = mask_window[mask_byte];
+        RGV_SEW_16: mask_bytes[mask_byte] = mask_window[mask_byte>>1];
+        default: mask_bytes[mask_byte] = mask_window[mask_byte>>2];
+      endcase
+    end
+  end
+
+  wire [EG_BYTES-1:0] ex1_active = ex1_body_q & (ex1_masked_q ? mask_bytes : {EG_BYTES{1'b1}});
+
+  // DATAPATH
+  wire [EG_W-1:0] ex3_result;
+  wire [EG_BYTES-1:0] ex3_sat;
+
+  rgv_mul_dp u_dp (
+      .clk_i         (clk_i),
+      .ex1_vs2_i     (ex1_vs2),
+      .ex1_vs1_i     (ex1_vs1),
+      .ex1_vd_i      (ex1_vd),
+      .ex1_scalar_i  (ex1_scalar_q),
+      .ex1_vx_i      (ex1_vx_q),
+      .ex1_sew_i     (ex1_sew_q),
+      .ex1_wide_i    (ex1_wide_q),
+      .ex1_half_i    (ex1_half_q),
+      .ex1_a_signed_i(ex1_a_signed_q),
+      .ex1_b_signed_i(ex1_b_signed_q),
+      .ex1_high_i    (ex1_high_q),
+      .ex1_acc_i     (ex1_acc_q),
+      .ex1_sub_i     (ex1_sub_q),
+      .ex1_smul_i    (ex1_smul_q),
+      .ex1_vxrm_i    (ex1_vxrm_q),
+      .ex3_result_o  (ex3_result),
+      .ex3_sat_o     (ex3_sat)
+  );
+
+  // EX2 AND EX3 STAGES
+  reg                ex2_valid_q;
+  reg                ex2_wr_q;
+  reg                ex2_last_q;
+  reg [   ROB_W-1:0] ex2_rob_q;
+  reg [EG_BYTES-1:0] ex2_active_q;
+  reg                ex3_valid_q;
+  reg                ex3_wr_q;
+  reg                ex3_last_q;
+  reg [   ROB_W-1:0] ex3_rob_q;
+  reg [EG_BYTES-1:0] ex3_active_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_valid_q  <= 1'b0;
+      ex2_wr_q     <= 1'b0;
+      ex2_last_q   <= 1'b0;
+      ex2_rob_q    <= {ROB_W{1'b0}};
+      ex2_active_q <= {EG_BYTES{1'b0}};
+      ex3_valid_q  <= 1'b0;
+      ex3_wr_q     <= 1'b0;
+      ex3_last_q   <= 1'b0;
+      ex3_rob_q    <= {ROB_W{1'b0}};
+      ex3_active_q <= {EG_BYTES{1'b0}};
+    end else begin
+      ex2_valid_q  <= ex1_valid_q;
+      ex2_wr_q     <= ex1_wr_q;
+      ex2_last_q   <= ex1_last_q;
+      ex2_rob_q    <= ex1_rob_q;
+      ex2_active_q <= ex1_wr_q ? ex1_active : {EG_BYTES{1'b0}};
+      ex3_valid_q  <= ex2_valid_q;
+      ex3_wr_q     <= ex2_wr_q;
+      ex3_last_q   <= ex2_last_q;
+      ex3_rob_q    <= ex2_rob_q;
+      ex3_active_q <= ex2_active_q;
+    end
+  end
+
+  assign pipe_busy = rd_valid_q | ex1_valid_q | ex2_valid_q | ex3_valid_q;
+
+  // WRITE-BACK REGISTERS
+  reg [EG_W-1:0] wb_data_q;
+  reg [EG_BYTES-1:0] wb_bytes_q;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg wb_wr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg sat_valid_q;
+  reg [ROB_W-1:0] sat_rob_q;
+  reg cpl_valid_q;
+  reg [ROB_W-1:0] cpl_rob_q;
+
+  always @(posedge clk_i) begin
+    wb_data_q <= ex3_result;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_bytes_q  <= {EG_BYTES{1'b0}};
+      wb_wr_q     <= 1'b0;
+      sat_valid_q <= 1'b0;
+      sat_rob_q   <= {ROB_W{1'b0}};
+      cpl_valid_q <= 1'b0;
+      cpl_rob_q   <= {ROB_W{1'b0}};
+    end else begin
+      wb_bytes_q  <= ex3_active_q;
+      wb_wr_q     <= ex3_wr_q;
+      sat_valid_q <= ex3_wr_q & (|(ex3_sat & ex3_active_q));
+      sat_rob_q   <= ex3_rob_q;
+      cpl_valid_q <= ex3_last_q | ds_early_cpl;
+      cpl_rob_q   <= ds_early_cpl ? ds_rob_i : ex3_rob_q;
+    end
+  end
+
+  genvar wb_byte;
+  generate
+    for (wb_byte = 0; wb_byte < EG_BYTES; wb_byte = wb_byte + 1) begin : g_bmask
+      assign wb_bmask_o[8*wb_byte+:8] = {8{wb_bytes_q[wb_byte]}};
+    end
+  endgenerate
+
+  assign wb_data_o   = wb_data_q;
+  assign sat_valid_o = sat_valid_q;
+  assign sat_rob_o   = sat_rob_q;
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_rob_o   = cpl_rob_q;
+
+endmodule
