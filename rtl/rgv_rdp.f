@@ -1,0 +1,3 @@
++incdir+.
+rgv_rdp_dp.v
+rgv_rdp.v

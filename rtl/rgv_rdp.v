@@ -1,0 +1,716 @@
+// Raglan-VPU reduction and permute unit: sequencer, pipeline control, mask buffer and accumulator.
+module rgv_rdp (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // dispatch
+    input  wire        ds_valid_i,
+    output wire        ex_busy_o,
+    input  wire [ 5:0] ds_op_i,
+    input  wire        ds_masked_i,
+    input  wire [ 1:0] ds_opnd_i,
+    input  wire        ds_wide_vs2_i,
+    input  wire [ 4:0] ds_vd_i,
+    input  wire [ 4:0] ds_vs1_i,
+    input  wire [ 4:0] ds_vs2_i,
+    input  wire [31:0] ds_scalar_i,
+    input  wire [ 1:0] ds_sew_i,
+    input  wire [ 1:0] ds_lmul_i,
+    input  wire [ 9:0] ds_vl_i,
+    input  wire [ 8:0] ds_vstart_i,
+    input  wire [ 1:0] ds_vxrm_i,
+    input  wire [ 2:0] ds_rob_i,
+    input  wire [ 3:0] ds_chk_i,
+    input  wire [ 4:0] ds_prod_i,
+
+    // micro-op request
+    output wire        gr_req_o,
+    output wire [ 2:0] gr_rd_en_o,
+    output wire [20:0] gr_rd_addr_o,
+    output wire [ 2:0] gr_rd_chk_o,
+    output wire        gr_wr_en_o,
+    output wire [ 6:0] gr_wr_addr_o,
+    output wire [ 2:0] gr_rob_o,
+    output wire [ 4:0] gr_prod_o,
+    input  wire        gr_gnt_i,
+
+    // operands, write-back and completion
+    input  wire [383:0] ex_opd_i,
+    output wire [127:0] wb_data_o,
+    output wire [127:0] wb_bmask_o,
+    output wire         sat_valid_o,
+    output wire [  2:0] sat_rob_o,
+    output wire         cpl_valid_o,
+    output wire [  2:0] cpl_rob_o,
+    output wire [ 31:0] cpl_data_o
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer EG_W = RGV_EG_W;
+  localparam integer EGA_W = RGV_EGA_W;
+  localparam integer REG_W = RGV_REG_W;
+  localparam integer ROB_W = RGV_ROB_W;
+  localparam integer VL_W = RGV_VL_W;
+  localparam integer VSTART_W = RGV_VSTART_W;
+  localparam integer XLEN = RGV_XLEN;
+  localparam integer NU = RGV_NUNIT;
+  localparam integer NRD = RGV_NRD;
+  localparam integer GEG_W = 5;  // element group within an LMUL 8 group
+  localparam integer SRC_W = 8;  // signed source element group of a slide
+  localparam integer CNT_W = 5;  // element count inside a group, 0 to 16
+  localparam integer SHIFT_W = 5;  // slide shift in bytes, 0 to 16
+  localparam integer OFF_W = 10;  // slide offset, saturated
+  localparam integer QUOT_W = 8;  // slide offset in element groups
+
+  // sequencer phases
+  localparam [1:0] PH_IDLE = 2'd0;
+  localparam [1:0] PH_SETUP = 2'd1;
+  localparam [1:0] PH_RUN = 2'd2;
+  localparam [1:0] PH_DRAIN = 2'd3;
+
+  // micro-op kinds
+  localparam [2:0] UOP_MASK = 3'd0;  // mask-buffer load
+  localparam [2:0] UOP_RED = 3'd1;  // reduction source group
+  localparam [2:0] UOP_RWR = 3'd2;  // reduction result write
+  localparam [2:0] UOP_SLIDE = 3'd3;
+  localparam [2:0] UOP_MVXS = 3'd4;
+  localparam [2:0] UOP_MVSX = 3'd5;
+
+  // reduction function bits
+  localparam integer FN_SIGNED = 0;
+  localparam integer FN_MAX = 1;
+  localparam integer FN_SUM = 2;
+
+  // The operand form, the vs2 width flag, the rounding mode and operand slot 2
+  // carry nothing that this unit needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{ds_opnd_i, ds_wide_vs2_i, ds_vxrm_i, ex_opd_i[NRD*EG_W-1:2*EG_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DISPATCH DECODE
+  // An instruction that reads and writes nothing completes in the cycle after
+  // dispatch, so the check is made on the dispatch bus.
+  wire ds_red = (ds_op_i <= RGV_RDP_WREDSUM);
+  wire ds_vl_zero = (ds_vl_i == {VL_W{1'b0}});
+  wire ds_vstart_late = ({1'b0, ds_vstart_i} >= ds_vl_i);
+  wire ds_offset_late = (|ds_scalar_i[XLEN-1:OFF_W]) | (ds_scalar_i[OFF_W-1:0] >= ds_vl_i);
+  reg  ds_idle_op;
+
+  always @* begin
+    case (ds_op_i)
+      RGV_RDP_SLIDEUP: ds_idle_op = ds_vstart_late | ds_offset_late;
+      RGV_RDP_SLIDEDOWN: ds_idle_op = ds_vstart_late;
+      RGV_RDP_MVXS: ds_idle_op = 1'b0;
+      RGV_RDP_MVSX: ds_idle_op = ds_vl_zero | (ds_vstart_i != {VSTART_W{1'b0}});
+      default: ds_idle_op = ds_red ? ds_vl_zero : 1'b1;
+    endcase
+  end
+
+  wire                ds_idle = ds_valid_i & ds_idle_op;
+
+  // INSTRUCTION REGISTERS
+  reg  [RGV_OP_W-1:0] in_op_q;
+  reg                 in_masked_q;
+  reg  [   REG_W-1:0] in_vd_q;
+  reg  [   REG_W-1:0] in_vs1_q;
+  reg  [   REG_W-1:0] in_vs2_q;
+  reg  [    XLEN-1:0] in_scalar_q;
+  reg  [         1:0] in_sew_q;
+  reg  [         1:0] in_lmul_q;
+  reg  [VSTART_W-1:0] in_vl_last_q;  // vl - 1
+  reg  [VSTART_W-1:0] in_vstart_q;
+  reg  [   ROB_W-1:0] in_rob_q;
+  reg  [         3:0] in_chk_q;
+  reg  [      NU-1:0] in_prod_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_op_q <= {RGV_OP_W{1'b0}};
+      in_masked_q <= 1'b0;
+      in_vd_q <= {REG_W{1'b0}};
+      in_vs1_q <= {REG_W{1'b0}};
+      in_vs2_q <= {REG_W{1'b0}};
+      in_scalar_q <= {XLEN{1'b0}};
+      in_sew_q <= RGV_SEW_8;
+      in_lmul_q <= RGV_LMUL_1;
+      in_vl_last_q <= {VSTART_W{1'b0}};
+      in_vstart_q <= {VSTART_W{1'b0}};
+      in_rob_q <= {ROB_W{1'b0}};
+      in_chk_q <= 4'd0;
+      in_prod_q <= {NU{1'b0}};
+    end else if (ds_valid_i) begin
+      in_op_q <= ds_op_i;
+      in_masked_q <= ds_masked_i;
+      in_vd_q <= ds_vd_i;
+      in_vs1_q <= ds_vs1_i;
+      in_vs2_q <= ds_vs2_i;
+      in_scalar_q <= ds_scalar_i;
+      in_sew_q <= ds_sew_i;
+      in_lmul_q <= ds_lmul_i;
+      in_vl_last_q <= ds_vl_i[VSTART_W-1:0] - {{(VSTART_W - 1) {1'b0}}, 1'b1};
+      in_vstart_q <= ds_vstart_i;
+      in_rob_q <= ds_rob_i;
+      in_chk_q <= ds_chk_i;
+      in_prod_q <= ds_prod_i;
+    end
+  end
+
+  // INSTRUCTION DECODE
+  // Everything below is a function of the instruction registers and stays
+  // constant while the instruction runs.
+  wire is_red = (in_op_q <= RGV_RDP_WREDSUM);
+  wire is_up = (in_op_q == RGV_RDP_SLIDEUP);
+  wire is_down = (in_op_q == RGV_RDP_SLIDEDOWN);
+  wire is_slide = is_up | is_down;
+  wire is_widen = (in_op_q == RGV_RDP_WREDSUMU) | (in_op_q == RGV_RDP_WREDSUM);
+  wire mask_use = in_masked_q & (is_red | is_slide);
+
+  reg [2:0] red_fn;
+  always @* begin
+    red_fn = 3'd0;
+    red_fn[FN_SUM] = (in_op_q == RGV_RDP_REDSUM) | is_widen;
+    red_fn[FN_MAX] = (in_op_q == RGV_RDP_REDMAXU) | (in_op_q == RGV_RDP_REDMAX);
+    red_fn[FN_SIGNED] = (in_op_q == RGV_RDP_REDSUM) | (in_op_q == RGV_RDP_REDMAX) |
+        (in_op_q == RGV_RDP_REDMIN) | (in_op_q == RGV_RDP_WREDSUM);
+  end
+
+  reg [2:0] data_kind;
+  always @* begin
+    if (is_red) data_kind = UOP_RED;
+    else if (is_slide) data_kind = UOP_SLIDE;
+    else if (in_op_q == RGV_RDP_MVXS) data_kind = UOP_MVXS;
+    else data_kind = UOP_MVSX;
+  end
+
+  // element groups of the operation
+  wire [OFF_W-1:0] offset = (|in_scalar_q[XLEN-1:OFF_W]) ? {OFF_W{1'b1}} : in_scalar_q[OFF_W-1:0];
+  wire [OFF_W-1:0] vstart_ext = {1'b0, in_vstart_q};
+  // Once an instruction runs, the body starts below vl, so nine bits hold it.
+  wire [VSTART_W-1:0] body_start = is_red ? {VSTART_W{1'b0}} :
+      (is_up & (offset > vstart_ext)) ? offset[VSTART_W-1:0] : in_vstart_q;
+
+  reg [GEG_W-1:0] first_eg;
+  reg [GEG_W-1:0] last_eg;
+  reg [3:0] first_lb;
+  reg [CNT_W-1:0] last_ub;
+  reg [CNT_W-1:0] elems;
+  reg [QUOT_W-1:0] quot;
+  reg [3:0] shift_down;
+
+  always @* begin
+    case (in_sew_q)
+      RGV_SEW_8: begin
+        first_eg = body_start[8:4];
+        last_eg = in_vl_last_q[8:4];
+        first_lb = body_start[3:0];
+        last_ub = {1'b0, in_vl_last_q[3:0]} + 5'd1;
+        elems = 5'd16;
+        quot = {2'b0, offset[9:4]};
+        shift_down = offset[3:0];
+      end
+      RGV_SEW_16: begin
+        first_eg = body_start[7:3];
+        last_eg = in_vl_last_q[7:3];
+        first_lb = {1'b0, body_start[2:0]};
+        last_ub = {2'b0, in_vl_last_q[2:0]} + 5'd1;
+        elems = 5'd8;
+        quot = {1'b0, offset[9:3]};
+        shift_down = {offset[2:0], 1'b0};
+      end
+      default: begin
+        first_eg = body_start[6:2];
+        last_eg = in_vl_last_q[6:2];
+        first_lb = {2'b0, body_start[1:0]};
+        last_ub = {3'b0, in_vl_last_q[1:0]} + 5'd1;
+        elems = 5'd4;
+        quot = offset[9:2];
+        shift_down = {offset[1:0], 2'b0};
+      end
+    endcase
+  end
+
+  // A slide-down offset of 32 groups or more already reads past every group,
+  // so the quotient is clipped there to keep the source index narrow.
+  wire [QUOT_W-1:0] quot_down = (quot > 8'd32) ? 8'd32 : quot;
+  wire [ SRC_W-1:0] first_src = is_up ? {3'b0, first_eg} - quot - 8'd1 : {3'b0, first_eg} + quot_down;
+  wire [SHIFT_W-1:0] slide_shift = is_up ? 5'd16 - {1'b0, shift_down} : {1'b0, shift_down};
+  wire [SRC_W-1:0] group_egs = 8'd4 << in_lmul_q;
+
+  // SEQUENCER
+  reg [1:0] phase_q;
+  reg [GEG_W-1:0] sq_eg_q;
+  reg [SRC_W-1:0] sq_src_q;
+  reg busy_q;
+
+  // registered request
+  reg rq_valid_q;
+  reg [2:0] rq_kind_q;
+  reg rq_tail_q;
+  reg [3:0] rq_lb_q;
+  reg [CNT_W-1:0] rq_ub_q;
+  reg rq_zero_lo_q;
+  reg rq_zero_hi_q;
+  reg [NRD-1:0] rq_rd_en_q;
+  reg [NRD*EGA_W-1:0] rq_rd_addr_q;
+  reg [NRD-1:0] rq_rd_chk_q;
+  reg rq_wr_en_q;
+  reg [EGA_W-1:0] rq_wr_addr_q;
+
+  wire gnt = rq_valid_q & gr_gnt_i;
+
+  // tokens in the read and execute stages, declared here for the drain check
+  reg rd_valid_q;
+  reg ex_valid_q;
+  wire tree_head;
+  wire drained = ~rd_valid_q & ~ex_valid_q & ~tree_head;
+
+  // next micro-op
+  reg [1:0] phase_d;
+  reg load;
+  reg nx_valid;
+  reg [2:0] nx_kind;
+  reg [GEG_W-1:0] nx_eg;
+  reg [SRC_W-1:0] nx_src;
+
+  // A mask load goes ahead of the first group and of every group that starts
+  // a new 128-element window of v0.
+  reg window_start;
+  wire [GEG_W-1:0] eg_next = sq_eg_q + 5'd1;
+
+  always @* begin
+    case (in_sew_q)
+      RGV_SEW_8: window_start = (eg_next[2:0] == 3'd0);
+      RGV_SEW_16: window_start = (eg_next[3:0] == 4'd0);
+      default: window_start = (eg_next == 5'd0);
+    endcase
+  end
+
+  always @* begin
+    phase_d = phase_q;
+    load = 1'b0;
+    nx_valid = 1'b0;
+    nx_kind = rq_kind_q;
+    nx_eg = sq_eg_q;
+    nx_src = sq_src_q;
+    case (phase_q)
+      PH_IDLE: begin
+        if (ds_valid_i & ~ds_idle_op) phase_d = PH_SETUP;
+      end
+      PH_SETUP: begin
+        load = 1'b1;
+        nx_valid = 1'b1;
+        nx_kind = mask_use ? UOP_MASK : data_kind;
+        nx_eg = first_eg;
+        nx_src = first_src;
+        phase_d = PH_RUN;
+      end
+      PH_RUN: begin
+        if (gnt) begin
+          load = 1'b1;
+          if (rq_kind_q == UOP_MASK) begin
+            nx_valid = 1'b1;
+            nx_kind  = data_kind;
+          end else if (rq_tail_q) begin
+            phase_d = (rq_kind_q == UOP_RED) ? PH_DRAIN : PH_IDLE;
+          end else begin
+            nx_valid = 1'b1;
+            nx_eg = eg_next;
+            nx_src = sq_src_q + 8'd1;
+            nx_kind = (mask_use & window_start) ? UOP_MASK : data_kind;
+          end
+        end
+      end
+      default: begin
+        // The result write waits until the last source group has reached
+        // the accumulator stage.
+        if (drained) begin
+          load = 1'b1;
+          nx_valid = 1'b1;
+          nx_kind = UOP_RWR;
+          nx_eg = {GEG_W{1'b0}};
+          phase_d = PH_RUN;
+        end
+      end
+    endcase
+  end
+
+  // micro-op fields
+  wire [SRC_W-1:0] nx_src_hi = nx_src + 8'd1;
+  wire             lo_in_group = ~nx_src[SRC_W-1] & (nx_src < group_egs);
+  wire             hi_in_group = ~nx_src_hi[SRC_W-1] & (nx_src_hi < group_egs);
+
+  // With an offset of whole element groups one source group fills the
+  // destination, so the other one is not read.
+  wire             aligned = (shift_down == 4'd0);
+  wire             lo_read = lo_in_group & ~(is_up & aligned);
+  wire             hi_read = hi_in_group & ~(is_down & aligned);
+  wire [EGA_W-1:0] vs2_base = {in_vs2_q, 2'd0};
+  wire [EGA_W-1:0] vd_base = {in_vd_q, 2'd0};
+  wire [EGA_W-1:0] vs1_base = {in_vs1_q, 2'd0};
+  wire             nx_last_eg = (nx_eg == last_eg);
+
+  reg  [EGA_W-1:0] mask_addr;
+  always @* begin
+    case (in_sew_q)
+      RGV_SEW_8: mask_addr = {5'd0, nx_eg[4:3]};
+      RGV_SEW_16: mask_addr = {6'd0, nx_eg[4]};
+      default: mask_addr = {EGA_W{1'b0}};
+    endcase
+  end
+
+  reg [      NRD-1:0] nx_rd_en;
+  reg [NRD*EGA_W-1:0] nx_rd_addr;
+  reg [      NRD-1:0] nx_rd_chk;
+  reg                 nx_wr_en;
+  reg [    EGA_W-1:0] nx_wr_addr;
+  reg                 nx_tail;
+
+  always @* begin
+    nx_rd_en = {NRD{1'b0}};
+    nx_rd_addr = {NRD * EGA_W{1'b0}};
+    nx_rd_chk = {NRD{1'b0}};
+    nx_wr_en = 1'b0;
+    nx_wr_addr = {EGA_W{1'b0}};
+    nx_tail = 1'b1;
+    case (nx_kind)
+      UOP_MASK: begin
+        nx_rd_en[RGV_SLOT_VS2] = 1'b1;
+        nx_rd_addr[RGV_SLOT_VS2*EGA_W+:EGA_W] = mask_addr;
+        nx_rd_chk[RGV_SLOT_VS2] = in_chk_q[RGV_CHK_V0];
+        nx_tail = 1'b0;
+      end
+      UOP_RED: begin
+        nx_rd_en[RGV_SLOT_VS2] = 1'b1;
+        nx_rd_addr[RGV_SLOT_VS2*EGA_W+:EGA_W] = vs2_base + {2'd0, nx_eg};
+        nx_rd_chk[RGV_SLOT_VS2] = in_chk_q[RGV_CHK_VS2];
+        nx_rd_en[RGV_SLOT_VS1] = (nx_eg == {GEG_W{1'b0}});
+        nx_rd_addr[RGV_SLOT_VS1*EGA_W+:EGA_W] = vs1_base;
+        nx_rd_chk[RGV_SLOT_VS1] = in_chk_q[RGV_CHK_VS1];
+        nx_tail = nx_last_eg;
+      end
+      UOP_SLIDE: begin
+        // Destination groups go in increasing order and a slide-down reads
+        // groups at or above its own destination, so with vd equal to vs2 no
+        // read ever targets a group whose write from this unit is in flight.
+        nx_rd_en[RGV_SLOT_VS2] = lo_read;
+        nx_rd_addr[RGV_SLOT_VS2*EGA_W+:EGA_W] = vs2_base + nx_src[EGA_W-1:0];
+        nx_rd_chk[RGV_SLOT_VS2] = in_chk_q[RGV_CHK_VS2];
+        nx_rd_en[RGV_SLOT_VS1] = hi_read;
+        nx_rd_addr[RGV_SLOT_VS1*EGA_W+:EGA_W] = vs2_base + nx_src_hi[EGA_W-1:0];
+        nx_rd_chk[RGV_SLOT_VS1] = in_chk_q[RGV_CHK_VS2];
+        nx_wr_en = 1'b1;
+        nx_wr_addr = vd_base + {2'd0, nx_eg};
+        nx_tail = nx_last_eg;
+      end
+      UOP_MVXS: begin
+        nx_rd_en[RGV_SLOT_VS2] = 1'b1;
+        nx_rd_addr[RGV_SLOT_VS2*EGA_W+:EGA_W] = vs2_base;
+        nx_rd_chk[RGV_SLOT_VS2] = in_chk_q[RGV_CHK_VS2];
+      end
+      default: begin
+        nx_wr_en   = 1'b1;
+        nx_wr_addr = vd_base;
+      end
+    endcase
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PH_IDLE;
+      busy_q <= 1'b0;
+      sq_eg_q <= {GEG_W{1'b0}};
+      sq_src_q <= {SRC_W{1'b0}};
+      rq_valid_q <= 1'b0;
+      rq_kind_q <= UOP_MASK;
+      rq_tail_q <= 1'b0;
+      rq_lb_q <= 4'd0;
+      rq_ub_q <= {CNT_W{1'b0}};
+      rq_zero_lo_q <= 1'b0;
+      rq_zero_hi_q <= 1'b0;
+      rq_rd_en_q <= {NRD{1'b0}};
+      rq_rd_addr_q <= {NRD * EGA_W{1'b0}};
+      rq_rd_chk_q <= {NRD{1'b0}};
+      rq_wr_en_q <= 1'b0;
+      rq_wr_addr_q <= {EGA_W{1'b0}};
+    end else begin
+      phase_q <= phase_d;
+      busy_q  <= ds_valid_i | (phase_d != PH_IDLE);
+      if (load) begin
+        sq_eg_q <= nx_eg;
+        sq_src_q <= nx_src;
+        rq_valid_q <= nx_valid;
+        rq_kind_q <= nx_kind;
+        rq_tail_q <= nx_tail;
+        rq_lb_q <= (nx_eg == first_eg) ? first_lb : 4'd0;
+        rq_ub_q <= nx_last_eg ? last_ub : elems;
+        rq_zero_lo_q <= ~lo_read;
+        rq_zero_hi_q <= ~hi_read;
+        rq_rd_en_q <= nx_valid ? nx_rd_en : {NRD{1'b0}};
+        rq_rd_addr_q <= nx_rd_addr;
+        rq_rd_chk_q <= nx_rd_chk;
+        rq_wr_en_q <= nx_valid & nx_wr_en;
+        rq_wr_addr_q <= nx_wr_addr;
+      end
+    end
+  end
+
+  assign ex_busy_o = busy_q;
+  assign gr_req_o = rq_valid_q;
+  assign gr_rd_en_o = rq_rd_en_q;
+  assign gr_rd_addr_o = rq_rd_addr_q;
+  assign gr_rd_chk_o = rq_rd_chk_q;
+  assign gr_wr_en_o = rq_wr_en_q;
+  assign gr_wr_addr_o = rq_wr_addr_q;
+  assign gr_rob_o = in_rob_q;
+  assign gr_prod_o = in_prod_q;
+
+  // READ STAGE
+  // Each micro-op carries what its execute stage needs, because the next
+  // instruction can be dispatched once the last micro-op is granted. The
+  // group index travels along so that a replay can resume at a killed group.
+  reg [        2:0] rd_kind_q;
+  reg               rd_last_q;
+  reg [  GEG_W-1:0] rd_eg_q;
+  reg [        3:0] rd_lb_q;
+  reg [  CNT_W-1:0] rd_ub_q;
+  reg               rd_zero_lo_q;
+  reg               rd_zero_hi_q;
+  reg [        2:0] rd_fn_q;
+  reg [        1:0] rd_sew_q;
+  reg               rd_widen_q;
+  reg               rd_masked_q;
+  reg [SHIFT_W-1:0] rd_shift_q;
+  reg [  ROB_W-1:0] rd_rob_q;
+  reg [   XLEN-1:0] rd_scalar_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_kind_q <= UOP_MASK;
+      rd_last_q <= 1'b0;
+      rd_eg_q <= {GEG_W{1'b0}};
+      rd_lb_q <= 4'd0;
+      rd_ub_q <= {CNT_W{1'b0}};
+      rd_zero_lo_q <= 1'b0;
+      rd_zero_hi_q <= 1'b0;
+      rd_fn_q <= 3'd0;
+      rd_sew_q <= RGV_SEW_8;
+      rd_widen_q <= 1'b0;
+      rd_masked_q <= 1'b0;
+      rd_shift_q <= {SHIFT_W{1'b0}};
+      rd_rob_q <= {ROB_W{1'b0}};
+      rd_scalar_q <= {XLEN{1'b0}};
+    end else begin
+      rd_valid_q <= gnt;
+      if (gnt) begin
+        rd_kind_q <= rq_kind_q;
+        rd_last_q <= rq_tail_q & (rq_kind_q != UOP_RED);
+        rd_eg_q <= sq_eg_q;
+        rd_lb_q <= rq_lb_q;
+        rd_ub_q <= rq_ub_q;
+        rd_zero_lo_q <= rq_zero_lo_q;
+        rd_zero_hi_q <= rq_zero_hi_q;
+        rd_fn_q <= red_fn;
+        rd_sew_q <= in_sew_q;
+        rd_widen_q <= is_widen;
+        rd_masked_q <= mask_use;
+        rd_shift_q <= slide_shift;
+        rd_rob_q <= in_rob_q;
+        rd_scalar_q <= in_scalar_q;
+      end
+    end
+  end
+
+  // EXECUTE STAGE
+  reg [        2:0] ex_kind_q;
+  reg               ex_last_q;
+  reg [  GEG_W-1:0] ex_eg_q;
+  reg [        3:0] ex_lb_q;
+  reg [  CNT_W-1:0] ex_ub_q;
+  reg               ex_zero_lo_q;
+  reg               ex_zero_hi_q;
+  reg [        2:0] ex_fn_q;
+  reg [        1:0] ex_sew_q;
+  reg               ex_widen_q;
+  reg               ex_masked_q;
+  reg [SHIFT_W-1:0] ex_shift_q;
+  reg [  ROB_W-1:0] ex_rob_q;
+  reg [   XLEN-1:0] ex_scalar_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_valid_q <= 1'b0;
+      ex_kind_q <= UOP_MASK;
+      ex_last_q <= 1'b0;
+      ex_eg_q <= {GEG_W{1'b0}};
+      ex_lb_q <= 4'd0;
+      ex_ub_q <= {CNT_W{1'b0}};
+      ex_zero_lo_q <= 1'b0;
+      ex_zero_hi_q <= 1'b0;
+      ex_fn_q <= 3'd0;
+      ex_sew_q <= RGV_SEW_8;
+      ex_widen_q <= 1'b0;
+      ex_masked_q <= 1'b0;
+      ex_shift_q <= {SHIFT_W{1'b0}};
+      ex_rob_q <= {ROB_W{1'b0}};
+      ex_scalar_q <= {XLEN{1'b0}};
+    end else begin
+      ex_valid_q <= rd_valid_q;
+      if (rd_valid_q) begin
+        ex_kind_q <= rd_kind_q;
+        ex_last_q <= rd_last_q;
+        ex_eg_q <= rd_eg_q;
+        ex_lb_q <= rd_lb_q;
+        ex_ub_q <= rd_ub_q;
+        ex_zero_lo_q <= rd_zero_lo_q;
+        ex_zero_hi_q <= rd_zero_hi_q;
+        ex_fn_q <= rd_fn_q;
+        ex_sew_q <= rd_sew_q;
+        ex_widen_q <= rd_widen_q;
+        ex_masked_q <= rd_masked_q;
+        ex_shift_q <= rd_shift_q;
+        ex_rob_q <= rd_rob_q;
+        ex_scalar_q <= rd_scalar_q;
+      end
+    end
+  end
+
+  wire [EG_W-1:0] opd_lo = ex_opd_i[RGV_SLOT_VS2*EG_W+:EG_W];
+  wire [EG_W-1:0] opd_hi = ex_opd_i[RGV_SLOT_VS1*EG_W+:EG_W];
+  wire ex_mask_load = ex_valid_q & (ex_kind_q == UOP_MASK);
+  wire ex_red = ex_valid_q & (ex_kind_q == UOP_RED);
+  wire            ex_write = ex_valid_q &
+      ((ex_kind_q == UOP_SLIDE) | (ex_kind_q == UOP_RWR) | (ex_kind_q == UOP_MVSX));
+
+  // MASK BUFFER AND ACCUMULATOR
+  reg [EG_W-1:0] mask_q;
+  reg [XLEN-1:0] acc_q;
+  wire [EG_W-1:0] slide_data;
+  wire [EG_W-1:0] slide_bmask;
+  wire [XLEN-1:0] vs1_elem;
+  wire [XLEN-1:0] vs2_elem;
+  wire acc_en;
+  wire [XLEN-1:0] acc_next;
+
+  always @(posedge clk_i) begin
+    if (ex_mask_load) mask_q <= opd_lo;
+  end
+
+  // vs1[0] seeds the accumulator when the first source group executes. The
+  // previous reduction has read its result by then.
+  always @(posedge clk_i) begin
+    if (ex_red & (ex_eg_q == {GEG_W{1'b0}})) acc_q <= vs1_elem;
+    else if (acc_en) acc_q <= acc_next;
+  end
+
+  rgv_rdp_dp u_dp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex_red_i        (ex_red),
+      .ex_fn_i         (ex_fn_q),
+      .ex_sew_i        (ex_sew_q),
+      .ex_widen_i      (ex_widen_q),
+      .ex_eg_i         (ex_eg_q),
+      .ex_lb_i         (ex_lb_q),
+      .ex_ub_i         (ex_ub_q),
+      .ex_masked_i     (ex_masked_q),
+      .ex_shift_i      (ex_shift_q),
+      .ex_zero_lo_i    (ex_zero_lo_q),
+      .ex_zero_hi_i    (ex_zero_hi_q),
+      .ex_mask_i       (mask_q),
+      .ex_lo_i         (opd_lo),
+      .ex_hi_i         (opd_hi),
+      .ex_slide_data_o (slide_data),
+      .ex_slide_bmask_o(slide_bmask),
+      .ex_vs1_o        (vs1_elem),
+      .ex_elem_o       (vs2_elem),
+      .acc_i           (acc_q),
+      .tree_head_o     (tree_head),
+      .acc_en_o        (acc_en),
+      .acc_o           (acc_next)
+  );
+
+  // ELEMENT 0 WRITES
+  wire [1:0] elem0_eew = ex_sew_q + {1'b0, ex_widen_q & (ex_kind_q == UOP_RWR)};
+  wire [XLEN-1:0] elem0_mask = (elem0_eew == RGV_SEW_8) ? 32'h0000_00ff :
+      (elem0_eew == RGV_SEW_16) ? 32'h0000_ffff : 32'hffff_ffff;
+  wire [XLEN-1:0] elem0_data = (ex_kind_q == UOP_RWR) ? acc_q : ex_scalar_q;
+
+  // WRITE-BACK REGISTERS
+  // The write-back valid flag is kept for the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg wb_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [EG_W-1:0] wb_data_q;
+  reg [EG_W-1:0] wb_bmask_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_bmask_q <= {EG_W{1'b0}};
+    end else begin
+      wb_valid_q <= ex_write;
+      if (!ex_write) wb_bmask_q <= {EG_W{1'b0}};
+      else if (ex_kind_q == UOP_SLIDE) wb_bmask_q <= slide_bmask;
+      else wb_bmask_q <= {{(EG_W - XLEN) {1'b0}}, elem0_mask};
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (ex_write) begin
+      wb_data_q <= (ex_kind_q == UOP_SLIDE) ? slide_data : {{(EG_W - XLEN) {1'b0}}, elem0_data};
+    end
+  end
+
+  assign wb_data_o   = wb_data_q;
+  assign wb_bmask_o  = wb_bmask_q;
+  assign sat_valid_o = 1'b0;
+  assign sat_rob_o   = {ROB_W{1'b0}};
+
+  // COMPLETION
+  // The last micro-op completes in its write-back cycle. An instruction with
+  // nothing to do completes in the cycle after dispatch, or one cycle later
+  // when that cycle already carries the previous instruction's completion.
+  wire             ex_cpl = ex_valid_q & ex_last_q;
+  reg              cpl_valid_q;
+  reg  [ROB_W-1:0] cpl_rob_q;
+  reg  [ XLEN-1:0] cpl_data_q;
+  reg              held_valid_q;
+  reg  [ROB_W-1:0] held_rob_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+      cpl_rob_q <= {ROB_W{1'b0}};
+      cpl_data_q <= {XLEN{1'b0}};
+      held_valid_q <= 1'b0;
+      held_rob_q <= {ROB_W{1'b0}};
+    end else begin
+      cpl_valid_q <= ex_cpl | held_valid_q | ds_idle;
+      if (ex_cpl) begin
+        cpl_rob_q  <= ex_rob_q;
+        cpl_data_q <= (ex_kind_q == UOP_MVXS) ? vs2_elem : {XLEN{1'b0}};
+      end else if (held_valid_q) begin
+        cpl_rob_q  <= held_rob_q;
+        cpl_data_q <= {XLEN{1'b0}};
+      end else if (ds_idle) begin
+        cpl_rob_q  <= ds_rob_i;
+        cpl_data_q <= {XLEN{1'b0}};
+      end
+      if (ex_cpl & held_valid_q) begin
+        held_valid_q <= 1'b1;
+      end else if (ex_cpl | held_valid_q) begin
+        held_valid_q <= ds_idle;
+        held_rob_q   <= ds_rob_i;
+      end else begin
+        held_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_rob_o   = cpl_rob_q;
+  assign cpl_data_o  = cpl_data_q;
+
+endmodule
