@@ -1,0 +1,394 @@
+import random
+from dataclasses import dataclass
+
+VLEN = 512
+OP_V = 0x57
+OP_SYSTEM = 0x73
+
+# funct3 of OP-V
+OPIVV, OPFVV, OPMVV, OPIVI, OPIVX, OPFVF, OPMVX, OPCFG = range(8)
+
+CSR_VSTART, CSR_VXSAT, CSR_VXRM, CSR_VCSR = 0x008, 0x009, 0x00A, 0x00F
+CSR_VL, CSR_VTYPE, CSR_VLENB = 0xC20, 0xC21, 0xC22
+VECTOR_CSRS = (CSR_VSTART, CSR_VXSAT, CSR_VXRM, CSR_VCSR, CSR_VL, CSR_VTYPE, CSR_VLENB)
+CSR_NAMES = {CSR_VSTART: "vstart", CSR_VXSAT: "vxsat", CSR_VXRM: "vxrm", CSR_VCSR: "vcsr",
+             CSR_VL: "vl", CSR_VTYPE: "vtype", CSR_VLENB: "vlenb"}
+
+CSRRW, CSRRS, CSRRC, CSRRWI, CSRRSI, CSRRCI = 1, 2, 3, 5, 6, 7
+CSR_OP_NAMES = {1: "csrrw", 2: "csrrs", 3: "csrrc", 5: "csrrwi", 6: "csrrsi", 7: "csrrci"}
+
+SEWS = (8, 16, 32)
+LMULS = (1, 2, 4, 8)
+VSEW_CODE = {8: 0, 16: 1, 32: 2}
+VLMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
+
+
+@dataclass
+class Op:
+    insn: int
+    rs1: int = 0
+    rs2: int = 0
+    text: str = ""
+
+
+# ENCODERS
+
+def vtype_value(sew, lmul, vta=0, vma=0):
+    return VLMUL_CODE[lmul] | (VSEW_CODE[sew] << 3) | (vta << 6) | (vma << 7)
+
+
+def vlmax(sew, lmul):
+    return lmul * VLEN // sew
+
+
+def encode_opv(funct6, vm, vs2, field1, funct3, vd):
+    return ((funct6 << 26) | ((vm & 1) << 25) | ((vs2 & 31) << 20) | ((field1 & 31) << 15)
+            | (funct3 << 12) | ((vd & 31) << 7) | OP_V)
+
+
+def vsetvli(rd, rs1, vtype):
+    return ((vtype & 0x7FF) << 20) | ((rs1 & 31) << 15) | (OPCFG << 12) | ((rd & 31) << 7) | OP_V
+
+
+def vsetivli(rd, uimm, vtype):
+    return ((0b11 << 30) | ((vtype & 0x3FF) << 20) | ((uimm & 31) << 15) | (OPCFG << 12)
+            | ((rd & 31) << 7) | OP_V)
+
+
+def vsetvl(rd, rs1, rs2):
+    return ((1 << 31) | ((rs2 & 31) << 20) | ((rs1 & 31) << 15) | (OPCFG << 12)
+            | ((rd & 31) << 7) | OP_V)
+
+
+def csr_insn(funct3, rd, csr, rs1_or_uimm):
+    return ((csr & 0xFFF) << 20) | ((rs1_or_uimm & 31) << 15) | (funct3 << 12) | ((rd & 31) << 7) | OP_SYSTEM
+
+
+def csr_read(csr, rd=5):
+    return Op(csr_insn(CSRRS, rd, csr, 0), text=f"csrr x{rd}, {CSR_NAMES.get(csr, hex(csr))}")
+
+
+def csr_write(csr, value, rs1=6):
+    return Op(csr_insn(CSRRW, 0, csr, rs1), rs1=value,
+              text=f"csrw {CSR_NAMES.get(csr, hex(csr))}, x{rs1}({value:#x})")
+
+
+def csr_write_imm(csr, uimm):
+    return Op(csr_insn(CSRRWI, 0, csr, uimm), text=f"csrwi {CSR_NAMES.get(csr, hex(csr))}, {uimm}")
+
+
+def set_vtype(sew, lmul, avl=None, vta=0, vma=0, rd=5, rs1=7):
+    """vsetvli with AVL from rs1, or VLMAX when avl is None."""
+    vt = vtype_value(sew, lmul, vta, vma)
+    if avl is None:
+        return Op(vsetvli(rd, 0, vt), text=f"vsetvli x{rd}, x0, e{sew}, m{lmul}, t{'a' if vta else 'u'}, "
+                                          f"m{'a' if vma else 'u'}")
+    return Op(vsetvli(rd, rs1, vt), rs1=avl,
+              text=f"vsetvli x{rd}, x{rs1}({avl}), e{sew}, m{lmul}, t{'a' if vta else 'u'}, "
+                   f"m{'a' if vma else 'u'}")
+
+
+# ALU OPERATIONS OF THE SUBSET
+# name: (funct3 of the .vv form, funct6, forms, kind)
+#   forms: v = .vv, x = .vx, i = .vi
+#   kind: plain, cmp (mask result), merge, move, narrow (vs2 wide), widen, widenw (vs2 wide, vd wide)
+
+ALU_OPS = {
+    "vadd": (OPIVV, 0b000000, "vxi", "plain"),
+    "vsub": (OPIVV, 0b000010, "vx", "plain"),
+    "vrsub": (OPIVV, 0b000011, "xi", "plain"),
+    "vminu": (OPIVV, 0b000100, "vx", "plain"),
+    "vmin": (OPIVV, 0b000101, "vx", "plain"),
+    "vmaxu": (OPIVV, 0b000110, "vx", "plain"),
+    "vmax": (OPIVV, 0b000111, "vx", "plain"),
+    "vand": (OPIVV, 0b001001, "vxi", "plain"),
+    "vor": (OPIVV, 0b001010, "vxi", "plain"),
+    "vxor": (OPIVV, 0b001011, "vxi", "plain"),
+    "vmerge": (OPIVV, 0b010111, "vxi", "merge"),
+    "vmv.v": (OPIVV, 0b010111, "vxi", "move"),
+    "vmseq": (OPIVV, 0b011000, "vxi", "cmp"),
+    "vmsne": (OPIVV, 0b011001, "vxi", "cmp"),
+    "vmsltu": (OPIVV, 0b011010, "vx", "cmp"),
+    "vmslt": (OPIVV, 0b011011, "vx", "cmp"),
+    "vmsleu": (OPIVV, 0b011100, "vxi", "cmp"),
+    "vmsle": (OPIVV, 0b011101, "vxi", "cmp"),
+    "vmsgtu": (OPIVV, 0b011110, "xi", "cmp"),
+    "vmsgt": (OPIVV, 0b011111, "xi", "cmp"),
+    "vsaddu": (OPIVV, 0b100000, "vxi", "plain"),
+    "vsadd": (OPIVV, 0b100001, "vxi", "plain"),
+    "vssubu": (OPIVV, 0b100010, "vx", "plain"),
+    "vssub": (OPIVV, 0b100011, "vx", "plain"),
+    "vsll": (OPIVV, 0b100101, "vxi", "plain"),
+    "vsrl": (OPIVV, 0b101000, "vxi", "plain"),
+    "vsra": (OPIVV, 0b101001, "vxi", "plain"),
+    "vnsrl": (OPIVV, 0b101100, "vxi", "narrow"),
+    "vnsra": (OPIVV, 0b101101, "vxi", "narrow"),
+    "vnclipu": (OPIVV, 0b101110, "vxi", "narrow"),
+    "vnclip": (OPIVV, 0b101111, "vxi", "narrow"),
+    "vaaddu": (OPMVV, 0b001000, "vx", "plain"),
+    "vaadd": (OPMVV, 0b001001, "vx", "plain"),
+    "vasubu": (OPMVV, 0b001010, "vx", "plain"),
+    "vasub": (OPMVV, 0b001011, "vx", "plain"),
+    "vwaddu": (OPMVV, 0b110000, "vx", "widen"),
+    "vwadd": (OPMVV, 0b110001, "vx", "widen"),
+    "vwsubu": (OPMVV, 0b110010, "vx", "widen"),
+    "vwsub": (OPMVV, 0b110011, "vx", "widen"),
+    "vwaddu.w": (OPMVV, 0b110100, "vx", "widenw"),
+    "vwadd.w": (OPMVV, 0b110101, "vx", "widenw"),
+    "vwsubu.w": (OPMVV, 0b110110, "vx", "widenw"),
+    "vwsub.w": (OPMVV, 0b110111, "vx", "widenw"),
+}
+
+FORM_FUNCT3 = {
+    (OPIVV, "v"): OPIVV, (OPIVV, "x"): OPIVX, (OPIVV, "i"): OPIVI,
+    (OPMVV, "v"): OPMVV, (OPMVV, "x"): OPMVX,
+}
+
+
+def form_suffix(name, kind, form):
+    if kind == "merge":
+        return {"v": ".vvm", "x": ".vxm", "i": ".vim"}[form]
+    if kind == "move":
+        return {"v": ".v", "x": ".x", "i": ".i"}[form]
+    if kind == "narrow":
+        return {"v": ".wv", "x": ".wx", "i": ".wi"}[form]
+    if kind == "widenw":
+        return {"v": "v", "x": "x"}[form]
+    return {"v": ".vv", "x": ".vx", "i": ".vi"}[form]
+
+
+def alu(name, form, vd, vs2, src, vm=1, scalar=0, rs1=5):
+    """One ALU instruction; src is vs1 for .vv, the immediate for .vi, ignored for .vx (rs1 used)."""
+    funct3_vv, funct6, forms, kind = ALU_OPS[name]
+    if form not in forms:
+        raise ValueError(f"{name} has no {form} form")
+    funct3 = FORM_FUNCT3[(funct3_vv, form)]
+    if kind == "move":
+        vs2, vm = 0, 1
+    if kind == "merge":
+        vm = 0
+    field1 = {"v": src, "x": rs1, "i": src & 31}[form]
+    insn = encode_opv(funct6, vm, vs2, field1, funct3, vd)
+    operand = {"v": f"v{src}", "x": f"x{rs1}({scalar & 0xFFFFFFFF:#x})", "i": f"{_simm5(src)}"}[form]
+    sources = operand if kind == "move" else f"v{vs2}, {operand}"
+    tail = ", v0" if kind == "merge" else (", v0.t" if vm == 0 else "")
+    text = f"{name}{form_suffix(name, kind, form)} v{vd}, {sources}{tail}"
+    return Op(insn, rs1=scalar if form == "x" else 0, text=text)
+
+
+def _simm5(value):
+    value &= 31
+    return value - 32 if value & 16 else value
+
+
+# ENCODINGS OUTSIDE THE SUBSET
+# each is reserved or absent from the subset, whatever the vtype
+
+ILLEGAL_FUNCT = (
+    ("vadc.vvm", OPIVV, 0b010000, 0),
+    ("vmadc.vv", OPIVV, 0b010001, 1),
+    ("vsbc.vvm", OPIVV, 0b010010, 0),
+    ("vrgather.vv", OPIVV, 0b001100, 1),
+    ("vssrl.vv", OPIVV, 0b101010, 1),
+    ("vssra.vi", OPIVI, 0b101011, 1),
+    ("vdivu.vv", OPMVV, 0b100000, 1),
+    ("vrem.vx", OPMVX, 0b100011, 1),
+    ("vfadd.vv", OPFVV, 0b000000, 1),
+    ("vfmul.vf", OPFVF, 0b100100, 1),
+    ("vcompress.vm", OPMVV, 0b010111, 1),
+    ("opivv funct6 001101", OPIVV, 0b001101, 1),
+)
+
+
+class StreamGenerator:
+    """Random instruction streams of ALU and configuration instructions on a fixed seed."""
+
+    EDGE_SCALARS = (0, 1, 2, 0x7F, 0x80, 0xFF, 0x7FFF, 0x8000, 0xFFFF, 0x7FFFFFFF,
+                    0x80000000, 0xFFFFFFFF, 0xFFFFFFFE)
+
+    def __init__(self, seed, illegal_rate=0.04, wild_rate=0.04):
+        self.rng = random.Random(seed)
+        self.illegal_rate = illegal_rate
+        self.wild_rate = wild_rate
+        self.sew, self.lmul, self.vl = 8, 1, 0
+        self.vill = True
+
+    # helpers
+
+    def scalar(self):
+        if self.rng.random() < 0.35:
+            return self.rng.choice(self.EDGE_SCALARS)
+        if self.rng.random() < 0.3:
+            return self.rng.randrange(0, 40)
+        return self.rng.getrandbits(32)
+
+    def xreg(self):
+        return self.rng.randrange(1, 32)
+
+    def group(self, size, avoid=(), allow_v0=True):
+        """A register group base aligned to size that overlaps none of the groups in avoid."""
+        choices = []
+        for base in range(0, 32, size):
+            if not allow_v0 and base == 0:
+                continue
+            span = set(range(base, base + size))
+            if any(span & set(range(b, b + s)) for b, s in avoid):
+                continue
+            choices.append(base)
+        return self.rng.choice(choices)
+
+    # instruction kinds
+
+    def vset(self):
+        rng = self.rng
+        sew, lmul = rng.choice(SEWS), rng.choice(LMULS)
+        style = rng.random()
+        if style >= 0.92 and not self.vill and rng.random() < 0.75:
+            # vl is kept only for a vtype of the same VLMAX
+            ratio = self.sew // self.lmul
+            sew, lmul = rng.choice([(s, m) for s in SEWS for m in LMULS if s // m == ratio and s >= m])
+        vta, vma = rng.getrandbits(1), rng.getrandbits(1)
+        vt = vtype_value(sew, lmul, vta, vma)
+        limit = vlmax(sew, lmul)
+        illegal_vtype = rng.random() < 0.04
+        if illegal_vtype:
+            vt = rng.choice((vt | 0x100, (vt & ~7) | 5, (vt & ~7) | 4, (vt & ~0x38) | (3 << 3),
+                             (vt & ~0x38) | (5 << 3), vt | (1 << 30)))
+        avl = rng.choice((0, 1, limit, limit + 1, limit * 2 + 3, rng.randrange(0, limit + 1),
+                          rng.randrange(2, 40), 0xFFFFFFFF))
+        names = f"e{sew}, m{lmul}{' (vtype ' + hex(vt) + ')' if illegal_vtype else ''}"
+        rd = self.xreg()
+        if style < 0.45:
+            op = Op(vsetvli(rd, 7, vt), rs1=avl, text=f"vsetvli x{rd}, x7({avl}), {names}")
+            new_vl = min(avl, limit)
+        elif style < 0.6:
+            uimm = rng.randrange(0, 32)
+            op = Op(vsetivli(rd, uimm, vt), text=f"vsetivli x{rd}, {uimm}, {names}")
+            new_vl = min(uimm, limit)
+        elif style < 0.8:
+            op = Op(vsetvl(rd, 7, 8), rs1=avl, rs2=vt, text=f"vsetvl x{rd}, x7({avl}), x8({vt:#x})")
+            new_vl = min(avl, limit)
+        elif style < 0.92:
+            op = Op(vsetvli(rd, 0, vt), text=f"vsetvli x{rd}, x0, {names}")
+            new_vl = limit
+        else:
+            op = Op(vsetvli(0, 0, vt), text=f"vsetvli x0, x0, {names}")
+            keeps = not self.vill and vlmax(self.sew, self.lmul) == limit
+            illegal_vtype = illegal_vtype or not keeps
+            new_vl = self.vl
+        if illegal_vtype:
+            self.vill, self.vl = True, 0
+        else:
+            self.vill, self.sew, self.lmul, self.vl = False, sew, lmul, new_vl
+        return op
+
+    def csr(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.35:
+            csr = rng.choice(VECTOR_CSRS)
+            return csr_read(csr, rd=self.xreg())
+        if pick < 0.6:
+            csr = rng.choice((CSR_VXRM, CSR_VXSAT, CSR_VCSR))
+            funct3 = rng.choice((CSRRW, CSRRS, CSRRC, CSRRWI, CSRRSI, CSRRCI))
+            rd = rng.choice((0, self.xreg()))
+            if funct3 >= CSRRWI:
+                uimm = rng.randrange(0, 32)
+                return Op(csr_insn(funct3, rd, csr, uimm),
+                          text=f"{CSR_OP_NAMES[funct3]} x{rd}, {CSR_NAMES[csr]}, {uimm}")
+            src = rng.choice((0, self.xreg()))
+            value = self.scalar() if src else 0
+            return Op(csr_insn(funct3, rd, csr, src), rs1=value,
+                      text=f"{CSR_OP_NAMES[funct3]} x{rd}, {CSR_NAMES[csr]}, x{src}({value:#x})")
+        if pick < 0.75:
+            # write to a read-only CSR, read-only access to it, or a CSR that is not a vector CSR
+            csr = rng.choice((CSR_VL, CSR_VTYPE, CSR_VLENB, 0x001, 0x300, 0xC00, 0x00B))
+            funct3 = rng.choice((CSRRW, CSRRS, CSRRWI, CSRRCI))
+            src = rng.choice((0, self.xreg()))
+            value = self.scalar() if src else 0
+            return Op(csr_insn(funct3, self.xreg(), csr, src), rs1=value,
+                      text=f"{CSR_OP_NAMES[funct3]} x?, {CSR_NAMES.get(csr, hex(csr))}, {src}")
+        if pick < 0.9:
+            return csr_write_imm(CSR_VXRM, rng.randrange(0, 4))
+        return csr_write(CSR_VSTART, rng.randrange(0, 512))
+
+    def vstart_then_alu(self):
+        limit = max(self.vl, 1)
+        value = self.rng.choice((self.rng.randrange(0, limit + 1), 1, self.rng.randrange(0, 512)))
+        return [csr_write(CSR_VSTART, value), self.alu_op()]
+
+    def alu_op(self, name=None):
+        rng = self.rng
+        if name is None:
+            name = rng.choice(list(ALU_OPS))
+        funct3_vv, funct6, forms, kind = ALU_OPS[name]
+        form = rng.choice(forms)
+        vm = 0 if rng.random() < 0.35 else 1
+        lmul = self.lmul
+        wide = kind in ("narrow", "widen", "widenw")
+        if wide and (lmul == 8 or self.sew == 32) and rng.random() < 0.7:
+            name = rng.choice([n for n, v in ALU_OPS.items() if v[3] == "plain"])
+            funct3_vv, funct6, forms, kind = ALU_OPS[name]
+            form = rng.choice(forms)
+            wide = False
+        big = min(2 * lmul, 8) if wide else lmul
+
+        if rng.random() < self.wild_rate:
+            vd, vs2, vs1 = rng.randrange(32), rng.randrange(32), rng.randrange(32)
+        elif kind == "cmp":
+            vs2 = self.group(lmul)
+            vs1 = self.group(lmul)
+            vd = 0 if rng.random() < 0.5 else self.group(1, avoid=((vs2, lmul), (vs1, lmul)))
+        elif kind == "narrow":
+            vs2 = self.group(big, allow_v0=vm)
+            vs1 = self.group(lmul, allow_v0=vm)
+            vd = vs2 if rng.random() < 0.2 else self.group(lmul, avoid=((vs2, big),), allow_v0=vm)
+        elif kind in ("widen", "widenw"):
+            vd = self.group(big, allow_v0=vm)
+            vs2 = self.group(big if kind == "widenw" else lmul, avoid=((vd, big),))
+            if kind == "widenw" and rng.random() < 0.3:
+                vs2 = vd
+            vs1 = self.group(lmul, avoid=((vd, big),))
+        else:
+            vd = self.group(lmul, allow_v0=vm and kind != "merge")
+            vs2 = self.group(lmul)
+            vs1 = self.group(lmul)
+        if kind == "merge":
+            vm = 0
+        imm = rng.randrange(32)
+        src = vs1 if form == "v" else imm
+        return alu(name, form, vd, vs2, src, vm=vm, scalar=self.scalar(), rs1=self.xreg())
+
+    def compare_into_v0(self):
+        name = self.rng.choice([n for n, v in ALU_OPS.items() if v[3] == "cmp"])
+        op = self.alu_op(name)
+        # force vd = v0 and keep the sources aligned
+        op.insn = (op.insn & ~(31 << 7))
+        op.text = op.text.replace(op.text.split()[1], "v0,", 1)
+        return op
+
+    def illegal(self):
+        rng = self.rng
+        name, funct3, funct6, vm = rng.choice(ILLEGAL_FUNCT)
+        insn = encode_opv(funct6, vm, rng.randrange(32), rng.randrange(32), funct3, rng.randrange(32))
+        return Op(insn, rs1=self.scalar(), text=f"{name} (outside the subset)")
+
+    # streams
+
+    def stream(self, length):
+        ops = [self.vset()]
+        while len(ops) < length:
+            pick = self.rng.random()
+            if pick < 0.12:
+                ops.append(self.vset())
+            elif pick < 0.22:
+                ops.append(self.csr())
+            elif pick < 0.27:
+                ops.extend(self.vstart_then_alu())
+            elif pick < 0.34:
+                ops.append(self.compare_into_v0())
+            elif pick < 0.34 + self.illegal_rate:
+                ops.append(self.illegal())
+            else:
+                ops.append(self.alu_op())
+        return ops
