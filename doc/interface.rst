@@ -207,7 +207,7 @@ Subset
    * - configuration
      - ``vsetvli``, ``vsetivli``, ``vsetvl``, and ``csrrw``, ``csrrs``, ``csrrc``, ``csrrwi``, ``csrrsi``, ``csrrci`` on the vector CSRs
 
-Each instruction is supported in every operand form (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``) and masking that RVV 1.0 defines for it. Widening and narrowing forms need SEW 8 or 16 and LMUL 4 or less. Indexed accesses need a data EEW equal to SEW.
+Each instruction is supported in every operand form (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``) and masking that RVV 1.0 defines for it. Widening and narrowing arithmetic needs SEW 8 or 16 and LMUL 4 or less. Widening reductions need SEW 8 or 16 and allow LMUL 8, because their wide operands are single elements. Indexed accesses need a data EEW equal to SEW. A load or store whose EEW gives an EMUL below 1 is legal and occupies one register, and one whose EMUL would exceed 8 is illegal.
 
 Implementation choices
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -215,7 +215,7 @@ Implementation choices
 - Inactive elements (prestart, masked-off and tail elements) are left undisturbed under both the agnostic and the undisturbed policies, which RVV 1.0 allows. The same holds for the tail bits of a mask result.
 - vtype.vma and vtype.vta are stored and read back as written.
 - An instruction with vl equal to 0, or with vstart not below vl, writes no element and still gets a response. It resets vstart to 0.
-- ``vmv.s.x`` with vl equal to 0 writes nothing.
+- ``vmv.s.x`` writes element 0 when vstart is below vl, also when vstart is not 0, and writes nothing otherwise.
 - ``vslidedown`` reads zero for source elements at or above VLMAX.
 
 Vector CSRs
@@ -267,7 +267,7 @@ Vector CSRs
 
 CSR instructions follow the Zicsr rules: ``csrrs`` and ``csrrc`` with rs1 = x0 (or a zero immediate in the ``i`` forms) do not write, and a read-only CSR is illegal only when the instruction writes it. A CSR instruction takes effect after every older instruction has taken effect, and every younger instruction sees its effect. In particular a read of vxsat or vcsr includes the saturation of every older instruction, and a write of vstart applies to the next vector instruction.
 
-vsetvli, vsetivli and vsetvl follow RVV 1.0. VLMAX is LMUL times 512 divided by SEW. With rs1 not x0 the AVL is ``issue_rs1_i`` (the uimm field for ``vsetivli``) and vl becomes the smaller of AVL and VLMAX. With rs1 = x0 and rd not x0, vl becomes VLMAX. With rs1 = x0 and rd = x0, vl is kept, and a new vtype whose VLMAX differs from the current one sets vill. A vtype with fractional LMUL, SEW 64, a reserved vsew or vlmul value, or any nonzero bit in 30:8 sets vill, and vill sets vl to 0.
+vsetvli, vsetivli and vsetvl follow RVV 1.0. VLMAX is LMUL times 512 divided by SEW. With rs1 not x0 the AVL is ``issue_rs1_i`` (the uimm field for ``vsetivli``) and vl becomes the smaller of AVL and VLMAX. With rs1 = x0 and rd not x0, vl becomes VLMAX. With rs1 = x0 and rd = x0, vl is kept, and a new vtype whose VLMAX differs from the current one sets vill. While vill is set the current VLMAX counts as different from every new one. A vtype with fractional LMUL, SEW 64, a reserved vsew or vlmul value, or any nonzero bit in 30:8 sets vill, and vill sets vl to 0.
 
 Every vector instruction that completes without a trap sets vstart to 0. Zicsr instructions do not change vstart unless they write it.
 
@@ -311,8 +311,8 @@ Tests reach internal state through the following hierarchical names below the in
    * - ``u_vrf.g_lane[L].u_lane.g_word[A].word_q``
      - register-file word of lane L (0 to 3) at element group address A (0 to 127): bits 31:0 data, bits 38:32 check bits
    * - ``u_vrf.wp_valid_wb``
-     - bit p is set in a cycle in which write port p writes the register file
+     - bit p is set in a cycle in which write port p writes an instruction's result into the register file (the post-reset clear is not shown)
    * - ``u_vrf.wp_addr_wb``
      - element group address written by write port p, bits 7p+6 to 7p
    * - ``u_sb.g_copy[C].u_copy.entry_q``
-     - scoreboard copy C (0 to 2): for register r, bits 9r+8 to 9r hold parity, valid, 3-bit writer tag and 4 ready bits (from the most significant end)
+     - scoreboard copy C (0 to 2): for register r, bits 9r+8 to 9r hold parity, valid, 3-bit writer tag and 4 ready bits (from the most significant end). The parity bit makes the nine bits of an entry even
