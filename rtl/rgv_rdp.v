@@ -102,7 +102,7 @@ module rgv_rdp (
       RGV_RDP_SLIDEUP: ds_idle_op = ds_vstart_late | ds_offset_late;
       RGV_RDP_SLIDEDOWN: ds_idle_op = ds_vstart_late;
       RGV_RDP_MVXS: ds_idle_op = 1'b0;
-      RGV_RDP_MVSX: ds_idle_op = ds_vl_zero | (ds_vstart_i != {VSTART_W{1'b0}});
+      RGV_RDP_MVSX: ds_idle_op = ds_vstart_late;
       default: ds_idle_op = ds_red ? ds_vl_zero : 1'b1;
     endcase
   end

@@ -553,7 +553,7 @@ class RvvModel:
         if name == "vmv.x.s":
             return _signed(self.element(d.rs2, 0, sew, source), sew) & 0xFFFFFFFF
         if name == "vmv.s.x":
-            if self.vstart == 0 and self.vl > 0:
+            if self.vstart < self.vl:
                 self.set_element(d.vd, 0, sew, rs1)
             return 0
         if name in REDUCTIONS:

@@ -140,7 +140,7 @@ def reference(ins, state):
     if ins.op == MVXS:
         return to_signed(source.elem(ins.vs2, 0, sew), sew) & XLEN_MASK
     if ins.op == MVSX:
-        if ins.vstart == 0 and ins.vl > 0:
+        if ins.vstart < ins.vl:
             state.set_elem(ins.vd, 0, sew, ins.scalar & ((1 << sew) - 1))
         return 0
     raise ValueError(ins.op)
@@ -161,7 +161,7 @@ def expected_writes(ins):
     if ins.op in RED_OPS:
         return [ins.vd * EGS_PER_REG] if ins.vl > 0 else []
     if ins.op == MVSX:
-        return [ins.vd * EGS_PER_REG] if ins.vl > 0 and ins.vstart == 0 else []
+        return [ins.vd * EGS_PER_REG] if ins.vstart < ins.vl else []
     if ins.op == MVXS:
         return []
     return [ins.vd * EGS_PER_REG + d for d in body_groups(ins)]
