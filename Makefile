@@ -41,26 +41,43 @@ elab:
 test: test-model test-unit test-top
 
 cases:
-	$(PYTHON) dv/model/build_cases.py --out $(CASES_BUILD)
+	$(PYTHON) -m dv.model.build_cases --build $(CASES_BUILD)
 
+# the model against the reference simulator, then its own unit tests
 test-model: cases
-	cd dv && $(PYTHON) -m pytest -q -p no:cacheprovider model --cases $(CASES_BUILD)
+	$(PYTHON) -m dv.model.qemu_compare --build $(CASES_BUILD)
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
-# unit tests: name, top level, test module, sources
-UNIT_TESTS := \
-	issue:rgv_issue:test_issue:$(RTL_DIR)/rgv_issue.f \
-	vrf:rgv_vrf:test_vrf:$(RTL_DIR)/rgv_vrf.f \
-	sb:rgv_sb:test_sb:$(RTL_DIR)/rgv_sb.f \
-	cmt:rgv_cmt:test_cmt:$(RTL_DIR)/rgv_cmt.f \
-	alu:rgv_alu:test_alu:$(RTL_DIR)/rgv_alu.f \
-	mul:rgv_mul:test_mul:$(RTL_DIR)/rgv_mul.f
+# unit tests: each runs one unit with its bound checker
+UNITS := issue secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp
+SB_SMALL := -G NREG=8 -G EGS=2
 
-unit_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(UNIT_TESTS))))
+unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4):$(PYPATH),$(5),$(6))
 
-test-unit: $(addprefix test-unit-,$(foreach t,$(UNIT_TESTS),$(firstword $(subst :, ,$(t)))))
+test-unit: $(addprefix test-unit-,$(UNITS))
 
-test-unit-%:
-	$(call cocotb_run,$(BUILD)/unit/$*,$(call unit_field,$*,2),$(call unit_field,$*,3),$(CURDIR)/dv/unit/$*:$(PYPATH),$(call unit_field,$*,4) $(CHECKERS_F),)
+test-unit-issue:
+	$(call unit_run,issue,rgv_issue,test_issue,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
+test-unit-secded:
+	$(call unit_run,secded,tb_secded,test_secded,vrf,$(RTL_DIR)/rgv_secded.f dv/unit/vrf/tb_secded.v,)
+test-unit-vrf:
+	$(call unit_run,vrf,rgv_vrf,test_vrf,vrf,$(RTL_DIR)/rgv_vrf.f dv/checkers/rgv_vrf_chk.sv,)
+test-unit-sb:
+	$(call unit_run,sb,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,)
+test-unit-sb-upset:
+	$(call unit_run,sb_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,+rgv_upsets)
+test-unit-sb-small:
+	$(call unit_run,sb_small,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,$(SB_SMALL))
+test-unit-sb-small-upset:
+	$(call unit_run,sb_small_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,$(SB_SMALL) +rgv_upsets)
+test-unit-cmt:
+	$(call unit_run,cmt,rgv_cmt,test_cmt,cmt,$(RTL_DIR)/rgv_cmt.f dv/checkers/rgv_cmt_chk.sv,)
+test-unit-alu:
+	$(call unit_run,alu,rgv_alu,test_rgv_alu,alu,$(RTL_DIR)/rgv_alu.f dv/checkers/rgv_alu_chk.sv,)
+test-unit-mul:
+	$(call unit_run,mul,rgv_mul,test_rgv_mul,mul,$(RTL_DIR)/rgv_mul.f dv/checkers/rgv_mul_chk.sv,)
+test-unit-rdp:
+	$(call unit_run,rdp,rgv_rdp,test_rdp,rdp,$(RTL_DIR)/rgv_rdp.f dv/checkers/rgv_rdp_chk.sv,)
 
 # top-level tests
 TOP_TESTS := smoke random programs targets reset review
@@ -74,7 +91,7 @@ test-top-%:
 # the smoke test again with every flop starting from a random value
 test-top-random-init: cases
 	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
-	$(call cocotb_run,$(BUILD)/top/random_init,$(TOP),test_top_smoke,$(PYPATH),$(RTL_F) $(CHECKERS_F),$(call SIM_RANDOM_INIT,$(SEED)))
+	$(call cocotb_run,$(BUILD)/top/random_init,$(TOP),test_top_smoke,$(PYPATH),$(RTL_F) $(CHECKERS_F),$(call SIM_RANDOM_INIT,$(SEED),$(TOP)))
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv

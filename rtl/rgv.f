@@ -1,12 +1,9 @@
 +incdir+.
-rgv_secded_enc.v
-rgv_secded_dec.v
-rgv_vrf_lane.v
-rgv_vrf_arb.v
-rgv_vrf.v
-rgv_sb_copy.v
-rgv_sb.v
-rgv_issue.v
-rgv_alu.v
-rgv_cmt.v
+-F rgv_issue.f
+-F rgv_vrf.f
+-F rgv_sb.f
+-F rgv_alu.f
+-F rgv_mul.f
+-F rgv_rdp.f
+-F rgv_cmt.f
 rgv_top.v

@@ -1,5 +1,8 @@
 // Raglan-VPU shared constants, included inside each module body
 
+// Every module includes the whole set and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // GEOMETRY
 localparam integer RGV_VLEN = 512;
 localparam integer RGV_ELEN = 32;
@@ -173,4 +176,6 @@ localparam [11:0] RGV_CSR_VLENB = 12'hC22;
 
 // Units whose instructions execute; the others are decoded and raise an
 // illegal-instruction trap until the unit is built.
-localparam [4:0] RGV_UNITS_BUILT = 5'b00011;
+localparam [4:0] RGV_UNITS_BUILT = 5'b01111;
+
+/* verilator lint_on UNUSEDPARAM */

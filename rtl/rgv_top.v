@@ -22,6 +22,8 @@ module rgv_top (
     output wire        busy_o,
 
     // AXI4 manager
+    // The load-store unit is not built yet, so the response inputs are unread.
+    /* verilator lint_off UNUSEDSIGNAL */
     output wire [  3:0] m_axi_awid,
     output wire [ 31:0] m_axi_awaddr,
     output wire [  7:0] m_axi_awlen,
@@ -51,102 +53,112 @@ module rgv_top (
     input  wire         m_axi_rlast,
     input  wire         m_axi_rvalid,
     output wire         m_axi_rready
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-`include "rgv_defines.vh"
+  `include "rgv_defines.vh"
 
   localparam integer NU = RGV_NUNIT;
 
   // DISPATCH BUS
-  wire [        NU-1:0] ds_valid;
-  wire [        NU-1:0] ex_busy;
-  wire [  RGV_OP_W-1:0] ds_op;
-  wire                  ds_masked;
-  wire [           1:0] ds_opnd;
-  wire                  ds_wide_vs2;
-  wire [ RGV_REG_W-1:0] ds_vd;
-  wire [ RGV_REG_W-1:0] ds_vs1;
-  wire [ RGV_REG_W-1:0] ds_vs2;
-  wire [RGV_XLEN-1:0]   ds_scalar;
-  wire [RGV_XLEN-1:0]   ds_rs2;
-  wire [           1:0] ds_sew;
-  wire [           1:0] ds_lmul;
-  wire [  RGV_VL_W-1:0] ds_vl;
-  wire [RGV_VSTART_W-1:0] ds_vstart;
-  wire [           1:0] ds_vxrm;
-  wire [ RGV_ROB_W-1:0] ds_rob;
-  wire [           3:0] ds_chk;
-  wire [        NU-1:0] ds_prod;
-  wire [           1:0] ds_mop;
-  wire [           1:0] ds_eew;
+  wire [                  NU-1:0] ds_valid;
+  wire [                  NU-1:0] ex_busy;
+  wire [            RGV_OP_W-1:0] ds_op;
+  wire                            ds_masked;
+  wire [                     1:0] ds_opnd;
+  wire                            ds_wide_vs2;
+  wire [           RGV_REG_W-1:0] ds_vd;
+  wire [           RGV_REG_W-1:0] ds_vs1;
+  wire [           RGV_REG_W-1:0] ds_vs2;
+  wire [            RGV_XLEN-1:0] ds_scalar;
+  // The load-store unit, not built yet, is the only reader of ds_rs2,
+  // ds_mop, ds_eew and its operand slots.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            RGV_XLEN-1:0] ds_rs2;
+  wire [                     1:0] ds_sew;
+  wire [                     1:0] ds_lmul;
+  wire [            RGV_VL_W-1:0] ds_vl;
+  wire [        RGV_VSTART_W-1:0] ds_vstart;
+  wire [                     1:0] ds_vxrm;
+  wire [           RGV_ROB_W-1:0] ds_rob;
+  wire [                     3:0] ds_chk;
+  wire [                  NU-1:0] ds_prod;
+  wire [                     1:0] ds_mop;
+  wire [                     1:0] ds_eew;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ROB ALLOCATION
-  wire                    alloc_valid;
-  wire [   RGV_TAG_W-1:0] alloc_tag;
-  wire [  RGV_UNIT_W-1:0] alloc_unit;
-  wire                    alloc_done;
-  wire                    alloc_trap;
-  wire [ RGV_CAUSE_W-1:0] alloc_cause;
-  wire [    RGV_XLEN-1:0] alloc_data;
-  wire [RGV_VSTART_W-1:0] alloc_vstart;
-  wire [   RGV_ROB_W-1:0] rob_tail;
-  wire [   RGV_ROB_W-1:0] rob_head;
-  wire                    rob_full;
-  wire                    rob_empty;
+  wire                            alloc_valid;
+  wire [           RGV_TAG_W-1:0] alloc_tag;
+  wire [          RGV_UNIT_W-1:0] alloc_unit;
+  wire                            alloc_done;
+  wire                            alloc_trap;
+  wire [         RGV_CAUSE_W-1:0] alloc_cause;
+  wire [            RGV_XLEN-1:0] alloc_data;
+  wire [        RGV_VSTART_W-1:0] alloc_vstart;
+  wire [           RGV_ROB_W-1:0] rob_tail;
+  wire [           RGV_ROB_W-1:0] rob_head;
+  wire                            rob_full;
+  wire                            rob_empty;
 
   // SCOREBOARD DISPATCH
-  wire                         sb_ds_valid;
-  wire [         RGV_NREG-1:0] sb_ds_regs;
-  wire [          RGV_NEG-1:0] sb_ds_clr;
-  wire [          RGV_NEG-1:0] sb_ready;
-  wire [         RGV_NREG-1:0] sb_busy;
-  wire [RGV_NREG*RGV_ROB_W-1:0] sb_tag;
-  wire                         sb_fault;
+  wire                            sb_ds_valid;
+  wire [            RGV_NREG-1:0] sb_ds_regs;
+  wire [             RGV_NEG-1:0] sb_ds_clr;
+  wire [             RGV_NEG-1:0] sb_ready;
+  wire [             RGV_NEG-1:0] sb_set;
+  wire [             RGV_NEG-1:0] sb_ready_now;  // ready, or set by this cycle's write-back
+  wire [            RGV_NREG-1:0] sb_busy;
+  wire [  RGV_NREG*RGV_ROB_W-1:0] sb_tag;
+  wire                            sb_fault;
 
   // MICRO-OP REQUESTS AND GRANTS
-  wire [                NU-1:0] gr_req;
-  wire [      NU*RGV_NRD-1:0]   gr_rd_en;
+  wire [                  NU-1:0] gr_req;
+  wire [          NU*RGV_NRD-1:0] gr_rd_en;
   wire [NU*RGV_NRD*RGV_EGA_W-1:0] gr_rd_addr;
-  wire [      NU*RGV_NRD-1:0]   gr_rd_chk;
-  wire [                NU-1:0] gr_wr_en;
-  wire [      NU*RGV_EGA_W-1:0] gr_wr_addr;
-  wire [      NU*RGV_ROB_W-1:0] gr_rob;
-  wire [             NU*NU-1:0] gr_prod;
-  wire [                NU-1:0] gr_gnt;
-  wire                          gnt_hold;
+  wire [          NU*RGV_NRD-1:0] gr_rd_chk;
+  wire [                  NU-1:0] gr_wr_en;
+  wire [        NU*RGV_EGA_W-1:0] gr_wr_addr;
+  wire [        NU*RGV_ROB_W-1:0] gr_rob;
+  wire [               NU*NU-1:0] gr_prod;
+  wire [                  NU-1:0] gr_gnt;
+  wire                            gnt_hold;
 
   // OPERANDS AND WRITE-BACK
-  wire [NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
-  wire [       NU*RGV_EG_W-1:0] wb_data;
-  wire [       NU*RGV_EG_W-1:0] wb_bmask;
-  wire [            RGV_NWR-1:0] wp_valid;
-  wire [  RGV_NWR*RGV_EGA_W-1:0] wp_addr;
-  wire [  RGV_NWR*RGV_ROB_W-1:0] wp_rob;
-  wire                           vrf_clear_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         NU*RGV_EG_W-1:0] wb_data;
+  wire [         NU*RGV_EG_W-1:0] wb_bmask;
+  wire [             RGV_NWR-1:0] wp_valid;
+  wire [   RGV_NWR*RGV_EGA_W-1:0] wp_addr;
+  wire [   RGV_NWR*RGV_ROB_W-1:0] wp_rob;
+  wire                            vrf_clear_busy;
 
   // COMPLETION
-  wire [         NU-1:0] sat_valid;
-  wire [NU*RGV_ROB_W-1:0] sat_rob;
-  wire [         NU-1:0] cpl_valid;
-  wire [NU*RGV_ROB_W-1:0] cpl_rob;
-  wire [ NU*RGV_XLEN-1:0] cpl_data;
+  wire [                  NU-1:0] sat_valid;
+  wire [        NU*RGV_ROB_W-1:0] sat_rob;
+  wire [                  NU-1:0] cpl_valid;
+  wire [        NU*RGV_ROB_W-1:0] cpl_rob;
+  wire [         NU*RGV_XLEN-1:0] cpl_data;
 
   // COMMIT
-  wire                    cmt_valid;
-  wire                    cmt_vxsat;
-  wire                    cmt_trap;
-  wire [RGV_VSTART_W-1:0] cmt_trap_vstart;
-  wire                    iq_busy;
-  wire                    rob_busy;
+  wire                            cmt_valid;
+  wire                            cmt_vxsat;
+  wire                            cmt_trap;
+  wire [        RGV_VSTART_W-1:0] cmt_trap_vstart;
+  wire                            iq_busy;
+  wire                            rob_busy;
 
   // RADIATION REPORTS
-  wire                 rd_err_single;
-  wire                 rd_err_double;
-  wire [RGV_EGA_W-1:0] rd_err_addr;
-  wire [          1:0] rd_err_lane;
-  wire                 rd_guard_fail;
+  wire                            rd_err_single;
+  wire                            rd_err_double;
+  wire [           RGV_EGA_W-1:0] rd_err_addr;
+  wire [                     1:0] rd_err_lane;
+  wire                            rd_guard_fail;
 
   assign busy_o = iq_busy | rob_busy;
+  assign sb_ready_now = sb_ready | sb_set;
 
   // ISSUE AND CONFIGURATION
   rgv_issue u_issue (
@@ -220,7 +232,7 @@ module rgv_top (
       .gnt_o          (gr_gnt),
       .gnt_hold_i     (gnt_hold),
       .rob_head_i     (rob_head),
-      .sb_ready_i     (sb_ready),
+      .sb_ready_i     (sb_ready_now),
       .opd_o          (ex_opd),
       .wb_data_i      (wb_data),
       .wb_bmask_i     (wb_bmask),
@@ -252,6 +264,7 @@ module rgv_top (
       .cpl_valid_i(cpl_valid),
       .cpl_rob_i  (cpl_rob),
       .ready_o    (sb_ready),
+      .set_o      (sb_set),
       .busy_o     (sb_busy),
       .tag_o      (sb_tag),
       .fault_o    (sb_fault)
@@ -305,50 +318,127 @@ module rgv_top (
     end
   endgenerate
 
-  // UNITS NOT YET BUILT
-  // Multiply, reduction/permute and load-store instructions trap as illegal
-  // in the issue unit, so these request and completion slots stay idle.
-  genvar idle_unit;
-  generate
-    for (idle_unit = RGV_UNIT_MUL; idle_unit < NU; idle_unit = idle_unit + 1) begin : g_idle
-      assign ex_busy[idle_unit] = 1'b1;
-      assign gr_req[idle_unit] = 1'b0;
-      assign gr_rd_en[idle_unit*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
-      assign gr_rd_addr[idle_unit*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W] = {RGV_NRD * RGV_EGA_W{1'b0}};
-      assign gr_rd_chk[idle_unit*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
-      assign gr_wr_en[idle_unit] = 1'b0;
-      assign gr_wr_addr[idle_unit*RGV_EGA_W+:RGV_EGA_W] = {RGV_EGA_W{1'b0}};
-      assign gr_rob[idle_unit*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-      assign gr_prod[idle_unit*NU+:NU] = {NU{1'b0}};
-      assign wb_data[idle_unit*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
-      assign wb_bmask[idle_unit*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
-      assign sat_valid[idle_unit] = 1'b0;
-      assign sat_rob[idle_unit*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-      assign cpl_valid[idle_unit] = 1'b0;
-      assign cpl_rob[idle_unit*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-      assign cpl_data[idle_unit*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
-    end
-  endgenerate
+  // MULTIPLY
+  rgv_mul u_mul (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ds_valid_i   (ds_valid[RGV_UNIT_MUL]),
+      .ex_busy_o    (ex_busy[RGV_UNIT_MUL]),
+      .ds_op_i      (ds_op),
+      .ds_masked_i  (ds_masked),
+      .ds_opnd_i    (ds_opnd),
+      .ds_wide_vs2_i(ds_wide_vs2),
+      .ds_vd_i      (ds_vd),
+      .ds_vs1_i     (ds_vs1),
+      .ds_vs2_i     (ds_vs2),
+      .ds_scalar_i  (ds_scalar),
+      .ds_sew_i     (ds_sew),
+      .ds_lmul_i    (ds_lmul),
+      .ds_vl_i      (ds_vl),
+      .ds_vstart_i  (ds_vstart),
+      .ds_vxrm_i    (ds_vxrm),
+      .ds_rob_i     (ds_rob),
+      .ds_chk_i     (ds_chk),
+      .ds_prod_i    (ds_prod),
+      .gr_req_o     (gr_req[RGV_UNIT_MUL]),
+      .gr_rd_en_o   (gr_rd_en[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
+      .gr_rd_addr_o (gr_rd_addr[RGV_UNIT_MUL*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
+      .gr_rd_chk_o  (gr_rd_chk[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
+      .gr_wr_en_o   (gr_wr_en[RGV_UNIT_MUL]),
+      .gr_wr_addr_o (gr_wr_addr[RGV_UNIT_MUL*RGV_EGA_W+:RGV_EGA_W]),
+      .gr_rob_o     (gr_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .gr_prod_o    (gr_prod[RGV_UNIT_MUL*NU+:NU]),
+      .gr_gnt_i     (gr_gnt[RGV_UNIT_MUL]),
+      .ex_opd_i     (ex_opd[RGV_UNIT_MUL*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
+      .wb_data_o    (wb_data[RGV_UNIT_MUL*RGV_EG_W+:RGV_EG_W]),
+      .wb_bmask_o   (wb_bmask[RGV_UNIT_MUL*RGV_EG_W+:RGV_EG_W]),
+      .sat_valid_o  (sat_valid[RGV_UNIT_MUL]),
+      .sat_rob_o    (sat_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .cpl_valid_o  (cpl_valid[RGV_UNIT_MUL]),
+      .cpl_rob_o    (cpl_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W])
+  );
+  assign cpl_data[RGV_UNIT_MUL*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
+
+  // REDUCTION AND PERMUTE
+  rgv_rdp u_rdp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ds_valid_i   (ds_valid[RGV_UNIT_RDP]),
+      .ex_busy_o    (ex_busy[RGV_UNIT_RDP]),
+      .ds_op_i      (ds_op),
+      .ds_masked_i  (ds_masked),
+      .ds_opnd_i    (ds_opnd),
+      .ds_wide_vs2_i(ds_wide_vs2),
+      .ds_vd_i      (ds_vd),
+      .ds_vs1_i     (ds_vs1),
+      .ds_vs2_i     (ds_vs2),
+      .ds_scalar_i  (ds_scalar),
+      .ds_sew_i     (ds_sew),
+      .ds_lmul_i    (ds_lmul),
+      .ds_vl_i      (ds_vl),
+      .ds_vstart_i  (ds_vstart),
+      .ds_vxrm_i    (ds_vxrm),
+      .ds_rob_i     (ds_rob),
+      .ds_chk_i     (ds_chk),
+      .ds_prod_i    (ds_prod),
+      .gr_req_o     (gr_req[RGV_UNIT_RDP]),
+      .gr_rd_en_o   (gr_rd_en[RGV_UNIT_RDP*RGV_NRD+:RGV_NRD]),
+      .gr_rd_addr_o (gr_rd_addr[RGV_UNIT_RDP*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
+      .gr_rd_chk_o  (gr_rd_chk[RGV_UNIT_RDP*RGV_NRD+:RGV_NRD]),
+      .gr_wr_en_o   (gr_wr_en[RGV_UNIT_RDP]),
+      .gr_wr_addr_o (gr_wr_addr[RGV_UNIT_RDP*RGV_EGA_W+:RGV_EGA_W]),
+      .gr_rob_o     (gr_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
+      .gr_prod_o    (gr_prod[RGV_UNIT_RDP*NU+:NU]),
+      .gr_gnt_i     (gr_gnt[RGV_UNIT_RDP]),
+      .ex_opd_i     (ex_opd[RGV_UNIT_RDP*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
+      .wb_data_o    (wb_data[RGV_UNIT_RDP*RGV_EG_W+:RGV_EG_W]),
+      .wb_bmask_o   (wb_bmask[RGV_UNIT_RDP*RGV_EG_W+:RGV_EG_W]),
+      .sat_valid_o  (sat_valid[RGV_UNIT_RDP]),
+      .sat_rob_o    (sat_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
+      .cpl_valid_o  (cpl_valid[RGV_UNIT_RDP]),
+      .cpl_rob_o    (cpl_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
+      .cpl_data_o   (cpl_data[RGV_UNIT_RDP*RGV_XLEN+:RGV_XLEN])
+  );
+
+  // LOAD-STORE UNIT NOT YET BUILT
+  // Load and store instructions trap as illegal in the issue unit, so this
+  // request and completion slot stays idle.
+  assign ex_busy[RGV_UNIT_LSU] = 1'b1;
+  assign gr_req[RGV_UNIT_LSU] = 1'b0;
+  assign gr_rd_en[RGV_UNIT_LSU*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
+  assign gr_rd_addr[RGV_UNIT_LSU*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W] = {RGV_NRD * RGV_EGA_W{1'b0}};
+  assign gr_rd_chk[RGV_UNIT_LSU*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
+  assign gr_wr_en[RGV_UNIT_LSU] = 1'b0;
+  assign gr_wr_addr[RGV_UNIT_LSU*RGV_EGA_W+:RGV_EGA_W] = {RGV_EGA_W{1'b0}};
+  assign gr_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+  assign gr_prod[RGV_UNIT_LSU*NU+:NU] = {NU{1'b0}};
+  assign wb_data[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
+  assign wb_bmask[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
+  assign sat_valid[RGV_UNIT_LSU] = 1'b0;
+  assign sat_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+  assign cpl_valid[RGV_UNIT_LSU] = 1'b0;
+  assign cpl_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+  assign cpl_data[RGV_UNIT_LSU*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
 
   // AXI PORT, IDLE UNTIL THE LOAD-STORE UNIT IS BUILT
-  assign m_axi_awid    = 4'd0;
-  assign m_axi_awaddr  = 32'd0;
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = 3'd0;
+  assign m_axi_awid = 4'd0;
+  assign m_axi_awaddr = 32'd0;
+  assign m_axi_awlen = 8'd0;
+  assign m_axi_awsize = 3'd0;
   assign m_axi_awburst = 2'd1;
   assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = 128'd0;
-  assign m_axi_wstrb   = 16'd0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = 1'b0;
-  assign m_axi_arid    = 4'd0;
-  assign m_axi_araddr  = 32'd0;
-  assign m_axi_arlen   = 8'd0;
-  assign m_axi_arsize  = 3'd0;
+  assign m_axi_wdata = 128'd0;
+  assign m_axi_wstrb = 16'd0;
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_bready = 1'b0;
+  assign m_axi_arid = 4'd0;
+  assign m_axi_araddr = 32'd0;
+  assign m_axi_arlen = 8'd0;
+  assign m_axi_arsize = 3'd0;
   assign m_axi_arburst = 2'd1;
   assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready  = 1'b0;
+  assign m_axi_rready = 1'b0;
 
   // COMMIT
   rgv_cmt u_cmt (

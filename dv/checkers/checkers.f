@@ -1,0 +1,8 @@
+rgv_issue_chk.sv
+rgv_vrf_chk.sv
+rgv_sb_chk.sv
+rgv_alu_chk.sv
+rgv_mul_chk.sv
+rgv_rdp_chk.sv
+rgv_cmt_chk.sv
+rgv_top_chk.sv

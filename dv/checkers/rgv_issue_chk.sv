@@ -1,0 +1,138 @@
+module rgv_issue_chk (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        issue_valid_i,
+    input logic        issue_ready_o,
+    input logic [31:0] issue_insn_i,
+    input logic [31:0] issue_rs1_i,
+    input logic [31:0] issue_rs2_i,
+    input logic [ 2:0] issue_tag_i,
+    input logic [ 4:0] ds_valid_o,
+    input logic [ 4:0] ex_busy_i,
+    input logic        alloc_valid_o,
+    input logic [ 2:0] alloc_unit_o,
+    input logic        alloc_done_o,
+    input logic        alloc_trap_o,
+    input logic [ 4:0] alloc_cause_o,
+    input logic        rob_full_i,
+    input logic        sb_ds_valid_o,
+    input logic        cmt_trap_i,
+    input logic        vrf_clear_busy_i,
+    input logic        iq_busy_o
+);
+
+`include "rgv_defines.vh"
+
+  // OCCUPANCY AND STOP MODEL
+  // held counts instructions accepted and not yet allocated, which sit in the
+  // queue or the dispatch register.
+  int unsigned held;
+  logic        stopped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held    <= 0;
+      stopped <= 1'b0;
+    end else begin
+      if (cmt_trap_i) begin
+        held <= 0;
+      end else begin
+        held <= held + int'(issue_valid_i && issue_ready_o) - int'(alloc_valid_o);
+      end
+      if (cmt_trap_i) begin
+        stopped <= 1'b0;
+      end else if (alloc_valid_o && alloc_trap_o) begin
+        stopped <= 1'b1;
+      end
+    end
+  end
+
+  // ISSUE HANDSHAKE
+  ready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !issue_ready_o);
+
+  ready_low_while_clearing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_clear_busy_i |-> !issue_ready_o);
+
+  ready_low_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_trap_i |-> !issue_ready_o);
+
+  offer_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i && !issue_ready_o && !cmt_trap_i |=>
+      issue_valid_i && $stable(issue_insn_i) && $stable(issue_rs1_i) &&
+      $stable(issue_rs2_i) && $stable(issue_tag_i));
+
+  // QUEUE
+  no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held <= RGV_IQ_DEPTH + 1);
+
+  no_accept_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held == RGV_IQ_DEPTH + 1 |-> !issue_ready_o);
+
+  no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> held != 0);
+
+  busy_matches_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_busy_o == (held != 0));
+
+  // DISPATCH AND ALLOCATION
+  dispatch_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ds_valid_o));
+
+  dispatch_to_idle_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ds_valid_o & ex_busy_i) == '0);
+
+  dispatch_to_built_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ds_valid_o & ~RGV_UNITS_BUILT) == '0);
+
+  dispatch_allocates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_valid_o != '0 |-> alloc_valid_o && !alloc_done_o && ds_valid_o[alloc_unit_o]);
+
+  pending_entry_has_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o && !alloc_done_o |-> ds_valid_o != '0);
+
+  alloc_needs_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> !rob_full_i);
+
+  no_alloc_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_trap_i |-> !alloc_valid_o);
+
+  stop_behind_illegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped |-> !alloc_valid_o);
+
+  trap_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o && alloc_trap_o |->
+      alloc_done_o && alloc_cause_o == RGV_CAUSE_ILLEGAL && alloc_unit_o == RGV_UNIT_NONE[2:0]);
+
+  scoreboard_with_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_ds_valid_o |-> ds_valid_o != '0);
+
+endmodule
+
+bind rgv_issue rgv_issue_chk u_issue_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .issue_valid_i   (issue_valid_i),
+    .issue_ready_o   (issue_ready_o),
+    .issue_insn_i    (issue_insn_i),
+    .issue_rs1_i     (issue_rs1_i),
+    .issue_rs2_i     (issue_rs2_i),
+    .issue_tag_i     (issue_tag_i),
+    .ds_valid_o      (ds_valid_o),
+    .ex_busy_i       (ex_busy_i),
+    .alloc_valid_o   (alloc_valid_o),
+    .alloc_unit_o    (alloc_unit_o),
+    .alloc_done_o    (alloc_done_o),
+    .alloc_trap_o    (alloc_trap_o),
+    .alloc_cause_o   (alloc_cause_o),
+    .rob_full_i      (rob_full_i),
+    .sb_ds_valid_o   (sb_ds_valid_o),
+    .cmt_trap_i      (cmt_trap_i),
+    .vrf_clear_busy_i(vrf_clear_busy_i),
+    .iq_busy_o       (iq_busy_o)
+);

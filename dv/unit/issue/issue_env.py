@@ -1,0 +1,561 @@
+"""Cycle-level surroundings of rgv_issue for its unit test: commit, execution units and
+scoreboard stand-ins, an issue-port driver and the checks made at every allocation."""
+
+import random
+from collections import deque
+
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import rvv_ref
+
+NU = 5
+ROB_DEPTH = 8
+IQ_CAPACITY = 9  # 8 queue entries and the dispatch register
+
+
+def mask_of(regs):
+    value = 0
+    for r in regs:
+        value |= 1 << r
+    return value
+
+
+def regs_of(mask):
+    return {i for i in range(128) if (mask >> i) & 1}
+
+
+# INSTRUCTION ENCODERS
+def opv(funct6, vm, vs2, vs1, funct3, vd):
+    return (funct6 << 26) | (vm << 25) | (vs2 << 20) | (vs1 << 15) | (funct3 << 12) | (vd << 7) | 0x57
+
+
+def vsetvli(rd, rs1, vtypei):
+    return ((vtypei & 0x7FF) << 20) | (rs1 << 15) | (0b111 << 12) | (rd << 7) | 0x57
+
+
+def vsetivli(rd, uimm, vtypei):
+    return (0b11 << 30) | ((vtypei & 0x3FF) << 20) | (uimm << 15) | (0b111 << 12) | (rd << 7) | 0x57
+
+
+def vsetvl(rd, rs1, rs2):
+    return (0b1000000 << 25) | (rs2 << 20) | (rs1 << 15) | (0b111 << 12) | (rd << 7) | 0x57
+
+
+def csr_insn(funct3, number, rs1, rd):
+    return (number << 20) | (rs1 << 15) | (funct3 << 12) | (rd << 7) | 0x73
+
+
+def mem_insn(store, nf, mew, mop, vm, rs2, rs1, width, vd):
+    opcode = rvv_ref.OPC_STORE_FP if store else rvv_ref.OPC_LOAD_FP
+    return ((nf << 29) | (mew << 28) | (mop << 26) | (vm << 25) | (rs2 << 20) | (rs1 << 15)
+            | (width << 12) | (vd << 7) | opcode)
+
+
+def vtype_bits(sew_code, lmul_code, vta=0, vma=0):
+    return (vma << 7) | (vta << 6) | (sew_code << 3) | lmul_code
+
+
+class Stimulus:
+    """Random instruction stream over the whole subset, with illegal encodings mixed in."""
+
+    def __init__(self, rng, count, alu_only=False):
+        self.rng = rng
+        self.left = count
+        self.alu_only = alu_only
+        self.lmul = 1
+        self.sew = 8
+
+    def _reg(self, size):
+        if self.rng.random() < 0.85:
+            size = max(1, min(8, size))
+            return self.rng.randrange(0, 32, size)
+        return self.rng.randrange(32)
+
+    def _scalar(self):
+        choice = self.rng.random()
+        if choice < 0.3:
+            return self.rng.randrange(16)
+        if choice < 0.5:
+            return 0xFFFF_FFFF - self.rng.randrange(16)
+        return self.rng.getrandbits(32)
+
+    def _vset(self):
+        rng = self.rng
+        if rng.random() < 0.85:
+            sew_code, lmul_code = rng.randrange(3), rng.randrange(4)
+            vtype = vtype_bits(sew_code, lmul_code, rng.randrange(2), rng.randrange(2))
+            self.sew, self.lmul = 8 << sew_code, 1 << lmul_code
+        else:
+            vtype = rng.choice([0b101, 0b110, 0b111, 0b100, 0b011000, 0b100000, 1 << 8, 1 << 10,
+                                rng.getrandbits(11)])
+        avl = rng.choice([0, 1, rng.randrange(1, 600), 512, 513, 1 << 20, 0xFFFF_FFFF,
+                          rng.randrange(1, 70)])
+        rd = 0 if rng.random() < 0.3 else rng.randrange(1, 32)
+        rs1 = 0 if rng.random() < 0.2 else rng.randrange(1, 32)
+        kind = rng.randrange(3)
+        if kind == 0:
+            return vsetvli(rd, rs1, vtype), avl, 0
+        if kind == 1:
+            return vsetivli(rd, rng.randrange(32), vtype & 0x3FF), 0, 0
+        if rng.random() < 0.1:
+            vtype |= rng.choice([1 << 31, 1 << 30, 1 << 12])
+        return vsetvl(rd, rs1, rng.randrange(32)), avl, vtype
+
+    def _csr(self):
+        rng = self.rng
+        numbers = [rvv_ref.CSR_VSTART, rvv_ref.CSR_VXSAT, rvv_ref.CSR_VXRM, rvv_ref.CSR_VCSR,
+                   rvv_ref.CSR_VL, rvv_ref.CSR_VTYPE, rvv_ref.CSR_VLENB]
+        number = rng.choice(numbers) if rng.random() < 0.9 else rng.getrandbits(12)
+        funct3 = rng.choice([1, 2, 3, 5, 6, 7]) if rng.random() < 0.95 else rng.choice([0, 4])
+        rs1 = 0 if rng.random() < 0.35 else rng.randrange(1, 32)
+        value = rng.choice([0, 1, 2, 3, 5, rng.randrange(64), rng.getrandbits(32)])
+        if number == rvv_ref.CSR_VSTART and rng.random() < 0.7:
+            value = rng.randrange(0, 40)
+        return csr_insn(funct3, number, rs1, rng.randrange(32)), value, 0
+
+    def _arith(self, units):
+        rng = self.rng
+        table_name = rng.choice(["OPI", "OPM"])
+        table = rvv_ref.OPI if table_name == "OPI" else rvv_ref.OPM
+        entries = [(f6, e) for f6, e in table.items() if e[2] in units]
+        if not entries:
+            table_name, table = "OPI", rvv_ref.OPI
+            entries = [(f6, e) for f6, e in table.items() if e[2] in units]
+        funct6, (name, forms, _unit, _op, shape) = rng.choice(entries)
+        if rng.random() < 0.9:
+            form = rng.choice(forms)
+        else:
+            form = rng.choice("VXI")
+        if table_name == "OPI":
+            funct3 = {"V": 0b000, "X": 0b100, "I": 0b011}[form]
+        else:
+            funct3 = {"V": 0b010, "X": 0b110, "I": 0b011}[form]
+            if form == "I":
+                funct3 = rng.choice([0b001, 0b101, 0b011])
+        lmul = self.lmul
+        dsize = 2 * lmul if shape in ("widen", "widen_w") else lmul
+        s2size = 2 * lmul if shape in ("widen_w", "narrow") else lmul
+        vd, vs2, vs1 = self._reg(dsize), self._reg(s2size), self._reg(lmul)
+        vm = 1 if rng.random() < 0.7 else 0
+        if shape == "merge" and vm == 1 and rng.random() < 0.8:
+            vs2 = 0
+        if shape == "scalar_move":
+            vm = 1 if rng.random() < 0.9 else 0
+            if rng.random() < 0.85:
+                vs1 = 0 if funct3 == 0b010 else vs1
+                vs2 = 0 if funct3 == 0b110 else vs2
+        if vm == 0 and vd == 0 and rng.random() < 0.7:
+            vd = dsize if dsize < 32 else 8
+        return opv(funct6, vm, vs2, vs1, funct3, vd), self._scalar(), self._scalar()
+
+    def _memory(self):
+        rng = self.rng
+        store = rng.random() < 0.4
+        width = rng.choice([0b000, 0b101, 0b110]) if rng.random() < 0.92 else rng.choice([0b111, 0b001, 0b100])
+        mop = rng.choice([0, 1, 2]) if rng.random() < 0.92 else 3
+        nf = 0 if rng.random() < 0.95 else rng.randrange(1, 8)
+        mew = 0 if rng.random() < 0.97 else 1
+        vs2 = self._reg(self.lmul)
+        if mop == 0:
+            vs2 = 0 if rng.random() < 0.9 else rng.randrange(1, 32)
+        vm = 1 if rng.random() < 0.7 else 0
+        return (mem_insn(store, nf, mew, mop, vm, vs2, rng.randrange(32), width, self._reg(self.lmul)),
+                rng.getrandbits(32), rng.getrandbits(32))
+
+    def _junk(self):
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.4:
+            return opv(rng.randrange(64), rng.randrange(2), rng.randrange(32), rng.randrange(32),
+                       rng.randrange(8), rng.randrange(32)), 0, 0
+        if choice < 0.6:
+            return opv(rng.randrange(64), 1, 0, 0, rng.choice([0b001, 0b101]), 1), 0, 0
+        return rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(32)
+
+    def next(self):
+        if self.left == 0:
+            return None
+        self.left -= 1
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.12:
+            return self._vset()
+        if self.alu_only:
+            return self._arith({"ALU"})
+        if choice < 0.20:
+            return self._csr()
+        if choice < 0.72:
+            return self._arith({"ALU"})
+        if choice < 0.84:
+            return self._arith({"MUL", "RDP"})
+        if choice < 0.94:
+            return self._memory()
+        return self._junk()
+
+
+class ListStimulus:
+    def __init__(self, items):
+        self.items = deque(items)
+
+    def next(self):
+        return self.items.popleft() if self.items else None
+
+
+class IssueEnv:
+    def __init__(self, dut, consts, rng, stimulus, busy_noise=0.2, commit_rate=0.8,
+                 hold=(1, 6), offer_rate=0.8, clear_cycles=70):
+        self.dut = dut
+        self.c = consts
+        self.rng = rng
+        self.stim = stimulus
+        self.busy_noise = busy_noise
+        self.commit_rate = commit_rate
+        self.hold = hold
+        self.offer_rate = offer_rate
+        self.clear_left = clear_cycles
+        self.built = consts["RGV_UNITS_BUILT"]
+        self.ref = rvv_ref.Reference(consts)
+        self.errors = []
+        self.cycle = 0
+        self.force_busy = None
+        self.hold_commit = False
+
+        # commit stand-in
+        self.rob = deque()  # entries: dict(index, done, trap, vstart, unit)
+        self.rob_tail = 0
+
+        # units and scoreboard stand-ins
+        # per unit: cycles until its sequencer is free, and outstanding completions in
+        # order as [rob index, cycles left]
+        self.unit_busy = [0] * NU
+        self.unit_jobs = [deque() for _ in range(NU)]
+        self.fly = {}  # rob index -> (unit, dst set, src set)
+        self.sb_busy = [False] * 32
+        self.sb_tag = [0] * 32
+
+        # issue port
+        self.offer = None
+        self.pending = deque()
+        self.resend = deque()
+        self.next_tag = 0
+        self.exhausted = False
+
+        # counters
+        self.stats = {"accepted": 0, "illegal": 0, "vset": 0, "csr": 0, "unit": 0, "trap": 0,
+                      "max_pending": 0, "full_cycles": 0, "flushed": 0, "same_unit_waw": 0}
+        self.alloc_cycles = []
+        self.accept_cycles = []
+
+        # values driven this cycle
+        self.drv = {}
+
+    def error(self, text):
+        if len(self.errors) < 50:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+
+    # DRIVE
+    def drive(self):
+        dut, rng = self.dut, self.rng
+        d = {}
+        d["rob_full"] = len(self.rob) == ROB_DEPTH
+        d["rob_empty"] = len(self.rob) == 0
+        d["rob_tail"] = self.rob_tail
+
+        # commit of the oldest completed entry
+        d["cmt_valid"] = 0
+        d["cmt_vxsat"] = 0
+        d["cmt_trap"] = 0
+        d["cmt_vstart"] = 0
+        if self.rob and self.rob[0]["done"] and not self.hold_commit and rng.random() < self.commit_rate:
+            head = self.rob[0]
+            if head["trap"]:
+                d["cmt_trap"] = 1
+                d["cmt_vstart"] = head["vstart"]
+            else:
+                d["cmt_valid"] = 1
+                d["cmt_vxsat"] = int(head["unit"] != rvv_ref.UNIT_NONE and rng.random() < 0.2)
+
+        # completions
+        cpl_valid = 0
+        cpl_rob = 0
+        for u in range(NU):
+            jobs = self.unit_jobs[u]
+            if jobs and jobs[0][1] <= 0:
+                cpl_valid |= 1 << u
+                cpl_rob |= jobs[0][0] << (3 * u)
+        d["cpl_valid"] = cpl_valid
+
+        busy = 0
+        for u in range(NU):
+            if not (self.built >> u) & 1:
+                busy |= 1 << u
+            elif self.unit_busy[u] > 0:
+                busy |= 1 << u
+            elif self.force_busy is not None:
+                busy |= ((self.force_busy >> u) & 1) << u
+            elif rng.random() < self.busy_noise:
+                busy |= 1 << u
+        d["ex_busy"] = busy
+
+        # issue offer, held until taken
+        if self.offer is None and (self.resend or not self.exhausted) and rng.random() < self.offer_rate:
+            item = self.resend.popleft() if self.resend else self.stim.next()
+            if item is None:
+                self.exhausted = True
+            else:
+                insn, rs1, rs2 = item
+                self.offer = (insn, rs1, rs2, self.next_tag)
+                self.next_tag = (self.next_tag + 1) % 8
+
+        dut.issue_valid_i.value = int(self.offer is not None)
+        if self.offer is not None:
+            dut.issue_insn_i.value = self.offer[0]
+            dut.issue_rs1_i.value = self.offer[1]
+            dut.issue_rs2_i.value = self.offer[2]
+            dut.issue_tag_i.value = self.offer[3]
+        dut.ex_busy_i.value = busy
+        dut.rob_tail_i.value = self.rob_tail
+        dut.rob_full_i.value = int(d["rob_full"])
+        dut.rob_empty_i.value = int(d["rob_empty"])
+        dut.sb_busy_i.value = mask_of(r for r in range(32) if self.sb_busy[r])
+        dut.sb_tag_i.value = sum(self.sb_tag[r] << (3 * r) for r in range(32))
+        dut.cpl_valid_i.value = cpl_valid
+        dut.cpl_rob_i.value = cpl_rob
+        dut.cmt_valid_i.value = d["cmt_valid"]
+        dut.cmt_vxsat_i.value = d["cmt_vxsat"]
+        dut.cmt_trap_i.value = d["cmt_trap"]
+        dut.cmt_trap_vstart_i.value = d["cmt_vstart"]
+        dut.vrf_clear_busy_i.value = int(self.clear_left > 0)
+        self.drv = d
+
+    # SAMPLE AND ADVANCE
+    def sample(self):
+        dut = self.dut
+        names = ["issue_ready_o", "ds_valid_o", "ds_op_o", "ds_masked_o", "ds_opnd_o", "ds_wide_vs2_o",
+                 "ds_vd_o", "ds_vs1_o", "ds_vs2_o", "ds_scalar_o", "ds_rs2_o", "ds_sew_o", "ds_lmul_o",
+                 "ds_vl_o", "ds_vstart_o", "ds_vxrm_o", "ds_rob_o", "ds_chk_o", "ds_prod_o", "ds_mop_o",
+                 "ds_eew_o", "alloc_valid_o", "alloc_tag_o", "alloc_unit_o", "alloc_done_o", "alloc_trap_o",
+                 "alloc_cause_o", "alloc_data_o", "alloc_vstart_o", "sb_ds_valid_o", "sb_ds_regs_o",
+                 "sb_ds_clr_o", "iq_busy_o"]
+        s = {}
+        for name in names:
+            value = getattr(dut, name).value
+            if not value.is_resolvable:
+                if name in ("issue_ready_o", "ds_valid_o", "alloc_valid_o", "sb_ds_valid_o", "iq_busy_o"):
+                    self.error(f"{name} is not 0 or 1: {value}")
+                s[name] = 0
+            else:
+                s[name] = int(value)
+        return s
+
+    def advance(self, s):
+        d = self.drv
+        accepted = self.offer is not None and s["issue_ready_o"]
+        if s["issue_ready_o"] and (self.clear_left > 0 or d["cmt_trap"]):
+            self.error("issue_ready_o high while clearing or flushing")
+
+        if s["alloc_valid_o"]:
+            self.check_alloc(s)
+        elif s["ds_valid_o"] or s["sb_ds_valid_o"]:
+            self.error("dispatch without allocation")
+
+        # completions take effect
+        for u in range(NU):
+            if (d["cpl_valid"] >> u) & 1:
+                index = self.unit_jobs[u].popleft()[0]
+                for entry in self.rob:
+                    if entry["index"] == index:
+                        entry["done"] = True
+                self.fly.pop(index, None)
+                for r in range(32):
+                    if self.sb_busy[r] and self.sb_tag[r] == index:
+                        self.sb_busy[r] = False
+
+        # dispatch side effects
+        if s["alloc_valid_o"]:
+            self.apply_alloc(s)
+
+        # commit
+        if d["cmt_valid"]:
+            entry = self.rob.popleft()
+            if d["cmt_vxsat"]:
+                self.ref.state.vxsat = 1
+        if d["cmt_trap"]:
+            if len(self.rob) != 1:
+                self.error("entries behind a trapping entry")
+            self.rob.clear()
+            self.ref.state.vstart = d["cmt_vstart"]
+            # The scalar core sends the flushed instructions again, ahead of its
+            # current offer, which it withdraws.
+            again = [entry[:3] for entry in self.pending]
+            if self.offer is not None:
+                again.append(self.offer[:3])
+                self.offer = None
+            self.resend.extendleft(reversed(again))
+            self.stats["flushed"] += len(self.pending)
+            self.pending.clear()
+            self.stats["trap"] += 1
+
+        # issue handshake
+        if accepted:
+            self.pending.append(self.offer)
+            self.accept_cycles.append(self.cycle)
+            self.offer = None
+            self.stats["accepted"] += 1
+        self.stats["max_pending"] = max(self.stats["max_pending"], len(self.pending))
+        if len(self.pending) == IQ_CAPACITY:
+            self.stats["full_cycles"] += 1
+
+        for u in range(NU):
+            for job in self.unit_jobs[u]:
+                job[1] -= 1
+            if self.unit_busy[u] > 0:
+                self.unit_busy[u] -= 1
+        if self.clear_left > 0:
+            self.clear_left -= 1
+        self.cycle += 1
+
+    def check_alloc(self, s):
+        if not self.pending:
+            self.error("allocation with no accepted instruction")
+            return
+        insn, rs1, rs2, tag = self.pending.popleft()
+        state = self.ref.state
+        before = {"vstart": state.vstart, "vl": state.vl, "vtype": state.vtype, "vxrm": state.vxrm}
+        exp = self.ref.step(insn, rs1, rs2)
+        self.last = exp
+        where = f"insn {insn:08x}"
+
+        def expect(name, got, want):
+            if got != want:
+                self.error(f"{where}: {name} is {got:#x}, expected {want:#x}")
+
+        expect("alloc_tag", s["alloc_tag_o"], tag)
+        expect("alloc_vstart", s["alloc_vstart_o"], before["vstart"])
+        expect("alloc_trap", s["alloc_trap_o"], int(exp.kind == "illegal"))
+        self.alloc_cycles.append(self.cycle)
+        if exp.kind != "unit":
+            expect("alloc_done", s["alloc_done_o"], 1)
+            expect("alloc_unit", s["alloc_unit_o"], rvv_ref.UNIT_NONE)
+            expect("ds_valid", s["ds_valid_o"], 0)
+            expect("sb_ds_valid", s["sb_ds_valid_o"], 0)
+            expect("alloc_data", s["alloc_data_o"], exp.data)
+            expect("alloc_cause", s["alloc_cause_o"], 2 if exp.kind == "illegal" else 0)
+            self.stats[exp.kind] += 1
+            if exp.kind == "csr" and exp.sync and not self.drv["rob_empty"]:
+                self.error(f"{where}: CSR access dispatched with older instructions in flight")
+            return
+
+        self.stats["unit"] += 1
+        expect("alloc_done", s["alloc_done_o"], 0)
+        expect("alloc_cause", s["alloc_cause_o"], 0)
+        target = s["ds_valid_o"]
+        if target == 0 or target & (target - 1):
+            self.error(f"{where}: ds_valid {target:#x} is not one-hot")
+            return
+        unit = target.bit_length() - 1
+        expect("alloc_unit", s["alloc_unit_o"], unit)
+        if exp.unit == "ALU":
+            if unit not in (0, 1):
+                self.error(f"{where}: ALU instruction sent to unit {unit}")
+        elif unit != rvv_ref.UNIT_INDEX[exp.unit]:
+            self.error(f"{where}: {exp.unit} instruction sent to unit {unit}")
+        if (self.drv["ex_busy"] >> unit) & 1:
+            self.error(f"{where}: dispatched to busy unit {unit}")
+
+        # hazards against older in-flight instructions
+        owners = set()
+        for index, (fly_unit, fly_dst, fly_src) in self.fly.items():
+            if fly_src & exp.dst:
+                self.error(f"{where}: WAR against ROB {index}")
+            if fly_dst & exp.dst:
+                owners.add(fly_unit)
+                if fly_unit != unit:
+                    self.error(f"{where}: WAW against ROB {index} in unit {fly_unit}")
+        if owners:
+            self.stats["same_unit_waw"] += 1
+        if exp.unit == "ALU" and not owners and not (self.drv["ex_busy"] & 1) and unit != 0:
+            self.error(f"{where}: ALU 0 idle but instruction sent to ALU {unit}")
+
+        f = exp.fields
+        expect("ds_op", s["ds_op_o"], f["op"])
+        expect("ds_masked", s["ds_masked_o"], int(f["masked"]))
+        expect("ds_vd", s["ds_vd_o"], f["vd"])
+        expect("ds_vs1", s["ds_vs1_o"], f["vs1"])
+        expect("ds_vs2", s["ds_vs2_o"], f["vs2"])
+        expect("ds_wide_vs2", s["ds_wide_vs2_o"], int(f["wide_vs2"]))
+        if f["scalar"] is not None:
+            expect("ds_scalar", s["ds_scalar_o"], f["scalar"])
+        if exp.unit == "LSU":
+            expect("ds_mop", s["ds_mop_o"], f["mop"])
+            expect("ds_eew", s["ds_eew_o"], f["eew"])
+            if f["mop"] == 2:
+                expect("ds_rs2", s["ds_rs2_o"], f["rs2"])
+        else:
+            expect("ds_opnd", s["ds_opnd_o"], {"V": 0, "X": 1, "I": 2}[f["form"]])
+        expect("ds_sew", s["ds_sew_o"], (before["vtype"] >> 3) & 3)
+        expect("ds_lmul", s["ds_lmul_o"], before["vtype"] & 3)
+        expect("ds_vl", s["ds_vl_o"], before["vl"])
+        expect("ds_vstart", s["ds_vstart_o"], before["vstart"])
+        expect("ds_vxrm", s["ds_vxrm_o"], before["vxrm"])
+        expect("ds_rob", s["ds_rob_o"], self.rob_tail)
+
+        # operand checks: set for a group that does not overlap the destination
+        chk = s["ds_chk_o"]
+        groups = exp.groups
+        if f["masked"]:
+            expect("ds_chk.v0", (chk >> 3) & 1, int(0 not in exp.dst))
+        for name, bit in (("vd", 2), ("vs1", 1), ("vs2", 0)):
+            if name in exp.used:
+                expect(f"ds_chk.{name}", (chk >> bit) & 1, int(not (groups[name] & exp.dst)))
+
+        prod = 0
+        for r in exp.src:
+            if self.sb_busy[r] and self.sb_tag[r] in self.fly:
+                prod |= 1 << self.fly[self.sb_tag[r]][0]
+        expect("ds_prod", s["ds_prod_o"], prod)
+
+        expect("sb_ds_valid", s["sb_ds_valid_o"], int(bool(exp.dst)))
+        if exp.dst:
+            expect("sb_ds_regs", s["sb_ds_regs_o"], mask_of(exp.dst))
+            expect("sb_ds_clr", s["sb_ds_clr_o"], mask_of(exp.clr))
+
+    def apply_alloc(self, s):
+        exp = self.last
+        index = self.rob_tail
+        entry = {"index": index, "done": exp.kind != "unit", "trap": exp.kind == "illegal",
+                 "vstart": s["alloc_vstart_o"], "unit": s["alloc_unit_o"]}
+        if len(self.rob) >= ROB_DEPTH:
+            self.error("allocation into a full ROB")
+        self.rob.append(entry)
+        self.rob_tail = (self.rob_tail + 1) % ROB_DEPTH
+        if exp.kind == "unit" and s["ds_valid_o"]:
+            unit = s["ds_valid_o"].bit_length() - 1
+            cycles = self.rng.randint(*self.hold)
+            self.unit_busy[unit] = self.rng.randint(1, cycles)
+            self.unit_jobs[unit].append([index, cycles])
+            self.fly[index] = (unit, set(exp.dst), set(exp.src))
+            if s["sb_ds_valid_o"]:
+                for r in regs_of(s["sb_ds_regs_o"]):
+                    self.sb_busy[r] = True
+                    self.sb_tag[r] = index
+
+    async def step(self):
+        await FallingEdge(self.dut.clk_i)
+        self.drive()
+        await ReadOnly()
+        s = self.sample()
+        self.advance(s)
+        return s
+
+    def idle(self):
+        return (self.exhausted and not self.resend and self.offer is None and not self.pending and not self.rob
+                and not any(self.unit_jobs))
+
+    async def run(self, max_cycles):
+        while not self.idle():
+            await self.step()
+            if self.cycle > max_cycles:
+                self.error("watchdog: stream did not drain")
+                break
+        return self.errors

@@ -1,0 +1,4 @@
++incdir+.
+rgv_iq.v
+rgv_issue_dec.v
+rgv_issue.v
