@@ -67,13 +67,45 @@ module rgv_alu #(
                   (ds_op_i == RGV_ALU_WSUBU) || (ds_op_i == RGV_ALU_WSUB);
   wire ds_narrow = (ds_op_i == RGV_ALU_NSRL) || (ds_op_i == RGV_ALU_NSRA) ||
                    (ds_op_i == RGV_ALU_NCLIPU) || (ds_op_i == RGV_ALU_NCLIP);
+  wire ds_cmp = ds_op_i[5];
   wire [2:0] ds_lg = 3'd4 - {1'b0, ds_sew_i};  // log2 of elements per group at SEW
   wire [2:0] ds_lg_dst = ds_widen ? ds_lg - 3'd1 : ds_lg;
   wire [RGV_VL_W-1:0] ds_vl_last = ds_vl_i - 10'd1;
   wire ds_empty = (ds_vl_i == 10'd0) || ({1'b0, ds_vstart_i} >= ds_vl_i);
   wire [RGV_VSTART_W-1:0] ds_first_wide = ds_vstart_i >> ds_lg_dst;
   wire [RGV_VL_W-1:0] ds_last_wide = ds_vl_last >> ds_lg_dst;
+  wire [IDX_W-1:0] ds_first_idx = ds_first_wide[IDX_W-1:0];
+  wire [IDX_W-1:0] ds_last_idx = ds_last_wide[IDX_W-1:0];
   assign unused_index_bits = &{1'b0, ds_first_wide[RGV_VSTART_W-1:IDX_W], ds_last_wide[RGV_VL_W-1:IDX_W]};
+
+  // FIRST MICRO-OP
+  // An idle unit requests it from the dispatch bus in the dispatch cycle. The path is
+  // kept apart from the sequencer's to stay short: a masked instruction always starts
+  // with the mask load, and the mask group is that of vstart.
+  wire [2:0] first_lg = ds_narrow ? ds_lg - 3'd1 : ds_lg_dst;
+  wire [BASE_W-1:0] first_base = {{(BASE_W - IDX_W) {1'b0}}, ds_first_idx} << ds_lg_dst;
+  wire [BASE_W-1:0] first_count = {{(BASE_W - 1) {1'b0}}, 1'b1} << first_lg;
+  wire [1:0] first_mask_group = first_base[BASE_W-1:POS_W];
+  wire first_last = !ds_narrow && (ds_first_idx == ds_last_idx);
+  wire first_single = !ds_masked_i && first_last;
+  wire first_mask_full = ((first_base[POS_W-1:0] | (first_count[POS_W-1:0] - 7'd1)) == 7'h7f);
+  wire first_write = !ds_masked_i && !ds_narrow && (!ds_cmp || first_mask_full || first_last);
+  wire first_read_vs2 = ds_masked_i || (ds_op_i != RGV_ALU_MERGE);
+  wire first_read_vs1 = !ds_masked_i && (ds_opnd_i == RGV_OPND_VV);
+
+  reg [IDX_W-1:0] first_vs2_index;
+  always @* begin
+    if (ds_narrow) first_vs2_index = {ds_first_idx[IDX_W-2:0], 1'b0};
+    else if (ds_widen && !ds_wide_vs2_i) first_vs2_index = ds_first_idx >> 1;
+    else first_vs2_index = ds_first_idx;
+  end
+  wire [IDX_W-1:0] first_vs1_index = ds_widen ? ds_first_idx >> 1 : ds_first_idx;
+
+  wire [RGV_EGA_W-1:0] first_vs2_addr = {ds_vs2_i, 2'b00} + {2'b00, first_vs2_index};
+  wire [RGV_EGA_W-1:0] first_vs1_addr = {ds_vs1_i, 2'b00} + {2'b00, first_vs1_index};
+  wire [RGV_EGA_W-1:0] first_mask_addr = {5'd0, first_mask_group};
+  wire [RGV_EGA_W-1:0] first_vd_addr = ds_cmp ? {ds_vd_i, first_mask_group}
+                                                  : {ds_vd_i, 2'b00} + {2'b00, ds_first_idx};
 
   // SEQUENCER STATE
   reg busy_q;
@@ -102,6 +134,7 @@ module rgv_alu #(
   reg seq_half_q;
   reg mask_loaded_q;
   reg [1:0] mask_group_q;
+  reg wb_last_q;  // last write-back of an instruction
 
   // NEXT MICRO-OP
   wire [2:0] seq_lg = 3'd4 - {1'b0, seq_sew_q};
@@ -135,38 +168,66 @@ module rgv_alu #(
   wire [  RGV_EGA_W-1:0] vd_addr = seq_cmp_q ? {seq_vd_q, uop_mask_group}
                                              : {seq_vd_q, 2'b00} + {2'b00, seq_idx_q};
 
-  // body elements of the micro-op, before masking
-  wire signed [BASE_W+1:0] body_lo = $signed({2'b00, seq_vstart_q}) - $signed({2'b00, uop_base});
-  wire signed [BASE_W+1:0] body_hi = $signed({1'b0, seq_vl_q}) - $signed({2'b00, uop_base});
+  // body elements of the granted micro-op, before masking
+  wire [RGV_VSTART_W-1:0] body_vstart = busy_q ? seq_vstart_q : ds_vstart_i;
+  wire [RGV_VL_W-1:0] body_vl = busy_q ? seq_vl_q : ds_vl_i;
+  wire [BASE_W-1:0] body_base = busy_q ? uop_base : first_base;
+  wire [BASE_W-1:0] body_count = busy_q ? uop_count : first_count;
+  wire signed [BASE_W+1:0] body_lo = $signed({2'b00, body_vstart}) - $signed({2'b00, body_base});
+  wire signed [BASE_W+1:0] body_hi = $signed({1'b0, body_vl}) - $signed({2'b00, body_base});
   reg [ELEMS_W-1:0] uop_body;
   integer j;
   always @* begin
     for (j = 0; j < ELEMS_W; j = j + 1) begin
       uop_body[j] = ($signed(j[BASE_W+1:0]) >= body_lo) && ($signed(j[BASE_W+1:0]) < body_hi) &&
-          (j[BASE_W-1:0] < uop_count);
+          (j[BASE_W-1:0] < body_count);
     end
   end
 
   // REQUEST
-  assign gr_req_o = seq_valid_q;
-  assign gr_rd_en_o = {1'b0, uop_read_vs1, uop_read_vs2};
-  assign gr_rd_addr_o = {
+  // ds_valid_i comes late in the cycle, so it only gates the request and write enable.
+  // The other fields follow busy_q and are don't-care while no request is raised.
+  wire first_ready = !busy_q && !ds_empty;
+  wire first_req = first_ready && ds_valid_i;
+
+  wire [2:0] seq_rd_en = {1'b0, uop_read_vs1, uop_read_vs2};
+  wire [3*RGV_EGA_W-1:0] seq_rd_addr = {
     {RGV_EGA_W{1'b0}},
     uop_read_vs1 ? vs1_addr : {RGV_EGA_W{1'b0}},
     uop_mload ? mask_addr : (uop_read_vs2 ? vs2_addr : {RGV_EGA_W{1'b0}})
   };
-  assign gr_rd_chk_o = {
+  wire [2:0] seq_rd_chk = {
     1'b0,
     uop_read_vs1 & seq_chk_q[RGV_CHK_VS1],
     uop_mload ? seq_chk_q[RGV_CHK_V0] : (uop_read_vs2 & seq_chk_q[RGV_CHK_VS2])
   };
-  assign gr_wr_en_o = seq_valid_q && uop_write;
-  assign gr_wr_addr_o = uop_write ? vd_addr : {RGV_EGA_W{1'b0}};
-  assign gr_rob_o = seq_rob_q;
-  assign gr_prod_o = seq_prod_q;
+
+  wire [2:0] first_rd_en = {1'b0, first_read_vs1, first_read_vs2};
+  wire [3*RGV_EGA_W-1:0] first_rd_addr = {
+    {RGV_EGA_W{1'b0}},
+    first_read_vs1 ? first_vs1_addr : {RGV_EGA_W{1'b0}},
+    ds_masked_i ? first_mask_addr : (first_read_vs2 ? first_vs2_addr : {RGV_EGA_W{1'b0}})
+  };
+  wire [2:0] first_rd_chk = {
+    1'b0,
+    first_read_vs1 & ds_chk_i[RGV_CHK_VS1],
+    ds_masked_i ? ds_chk_i[RGV_CHK_V0] : (first_read_vs2 & ds_chk_i[RGV_CHK_VS2])
+  };
+
+  assign gr_req_o = seq_valid_q || first_req;
+  assign gr_rd_en_o = busy_q ? seq_rd_en : first_rd_en;
+  assign gr_rd_addr_o = busy_q ? seq_rd_addr : first_rd_addr;
+  assign gr_rd_chk_o = busy_q ? seq_rd_chk : first_rd_chk;
+  assign gr_wr_en_o = (seq_valid_q && uop_write) || (first_ready && first_write && ds_valid_i);
+  assign gr_wr_addr_o = busy_q ? (uop_write ? vd_addr : {RGV_EGA_W{1'b0}})
+                               : (first_write ? first_vd_addr : {RGV_EGA_W{1'b0}});
+  assign gr_rob_o = busy_q ? seq_rob_q : ds_rob_i;
+  assign gr_prod_o = busy_q ? seq_prod_q : ds_prod_i;
   assign ex_busy_o = busy_q;
 
-  wire grant = seq_valid_q && gr_gnt_i;
+  wire seq_grant = seq_valid_q && gr_gnt_i;
+  wire first_grant = first_req && gr_gnt_i;
+  wire grant = seq_grant || first_grant;
 
   // SEQUENCER
   always @(posedge clk_i or negedge rst_ni) begin
@@ -198,13 +259,13 @@ module rgv_alu #(
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
     end else if (ds_valid_i) begin
-      busy_q <= 1'b1;
-      seq_valid_q <= !ds_empty;
+      busy_q <= !(first_grant && first_single);
+      seq_valid_q <= !ds_empty && !(first_grant && first_single);
       seq_zero_q <= ds_empty;
       seq_op_q <= ds_op_i;
       seq_widen_q <= ds_widen;
       seq_narrow_q <= ds_narrow;
-      seq_cmp_q <= ds_op_i[5];
+      seq_cmp_q <= ds_cmp;
       seq_masked_q <= ds_masked_i;
       seq_opnd_q <= ds_opnd_i;
       seq_wide_vs2_q <= ds_wide_vs2_i;
@@ -219,17 +280,23 @@ module rgv_alu #(
       seq_rob_q <= ds_rob_i;
       seq_chk_q <= ds_chk_i;
       seq_prod_q <= ds_prod_i;
-      seq_idx_q <= ds_first_wide[IDX_W-1:0];
-      seq_last_q <= ds_last_wide[IDX_W-1:0];
-      seq_half_q <= 1'b0;
-      mask_loaded_q <= 1'b0;
+      seq_last_q <= ds_last_idx;
+      mask_group_q <= first_mask_group;
+
+      // the sequencer starts at the second micro-op when the first won its grant
+      if (first_grant && !ds_masked_i && !ds_narrow) seq_idx_q <= ds_first_idx + 5'd1;
+      else seq_idx_q <= ds_first_idx;
+      seq_half_q <= first_grant && !ds_masked_i && ds_narrow;
+      mask_loaded_q <= first_grant && ds_masked_i;
     end else begin
-      seq_zero_q <= 1'b0;
-      if (seq_zero_q) busy_q <= 1'b0;
-      if (grant && uop_mload) begin
+      if (seq_zero_q && !wb_last_q) begin
+        seq_zero_q <= 1'b0;
+        busy_q <= 1'b0;
+      end
+      if (seq_grant && uop_mload) begin
         mask_loaded_q <= 1'b1;
         mask_group_q  <= uop_mask_group;
-      end else if (grant) begin
+      end else if (seq_grant) begin
         if (uop_last) begin
           seq_valid_q <= 1'b0;
           busy_q <= 1'b0;
@@ -276,7 +343,7 @@ module rgv_alu #(
       rd_body_q <= {ELEMS_W{1'b0}};
     end else begin
       rd_valid_q <= grant;
-      if (grant) begin
+      if (seq_grant) begin
         rd_mload_q <= uop_mload;
         rd_write_q <= uop_write;
         rd_last_q <= !uop_mload && uop_last;
@@ -290,6 +357,21 @@ module rgv_alu #(
         rd_masked_q <= seq_masked_q;
         rd_scalar_q <= seq_scalar_q;
         rd_pos_q <= uop_base[POS_W-1:POS_W-QUAD_W];
+        rd_body_q <= uop_body;
+      end else if (first_grant) begin
+        rd_mload_q <= ds_masked_i;
+        rd_write_q <= first_write;
+        rd_last_q <= first_single;
+        rd_rob_q <= ds_rob_i;
+        rd_op_q <= ds_op_i;
+        rd_sew_q <= ds_sew_i;
+        rd_vv_q <= (ds_opnd_i == RGV_OPND_VV);
+        rd_wide_vs2_q <= ds_wide_vs2_i;
+        rd_half_q <= ds_widen && ds_first_idx[0];
+        rd_vxrm_q <= ds_vxrm_i;
+        rd_masked_q <= ds_masked_i;
+        rd_scalar_q <= ds_scalar_i;
+        rd_pos_q <= first_base[POS_W-1:POS_W-QUAD_W];
         rd_body_q <= uop_body;
       end
     end
@@ -470,7 +552,6 @@ module rgv_alu #(
   reg  [ RGV_EG_W-1:0] wb_data_q;
   reg  [ RGV_EG_W-1:0] wb_bmask_q;
   reg                  wb_sat_q;
-  reg                  wb_last_q;
   reg  [RGV_ROB_W-1:0] wb_rob_q;
   wire                 ex_wb = ex_compute && ex_write_q;
 
@@ -510,23 +591,10 @@ module rgv_alu #(
   assign sat_rob_o   = wb_rob_q;
 
   // COMPLETION
-  // An instruction with nothing to write completes in the cycle after dispatch,
-  // unless the previous instruction's last write-back takes that cycle: it then
-  // completes one cycle later.
-  reg                 cpl_defer_q;
-  reg [RGV_ROB_W-1:0] cpl_defer_rob_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_defer_q <= 1'b0;
-      cpl_defer_rob_q <= {RGV_ROB_W{1'b0}};
-    end else begin
-      cpl_defer_q <= wb_last_q && seq_zero_q;
-      cpl_defer_rob_q <= seq_rob_q;
-    end
-  end
-
-  assign cpl_valid_o = wb_last_q || cpl_defer_q || seq_zero_q;
-  assign cpl_rob_o   = wb_last_q ? wb_rob_q : (cpl_defer_q ? cpl_defer_rob_q : seq_rob_q);
+  // An instruction with nothing to write completes in the cycle after dispatch, or in
+  // the first later cycle without a write-back completion. It keeps the unit busy until
+  // then, so a deferred completion never meets the next instruction's.
+  assign cpl_valid_o = wb_last_q || seq_zero_q;
+  assign cpl_rob_o   = wb_last_q ? wb_rob_q : seq_rob_q;
 
 endmodule

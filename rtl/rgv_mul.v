@@ -71,6 +71,8 @@ module rgv_mul (
       (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_WMULSU) | (ds_op_i == RGV_MUL_SMUL);
   wire ds_b_signed = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_SMUL);
   wire ds_high = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_MULHU) | (ds_op_i == RGV_MUL_MULHSU);
+  wire ds_sub = (ds_op_i == RGV_MUL_NMSAC);
+  wire ds_smul = (ds_op_i == RGV_MUL_SMUL);
   wire ds_vx = (ds_opnd_i == RGV_OPND_VX);
   wire [1:0] ds_eew = ds_wide ? ds_sew_i + 2'd1 : ds_sew_i;
   wire ds_work = (ds_vl_i != {VL_W{1'b0}}) & ({1'b0, ds_vstart_i} < ds_vl_i);
@@ -173,8 +175,8 @@ module rgv_mul (
       ins_vx_q       <= ds_vx;
       ins_wide_q     <= ds_wide;
       ins_acc_q      <= ds_acc;
-      ins_sub_q      <= (ds_op_i == RGV_MUL_NMSAC);
-      ins_smul_q     <= (ds_op_i == RGV_MUL_SMUL);
+      ins_sub_q      <= ds_sub;
+      ins_smul_q     <= ds_smul;
       ins_high_q     <= ds_high;
       ins_a_signed_q <= ds_a_signed;
       ins_b_signed_q <= ds_b_signed;
@@ -190,6 +192,14 @@ module rgv_mul (
 
   wire             seq_gnt = seq_active_q & gr_gnt_i;
   wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
+
+  // An idle unit requests the first micro-op from the dispatch bus. ds_valid_i comes
+  // late in the cycle, so it only gates the request.
+  wire             first_ready = ~busy_q & ds_work;
+  wire             first_req = first_ready & ds_valid_i;
+  wire             first_gnt = first_req & gr_gnt_i;
+  wire             first_single = ~ds_masked_i & (ds_first_eg == ds_last_eg);
+  wire             first_done = first_gnt & first_single;
   wire [GEG_W-1:0] seq_next_eg = seq_eg_q + {{(GEG_W - 1) {1'b0}}, 1'b1};
   reg              seq_next_mask_edge;
 
@@ -210,10 +220,10 @@ module rgv_mul (
       seq_eg_q      <= {GEG_W{1'b0}};
       seq_last_eg_q <= {GEG_W{1'b0}};
     end else if (ds_valid_i) begin
-      busy_q        <= 1'b1;
-      seq_active_q  <= ds_work;
-      seq_mload_q   <= ds_masked_i;
-      seq_eg_q      <= ds_first_eg;
+      busy_q        <= ~first_done;
+      seq_active_q  <= ds_work & ~first_done;
+      seq_mload_q   <= ds_masked_i & ~first_gnt;
+      seq_eg_q      <= (first_gnt & ~ds_masked_i) ? ds_first_eg + 5'd1 : ds_first_eg;
       seq_last_eg_q <= ds_last_eg;
     end else begin
       if (!seq_active_q) begin
@@ -232,49 +242,58 @@ module rgv_mul (
 
   assign ex_busy_o = busy_q;
 
+  // MICRO-OP ON OFFER
+  // The first micro-op of a dispatch, or the sequencer's next one while busy.
+  wire [GEG_W-1:0] uop_eg = busy_q ? seq_eg_q : ds_first_eg;
+  wire [1:0] uop_eew = busy_q ? ins_eew_q : ds_eew;
+  wire uop_mload = busy_q ? seq_mload_q : ds_masked_i;
+  wire [MEG_W-1:0] mask_eg;
+  wire [MOFF_W-1:0] mask_offset;
+
+  // v0 element group and 4-bit window offset of the destination element group
+  assign mask_eg = (uop_eew == RGV_SEW_8) ? uop_eg[4:3] :
+                   (uop_eew == RGV_SEW_16) ? {1'b0, uop_eg[4]} : 2'd0;
+  assign mask_offset = (uop_eew == RGV_SEW_8) ? {uop_eg[2:0], 2'b00} :
+                       (uop_eew == RGV_SEW_16) ? {uop_eg[3:0], 1'b0} : uop_eg;
+
   // REQUEST
-  wire [ GEG_W-1:0] src_eg = ins_wide_q ? {1'b0, seq_eg_q[GEG_W-1:1]} : seq_eg_q;
-  wire [ EGA_W-1:0] vs2_addr = {ins_vs2_q, 2'b00} + {2'b00, src_eg};
-  wire [ EGA_W-1:0] vs1_addr = {ins_vs1_q, 2'b00} + {2'b00, src_eg};
-  wire [ EGA_W-1:0] vd_addr = {ins_vd_q, 2'b00} + {2'b00, seq_eg_q};
-  reg  [ MEG_W-1:0] mask_eg;
-  reg  [MOFF_W-1:0] mask_offset;
-
-  // v0 element group and 4-bit window offset of the current destination element group
-  always @(*) begin
-    case (ins_eew_q)
-      RGV_SEW_8: begin
-        mask_eg     = seq_eg_q[4:3];
-        mask_offset = {seq_eg_q[2:0], 2'b00};
-      end
-      RGV_SEW_16: begin
-        mask_eg     = {1'b0, seq_eg_q[4]};
-        mask_offset = {seq_eg_q[3:0], 1'b0};
-      end
-      default: begin
-        mask_eg     = 2'd0;
-        mask_offset = seq_eg_q;
-      end
-    endcase
-  end
-
-  wire [2:0] uop_rd_en = seq_mload_q ? 3'b001 : {ins_acc_q, ~ins_vx_q, 1'b1};
-  wire [2:0] uop_chk = seq_mload_q ? {2'b00, ins_chk_q[RGV_CHK_V0]} :
+  wire [GEG_W-1:0] src_eg = ins_wide_q ? {1'b0, seq_eg_q[GEG_W-1:1]} : seq_eg_q;
+  wire [EGA_W-1:0] vs2_addr = {ins_vs2_q, 2'b00} + {2'b00, src_eg};
+  wire [EGA_W-1:0] vs1_addr = {ins_vs1_q, 2'b00} + {2'b00, src_eg};
+  wire [EGA_W-1:0] vd_addr = {ins_vd_q, 2'b00} + {2'b00, seq_eg_q};
+  wire [2:0] seq_rd_en = seq_mload_q ? 3'b001 : {ins_acc_q, ~ins_vx_q, 1'b1};
+  wire [2:0] seq_chk = seq_mload_q ? {2'b00, ins_chk_q[RGV_CHK_V0]} :
       {ins_chk_q[RGV_CHK_VD], ins_chk_q[RGV_CHK_VS1], ins_chk_q[RGV_CHK_VS2]};
-  wire [EGA_W-1:0] slot0_addr = seq_mload_q ? {{(EGA_W - MEG_W) {1'b0}}, mask_eg} : vs2_addr;
 
-  assign gr_req_o     = seq_active_q;
+  wire [GEG_W-1:0] first_src_eg = ds_wide ? {1'b0, ds_first_eg[GEG_W-1:1]} : ds_first_eg;
+  wire [EGA_W-1:0] first_vs2_addr = {ds_vs2_i, 2'b00} + {2'b00, first_src_eg};
+  wire [EGA_W-1:0] first_vs1_addr = {ds_vs1_i, 2'b00} + {2'b00, first_src_eg};
+  wire [EGA_W-1:0] first_vd_addr = {ds_vd_i, 2'b00} + {2'b00, ds_first_eg};
+  wire [2:0] first_rd_en = ds_masked_i ? 3'b001 : {ds_acc, ~ds_vx, 1'b1};
+  wire [2:0] first_chk = ds_masked_i ? {2'b00, ds_chk_i[RGV_CHK_V0]} :
+      {ds_chk_i[RGV_CHK_VD], ds_chk_i[RGV_CHK_VS1], ds_chk_i[RGV_CHK_VS2]};
+
+  wire [2:0] uop_rd_en = busy_q ? seq_rd_en : first_rd_en;
+  wire [2:0] uop_chk = busy_q ? seq_chk : first_chk;
+  wire [EGA_W-1:0] uop_vs2_addr = busy_q ? vs2_addr : first_vs2_addr;
+  wire [EGA_W-1:0] uop_vs1_addr = busy_q ? vs1_addr : first_vs1_addr;
+  wire [EGA_W-1:0] uop_vd_addr = busy_q ? vd_addr : first_vd_addr;
+  wire [EGA_W-1:0] slot0_addr = uop_mload ? {{(EGA_W - MEG_W) {1'b0}}, mask_eg} : uop_vs2_addr;
+
+  assign gr_req_o     = seq_active_q | first_req;
   assign gr_rd_en_o   = uop_rd_en;
-  assign gr_rd_addr_o = {vd_addr, vs1_addr, slot0_addr};
+  assign gr_rd_addr_o = {uop_vd_addr, uop_vs1_addr, slot0_addr};
   assign gr_rd_chk_o  = uop_chk & uop_rd_en;
-  assign gr_wr_en_o   = ~seq_mload_q;
-  assign gr_wr_addr_o = vd_addr;
-  assign gr_rob_o     = ins_rob_q;
-  assign gr_prod_o    = ins_prod_q;
+  assign gr_wr_en_o   = ~uop_mload;
+  assign gr_wr_addr_o = uop_vd_addr;
+  assign gr_rob_o     = busy_q ? ins_rob_q : ds_rob_i;
+  assign gr_prod_o    = busy_q ? ins_prod_q : ds_prod_i;
 
   // BODY ELEMENTS
   // Per byte of the destination element group: the element lies in [vstart, vl).
   wire [EG_BYTES-1:0] uop_body;
+  wire [VSTART_W-1:0] body_vstart = busy_q ? ins_vstart_q : ds_vstart_i;
+  wire [VL_W-1:0] body_vl = busy_q ? ins_vl_q : ds_vl_i;
 
   genvar body_byte;
   generate
@@ -283,14 +302,14 @@ module rgv_mul (
       reg [VL_W-1:0] element_index;
 
       always @(*) begin
-        case (ins_eew_q)
-          RGV_SEW_8: element_index = {1'b0, seq_eg_q, BYTE};
-          RGV_SEW_16: element_index = {2'b00, seq_eg_q, BYTE[3:1]};
-          default: element_index = {3'b000, seq_eg_q, BYTE[3:2]};
+        case (uop_eew)
+          RGV_SEW_8: element_index = {1'b0, uop_eg, BYTE};
+          RGV_SEW_16: element_index = {2'b00, uop_eg, BYTE[3:1]};
+          default: element_index = {3'b000, uop_eg, BYTE[3:2]};
         endcase
       end
 
-      assign uop_body[body_byte] = (element_index >= {1'b0, ins_vstart_q}) & (element_index < ins_vl_q);
+      assign uop_body[body_byte] = (element_index >= {1'b0, body_vstart}) & (element_index < body_vl);
     end
   endgenerate
 
@@ -346,28 +365,29 @@ module rgv_mul (
       rd_sub_q      <= 1'b0;
       rd_smul_q     <= 1'b0;
       rd_vxrm_q     <= RGV_VXRM_RNU;
-    end else if (seq_gnt) begin
+    end else if (seq_gnt | first_gnt) begin
+      // a first micro-op takes its context from the dispatch bus
       rd_valid_q    <= 1'b1;
-      rd_mload_q    <= seq_mload_q;
-      rd_wr_q       <= ~seq_mload_q;
-      rd_last_q     <= seq_last_uop;
-      rd_rob_q      <= ins_rob_q;
+      rd_mload_q    <= uop_mload;
+      rd_wr_q       <= ~uop_mload;
+      rd_last_q     <= busy_q ? seq_last_uop : first_single;
+      rd_rob_q      <= busy_q ? ins_rob_q : ds_rob_i;
       rd_body_q     <= uop_body;
       rd_moff_q     <= mask_offset;
-      rd_eew_q      <= ins_eew_q;
-      rd_masked_q   <= ins_masked_q;
-      rd_scalar_q   <= ins_scalar_q;
-      rd_vx_q       <= ins_vx_q;
-      rd_sew_q      <= ins_sew_q;
-      rd_wide_q     <= ins_wide_q;
-      rd_half_q     <= seq_eg_q[0];
-      rd_a_signed_q <= ins_a_signed_q;
-      rd_b_signed_q <= ins_b_signed_q;
-      rd_high_q     <= ins_high_q;
-      rd_acc_q      <= ins_acc_q;
-      rd_sub_q      <= ins_sub_q;
-      rd_smul_q     <= ins_smul_q;
-      rd_vxrm_q     <= ins_vxrm_q;
+      rd_eew_q      <= uop_eew;
+      rd_masked_q   <= busy_q ? ins_masked_q : ds_masked_i;
+      rd_scalar_q   <= busy_q ? ins_scalar_q : ds_scalar_rep;
+      rd_vx_q       <= busy_q ? ins_vx_q : ds_vx;
+      rd_sew_q      <= busy_q ? ins_sew_q : ds_sew_i;
+      rd_wide_q     <= busy_q ? ins_wide_q : ds_wide;
+      rd_half_q     <= uop_eg[0];
+      rd_a_signed_q <= busy_q ? ins_a_signed_q : ds_a_signed;
+      rd_b_signed_q <= busy_q ? ins_b_signed_q : ds_b_signed;
+      rd_high_q     <= busy_q ? ins_high_q : ds_high;
+      rd_acc_q      <= busy_q ? ins_acc_q : ds_acc;
+      rd_sub_q      <= busy_q ? ins_sub_q : ds_sub;
+      rd_smul_q     <= busy_q ? ins_smul_q : ds_smul;
+      rd_vxrm_q     <= busy_q ? ins_vxrm_q : ds_vxrm_i;
     end else if (ds_token) begin
       rd_valid_q <= 1'b1;
       rd_mload_q <= 1'b0;

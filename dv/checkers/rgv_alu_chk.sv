@@ -8,7 +8,10 @@ module rgv_alu_chk (
     input logic         rst_ni,
     input logic         ds_valid_i,
     input logic         ex_busy_o,
+    input logic [  9:0] ds_vl_i,
+    input logic [  8:0] ds_vstart_i,
     input logic [  2:0] ds_rob_i,
+    input logic [  4:0] ds_prod_i,
     input logic         gr_req_o,
     input logic [  2:0] gr_rd_en_o,
     input logic [ 20:0] gr_rd_addr_o,
@@ -27,8 +30,14 @@ module rgv_alu_chk (
 
   localparam int RobDepth = 8;
 
+  // Failed properties so far, read by the testbench at the end of each test.
+  int   failures = 0;
+
   logic write_grant;
   assign write_grant = gr_req_o && gr_gnt_i && gr_wr_en_o;
+
+  logic ds_work;
+  assign ds_work = (ds_vl_i != '0) && ({1'b0, ds_vstart_i} < ds_vl_i);
 
   // DISPATCHED AND NOT YET COMPLETED
   logic [RobDepth-1:0] open_q;
@@ -59,30 +68,102 @@ module rgv_alu_chk (
     );
   endproperty
   a_req_held :
-  assert property (p_req_held);
+  assert property (p_req_held)
+  else begin
+    $error("request changed or dropped before its grant");
+    failures++;
+  end
+
+  a_gnt_needs_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i |-> gr_req_o)
+  else begin
+    $error("grant without a request");
+    failures++;
+  end
 
   a_idle_no_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ex_busy_o |-> !gr_req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ex_busy_o && !ds_valid_i |-> !gr_req_o)
+  else begin
+    $error("request from an idle unit without a dispatch");
+    failures++;
+  end
 
   a_dispatch_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i |-> !ex_busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i |-> !ex_busy_o)
+  else begin
+    $error("dispatch while busy");
+    failures++;
+  end
 
   a_write_enabled_only_on_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_wr_en_o |-> gr_req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_wr_en_o |-> gr_req_o)
+  else begin
+    $error("write enable without a request");
+    failures++;
+  end
+
+  // FIRST REQUEST IN THE DISPATCH CYCLE
+  a_dispatch_requests :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_valid_i && ds_work |-> gr_req_o && gr_rob_o == ds_rob_i && gr_prod_o == ds_prod_i)
+  else begin
+    $error("no request for the first micro-op in the dispatch cycle");
+    failures++;
+  end
+
+  a_empty_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i && !ds_work |-> !gr_req_o)
+  else begin
+    $error("request for an instruction with nothing to write");
+    failures++;
+  end
+
+  // An instruction with nothing to write holds the unit until it completes, and may
+  // wait only behind write-back completions.
+  a_empty_holds_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_valid_i && !ds_work |=> ex_busy_o && !gr_req_o)
+  else begin
+    $error("empty instruction left the unit idle or requested");
+    failures++;
+  end
+
+  a_busy_without_req_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_busy_o && !gr_req_o |-> cpl_valid_o)
+  else begin
+    $error("busy without a request and without a completion");
+    failures++;
+  end
 
   // WRITE-BACK TIMING
   a_bmask_after_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |wb_bmask_o |-> $past(write_grant, 3));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |wb_bmask_o |-> $past(write_grant, 3))
+  else begin
+    $error("bit mask without a write grant three cycles earlier");
+    failures++;
+  end
 
   a_sat_after_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sat_valid_o |-> $past(write_grant, 3));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sat_valid_o |-> $past(write_grant, 3))
+  else begin
+    $error("saturation report without a write grant three cycles earlier");
+    failures++;
+  end
 
   a_sat_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sat_valid_o |-> open_q[sat_rob_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sat_valid_o |-> open_q[sat_rob_o])
+  else begin
+    $error("saturation report for an instruction not in flight");
+    failures++;
+  end
 
   // COMPLETION
   a_cpl_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> open_q[cpl_rob_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> open_q[cpl_rob_o])
+  else begin
+    $error("completion of an instruction not in flight");
+    failures++;
+  end
 
 endmodule
 
@@ -91,7 +172,10 @@ bind rgv_alu rgv_alu_chk u_alu_chk (
     .rst_ni      (rst_ni),
     .ds_valid_i  (ds_valid_i),
     .ex_busy_o   (ex_busy_o),
+    .ds_vl_i     (ds_vl_i),
+    .ds_vstart_i (ds_vstart_i),
     .ds_rob_i    (ds_rob_i),
+    .ds_prod_i   (ds_prod_i),
     .gr_req_o    (gr_req_o),
     .gr_rd_en_o  (gr_rd_en_o),
     .gr_rd_addr_o(gr_rd_addr_o),

@@ -4,7 +4,10 @@ module rgv_mul_chk (
     input logic         rst_ni,
     input logic         ds_valid_i,
     input logic         ex_busy_o,
+    input logic [  9:0] ds_vl_i,
+    input logic [  8:0] ds_vstart_i,
     input logic [  2:0] ds_rob_i,
+    input logic [  4:0] ds_prod_i,
     input logic         gr_req_o,
     input logic [  2:0] gr_rd_en_o,
     input logic [ 20:0] gr_rd_addr_o,
@@ -50,6 +53,8 @@ module rgv_mul_chk (
     end
   end
 
+  wire ds_work = (ds_vl_i != '0) && ({1'b0, ds_vstart_i} < ds_vl_i);
+
   wire [42:0] req_fields = {
     gr_rd_en_o, gr_rd_addr_o, gr_rd_chk_o, gr_wr_en_o, gr_wr_addr_o, gr_rob_o, gr_prod_o
   };
@@ -84,9 +89,25 @@ module rgv_mul_chk (
   end
 
   a_idle_no_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ex_busy_o |-> !gr_req_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ex_busy_o && !ds_valid_i |-> !gr_req_o)
   else begin
-    $error("request while not busy");
+    $error("request from an idle unit without a dispatch");
+    failures++;
+  end
+
+  // FIRST REQUEST IN THE DISPATCH CYCLE
+  a_dispatch_requests :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_valid_i && ds_work |-> gr_req_o && gr_rob_o == ds_rob_i && gr_prod_o == ds_prod_i)
+  else begin
+    $error("no request for the first micro-op in the dispatch cycle");
+    failures++;
+  end
+
+  a_empty_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i && !ds_work |-> !gr_req_o)
+  else begin
+    $error("request for an instruction with nothing to write");
     failures++;
   end
 
@@ -155,7 +176,8 @@ module rgv_mul_chk (
   end
 
   a_idle_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == 0 |-> !gr_req_o && !ex_busy_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q == 0 && !ds_valid_i |-> !gr_req_o && !ex_busy_o)
   else begin
     $error("request or busy with nothing outstanding");
     failures++;
@@ -170,7 +192,10 @@ bind rgv_mul rgv_mul_chk u_mul_chk (
     .rst_ni      (rst_ni),
     .ds_valid_i  (ds_valid_i),
     .ex_busy_o   (ex_busy_o),
+    .ds_vl_i     (ds_vl_i),
+    .ds_vstart_i (ds_vstart_i),
     .ds_rob_i    (ds_rob_i),
+    .ds_prod_i   (ds_prod_i),
     .gr_req_o    (gr_req_o),
     .gr_rd_en_o  (gr_rd_en_o),
     .gr_rd_addr_o(gr_rd_addr_o),

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import rvv_model as model
 
@@ -84,7 +84,9 @@ class Bench:
         self.inflight = {}  # rob -> record
         self.done = []
         self.deferred = 0
+        self.write_completions = set()  # cycles with a write-back completion
         self.errors = []
+        self.checker_failures = 0
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -112,6 +114,7 @@ class Bench:
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+        self.checker_failures = int(dut.u_alu_chk.failures.value)
 
     def drive_dispatch(self, ins, rob):
         dut = self.dut
@@ -150,6 +153,8 @@ class Bench:
             record = self.inflight[rob]
             record["writes"] += 1
             record["last_write"] = now
+            if record["first_write"] is None:
+                record["first_write"] = now
             expect = record["after"].eg(addr)
             if self.vrf.eg(addr) != expect:
                 self.error(f"cycle {now}: {record['text']} EG {addr}: got {self.vrf.eg(addr):032x} "
@@ -176,11 +181,14 @@ class Bench:
             if record["expected_writes"]:
                 if record["last_write"] != now:
                     self.error(f"{text}: completion at {now}, last write-back at {record['last_write']}")
+                self.write_completions.add(now)
             else:
-                if now == record["dispatched"] + 2:
-                    self.deferred += 1
-                elif now != record["dispatched"] + 1:
+                # the cycle after dispatch, or the first later one free of write-back completions
+                start = record["dispatched"] + 1
+                if now < start or any(c not in self.write_completions for c in range(start, now)):
                     self.error(f"{text}: empty instruction completed at {now}, dispatched {record['dispatched']}")
+                elif now > start:
+                    self.deferred += 1
             if record["sat_seen"] != record["sat"]:
                 self.error(f"{text}: saturation reported {record['sat_seen']}, expected {record['sat']}")
             self.done.append(record)
@@ -209,6 +217,7 @@ class Bench:
         if record is None or not record["uops"]:
             self.error(f"cycle {now}: request from rob {rob} with no micro-op expected")
             return True
+        record["grants"].append(now)
         want_reads, want_write = record["uops"].pop(0)
         got_write = wr_addr if wr_en else None
         if reads != want_reads or got_write != want_write:
@@ -231,7 +240,11 @@ class Bench:
         self.dut.ex_opd_i.value = slots[0] | (slots[1] << 128) | (slots[2] << 256)
 
     async def run(self, program):
-        """Dispatches every instruction of program and waits until all have completed."""
+        """Dispatches every instruction of program and waits until all have completed.
+
+        Each cycle the dispatch is driven first, and the grant is decided a little later,
+        once the request has settled, because the first micro-op is requested in the
+        dispatch cycle."""
         dut = self.dut
         queue = list(program)
         next_rob = 0
@@ -241,7 +254,6 @@ class Bench:
             self.cycle += 1
             before = (len(queue), len(self.done))
             self.observe()
-            granted = self.grant()
             self.drive_operands()
             dut.ds_valid_i.value = 0
             if queue and not int(dut.ex_busy_o.value) and next_rob not in self.inflight \
@@ -254,10 +266,12 @@ class Bench:
                     "ins": ins, "text": describe(ins), "uops": expected_uops(ins), "after": after,
                     "sat": sat, "sat_seen": False, "writes": 0,
                     "expected_writes": expected_writes(ins), "last_write": None,
-                    "dispatched": self.cycle,
+                    "dispatched": self.cycle, "grants": [], "first_write": None,
                 }
                 self.drive_dispatch(ins, next_rob)
                 next_rob = (next_rob + 1) % 8
+            await Timer(1, unit="ns")
+            granted = self.grant()
             if granted or (len(queue), len(self.done)) != before:
                 idle = 0
             else:
@@ -280,6 +294,9 @@ class Bench:
                 if self.vrf.eg(addr) != self.ref.eg(addr):
                     self.error(f"final register file differs at EG {addr}")
                     break
+        failures = int(dut.u_alu_chk.failures.value) - self.checker_failures
+        if failures:
+            self.error(f"the bound checker reported {failures} failed properties")
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
@@ -449,3 +466,39 @@ async def test_back_to_back(dut):
         program.append(ins)
     await bench.run(program)
     assert bench.deferred > 0, "no empty instruction met a write-back completion"
+
+
+@cocotb.test()
+async def test_dispatch_to_write_back(dut):
+    """With every request granted, the first micro-op is granted in the dispatch cycle, a
+    first micro-op that writes does so three cycles after dispatch, and the next
+    instruction in the unit is granted in the cycle after its predecessor's last grant."""
+    rng = random.Random(15)
+    bench = Bench(dut, seed=15)
+    bench.random_vrf()
+    await bench.reset()
+    program = []
+    for op in ["ADD", "SADDU", "WADD", "NCLIP", "MSEQ", "MERGE"]:
+        for masked in (False, True):
+            ins = make_ins(rng, op, lmul=1, vstart=0, masked=masked)
+            ins["vl"] = 128 // ins["sew"] * (1 if op in model.COMPARES else 2)
+            # distinct destinations and sources that no instruction writes, so no read waits
+            ins["vd"], ins["vs2"], ins["vs1"] = 8 + 2 * len(program), 2, 4
+            program.append(ins)
+    await bench.run(program)
+    assert len(bench.done) == len(program)
+    records = sorted(bench.done, key=lambda r: r["dispatched"])
+    for record in records:
+        text = record["text"]
+        assert record["grants"][0] == record["dispatched"], \
+            f"{text}: dispatched in cycle {record['dispatched']}, first grant in {record['grants'][0]}"
+        uops = expected_uops(record["ins"])
+        first_writer = next(index for index, (_, write) in enumerate(uops) if write is not None)
+        latency = record["first_write"] - record["dispatched"]
+        dut._log.info(f"{text}: dispatch to first write-back {latency} cycles, "
+                      f"first write by micro-op {first_writer}")
+        assert latency == 3 + first_writer, f"{text}: dispatch to first write-back {latency} cycles"
+    assert any(r["first_write"] - r["dispatched"] == 3 for r in records)
+    for older, newer in zip(records, records[1:]):
+        assert newer["grants"][0] == older["grants"][-1] + 1, \
+            f"{newer['text']}: first grant in cycle {newer['grants'][0]}, previous last grant in {older['grants'][-1]}"

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 # CONSTANTS OF THE DISPATCH BUS AND REGISTER FILE
 VLEN_BYTES = 64
@@ -307,7 +307,8 @@ class MulBench:
                 f"vxrm{ins['vxrm']} rob{ins['rob']}")
 
     async def run(self, program):
-        """Runs a list of instructions to completion."""
+        """Runs a list of instructions to completion. The dispatch is driven before the
+        grant is decided, since the unit requests its first micro-op in the dispatch cycle."""
         dut = self.dut
         pending = list(program)
         idle_after = 0
@@ -320,12 +321,13 @@ class MulBench:
             self.write_back(n)
             self.completion(n)
             self.drive_operands(n)
-            self.grant(n)
             busy = self.val("ex_busy_o")
             if pending and not busy and self.rng.random() < self.dispatch_rate:
                 self.dispatch(pending.pop(0), n)
             else:
                 self.drive_idle_dispatch()
+            await Timer(1, unit="ns")
+            self.grant(n)
             if not pending and not self.outstanding:
                 idle_after += 1
                 if idle_after > LAT + 3:
@@ -344,6 +346,7 @@ class MulBench:
         entry = {
             "ins": ins, "regs": after.copy(), "sat": saturated, "uops": expected_uops(ins),
             "dispatch": n, "sat_seen": False, "older": len(self.outstanding), "granted": 0,
+            "grant_cycles": [], "first_wb": None,
         }
         self.outstanding.append(entry)
         self.current = entry
@@ -369,6 +372,8 @@ class MulBench:
             return
         data = self.val("wb_data_o")
         bmask = self.val("wb_bmask_o")
+        if record["entry"]["first_wb"] is None:
+            record["entry"]["first_wb"] = n
         old = self.array.eg(record["wr_addr"])
         self.array.set_eg(record["wr_addr"], (old & ~bmask & EG_MASK) | (data & bmask))
         self.reservations = [r for r in self.reservations if r[0] > n]
@@ -447,6 +452,7 @@ class MulBench:
             record["entry"] = entry
             self.grants[n] = record
             entry["granted"] += 1
+            entry["grant_cycles"].append(n)
             self.uop_grant_cycles.append(n)
             if fields["wr_en"]:
                 self.reservations.append((n + LAT, fields["wr_addr"]))
@@ -585,3 +591,30 @@ async def test_throughput(dut):
     assert first == list(range(first[0], first[0] + 32)), f"grants of the first instruction on cycles {first}"
     second = cycles[32:]
     assert len(second) == 33 and second == list(range(second[0], second[0] + 33)), f"grants of the second instruction on cycles {second}"
+    # the second instruction is dispatched as soon as the unit is free and granted at once
+    assert second[0] == first[-1] + 1, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
+
+
+@cocotb.test()
+async def test_dispatch_to_write_back(dut):
+    """With every request granted, the first micro-op is granted in the dispatch cycle and the
+    first write-back comes five cycles after dispatch, or six behind a mask load."""
+    bench, rng = await start(dut, 8, grant_rate=1.0, dispatch_rate=1.0)
+    program = []
+    for op in (MUL, WMUL, MACC, SMUL):
+        for masked in (False, True):
+            sew = 16 if op in WIDENING else 32
+            # distinct destinations and sources that no instruction writes, so no read waits
+            program.append(make_instr(rng, op, sew, 1, masked=masked, vl=vlmax(sew, 1), vstart=0,
+                                      vd=8 + 2 * len(program)))
+            program[-1]["vs2"], program[-1]["vs1"] = 2, 4
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+    for entry in bench.completed:
+        label = bench.name(entry["ins"])
+        first_grant = entry["grant_cycles"][0]
+        assert first_grant == entry["dispatch"], f"{label}: dispatched in cycle {entry['dispatch']}, first grant in {first_grant}"
+        latency = entry["first_wb"] - entry["dispatch"]
+        dut._log.info(f"{label}: dispatch to first write-back {latency} cycles")
+        want = LAT + (1 if entry["ins"]["masked"] else 0)
+        assert latency == want, f"{label}: dispatch to first write-back {latency} cycles, expected {want}"
