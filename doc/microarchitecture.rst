@@ -258,24 +258,82 @@ Each lane slice holds 128 words of 39 bits in flip-flops, one register per word 
 Radiation handling
 ------------------
 
-The RD stage reports a single-bit error, a double-bit error and a failed guard vote with the EG address and lane, and the scoreboard reports two copies failing parity in one cycle. The rules below are the design. Replay, the uncorrectable-error traps and the undo log are not built yet, so today the reports are raised and not acted on (see the known-issues list in the README).
+Upsets are found in three places: the RD stage checks every word it reads from the array, each write port checks the old word it reads one cycle before it writes, and the scoreboard checks the parity of each copy. A single-bit error in an operand is corrected by replay. An uncorrectable word that an instruction needs, and a scoreboard entry that fails in two copies, raise a trap.
 
 Scoreboard copies
 ~~~~~~~~~~~~~~~~~
 
 The three copies are registers with the same inputs, clock and reset value, so a synthesis tool that merges equivalent registers would keep one copy and turn the voter into a wire. Every function of the design would be unchanged, and every simulation and equivalence check would still pass. Each copy is therefore a separate module instance whose hierarchy and registers are kept through synthesis and layout, and the synthesized netlist is checked to hold all 864 scoreboard flops (three copies of 32 entries of 9 bits).
 
-Single-bit error (replay)
-~~~~~~~~~~~~~~~~~~~~~~~~~
+A single upset is outvoted on the read in the same cycle and repaired at the next edge, because every copy is rewritten from the vote.
 
-RD finds a correctable error in a word read in cycle c. In c+1 the faulting micro-op is killed in EX, every micro-op in RD is squashed, and every grant is cancelled. Each sequencer rewinds to its oldest killed or squashed micro-op. A sequencer that lost no micro-op does not rewind, and micro-ops further along finish normally, so no EG is written twice and an accumulating instruction (``vmacc``) never adds a product twice. The corrected EG is written back at the first free write slot, and grants then resume.
+Replay of a single-bit error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) keep what they have collected across a replay. They update it only from micro-ops that were not killed and resume at the faulting source EG, so the cost does not grow with the position of the upset. The budget of 14 cycles holds for every instruction.
+The RD stage finds a correctable error in a word read from the array in cycle c, and registers the error with the unit whose micro-op read it and the corrected EG (all four lanes). In c+1:
 
-Uncorrectable error (trap)
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+- the faulting unit's micro-op, now in EX, is killed (``rp_kill`` for that unit): it updates no unit state and its write slot is cancelled;
+- every micro-op in RD is squashed (``rp_squash`` to every unit), and their write slots are cancelled;
+- no grant is made;
+- each unit rewinds its sequencer to its oldest killed or squashed micro-op. A unit that lost no micro-op does not rewind, and micro-ops further along finish normally, so no EG is written twice and an accumulating instruction (``vmacc``) never adds a product twice.
 
-An uncorrectable operand word (cause 24) or two scoreboard copies failing parity in one cycle (cause 25) is latched, all grants stop, and the trap is taken at the oldest uncommitted instruction. That instruction stops at its first unwritten element, which becomes vstart. If the oldest instruction has already finished all its writes, it commits normally and the trap is taken at the next instruction. If no instruction is in flight, the error is held for the next one accepted. This avoids restarting a reduction or an in-place update that has already written its whole result. Younger work is flushed, vtype, vl and vstart are restored, and the undo log is written back newest first after the trap response has gone out.
+The corrected EG is then written back through a write port at the first cycle in which a port has no reservation, and grants are held until that scrub write has been made. A micro-op granted in the scrub cycle reads the corrected EG from the port's chain register. Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) update what they collect only in EX and only from micro-ops that were not killed, so they resume at the faulting source EG and the cost does not depend on where the upset was.
+
+A unit keeps the sequencer state of the micro-ops in its RD and EX stages so that it can rewind to either. It takes a new instruction only once the last micro-op of the previous one has left EX, so the micro-op it rewinds to always belongs to the instruction it holds.
+
+A failed guard vote (a checked source read from the array whose ready bit is clear) is handled in the same way, without the scrub write.
+
+The cost is 3 to 4 cycles for one instruction, and a chained consumer catches up by priority rule 2. The budget is 14 cycles.
+
+Uncorrectable error and memory fault (trap)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four events raise a trap: an uncorrectable operand word found in RD (cause 24), an uncorrectable old word that a write port needs for its merge (cause 24, the write is suppressed), two scoreboard copies failing parity on one register in one cycle (cause 25), and a memory fault reported by the load-store unit for its instruction (causes 4 to 7). The first three are internal errors, and ``rgv_cmt`` runs the same sequence for each:
+
+1. In the cycle after detection the error is latched with its cause and tval, all grants stop, and every unit's micro-ops in RD and EX are killed. Units rewind as for a replay. Later stages drain within four cycles.
+2. The trap is taken at the oldest uncommitted instruction. Its unit reports the first element it has not written (``stop_vstart``) and whether it has finished all its writes (``stop_done``). An instruction that has finished all its writes is committed normally, and the trap is taken at the next instruction, because restarting it would apply its effect twice (a reduction into its own source, an in-place add at VLMAX). If no instruction is in flight, the error is held and taken at the next instruction dispatched, with that instruction's vstart.
+3. Every younger instruction is flushed: the units discard their instructions (``flush``), the ROB drops its younger entries, the issue unit empties its queue and dispatch stage, and the scoreboard returns to idle (every register invalid and ready). vtype and vl are restored to the values the trapping instruction was dispatched with, and vstart is set to its ``stop_vstart``.
+4. The trap response is offered. The issue port stays not ready until step 5 has finished.
+5. The undo log is written back, newest entry first, two EGs per cycle through the two write ports.
+
+The trap response is offered within 8 cycles of detection. An oldest store with writes outstanding is the one exception: the 8 cycles count from its last write response.
+
+A memory fault is reported with the load-store unit's completion of its instruction and marks the ROB entry. When that entry becomes the oldest, steps 3 to 5 run with the fault's cause, tval and vstart, because the load-store unit has already written exactly the elements below the faulting one.
+
+Undo log
+~~~~~~~~
+
+The undo log holds up to 32 EGs that instructions other than the oldest uncommitted one have overwritten. Each entry holds the EG address, the writer's ROB index and the four raw 39-bit words read by the write port before the write, so the log is protected by the same check code as the register file. A word that is uncorrectable but only needed by the log (a write with every bit enabled) is logged raw and raises nothing.
+
+Entries are pushed in write order and freed when their writer becomes the oldest instruction. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle waits until the tail reaches it. Write grants of instructions other than the oldest are held while fewer free entries remain than writes could be in flight (two ports of five slots each). The oldest instruction never needs the log, so the log cannot deadlock the block.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``rp_kill``
+     - register file, each unit
+     - the unit's micro-op in EX is killed (replay or trap)
+   * - ``rp_squash``
+     - register file, every unit
+     - micro-ops in RD are squashed, sequencers rewind
+   * - ``flush``
+     - commit, every unit, issue, scoreboard, register file
+     - discard every instruction younger than the trapping one
+   * - ``stop_vstart``, ``stop_done``
+     - each unit, commit
+     - the first element the unit's instruction has not written, and whether it has written all it will
+   * - ``trap_hold``
+     - commit, register file
+     - no grants while a trap is pending
+   * - ``ul_push``, ``ul_restore``
+     - register file, commit
+     - undo-log pushes from the write ports, and restore writes into them
 
 Memory faults
 ~~~~~~~~~~~~~
