@@ -255,6 +255,43 @@ Register file
 
 Each lane slice holds 128 words of 39 bits in flip-flops, one register per word so that synthesis infers no memory. Reads use registered one-hot selects. The RD stage carries the raw word to the operand registers and computes the syndrome and corrected word beside it, registering both. After reset both write ports clear the file in 64 cycles.
 
+Load-store unit
+---------------
+
+``rgv_lsu`` is the AXI4 manager. It uses one ID, so reads and writes each return in order, and every transaction is a single beat (``AxLEN`` 0, INCR). Up to 8 reads and 8 writes are outstanding. Unit-stride accesses use aligned 16-byte beats with byte strobes for the active elements, so an EG at an unaligned base spans two beats. Strided and indexed accesses use one transaction per active element with ``AxSIZE`` equal to the element width.
+
+Besides the common unit ports, the unit takes ``ds_rs2`` (the stride), ``ds_mop`` and ``ds_eew``, and ``ds_scalar`` carries rs1 (the base address). ``rob_head`` tells it when its instruction is the oldest. Its completion carries a fault: ``cpl_trap``, ``cpl_cause``, ``cpl_vstart`` and the element's address in ``cpl_data``.
+
+Loads
+~~~~~
+
+- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. A read waits while an older store has not yet sent all its writes, and while its bytes fall inside the address range spanned by unacknowledged writes.
+- Returned data is collected per destination EG in a load buffer. Each EG is written once, by a write-only micro-op, when all of its active elements have arrived. Masked-off, prestart and tail elements keep their old value.
+- Indexed loads read their index EGs (vs2, at the index EEW) through read micro-ops into an index buffer before the addresses that need them are formed.
+- A mask-buffer load micro-op comes before the first element that needs each v0 EG, as in the other units.
+
+Stores
+~~~~~~
+
+- A store reads its data EGs (chained, through RD) into an 8-EG store buffer as soon as they are ready, and sends addresses and data only once it is the oldest instruction.
+- It completes when every write response has arrived.
+- An uncorrectable data word traps before it reaches the bus, so no element from it on is written.
+
+Faults
+~~~~~~
+
+- An error response on a unit-stride beat is resolved to the element: the beat's active elements are retried one transaction each, and the first that fails is the faulting element.
+- A load writes the elements below the faulting element (merged, EG not marked ready by this write beyond those elements) and drops the remaining responses.
+- After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
+- An earlier element's fault wins over a later one.
+- A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
+- The fault is reported with the completion (cause 5 or 7 for an error response, the element's address as tval, its index as vstart), and the trap is taken when the instruction is the oldest.
+
+Reset
+~~~~~
+
+Reset abandons outstanding transactions. While ``rst_ni`` is low every AXI valid and ready output is low, and no channel accepts or offers a transfer.
+
 Radiation handling
 ------------------
 
