@@ -281,7 +281,7 @@ Faults
 ~~~~~~
 
 - An error response on a unit-stride beat is resolved to the element: the beat's active elements are retried one transaction each, and the first that fails is the faulting element.
-- A load writes the elements below the faulting element (merged, EG not marked ready by this write beyond those elements) and drops the remaining responses.
+- A load writes the elements below the faulting element and drops the remaining responses.
 - After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
 - An earlier element's fault wins over a later one.
 - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
