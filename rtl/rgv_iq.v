@@ -51,7 +51,7 @@ module rgv_iq (
     output wire iq_busy_o
 );
 
-`include "rgv_defines.vh"
+  `include "rgv_defines.vh"
 
   // MAJOR OPCODES AND FUNCT3 GROUPS
   localparam [6:0] OPC_OPV = 7'b1010111;
@@ -70,42 +70,42 @@ module rgv_iq (
   localparam integer COUNT_W = 4;
 
   // FIELDS
-  wire [6:0] opcode = issue_insn_i[6:0];
-  wire [2:0] funct3 = issue_insn_i[14:12];
-  wire [5:0] funct6 = issue_insn_i[31:26];
-  wire vm = issue_insn_i[25];
-  wire [4:0] field_vs2 = issue_insn_i[24:20];
-  wire [4:0] field_vs1 = issue_insn_i[19:15];
-  wire [4:0] field_vd = issue_insn_i[11:7];
+  wire [ 6:0] opcode = issue_insn_i[6:0];
+  wire [ 2:0] funct3 = issue_insn_i[14:12];
+  wire [ 5:0] funct6 = issue_insn_i[31:26];
+  wire        vm = issue_insn_i[25];
+  wire [ 4:0] field_vs2 = issue_insn_i[24:20];
+  wire [ 4:0] field_vs1 = issue_insn_i[19:15];
+  wire [ 4:0] field_vd = issue_insn_i[11:7];
   wire [31:0] simm5 = {{27{issue_insn_i[19]}}, issue_insn_i[19:15]};
   wire [31:0] uimm5 = {27'd0, issue_insn_i[19:15]};
 
-  wire form_v = (funct3 == F3_OPIVV) || (funct3 == F3_OPMVV);
-  wire form_x = (funct3 == F3_OPIVX) || (funct3 == F3_OPMVX);
-  wire form_i = (funct3 == F3_OPIVI);
-  wire group_opi = (funct3 == F3_OPIVV) || (funct3 == F3_OPIVX) || (funct3 == F3_OPIVI);
-  wire group_opm = (funct3 == F3_OPMVV) || (funct3 == F3_OPMVX);
+  wire        form_v = (funct3 == F3_OPIVV) || (funct3 == F3_OPMVV);
+  wire        form_x = (funct3 == F3_OPIVX) || (funct3 == F3_OPMVX);
+  wire        form_i = (funct3 == F3_OPIVI);
+  wire        group_opi = (funct3 == F3_OPIVV) || (funct3 == F3_OPIVX) || (funct3 == F3_OPIVI);
+  wire        group_opm = (funct3 == F3_OPMVV) || (funct3 == F3_OPMVX);
 
   // ARITHMETIC TABLE
-  reg       arith_known;
-  reg       arith_ok_v;
-  reg       arith_ok_x;
-  reg       arith_ok_i;
-  reg       arith_bad;
-  reg [2:0] arith_unit;
-  reg [5:0] arith_op;
-  reg       arith_uimm;
-  reg       arith_no_vs2;
-  reg       arith_no_vs1;
-  reg       arith_no_vd;
-  reg       arith_reads_vd;
-  reg       arith_wide_d;
-  reg       arith_wide_vs2;
-  reg       arith_mask_d;
-  reg       arith_single_d;
-  reg       arith_single_vs2;
-  reg       arith_red;
-  reg       arith_slideup;
+  reg         arith_known;
+  reg         arith_ok_v;
+  reg         arith_ok_x;
+  reg         arith_ok_i;
+  reg         arith_bad;
+  reg  [ 2:0] arith_unit;
+  reg  [ 5:0] arith_op;
+  reg         arith_uimm;
+  reg         arith_no_vs2;
+  reg         arith_no_vs1;
+  reg         arith_no_vd;
+  reg         arith_reads_vd;
+  reg         arith_wide_d;
+  reg         arith_wide_vs2;
+  reg         arith_mask_d;
+  reg         arith_single_d;
+  reg         arith_single_vs2;
+  reg         arith_red;
+  reg         arith_slideup;
 
   always @(*) begin
     arith_known      = 1'b1;
@@ -286,7 +286,7 @@ module rgv_iq (
           arith_wide_d   = 1'b1;
           arith_single_d = 1'b1;
         end
-        default: arith_known = 1'b0;
+        default:   arith_known = 1'b0;
       endcase
     end else begin
       case (funct6)
@@ -423,7 +423,7 @@ module rgv_iq (
           arith_op     = RGV_MUL_WMUL;
           arith_wide_d = 1'b1;
         end
-        default: arith_known = 1'b0;
+        default:   arith_known = 1'b0;
       endcase
     end
   end
@@ -467,31 +467,31 @@ module rgv_iq (
                        (mem_mop_field == 2'b10) ? RGV_MOP_STRIDED : RGV_MOP_UNIT;
 
   // PREDECODE
-  reg        iq_illegal;
-  reg [ 2:0] iq_unit;
-  reg [ 5:0] iq_op;
-  reg [ 1:0] iq_opnd;
-  reg        iq_vset;
-  reg        iq_csr;
-  reg        iq_uses_vs1;
-  reg        iq_uses_vs2;
-  reg        iq_reads_vd;
-  reg        iq_writes_vd;
-  reg        iq_wide_d;
-  reg        iq_wide_vs2;
-  reg        iq_mask_d;
-  reg        iq_single_d;
-  reg        iq_single_vs1;
-  reg        iq_single_vs2;
-  reg        iq_red;
-  reg        iq_slideup;
-  reg        iq_mem;
-  reg [ 1:0] iq_mop;
-  reg [ 1:0] iq_eew;
-  reg        iq_csr_sync;
-  reg        iq_csr_write;
-  reg        iq_vset_keep;
-  reg        iq_vset_max;
+  reg iq_illegal;
+  reg [2:0] iq_unit;
+  reg [5:0] iq_op;
+  reg [1:0] iq_opnd;
+  reg iq_vset;
+  reg iq_csr;
+  reg iq_uses_vs1;
+  reg iq_uses_vs2;
+  reg iq_reads_vd;
+  reg iq_writes_vd;
+  reg iq_wide_d;
+  reg iq_wide_vs2;
+  reg iq_mask_d;
+  reg iq_single_d;
+  reg iq_single_vs1;
+  reg iq_single_vs2;
+  reg iq_red;
+  reg iq_slideup;
+  reg iq_mem;
+  reg [1:0] iq_mop;
+  reg [1:0] iq_eew;
+  reg iq_csr_sync;
+  reg iq_csr_write;
+  reg iq_vset_keep;
+  reg iq_vset_max;
   reg [31:0] iq_scalar;
   reg [31:0] iq_rs2;
 
@@ -608,16 +608,16 @@ module rgv_iq (
   };
 
   // QUEUE AND DISPATCH REGISTER
-  reg  [ENTRY_W-1:0] queue_q        [0:RGV_IQ_DEPTH-1];
-  reg  [  PTR_W-1:0] head_q;
-  reg  [  PTR_W-1:0] tail_q;
-  reg  [COUNT_W-1:0] count_q;
-  reg                run_q;
-  reg                ds_valid_q;
-  reg  [ENTRY_W-1:0] ds_entry_q;
+  reg [ENTRY_W-1:0] queue_q[0:RGV_IQ_DEPTH-1];
+  reg [PTR_W-1:0] head_q;
+  reg [PTR_W-1:0] tail_q;
+  reg [COUNT_W-1:0] count_q;
+  reg run_q;
+  reg ds_valid_q;
+  reg [ENTRY_W-1:0] ds_entry_q;
 
-  wire               queue_empty = (count_q == {COUNT_W{1'b0}});
-  wire               queue_full = (count_q == RGV_IQ_DEPTH[COUNT_W-1:0]);
+  wire queue_empty = (count_q == {COUNT_W{1'b0}});
+  wire queue_full = (count_q == RGV_IQ_DEPTH[COUNT_W-1:0]);
 
   // the flush cycle accepts nothing, so no instruction younger than the trap slips through
   assign issue_ready_o = run_q && !vrf_clear_busy_i && !queue_full && !flush_i;
@@ -715,6 +715,6 @@ module rgv_iq (
   } = ds_entry_q;
 
   assign ds_valid_o = ds_valid_q;
-  assign iq_busy_o  = ds_valid_q || !queue_empty;
+  assign iq_busy_o = ds_valid_q || !queue_empty;
 
 endmodule

@@ -66,7 +66,7 @@ module rgv_issue (
     output wire iq_busy_o
 );
 
-`include "rgv_defines.vh"
+  `include "rgv_defines.vh"
 
   localparam integer NU = RGV_NUNIT;
   localparam [RGV_UNIT_W-1:0] UNIT_NONE = RGV_UNIT_NONE[RGV_UNIT_W-1:0];
@@ -163,24 +163,24 @@ module rgv_issue (
   );
 
   // VECTOR STATE
-  reg                    vill_q;
-  reg [             7:0] vtype_q;  // vma, vta, vsew, vlmul
-  reg [    RGV_VL_W-1:0] vl_q;
-  reg [RGV_VSTART_W-1:0] vstart_q;
-  reg [             1:0] vxrm_q;
-  reg                    vxsat_q;
-  reg                    stop_q;
-  reg                    lsu_open_q;
+  reg                     vill_q;
+  reg  [             7:0] vtype_q;  // vma, vta, vsew, vlmul
+  reg  [    RGV_VL_W-1:0] vl_q;
+  reg  [RGV_VSTART_W-1:0] vstart_q;
+  reg  [             1:0] vxrm_q;
+  reg                     vxsat_q;
+  reg                     stop_q;
+  reg                     lsu_open_q;
 
-  wire [1:0] cur_sew = vtype_q[4:3];
-  wire [1:0] cur_lmul = vtype_q[1:0];
+  wire [             1:0] cur_sew = vtype_q[4:3];
+  wire [             1:0] cur_lmul = vtype_q[1:0];
 
   // DISPATCH-STAGE DECODE
-  wire                dec_illegal;
-  wire [RGV_NREG-1:0] dst_regs;
-  wire [RGV_NREG-1:0] src_regs;
-  wire [         3:0] dec_chk;
-  wire [ RGV_NEG-1:0] dec_clr;
+  wire                    dec_illegal;
+  wire [    RGV_NREG-1:0] dst_regs;
+  wire [    RGV_NREG-1:0] src_regs;
+  wire [             3:0] dec_chk;
+  wire [     RGV_NEG-1:0] dec_clr;
 
   rgv_issue_dec u_dec (
       .masked_i    (!ds_insn[25]),
@@ -218,15 +218,17 @@ module rgv_issue (
   // Instructions of units not yet built decode fully and trap here.
   wire ds_alu = (ds_unit == UNIT_ALU0);
   wire unit_built = ds_alu ? (RGV_UNITS_BUILT[RGV_UNIT_ALU0] || RGV_UNITS_BUILT[RGV_UNIT_ALU1]) :
-                    ((unit_onehot(ds_unit) & RGV_UNITS_BUILT) != {NU{1'b0}});
+                    ((unit_onehot(
+      ds_unit
+  ) & RGV_UNITS_BUILT) != {NU{1'b0}});
   wire ds_vector = !ds_pre_illegal && !ds_vset && !ds_csr;
   wire ds_illegal = ds_pre_illegal || (ds_vector && (dec_illegal || !unit_built));
 
   // IN-FLIGHT TABLE
   wire [RGV_ROB_DEPTH-1:0] fly_valid;
-  wire [   RGV_UNIT_W-1:0] fly_unit     [0:RGV_ROB_DEPTH-1];
+  wire [RGV_UNIT_W-1:0] fly_unit[0:RGV_ROB_DEPTH-1];
   wire [RGV_ROB_DEPTH-1:0] war_hit;
-  wire [           NU-1:0] waw_unit_hit [  0:RGV_ROB_DEPTH];
+  wire [NU-1:0] waw_unit_hit[0:RGV_ROB_DEPTH];
 
   assign waw_unit_hit[0] = {NU{1'b0}};
 
@@ -234,13 +236,13 @@ module rgv_issue (
   generate
     for (slot = 0; slot < RGV_ROB_DEPTH; slot = slot + 1) begin : g_fly
       localparam [RGV_ROB_W-1:0] SLOT_INDEX = slot;
-      reg                  valid_q;
-      reg [RGV_UNIT_W-1:0] unit_q;
-      reg [  RGV_NREG-1:0] dst_q;
-      reg [  RGV_NREG-1:0] src_q;
-      wire                 set = ds_issue && (rob_tail_i == SLOT_INDEX);
-      wire [NU-1:0] done_hit;
-      wire waw_hit;
+      reg                   valid_q;
+      reg  [RGV_UNIT_W-1:0] unit_q;
+      reg  [  RGV_NREG-1:0] dst_q;
+      reg  [  RGV_NREG-1:0] src_q;
+      wire                  set = ds_issue && (rob_tail_i == SLOT_INDEX);
+      wire [        NU-1:0] done_hit;
+      wire                  waw_hit;
 
       genvar unit;
       for (unit = 0; unit < NU; unit = unit + 1) begin : g_cpl
@@ -268,7 +270,9 @@ module rgv_issue (
       assign fly_unit[slot] = unit_q;
       assign war_hit[slot] = valid_q && ((src_q & dst_regs) != {RGV_NREG{1'b0}});
       assign waw_hit = valid_q && ((dst_q & dst_regs) != {RGV_NREG{1'b0}});
-      assign waw_unit_hit[slot+1] = waw_unit_hit[slot] | (waw_hit ? unit_onehot(unit_q) : {NU{1'b0}});
+      assign waw_unit_hit[slot+1] = waw_unit_hit[slot] | (waw_hit ? unit_onehot(
+          unit_q
+      ) : {NU{1'b0}});
     end
   endgenerate
 
@@ -276,7 +280,7 @@ module rgv_issue (
   wire [NU-1:0] waw_units = waw_unit_hit[RGV_ROB_DEPTH];
 
   // PRODUCERS OF THE SOURCES
-  wire [NU-1:0] prod_hit[0:RGV_NREG];
+  wire [NU-1:0] prod_hit                                 [0:RGV_NREG];
 
   assign prod_hit[0] = {NU{1'b0}};
 
@@ -285,8 +289,9 @@ module rgv_issue (
     for (reg_index = 0; reg_index < RGV_NREG; reg_index = reg_index + 1) begin : g_prod
       wire [RGV_ROB_W-1:0] writer = sb_tag_i[reg_index*RGV_ROB_W+:RGV_ROB_W];
       wire live = src_regs[reg_index] && sb_busy_i[reg_index] && fly_valid[writer];
-      assign prod_hit[reg_index+1] = prod_hit[reg_index] |
-                                     (live ? unit_onehot(fly_unit[writer]) : {NU{1'b0}});
+      assign prod_hit[reg_index+1] = prod_hit[reg_index] | (live ? unit_onehot(
+          fly_unit[writer]
+      ) : {NU{1'b0}});
     end
   endgenerate
 
@@ -299,7 +304,7 @@ module rgv_issue (
   wire alu1_pick = waw_units[RGV_UNIT_ALU1] ? unit_free[RGV_UNIT_ALU1] :
                    (!waw_units[RGV_UNIT_ALU0] && !unit_free[RGV_UNIT_ALU0] && unit_free[RGV_UNIT_ALU1]);
   wire [NU-1:0] alu_target = {{(NU - 2) {1'b0}}, alu1_pick, alu0_pick};
-  wire [NU-1:0] alu_others = ~({NU{1'b0}} | unit_onehot(UNIT_ALU0) | unit_onehot(UNIT_ALU1));
+  wire [NU-1:0] alu_others = ~(unit_onehot(UNIT_ALU0) | unit_onehot(UNIT_ALU1));
   wire alu_waw_block = ((waw_units & alu_others) != {NU{1'b0}}) ||
                        (waw_units[RGV_UNIT_ALU0] && waw_units[RGV_UNIT_ALU1]);
 
@@ -428,34 +433,34 @@ module rgv_issue (
   end
 
   // DISPATCH BUS
-  assign ds_valid_o    = ds_target;
-  assign ds_op_o       = ds_op;
-  assign ds_masked_o   = !ds_insn[25];
-  assign ds_opnd_o     = ds_opnd;
+  assign ds_valid_o = ds_target;
+  assign ds_op_o = ds_op;
+  assign ds_masked_o = !ds_insn[25];
+  assign ds_opnd_o = ds_opnd;
   assign ds_wide_vs2_o = ds_wide_vs2;
-  assign ds_vd_o       = ds_insn[11:7];
-  assign ds_vs1_o      = ds_insn[19:15];
-  assign ds_vs2_o      = ds_insn[24:20];
-  assign ds_scalar_o   = ds_scalar;
-  assign ds_rs2_o      = ds_rs2;
-  assign ds_sew_o      = cur_sew;
-  assign ds_lmul_o     = cur_lmul;
-  assign ds_vl_o       = vl_q;
-  assign ds_vstart_o   = vstart_q;
-  assign ds_vxrm_o     = vxrm_q;
-  assign ds_rob_o      = rob_tail_i;
-  assign ds_chk_o      = dec_chk;
-  assign ds_prod_o     = prod_hit[RGV_NREG];
-  assign ds_mop_o      = ds_mop;
-  assign ds_eew_o      = ds_eew;
+  assign ds_vd_o = ds_insn[11:7];
+  assign ds_vs1_o = ds_insn[19:15];
+  assign ds_vs2_o = ds_insn[24:20];
+  assign ds_scalar_o = ds_scalar;
+  assign ds_rs2_o = ds_rs2;
+  assign ds_sew_o = cur_sew;
+  assign ds_lmul_o = cur_lmul;
+  assign ds_vl_o = vl_q;
+  assign ds_vstart_o = vstart_q;
+  assign ds_vxrm_o = vxrm_q;
+  assign ds_rob_o = rob_tail_i;
+  assign ds_chk_o = dec_chk;
+  assign ds_prod_o = prod_hit[RGV_NREG];
+  assign ds_mop_o = ds_mop;
+  assign ds_eew_o = ds_eew;
 
   // ROB ALLOCATION
-  assign alloc_valid_o  = ds_go;
-  assign alloc_tag_o    = ds_tag;
-  assign alloc_unit_o   = ds_issue ? target_index : UNIT_NONE;
-  assign alloc_done_o   = !ds_issue;
-  assign alloc_trap_o   = ds_illegal;
-  assign alloc_cause_o  = ds_illegal ? RGV_CAUSE_ILLEGAL : {RGV_CAUSE_W{1'b0}};
+  assign alloc_valid_o = ds_go;
+  assign alloc_tag_o = ds_tag;
+  assign alloc_unit_o = ds_issue ? target_index : UNIT_NONE;
+  assign alloc_done_o = !ds_issue;
+  assign alloc_trap_o = ds_illegal;
+  assign alloc_cause_o = ds_illegal ? RGV_CAUSE_ILLEGAL : {RGV_CAUSE_W{1'b0}};
   assign alloc_data_o   = ds_illegal ? ds_insn :
                           ds_vset ? {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vset_vl} :
                           ds_csr ? csr_old : {RGV_XLEN{1'b0}};
@@ -463,7 +468,7 @@ module rgv_issue (
 
   // SCOREBOARD DISPATCH
   assign sb_ds_valid_o = ds_issue && ds_writes_vd;
-  assign sb_ds_regs_o  = dst_regs;
-  assign sb_ds_clr_o   = dec_clr;
+  assign sb_ds_regs_o = dst_regs;
+  assign sb_ds_clr_o = dec_clr;
 
 endmodule

@@ -1,25 +1,25 @@
 // Dispatch-stage decode: register-group legality under the current vtype, register masks and scoreboard clear mask.
 module rgv_issue_dec (
     // predecoded instruction
-    input wire        masked_i,
-    input wire [ 4:0] vd_i,
-    input wire [ 4:0] vs1_i,
-    input wire [ 4:0] vs2_i,
-    input wire        uses_vs1_i,
-    input wire        uses_vs2_i,
-    input wire        reads_vd_i,
-    input wire        writes_vd_i,
-    input wire        wide_d_i,
-    input wire        wide_vs2_i,
-    input wire        mask_d_i,
-    input wire        single_d_i,
-    input wire        single_vs1_i,
-    input wire        single_vs2_i,
-    input wire        red_i,
-    input wire        slideup_i,
-    input wire        mem_i,
-    input wire [ 1:0] mop_i,
-    input wire [ 1:0] eew_i,
+    input wire       masked_i,
+    input wire [4:0] vd_i,
+    input wire [4:0] vs1_i,
+    input wire [4:0] vs2_i,
+    input wire       uses_vs1_i,
+    input wire       uses_vs2_i,
+    input wire       reads_vd_i,
+    input wire       writes_vd_i,
+    input wire       wide_d_i,
+    input wire       wide_vs2_i,
+    input wire       mask_d_i,
+    input wire       single_d_i,
+    input wire       single_vs1_i,
+    input wire       single_vs2_i,
+    input wire       red_i,
+    input wire       slideup_i,
+    input wire       mem_i,
+    input wire [1:0] mop_i,
+    input wire [1:0] eew_i,
 
     // vector state
     input wire       vill_i,
@@ -36,7 +36,7 @@ module rgv_issue_dec (
     output wire [127:0] clr_o
 );
 
-`include "rgv_defines.vh"
+  `include "rgv_defines.vh"
 
   localparam integer EMUL_W = 3;
   localparam integer EGA_SUM_W = RGV_EGA_W + 2;  // base plus offset, no wrap
@@ -107,17 +107,21 @@ module rgv_issue_dec (
                       (reads_vd_i ? group_vd : {RGV_NREG{1'b0}}) |
                       {{(RGV_NREG - 1) {1'b0}}, masked};
 
-  assign chk_o[RGV_CHK_V0]  = !dst_regs[0];
-  assign chk_o[RGV_CHK_VD]  = ((group_vd & dst_regs) == {RGV_NREG{1'b0}});
+  assign chk_o[RGV_CHK_V0] = !dst_regs[0];
+  assign chk_o[RGV_CHK_VD] = ((group_vd & dst_regs) == {RGV_NREG{1'b0}});
   assign chk_o[RGV_CHK_VS1] = ((group_vs1 & dst_regs) == {RGV_NREG{1'b0}});
   assign chk_o[RGV_CHK_VS2] = ((group_vs2 & dst_regs) == {RGV_NREG{1'b0}});
 
   // WIDTH AND ALIGNMENT RULES
   wire widen_bad = (wide_d_i || wide_vs2_i) && ((sew_i == RGV_SEW_32) || (!red_i && (lmul_i == RGV_LMUL_8)));
   wire mem_bad = mem_i && !mem_emul_ok;
-  wire align_bad = ((writes_vd_i || reads_vd_i) && misaligned(vd[2:0], emul_vd)) ||
-                   (uses_vs2_i && misaligned(vs2[2:0], emul_vs2)) ||
-                   (uses_vs1_i && misaligned(vs1[2:0], emul_vs1));
+  wire align_bad = ((writes_vd_i || reads_vd_i) && misaligned(
+      vd[2:0], emul_vd
+  )) || (uses_vs2_i && misaligned(
+      vs2[2:0], emul_vs2
+  )) || (uses_vs1_i && misaligned(
+      vs1[2:0], emul_vs1
+  ));
 
   // OVERLAP RULES
   // A source may share registers with the destination only when both have the same EEW,

@@ -48,8 +48,11 @@ module rgv_issue_chk (
   end
 
   // ISSUE HANDSHAKE
+  // The reset is sampled on the clock here on purpose, to see the ready output during reset.
+  /* verilator lint_off SYNCASYNCNET */
   ready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !issue_ready_o);
+  /* verilator lint_on SYNCASYNCNET */
 
   ready_low_while_clearing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_clear_busy_i |-> !issue_ready_o);

@@ -242,7 +242,8 @@ class IssueEnv:
 
         # counters
         self.stats = {"accepted": 0, "illegal": 0, "vset": 0, "csr": 0, "unit": 0, "trap": 0,
-                      "max_pending": 0, "full_cycles": 0, "flushed": 0, "same_unit_waw": 0}
+                      "max_pending": 0, "full_cycles": 0, "flushed": 0, "same_unit_waw": 0,
+                      "alu0_follows_writer": 0, "alu1_follows_writer": 0}
         self.alloc_cycles = []
         self.accept_cycles = []
 
@@ -474,6 +475,8 @@ class IssueEnv:
                     self.error(f"{where}: WAW against ROB {index} in unit {fly_unit}")
         if owners:
             self.stats["same_unit_waw"] += 1
+            if unit in (0, 1):
+                self.stats[f"alu{unit}_follows_writer"] += 1
         if exp.unit == "ALU" and not owners and not (self.drv["ex_busy"] & 1) and unit != 0:
             self.error(f"{where}: ALU 0 idle but instruction sent to ALU {unit}")
 

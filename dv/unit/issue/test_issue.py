@@ -190,4 +190,5 @@ async def test_random_alu_hazards(dut):
                    busy_noise=0.1, hold=(2, 12), commit_rate=0.9)
     errors = await env.run(2000 * 60)
     report(dut, env, errors)
-    assert env.stats["unit"] > 500 and env.stats["same_unit_waw"] > 20, env.stats
+    assert env.stats["unit"] > 500, env.stats
+    assert env.stats["alu0_follows_writer"] > 5 and env.stats["alu1_follows_writer"] > 5, env.stats
