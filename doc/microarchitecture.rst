@@ -347,30 +347,77 @@ Entries are pushed in write order and freed when their writer becomes the oldest
 Interfaces
 ~~~~~~~~~~
 
+The register file generates the kill and squash signals for every internal error, because it sees the RD stage, the write ports and the scoreboard report. ``rgv_cmt`` runs the trap sequence and holds the undo log (``rgv_undo``).
+
 .. list-table::
    :header-rows: 1
 
    * - Signal
+     - Width
      - From, to
      - Meaning
    * - ``rp_kill``
-     - register file, each unit
-     - the unit's micro-op in EX is killed (replay or trap)
+     - 5
+     - register file, units
+     - per unit: its micro-op in EX is killed. In the cycle after a single-bit error or a failed guard vote, the units whose micro-op read the word. In the cycle after an uncorrectable error (RD stage, write port, or ``sb_fault``), every unit
    * - ``rp_squash``
-     - register file, every unit
-     - micro-ops in RD are squashed, sequencers rewind
-   * - ``flush``
-     - commit, every unit, issue, scoreboard, register file
-     - discard every instruction younger than the trapping one
-   * - ``stop_vstart``, ``stop_done``
-     - each unit, commit
-     - the first element the unit's instruction has not written, and whether it has written all it will
-   * - ``trap_hold``
-     - commit, register file
-     - no grants while a trap is pending
-   * - ``ul_push``, ``ul_restore``
+     - 1
+     - register file, units
+     - in the same cycle: micro-ops in RD are squashed, and every unit rewinds to its oldest killed or squashed micro-op
+   * - ``rp_wbkill``
+     - 5
+     - register file, units
+     - per unit: its write-back in this cycle was suppressed because the old word was uncorrectable. The unit counts that EG as unwritten
+   * - ``err_valid``, ``err_tval``
+     - 1, 32
      - register file, commit
-     - undo-log pushes from the write ports, and restore writes into them
+     - an uncorrectable register-file word was found (cause 24), with tval as doc/interface.rst gives it. Registered, in the cycle of the kill
+   * - ``vrf_idle``
+     - 1
+     - register file, commit
+     - no write slot is reserved and no micro-op is in RD or EX
+   * - ``trap_hold``
+     - 1
+     - commit, register file
+     - no grants (a trap is pending or the undo log is being restored)
+   * - ``flush``
+     - 1
+     - commit, units, issue, scoreboard, register file
+     - one-cycle pulse: every instruction younger than the trapping one is discarded. Units drop their instruction, the scoreboard returns to idle, the issue unit empties its queue, dispatch stage and in-flight table
+   * - ``stop_valid``, ``stop_rob``, ``stop_vstart``
+     - 1, 3, 9 per unit
+     - units, commit
+     - the unit holds an instruction (ROB index ``stop_rob``) that has not finished its writes, and the first element of it that is not written is ``stop_vstart``. For an instruction that collects a destination EG (compares, narrowing), that is the first element of the first destination EG not yet written. A reduction reports 0. Never below the instruction's own vstart
+   * - ``cpl_trap``, ``cpl_cause``, ``cpl_vstart``
+     - 1, 5, 9
+     - load-store unit, commit
+     - with ``cpl_valid``: the instruction ended on a memory fault, with tval in ``cpl_data``
+   * - ``alloc_vtype``, ``alloc_vl``
+     - 9, 10
+     - issue, commit
+     - vtype (vill and bits 7:0) and vl in effect for the allocated instruction, restored on a trap
+   * - ``cmt_trap``, ``cmt_trap_vstart``, ``cmt_trap_vtype``, ``cmt_trap_vl``
+     - 1, 9, 9, 10
+     - commit, issue
+     - registered pulse with the trap response: restore the CSRs
+   * - ``cmt_restore``
+     - 1
+     - commit, issue
+     - the undo log is being written back: the issue port is not ready
+   * - ``wr_valid``, ``wr_addr``, ``wr_rob``, ``wr_old``
+     - 2, 2 x 7, 2 x 3, 2 x 156
+     - register file, undo log
+     - every instruction write: the EG, the writer, and the four raw 39-bit words it overwrote. The log keeps those of writers other than the oldest
+   * - ``ul_full``
+     - 1
+     - undo log, register file
+     - fewer free entries than writes that can be in flight: no write grant to a unit whose instruction is not the oldest
+   * - ``ul_restore``, ``ul_restore_addr``, ``ul_restore_old``
+     - 2, 2 x 7, 2 x 156
+     - undo log, register file
+     - write these raw words back into the array through write port p, while grants are held
+
+The issue port's ready depends only on registered state. An instruction accepted in the cycle of ``cmt_trap`` is younger than the trapping one and is discarded with the rest.
 
 Memory faults
 ~~~~~~~~~~~~~
