@@ -1,0 +1,282 @@
+// AXI handshake, outstanding-limit, fault and request checks for the load-store unit.
+
+// The properties sample rst_ni through disable iff while the design resets
+// asynchronously, which Verilator reports as a mixed use of one net.
+/* verilator lint_off SYNCASYNCNET */
+module rgv_lsu_chk (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         gr_req_o,
+    input logic [  2:0] gr_rd_en_o,
+    input logic [ 20:0] gr_rd_addr_o,
+    input logic [  2:0] gr_rd_chk_o,
+    input logic         gr_wr_en_o,
+    input logic [  6:0] gr_wr_addr_o,
+    input logic [  2:0] gr_rob_o,
+    input logic [  4:0] gr_prod_o,
+    input logic         gr_gnt_i,
+    input logic         rp_kill_i,
+    input logic         rp_squash_i,
+    input logic         flush_i,
+    input logic         cpl_valid_o,
+    input logic [ 31:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [127:0] m_axi_wdata,
+    input logic [ 15:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [  1:0] m_axi_bresp,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [ 31:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready
+);
+
+  localparam int MaxOut = 8;
+  localparam logic [2:0] BeatSize = 3'd4;
+
+  // Failed properties so far, read by the testbench at the end of each test.
+  int failures = 0;
+
+  logic ar_hs, r_hs, aw_hs, b_hs;
+  assign ar_hs = m_axi_arvalid && m_axi_arready;
+  assign r_hs  = m_axi_rvalid && m_axi_rready;
+  assign aw_hs = m_axi_awvalid && m_axi_awready;
+  assign b_hs  = m_axi_bvalid && m_axi_bready;
+
+  // OUTSTANDING TRANSACTIONS
+  int rd_out, wr_out;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out <= 0;
+      wr_out <= 0;
+    end else begin
+      rd_out <= rd_out + int'(ar_hs) - int'(r_hs);
+      wr_out <= wr_out + int'(aw_hs) - int'(b_hs);
+    end
+  end
+
+  // Size of each outstanding write, to tell a beat from a single element.
+  logic [2:0] size_q[MaxOut*2];
+  int size_wr, size_rd;
+  logic b_err, single_err, beat_err;
+  assign b_err = b_hs && (m_axi_bresp == 2'b10 || m_axi_bresp == 2'b11);
+  assign single_err = b_err && (size_q[size_rd] != BeatSize);
+  assign beat_err = b_err && (size_q[size_rd] == BeatSize);
+
+  logic fault_known_q, beat_drain_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_wr <= 0;
+      size_rd <= 0;
+      fault_known_q <= 1'b0;
+      beat_drain_q <= 1'b0;
+    end else begin
+      if (aw_hs) begin
+        size_q[size_wr] <= m_axi_awsize;
+        size_wr <= (size_wr + 1) % (MaxOut * 2);
+      end
+      if (b_hs) size_rd <= (size_rd + 1) % (MaxOut * 2);
+      if (cpl_valid_o || flush_i) fault_known_q <= 1'b0;
+      else if (single_err) fault_known_q <= 1'b1;
+      if (beat_err) beat_drain_q <= 1'b1;
+      else if (wr_out == 0) beat_drain_q <= 1'b0;
+    end
+  end
+
+  a_reads_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_out <= MaxOut)
+  else begin
+    $error("more than %0d reads outstanding", MaxOut);
+    failures++;
+  end
+
+  a_writes_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_out <= MaxOut)
+  else begin
+    $error("more than %0d writes outstanding", MaxOut);
+    failures++;
+  end
+
+  a_no_read_answer_unasked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_hs |-> rd_out > 0)
+  else begin
+    $error("read answer accepted with nothing outstanding");
+    failures++;
+  end
+
+  a_no_write_answer_unasked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_hs |-> wr_out > 0)
+  else begin
+    $error("write answer accepted with nothing outstanding");
+    failures++;
+  end
+
+  // NOTHING DURING RESET
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |->
+      !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+  else begin
+    $error("AXI valid or ready high in reset");
+    failures++;
+  end
+
+  // PAYLOAD HELD UNTIL ACCEPTED
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ) && $stable(
+      m_axi_arsize
+  ) && $stable(
+      m_axi_arburst
+  ))
+  else begin
+    $error("AR dropped or changed before it was accepted");
+    failures++;
+  end
+
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid && !m_axi_awready |=>
+      m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awsize
+  ) && $stable(
+      m_axi_awburst
+  ))
+  else begin
+    $error("AW dropped or changed before it was accepted");
+    failures++;
+  end
+
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ))
+  else begin
+    $error("W dropped or changed before it was accepted");
+    failures++;
+  end
+
+  a_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!m_axi_arvalid || (m_axi_arlen == 8'd0 && m_axi_arburst == 2'b01)) &&
+      (!m_axi_awvalid || (m_axi_awlen == 8'd0 && m_axi_awburst == 2'b01)) &&
+      (!m_axi_wvalid || m_axi_wlast))
+  else begin
+    $error("transaction is not a single INCR beat");
+    failures++;
+  end
+
+  // NO WRITE AFTER A KNOWN FAULT
+  // After an error on a single element no new write starts until the instruction
+  // completes, and after an error on a beat none starts before every write is answered.
+  a_no_write_after_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fault_known_q || single_err) && !m_axi_awvalid && !cpl_valid_o && !flush_i |=> !m_axi_awvalid)
+  else begin
+    $error("write issued after a known fault");
+    failures++;
+  end
+
+  a_no_write_while_draining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (beat_drain_q || beat_err) && !m_axi_awvalid && !flush_i |=> !m_axi_awvalid)
+  else begin
+    $error("write issued while answers of a failed beat are collected");
+    failures++;
+  end
+
+  // REQUESTS
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gr_req_o && !gr_gnt_i && !rp_kill_i && !rp_squash_i && !flush_i |=>
+      gr_req_o && $stable(
+      gr_rd_en_o
+  ) && $stable(
+      gr_rd_addr_o
+  ) && $stable(
+      gr_rd_chk_o
+  ) && $stable(
+      gr_wr_en_o
+  ) && $stable(
+      gr_wr_addr_o
+  ) && $stable(
+      gr_rob_o
+  ) && $stable(
+      gr_prod_o
+  ))
+  else begin
+    $error("request changed or dropped before its grant");
+    failures++;
+  end
+
+  a_write_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_req_o && gr_wr_en_o |-> gr_rd_en_o == 3'b000)
+  else begin
+    $error("a write micro-op also reads");
+    failures++;
+  end
+
+endmodule
+
+bind rgv_lsu rgv_lsu_chk u_lsu_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .gr_req_o     (gr_req_o),
+    .gr_rd_en_o   (gr_rd_en_o),
+    .gr_rd_addr_o (gr_rd_addr_o),
+    .gr_rd_chk_o  (gr_rd_chk_o),
+    .gr_wr_en_o   (gr_wr_en_o),
+    .gr_wr_addr_o (gr_wr_addr_o),
+    .gr_rob_o     (gr_rob_o),
+    .gr_prod_o    (gr_prod_o),
+    .gr_gnt_i     (gr_gnt_i),
+    .rp_kill_i    (rp_kill_i),
+    .rp_squash_i  (rp_squash_i),
+    .flush_i      (flush_i),
+    .cpl_valid_o  (cpl_valid_o),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready)
+);

@@ -1,0 +1,5 @@
++incdir+.
+rgv_lsu_agen.v
+rgv_lsu_ld.v
+rgv_lsu_st.v
+rgv_lsu.v

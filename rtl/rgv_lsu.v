@@ -1,0 +1,794 @@
+// Load-store unit: dispatch, micro-op sequencer, fault resolution and completion around the AXI4 manager.
+module rgv_lsu (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // dispatch
+    input  wire        ds_valid_i,
+    output wire        ex_busy_o,
+    input  wire [ 5:0] ds_op_i,
+    input  wire        ds_masked_i,
+    input  wire [ 4:0] ds_vd_i,
+    input  wire [ 4:0] ds_vs2_i,
+    input  wire [31:0] ds_scalar_i,
+    input  wire [31:0] ds_rs2_i,
+    input  wire [ 1:0] ds_sew_i,
+    input  wire [ 1:0] ds_lmul_i,
+    input  wire [ 9:0] ds_vl_i,
+    input  wire [ 8:0] ds_vstart_i,
+    input  wire [ 2:0] ds_rob_i,
+    input  wire [ 3:0] ds_chk_i,
+    input  wire [ 4:0] ds_prod_i,
+    input  wire [ 1:0] ds_mop_i,
+    input  wire [ 1:0] ds_eew_i,
+
+    // micro-op request and grant
+    output wire        gr_req_o,
+    output wire [ 2:0] gr_rd_en_o,
+    output wire [20:0] gr_rd_addr_o,
+    output wire [ 2:0] gr_rd_chk_o,
+    output wire        gr_wr_en_o,
+    output wire [ 6:0] gr_wr_addr_o,
+    output wire [ 2:0] gr_rob_o,
+    output wire [ 4:0] gr_prod_o,
+    input  wire        gr_gnt_i,
+
+    // operands and write-back
+    input  wire [383:0] ex_opd_i,
+    output wire [127:0] wb_data_o,
+    output wire [127:0] wb_bmask_o,
+
+    // completion
+    output wire        cpl_valid_o,
+    output wire [ 2:0] cpl_rob_o,
+    output wire [31:0] cpl_data_o,
+    output wire        cpl_trap_o,
+    output wire [ 4:0] cpl_cause_o,
+    output wire [ 8:0] cpl_vstart_o,
+
+    // ordering, replay and trap
+    input  wire [2:0] rob_head_i,
+    input  wire       rp_kill_i,
+    input  wire       rp_squash_i,
+    input  wire       flush_i,
+    output wire [8:0] stop_vstart_o,
+    output wire       stop_done_o,
+
+    // AXI4 manager
+    output wire [  3:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 31:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer JW_W = 12;  // signed register byte offset
+  localparam integer EL_W = 10;  // element index, 0 to 512
+  localparam integer PEG_W = 8;  // signed element group position
+  localparam integer PTR_W = 6;  // element group pointer, 0 to 32
+  localparam integer MASK_W = 512;
+
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_RUN = 3'd1;
+  localparam [2:0] S_MISWAIT = 3'd2;  // misaligned element found, older answers still due
+  localparam [2:0] S_DRAIN = 3'd3;  // error answer seen, collecting the rest
+  localparam [2:0] S_RETRY = 3'd4;
+  localparam [2:0] S_FAULT = 3'd5;
+  localparam [2:0] S_CPL = 3'd6;
+
+  localparam [1:0] K_WRITE = 2'd0;
+  localparam [1:0] K_MASK = 2'd1;
+  localparam [1:0] K_INDEX = 2'd2;
+  localparam [1:0] K_DATA = 2'd3;
+
+  localparam [PTR_W-1:0] LDBUF_EGS = 6'd8;
+  localparam [PTR_W-1:0] STBUF_EGS = 6'd8;
+  localparam [PTR_W:0] IXBUF_EGS = 7'd4;
+
+  // vl never exceeds VLMAX, so the group size is not needed, and no micro-op reads vs1.
+  wire unused_inputs = &{1'b0, ds_lmul_i, ex_opd_i[RGV_SLOT_VS1*RGV_EG_W+:RGV_EG_W]};
+
+  // DISPATCH DECODE
+  wire ds_store = (ds_op_i == RGV_LSU_STORE);
+  wire ds_indexed = (ds_mop_i == RGV_MOP_INDEXED);
+  wire [1:0] ds_deew = ds_indexed ? ds_sew_i : ds_eew_i;
+  wire ds_empty = (ds_vl_i == 10'd0) || ({1'b0, ds_vstart_i} >= ds_vl_i);
+  wire [JW_W-1:0] ds_jstart = {3'd0, ds_vstart_i} << ds_deew;
+  wire [JW_W-1:0] ds_jend = {2'd0, ds_vl_i} << ds_deew;
+  wire [JW_W-1:0] ds_jlast = ds_jend - 12'd1;
+  wire [JW_W-1:0] ds_istart = {3'd0, ds_vstart_i} << ds_eew_i;
+  wire [JW_W-1:0] ds_ilast = ({2'd0, ds_vl_i} << ds_eew_i) - 12'd1;
+  wire [EL_W-1:0] ds_vl_last = ds_vl_i - 10'd1;
+
+  // INSTRUCTION
+  reg [2:0] state_q;
+  reg start_q;
+  reg store_q;
+  reg [1:0] mop_q;
+  reg masked_q;
+  reg [RGV_REG_W-1:0] vd_q;
+  reg [RGV_REG_W-1:0] vs2_q;
+  reg [31:0] base_q;
+  reg [31:0] stride_q;
+  reg [1:0] deew_q;
+  reg [1:0] ieew_q;
+  reg [9:0] vl_q;
+  reg [8:0] vstart_q;
+  reg [RGV_ROB_W-1:0] rob_q;
+  reg [3:0] chk_q;
+  reg [RGV_NUNIT-1:0] prod_q;
+  reg [JW_W-1:0] jstart_q;
+  reg [JW_W-1:0] jlim_q;  // register bytes below this may be written
+  reg [PTR_W-1:0] first_eg_q;
+  reg [PTR_W-1:0] wend_q;  // load write-back stops below this group
+  reg [PTR_W-1:0] dend_q;  // store data groups end
+  reg [2:0] mk_end_q;
+  reg [PTR_W-1:0] ix_end_q;
+
+  // FAULT RECORD
+  reg fault_mis_q;
+  reg [31:0] fault_addr_q;
+  reg [JW_W-1:0] fault_jw_q;
+  reg [EL_W-1:0] fault_elem_q;
+  reg fault_single_q;
+  reg trap_q;
+  reg [31:0] tval_q;
+
+  // SEQUENCER POINTERS
+  reg [PTR_W-1:0] w_issue_q;
+  reg [PTR_W-1:0] w_free_q;
+  reg [2:0] mk_issue_q;
+  reg [2:0] mk_done_q;
+  reg [PTR_W-1:0] ix_issue_q;
+  reg [PTR_W-1:0] ix_done_q;
+  reg [PTR_W-1:0] st_issue_q;
+  reg [PTR_W-1:0] st_done_q;
+
+  // OPERAND BUFFERS
+  reg [MASK_W-1:0] mask_q;
+  reg [MASK_W-1:0] index_q;
+
+  wire busy = (state_q != S_IDLE);
+  wire ds_take = ds_valid_i && !busy;
+  wire working = busy && (state_q != S_CPL);
+  wire indexed_q = (mop_q == RGV_MOP_INDEXED);
+  wire unit_q = (mop_q == RGV_MOP_UNIT);
+
+  // ADDRESS GENERATOR
+  wire ag_valid;
+  wire [31:0] ag_addr;
+  wire [2:0] ag_size;
+  wire [JW_W-1:0] ag_jw;
+  wire [15:0] ag_lanes;
+  wire [EL_W-1:0] ag_elem;
+  wire ag_single;
+  wire ag_mis;
+  wire [PEG_W-1:0] ag_pos_eg;
+  wire [PTR_W-1:0] ag_pos_index;
+  wire ag_done;
+  wire ag_retry;
+  wire ld_free;
+  wire st_free;
+  wire st_owed;
+
+  wire oldest = (rob_q == rob_head_i);
+  wire st_err_now;
+  wire st_err_seen;
+  wire                ag_run = (state_q == S_RUN) &&
+                               (store_q ? (oldest && !st_err_now && !st_err_seen) : !st_owed);
+  wire ag_take = ag_run && ag_valid && (store_q ? st_free : ld_free);
+  wire ag_stop = flush_i || (state_q == S_CPL);
+  wire [PTR_W-1:0] data_avail = store_q ? st_done_q : 6'd32;
+
+  rgv_lsu_agen u_agen (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mop_i        (mop_q),
+      .masked_i     (masked_q),
+      .eew_i        (deew_q),
+      .ieew_i       (ieew_q),
+      .base_i       (base_q),
+      .stride_i     (stride_q),
+      .vstart_i     (vstart_q),
+      .vl_i         (vl_q),
+      .start_i      (start_q),
+      .stop_i       (ag_stop),
+      .run_i        (ag_run),
+      .take_i       (ag_take),
+      .retry_i      (ag_retry),
+      .retry_addr_i (fault_addr_q),
+      .retry_jw_i   (fault_jw_q),
+      .mask_i       (mask_q),
+      .mask_avail_i (mk_done_q),
+      .index_i      (index_q),
+      .index_avail_i(ix_done_q),
+      .data_avail_i (data_avail),
+      .cand_valid_o (ag_valid),
+      .cand_addr_o  (ag_addr),
+      .cand_size_o  (ag_size),
+      .cand_jw_o    (ag_jw),
+      .cand_lanes_o (ag_lanes),
+      .cand_elem_o  (ag_elem),
+      .cand_single_o(ag_single),
+      .mis_o        (ag_mis),
+      .pos_eg_o     (ag_pos_eg),
+      .pos_index_o  (ag_pos_index),
+      .done_o       (ag_done)
+  );
+
+  // READ CHANNEL
+  wire             ld_rsp_valid;
+  wire             ld_rsp_err;
+  wire [     31:0] ld_rsp_addr;
+  wire [ JW_W-1:0] ld_rsp_jw;
+  wire [ EL_W-1:0] ld_rsp_elem;
+  wire             ld_rsp_single;
+  wire             ld_oldest_valid;
+  wire [PEG_W-1:0] ld_oldest_eg;
+  wire             ld_empty;
+  wire [      2:0] ld_slot;
+  wire [    127:0] ld_data;
+  wire             ld_keep = (state_q == S_RUN) || (state_q == S_MISWAIT);
+
+  rgv_lsu_ld u_ld (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (ag_take && !store_q),
+      .addr_i        (ag_addr),
+      .size_i        (ag_size),
+      .jw_i          (ag_jw),
+      .lanes_i       (ag_lanes),
+      .elem_i        (ag_elem),
+      .single_i      (ag_single),
+      .free_o        (ld_free),
+      .flush_i       (flush_i),
+      .keep_i        (ld_keep),
+      .wfree_i       (w_free_q),
+      .rsp_valid_o   (ld_rsp_valid),
+      .rsp_err_o     (ld_rsp_err),
+      .rsp_addr_o    (ld_rsp_addr),
+      .rsp_jw_o      (ld_rsp_jw),
+      .rsp_elem_o    (ld_rsp_elem),
+      .rsp_single_o  (ld_rsp_single),
+      .oldest_valid_o(ld_oldest_valid),
+      .oldest_eg_o   (ld_oldest_eg),
+      .empty_o       (ld_empty),
+      .buf_slot_i    (ld_slot),
+      .buf_data_o    (ld_data),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready)
+  );
+
+  // WRITE CHANNEL
+  wire            st_rsp_valid;
+  wire            st_rsp_err;
+  wire [    31:0] st_rsp_addr;
+  wire [JW_W-1:0] st_rsp_jw;
+  wire [EL_W-1:0] st_rsp_elem;
+  wire            st_rsp_single;
+  wire            st_head_valid;
+  wire [EL_W-1:0] st_head_elem;
+  wire            st_empty;
+  wire            st_fill;
+  wire [     2:0] st_fill_slot;
+
+  rgv_lsu_st u_st (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .take_i       (ag_take && store_q),
+      .addr_i       (ag_addr),
+      .size_i       (ag_size),
+      .jw_i         (ag_jw),
+      .lanes_i      (ag_lanes),
+      .elem_i       (ag_elem),
+      .single_i     (ag_single),
+      .free_o       (st_free),
+      .flush_i      (flush_i),
+      .cancel_i     ((state_q == S_DRAIN) || st_err_now || st_err_seen),
+      .fill_i       (st_fill),
+      .fill_slot_i  (st_fill_slot),
+      .fill_data_i  (ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W]),
+      .rsp_valid_o  (st_rsp_valid),
+      .rsp_err_o    (st_rsp_err),
+      .rsp_addr_o   (st_rsp_addr),
+      .rsp_jw_o     (st_rsp_jw),
+      .rsp_elem_o   (st_rsp_elem),
+      .rsp_single_o (st_rsp_single),
+      .err_now_o    (st_err_now),
+      .head_valid_o (st_head_valid),
+      .head_elem_o  (st_head_elem),
+      .empty_o      (st_empty),
+      .owed_o       (st_owed),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready)
+  );
+
+  // ANSWERS OF THE CURRENT INSTRUCTION
+  wire            rsp_valid = store_q ? st_rsp_valid : ld_rsp_valid;
+  wire            rsp_err = rsp_valid && (store_q ? st_rsp_err : ld_rsp_err);
+  wire [    31:0] rsp_addr = store_q ? st_rsp_addr : ld_rsp_addr;
+  wire [JW_W-1:0] rsp_jw = store_q ? st_rsp_jw : ld_rsp_jw;
+  wire [EL_W-1:0] rsp_elem = store_q ? st_rsp_elem : ld_rsp_elem;
+  wire            rsp_single = store_q ? st_rsp_single : ld_rsp_single;
+  wire            path_empty = store_q ? st_empty : ld_empty;
+
+  // Once a write error is known no further write may reach the bus, so the generator
+  // stops in the cycle the answer arrives rather than when the sequencer sees it.
+  assign st_err_seen = st_rsp_valid && st_rsp_err;
+
+  // COMPLETED ELEMENT GROUPS
+  // Transactions touch groups in increasing order, so every group below the lowest one
+  // the oldest transaction in flight can touch has all its data.
+  reg [PEG_W-1:0] done_eg;
+  always @* begin
+    case (state_q)
+      S_FAULT: done_eg = 8'd32;
+      S_DRAIN, S_RETRY: done_eg = fault_jw_q[JW_W-1:4];
+      default: done_eg = ld_oldest_valid ? ld_oldest_eg : ag_pos_eg;
+    endcase
+  end
+
+  wire [PTR_W-1:0] data_floor = ag_pos_eg[PEG_W-1] ? first_eg_q :
+                                (ag_pos_eg[PTR_W-1:0] < first_eg_q) ? first_eg_q : ag_pos_eg[PTR_W-1:0];
+  wire data_block = (state_q == S_DRAIN) || (state_q == S_RETRY);
+
+  // MICRO-OP SOURCES
+  wire want_write = working && !store_q && (w_issue_q < wend_q) && ($signed(
+      {2'b00, w_issue_q}
+  ) < $signed(
+      done_eg
+  )) && (w_issue_q < w_free_q + LDBUF_EGS);
+  wire fetching = working && (state_q != S_FAULT);
+  wire want_mask = fetching && masked_q && (mk_issue_q < mk_end_q);
+  wire want_index = fetching && indexed_q && (ix_issue_q < ix_end_q) &&
+                    ({1'b0, ix_issue_q} < {1'b0, ag_pos_index} + IXBUF_EGS);
+  wire want_data = fetching && store_q && !data_block && (st_issue_q < dend_q) &&
+                   (st_issue_q < data_floor + STBUF_EGS);
+
+  reg hold_q;
+  reg [1:0] hold_kind_q;
+  reg [1:0] kind;
+  always @* begin
+    if (hold_q) kind = hold_kind_q;
+    else if (want_write) kind = K_WRITE;
+    else if (want_mask) kind = K_MASK;
+    else if (want_index) kind = K_INDEX;
+    else kind = K_DATA;
+  end
+  wire                 req = hold_q || want_write || want_mask || want_index || want_data;
+
+  // REQUEST
+  wire [RGV_EGA_W-1:0] vd_base = {vd_q, 2'b00};
+  wire [RGV_EGA_W-1:0] write_addr = vd_base + {2'b00, w_issue_q[4:0]};
+  wire [RGV_EGA_W-1:0] mask_addr = {5'd0, mk_issue_q[1:0]};
+  wire [RGV_EGA_W-1:0] index_addr = {vs2_q, 2'b00} + {2'b00, ix_issue_q[4:0]};
+  wire [RGV_EGA_W-1:0] data_addr = vd_base + {2'b00, st_issue_q[4:0]};
+
+  reg  [          2:0] req_rd_en;
+  reg  [          2:0] req_rd_chk;
+  reg  [RGV_EGA_W-1:0] req_addr0;
+  reg  [RGV_EGA_W-1:0] req_addr2;
+  always @* begin
+    req_rd_en  = 3'b000;
+    req_rd_chk = 3'b000;
+    req_addr0  = {RGV_EGA_W{1'b0}};
+    req_addr2  = {RGV_EGA_W{1'b0}};
+    case (kind)
+      K_MASK: begin
+        req_rd_en  = 3'b001;
+        req_rd_chk = {2'b00, chk_q[RGV_CHK_V0]};
+        req_addr0  = mask_addr;
+      end
+      K_INDEX: begin
+        req_rd_en  = 3'b001;
+        req_rd_chk = {2'b00, chk_q[RGV_CHK_VS2]};
+        req_addr0  = index_addr;
+      end
+      K_DATA: begin
+        req_rd_en  = 3'b100;
+        req_rd_chk = {chk_q[RGV_CHK_VD], 2'b00};
+        req_addr2  = data_addr;
+      end
+      default: ;
+    endcase
+  end
+
+  assign gr_req_o = req;
+  assign gr_rd_en_o = req ? req_rd_en : 3'b000;
+  assign gr_rd_addr_o = {req_addr2, {RGV_EGA_W{1'b0}}, req_addr0};
+  assign gr_rd_chk_o = req ? req_rd_chk : 3'b000;
+  assign gr_wr_en_o = req && (kind == K_WRITE);
+  assign gr_wr_addr_o = (kind == K_WRITE) ? write_addr : {RGV_EGA_W{1'b0}};
+  assign gr_rob_o = rob_q;
+  assign gr_prod_o = prod_q;
+  assign ex_busy_o = busy;
+
+  // READ AND EXECUTE STAGES
+  reg          rd_valid_q;
+  reg  [  1:0] rd_kind_q;
+  reg  [  4:0] rd_ptr_q;
+  reg          ex_valid_q;
+  reg  [  1:0] ex_kind_q;
+  reg  [  4:0] ex_ptr_q;
+  reg  [127:0] ex_bmask_q;
+
+  // A lost micro-op in RD or EX rewinds every source to its oldest micro-op that has not
+  // taken effect, and the younger micro-op in RD goes with it.
+  wire         loss = (rd_valid_q && rp_squash_i) || (ex_valid_q && rp_kill_i);
+  wire         grant = req && gr_gnt_i && !loss && !flush_i;
+  wire         ex_go = ex_valid_q && !rp_kill_i && !flush_i;
+  wire         go_write = ex_go && (ex_kind_q == K_WRITE);
+  wire         go_mask = ex_go && (ex_kind_q == K_MASK);
+  wire         go_index = ex_go && (ex_kind_q == K_INDEX);
+  wire         go_data = ex_go && (ex_kind_q == K_DATA);
+
+  reg  [  4:0] grant_ptr;
+  always @* begin
+    case (kind)
+      K_WRITE: grant_ptr = w_issue_q[4:0];
+      K_MASK:  grant_ptr = {3'd0, mk_issue_q[1:0]};
+      K_INDEX: grant_ptr = ix_issue_q[4:0];
+      default: grant_ptr = st_issue_q[4:0];
+    endcase
+  end
+
+  // write-back byte mask of a load group: active elements below the limit
+  wire        [   JW_W-1:0] rd_j0 = {3'd0, rd_ptr_q, 4'd0};
+  wire signed [   JW_W-1:0] rd_d0 = $signed(jstart_q) - $signed(rd_j0);
+  wire signed [   JW_W-1:0] rd_d1 = $signed(jlim_q) - $signed(rd_j0);
+  wire        [   JW_W-1:0] rd_e0 = rd_j0 >> deew_q;
+  wire        [MASK_W+15:0] mask_pad = {16'd0, mask_q};
+  wire        [MASK_W+15:0] mask_sh = mask_pad >> {rd_e0[8:2], 2'b00};
+  wire        [       15:0] rd_slice = mask_sh[15:0];
+  reg         [      127:0] rd_bmask;
+  reg         [        3:0] rd_rel;
+  integer                   b;
+  always @* begin
+    rd_rel = 4'd0;
+    for (b = 0; b < RGV_EG_BYTES; b = b + 1) begin
+      rd_rel = b[3:0] >> deew_q;
+      rd_bmask[b*8+:8] = {8{($signed(b[JW_W-1:0]) >= rd_d0) && ($signed(b[JW_W-1:0]) < rd_d1) &&
+                            (!masked_q || rd_slice[rd_rel])}};
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_kind_q <= K_WRITE;
+      rd_valid_q <= 1'b0;
+      rd_kind_q <= K_WRITE;
+      rd_ptr_q <= 5'd0;
+      ex_valid_q <= 1'b0;
+      ex_kind_q <= K_WRITE;
+      ex_ptr_q <= 5'd0;
+      ex_bmask_q <= 128'd0;
+    end else begin
+      hold_q <= req && !gr_gnt_i && !loss && !flush_i;
+      hold_kind_q <= kind;
+      rd_valid_q <= grant;
+      if (grant) begin
+        rd_kind_q <= kind;
+        rd_ptr_q  <= grant_ptr;
+      end
+      ex_valid_q <= rd_valid_q && !loss && !flush_i;
+      if (rd_valid_q) begin
+        ex_kind_q  <= rd_kind_q;
+        ex_ptr_q   <= rd_ptr_q;
+        ex_bmask_q <= rd_bmask;
+      end
+    end
+  end
+
+  // BUFFER UPDATES IN EX
+  assign ld_slot = ex_ptr_q[2:0];
+  assign st_fill = go_data;
+  assign st_fill_slot = ex_ptr_q[2:0];
+
+  always @(posedge clk_i) begin
+    if (go_mask)
+      mask_q[ex_ptr_q[1:0]*RGV_EG_W+:RGV_EG_W] <= ex_opd_i[RGV_SLOT_VS2*RGV_EG_W+:RGV_EG_W];
+    if (go_index)
+      index_q[ex_ptr_q[1:0]*RGV_EG_W+:RGV_EG_W] <= ex_opd_i[RGV_SLOT_VS2*RGV_EG_W+:RGV_EG_W];
+  end
+
+  // WRITE-BACK
+  reg [127:0] wb_data_q;
+  reg [127:0] wb_bmask_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wb_bmask_q <= 128'd0;
+    else wb_bmask_q <= go_write ? ex_bmask_q : 128'd0;
+  end
+  always @(posedge clk_i) begin
+    if (go_write) wb_data_q <= ld_data & ex_bmask_q;
+  end
+  assign wb_data_o  = wb_data_q;
+  assign wb_bmask_o = wb_bmask_q;
+
+  // FAULT RESOLUTION
+  wire run_like = (state_q == S_RUN) || (state_q == S_MISWAIT);
+  wire take_err = run_like && rsp_err;
+  wire data_quiet = !(rd_valid_q && (rd_kind_q == K_DATA)) && !(ex_valid_q && (ex_kind_q == K_DATA)) &&
+                    !(hold_q && (hold_kind_q == K_DATA));
+  wire retry_go = (state_q == S_RETRY) && (!store_q || data_quiet);
+  assign ag_retry = retry_go;
+
+  wire [PEG_W-1:0] fault_eg = fault_jw_q[JW_W-1:4];
+  wire [PTR_W-1:0] retry_floor = fault_eg[PEG_W-1] ? first_eg_q :
+                                 (fault_eg[PTR_W-1:0] < first_eg_q) ? first_eg_q : fault_eg[PTR_W-1:0];
+  wire [JW_W-1:0] fault_j = {2'd0, fault_elem_q} << deew_q;
+  wire [JW_W-1:0] fault_jlast = fault_j - 12'd1;
+  wire [PTR_W-1:0] fault_wend = (fault_j == jstart_q) ? first_eg_q : (fault_jlast[9:4] + 6'd1);
+  wire [31:0] elem_addr = base_q + ({22'd0, fault_elem_q} << deew_q);
+  wire load_done = (w_free_q >= wend_q);
+  wire seq_quiet = !req && !rd_valid_q && !ex_valid_q;
+  wire finished = ag_done && path_empty && seq_quiet && (store_q || load_done);
+
+  // SEQUENCER STATE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      start_q <= 1'b0;
+      store_q <= 1'b0;
+      mop_q <= RGV_MOP_UNIT;
+      masked_q <= 1'b0;
+      vd_q <= {RGV_REG_W{1'b0}};
+      vs2_q <= {RGV_REG_W{1'b0}};
+      base_q <= 32'd0;
+      stride_q <= 32'd0;
+      deew_q <= RGV_SEW_8;
+      ieew_q <= RGV_SEW_8;
+      vl_q <= 10'd0;
+      vstart_q <= 9'd0;
+      rob_q <= {RGV_ROB_W{1'b0}};
+      chk_q <= 4'd0;
+      prod_q <= {RGV_NUNIT{1'b0}};
+      jstart_q <= {JW_W{1'b0}};
+      jlim_q <= {JW_W{1'b0}};
+      first_eg_q <= {PTR_W{1'b0}};
+      wend_q <= {PTR_W{1'b0}};
+      dend_q <= {PTR_W{1'b0}};
+      mk_end_q <= 3'd0;
+      ix_end_q <= {PTR_W{1'b0}};
+      fault_mis_q <= 1'b0;
+      fault_addr_q <= 32'd0;
+      fault_jw_q <= {JW_W{1'b0}};
+      fault_elem_q <= {EL_W{1'b0}};
+      fault_single_q <= 1'b0;
+      trap_q <= 1'b0;
+      tval_q <= 32'd0;
+      w_issue_q <= {PTR_W{1'b0}};
+      w_free_q <= {PTR_W{1'b0}};
+      mk_issue_q <= 3'd0;
+      mk_done_q <= 3'd0;
+      ix_issue_q <= {PTR_W{1'b0}};
+      ix_done_q <= {PTR_W{1'b0}};
+      st_issue_q <= {PTR_W{1'b0}};
+      st_done_q <= {PTR_W{1'b0}};
+    end else if (flush_i) begin
+      state_q <= S_IDLE;
+      start_q <= 1'b0;
+    end else if (ds_take) begin
+      state_q <= ds_empty ? S_CPL : S_RUN;
+      start_q <= !ds_empty;
+      store_q <= ds_store;
+      mop_q <= ds_mop_i;
+      masked_q <= ds_masked_i;
+      vd_q <= ds_vd_i;
+      vs2_q <= ds_vs2_i;
+      base_q <= ds_scalar_i;
+      stride_q <= ds_rs2_i;
+      deew_q <= ds_deew;
+      ieew_q <= ds_eew_i;
+      vl_q <= ds_vl_i;
+      vstart_q <= ds_vstart_i;
+      rob_q <= ds_rob_i;
+      chk_q <= ds_chk_i;
+      prod_q <= ds_prod_i;
+      jstart_q <= ds_jstart;
+      jlim_q <= ds_jend;
+      first_eg_q <= ds_jstart[9:4];
+      wend_q <= ds_jlast[9:4] + 6'd1;
+      dend_q <= ds_jlast[9:4] + 6'd1;
+      mk_end_q <= {1'b0, ds_vl_last[8:7]} + 3'd1;
+      ix_end_q <= ds_ilast[9:4] + 6'd1;
+      trap_q <= 1'b0;
+      w_issue_q <= ds_jstart[9:4];
+      w_free_q <= ds_jstart[9:4];
+      mk_issue_q <= {1'b0, ds_vstart_i[8:7]};
+      mk_done_q <= {1'b0, ds_vstart_i[8:7]};
+      ix_issue_q <= ds_istart[9:4];
+      ix_done_q <= ds_istart[9:4];
+      st_issue_q <= ds_jstart[9:4];
+      st_done_q <= ds_jstart[9:4];
+    end else begin
+      start_q <= 1'b0;
+
+      // pointers: issue on grant, done when the micro-op leaves EX
+      if (go_write) w_free_q <= w_free_q + 6'd1;
+      if (go_mask) mk_done_q <= mk_done_q + 3'd1;
+      if (go_index) ix_done_q <= ix_done_q + 6'd1;
+      if (go_data) st_done_q <= st_done_q + 6'd1;
+      if (loss) begin
+        w_issue_q  <= w_free_q + {5'd0, go_write};
+        mk_issue_q <= mk_done_q + {2'd0, go_mask};
+        ix_issue_q <= ix_done_q + {5'd0, go_index};
+        st_issue_q <= st_done_q + {5'd0, go_data};
+      end else if (grant) begin
+        case (kind)
+          K_WRITE: w_issue_q <= w_issue_q + 6'd1;
+          K_MASK:  mk_issue_q <= mk_issue_q + 3'd1;
+          K_INDEX: ix_issue_q <= ix_issue_q + 6'd1;
+          default: st_issue_q <= st_issue_q + 6'd1;
+        endcase
+      end
+
+      case (state_q)
+        S_RUN, S_MISWAIT: begin
+          if (take_err) begin
+            state_q <= S_DRAIN;
+            fault_mis_q <= 1'b0;
+            fault_addr_q <= rsp_addr;
+            fault_jw_q <= rsp_jw;
+            fault_elem_q <= rsp_elem;
+            fault_single_q <= rsp_single;
+          end else if ((state_q == S_RUN) && ag_mis) begin
+            state_q <= S_MISWAIT;
+            fault_mis_q <= 1'b1;
+            fault_addr_q <= ag_addr;
+            fault_jw_q <= ag_jw;
+            fault_elem_q <= ag_elem;
+            fault_single_q <= 1'b1;
+          end else if (state_q == S_MISWAIT) begin
+            if (path_empty) begin
+              state_q <= S_FAULT;
+              jlim_q  <= fault_j;
+              wend_q  <= fault_wend;
+            end
+          end else if (finished) begin
+            state_q <= S_CPL;
+          end
+        end
+        S_DRAIN: begin
+          if (path_empty) begin
+            state_q <= fault_single_q ? S_FAULT : S_RETRY;
+            if (fault_single_q) begin
+              jlim_q <= fault_j;
+              wend_q <= fault_wend;
+            end
+          end
+        end
+        S_RETRY: begin
+          if (retry_go) begin
+            state_q <= S_RUN;
+            if (store_q) begin
+              st_issue_q <= retry_floor;
+              st_done_q  <= retry_floor;
+            end
+          end
+        end
+        S_FAULT: begin
+          // a load first writes the groups below the faulting element
+          if (seq_quiet && (store_q || (w_free_q >= wend_q))) begin
+            state_q <= S_CPL;
+            trap_q  <= 1'b1;
+            tval_q  <= (unit_q && !fault_mis_q) ? elem_addr : fault_addr_q;
+          end
+        end
+        S_CPL:   state_q <= S_IDLE;
+        default: ;
+      endcase
+    end
+  end
+
+  // COMPLETION
+  reg [4:0] cause;
+  always @* begin
+    case ({
+      store_q, fault_mis_q
+    })
+      2'b00:   cause = RGV_CAUSE_LOAD_ACCESS;
+      2'b01:   cause = RGV_CAUSE_LOAD_MISALIGNED;
+      2'b10:   cause = RGV_CAUSE_STORE_ACCESS;
+      default: cause = RGV_CAUSE_STORE_MISALIGNED;
+    endcase
+  end
+
+  assign cpl_valid_o = (state_q == S_CPL);
+  assign cpl_rob_o = rob_q;
+  assign cpl_trap_o = trap_q;
+  assign cpl_data_o = trap_q ? tval_q : 32'd0;
+  assign cpl_cause_o = trap_q ? cause : 5'd0;
+  assign cpl_vstart_o = trap_q ? fault_elem_q[8:0] : 9'd0;
+
+  // STOP POINT
+  wire [JW_W-1:0] wfree_j = {2'd0, w_free_q, 4'd0};
+  wire [JW_W-1:0] wfree_elem = wfree_j >> deew_q;
+  wire [EL_W-1:0] load_stop = (wfree_elem[EL_W-1:0] < {1'b0, vstart_q}) ? {1'b0, vstart_q}
+                                                                      : wfree_elem[EL_W-1:0];
+  reg [EL_W-1:0] store_stop;
+  always @* begin
+    if (data_block) store_stop = fault_elem_q;
+    else if (st_head_valid) store_stop = st_head_elem;
+    else store_stop = ag_elem;
+  end
+  assign stop_vstart_o = store_q ? store_stop[8:0] : load_stop[8:0];
+  assign stop_done_o = !busy || (state_q == S_CPL) ||
+                       ((state_q == S_RUN) && (store_q ? (ag_done && st_empty) : load_done));
+
+  // Byte offsets stay below 512, groups below 32 and buffer slots below 8, so the
+  // remaining bits of these values are never needed.
+  wire unused_bits = &{
+    1'b0,
+    chk_q[RGV_CHK_VS1],
+    ds_jlast[JW_W-1:10],
+    ds_jlast[3:0],
+    ds_istart[JW_W-1:10],
+    ds_istart[3:0],
+    ds_ilast[JW_W-1:10],
+    ds_ilast[3:0],
+    ds_vl_last[EL_W-1],
+    ds_vl_last[6:0],
+    ex_ptr_q[4:3],
+    rd_e0[JW_W-1:9],
+    rd_e0[1:0],
+    mask_sh[MASK_W+15:16],
+    fault_jlast[JW_W-1:10],
+    fault_jlast[3:0],
+    wfree_elem[JW_W-1:EL_W],
+    load_stop[EL_W-1],
+    store_stop[EL_W-1]
+  };
+
+endmodule

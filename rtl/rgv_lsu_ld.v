@@ -1,0 +1,230 @@
+// Load-store read channel: AR register, read tracking queue, response stage and load buffer.
+module rgv_lsu_ld (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // transaction from the address generator
+    input  wire        take_i,
+    input  wire [31:0] addr_i,
+    input  wire [ 2:0] size_i,
+    input  wire [11:0] jw_i,
+    input  wire [15:0] lanes_i,
+    input  wire [ 9:0] elem_i,
+    input  wire        single_i,
+    output wire        free_o,
+
+    // control
+    input wire       flush_i,
+    input wire       keep_i,   // returned data goes into the load buffer
+    input wire [5:0] wfree_i,  // lowest element group not yet written back
+
+    // response stage
+    output wire        rsp_valid_o,
+    output wire        rsp_err_o,
+    output wire [31:0] rsp_addr_o,
+    output wire [11:0] rsp_jw_o,
+    output wire [ 9:0] rsp_elem_o,
+    output wire        rsp_single_o,
+
+    // oldest transaction in flight
+    output wire       oldest_valid_o,
+    output wire [7:0] oldest_eg_o,
+    output wire       empty_o,
+
+    // load buffer read
+    input  wire [  2:0] buf_slot_i,
+    output wire [127:0] buf_data_o,
+
+    // AXI4 read channels
+    output wire [  3:0] m_axi_arid,
+    output wire [ 31:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer DEPTH = 8;
+  localparam integer PTR_W = 3;
+  localparam integer CNT_W = 4;
+  localparam integer REC_W = 71;  // {single, elem, lanes, jw, addr}
+  localparam integer JW_W = 12;
+  localparam [CNT_W-1:0] MAX_OUT = 4'd8;
+  localparam [1:0] BURST_INCR = 2'b01;
+
+  // Single ID, single beat: the response ID and last flag carry nothing.
+  wire unused_r = &{1'b0, m_axi_rid, m_axi_rlast, m_axi_rresp[0]};
+
+  reg  running_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  // AR REGISTER
+  reg             ar_valid_q;
+  reg             ar_stale_q;  // belongs to a flushed instruction
+  reg [      2:0] ar_size_q;
+  reg [REC_W-1:0] ar_rec_q;
+  reg [CNT_W-1:0] out_q;  // accepted and not yet answered
+
+  assign m_axi_arvalid = ar_valid_q && (out_q < MAX_OUT);
+  wire ar_hs = m_axi_arvalid && m_axi_arready;
+  assign free_o = !ar_valid_q || ar_hs;
+  assign m_axi_arid = 4'd0;
+  assign m_axi_araddr = ar_rec_q[31:0];
+  assign m_axi_arlen = 8'd0;
+  assign m_axi_arsize = ar_size_q;
+  assign m_axi_arburst = BURST_INCR;
+
+  // TRACKING QUEUE
+  reg  [DEPTH*REC_W-1:0] queue_q;
+  reg  [      PTR_W-1:0] wr_ptr_q;
+  reg  [      PTR_W-1:0] rd_ptr_q;
+  reg  [      CNT_W-1:0] count_q;
+  reg  [      CNT_W-1:0] drop_q;  // answers still owed to flushed instructions
+
+  wire [      REC_W-1:0] head = queue_q[rd_ptr_q*REC_W+:REC_W];
+  wire [       JW_W-1:0] head_jw = head[32+:JW_W];
+  wire [            7:0] head_hi = head_jw[JW_W-1:4] + 8'd1;
+  wire [            8:0] head_room = {head_hi[7], head_hi} - {3'd0, wfree_i};
+  wire                   space_ok = $signed(head_room) < 9'sd8;
+
+  assign m_axi_rready = running_q && ((drop_q != 0) || ((count_q != 0) && (!keep_i || space_ok)));
+  wire r_hs = m_axi_rvalid && m_axi_rready;
+  wire drop_pop = r_hs && (drop_q != 0);
+  wire pop = r_hs && (drop_q == 0);
+  wire push = ar_hs && !ar_stale_q;
+  wire [CNT_W-1:0] count_next = count_q + {3'd0, push} - {3'd0, pop};
+  wire ar_pending = ar_valid_q && !ar_hs && !ar_stale_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_stale_q <= 1'b0;
+      ar_size_q <= 3'd0;
+      ar_rec_q <= {REC_W{1'b0}};
+      out_q <= {CNT_W{1'b0}};
+      wr_ptr_q <= {PTR_W{1'b0}};
+      rd_ptr_q <= {PTR_W{1'b0}};
+      count_q <= {CNT_W{1'b0}};
+      drop_q <= {CNT_W{1'b0}};
+    end else begin
+      out_q <= out_q + {3'd0, ar_hs} - {3'd0, r_hs};
+
+      if (take_i) begin
+        ar_valid_q <= 1'b1;
+        ar_stale_q <= 1'b0;
+        ar_size_q  <= size_i;
+        ar_rec_q   <= {single_i, elem_i, lanes_i, jw_i, addr_i};
+      end else if (ar_hs) begin
+        ar_valid_q <= 1'b0;
+        ar_stale_q <= 1'b0;
+      end else if (flush_i && ar_valid_q) begin
+        ar_stale_q <= 1'b1;
+      end
+
+      if (flush_i) begin
+        wr_ptr_q <= {PTR_W{1'b0}};
+        rd_ptr_q <= {PTR_W{1'b0}};
+        count_q  <= {CNT_W{1'b0}};
+        drop_q   <= drop_q - {3'd0, drop_pop} + count_next + {3'd0, ar_pending};
+      end else begin
+        if (push) wr_ptr_q <= wr_ptr_q + 3'd1;
+        if (pop) rd_ptr_q <= rd_ptr_q + 3'd1;
+        count_q <= count_next;
+        drop_q  <= drop_q - {3'd0, drop_pop};
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (push) queue_q[wr_ptr_q*REC_W+:REC_W] <= ar_rec_q;
+  end
+
+  // RESPONSE STAGE
+  reg             rsp_valid_q;
+  reg             rsp_err_q;
+  reg [REC_W-1:0] rsp_rec_q;
+  reg [    127:0] rsp_data_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rec_q   <= {REC_W{1'b0}};
+    end else begin
+      rsp_valid_q <= pop && !flush_i;
+      if (pop) begin
+        rsp_err_q <= m_axi_rresp[1];
+        rsp_rec_q <= head;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (pop) rsp_data_q <= m_axi_rdata;
+  end
+
+  wire [JW_W-1:0] rsp_jw = rsp_rec_q[32+:JW_W];
+  wire [    15:0] rsp_lanes = rsp_rec_q[32+JW_W+:16];
+  assign rsp_valid_o  = rsp_valid_q;
+  assign rsp_err_o    = rsp_err_q;
+  assign rsp_addr_o   = rsp_rec_q[31:0];
+  assign rsp_jw_o     = rsp_jw;
+  assign rsp_elem_o   = rsp_rec_q[32+JW_W+16+:10];
+  assign rsp_single_o = rsp_rec_q[REC_W-1];
+
+  // OLDEST IN FLIGHT
+  reg [JW_W-1:0] oldest_jw;
+  always @* begin
+    if (rsp_valid_q) oldest_jw = rsp_jw;
+    else if (count_q != 0) oldest_jw = head_jw;
+    else oldest_jw = ar_rec_q[32+:JW_W];
+  end
+  assign empty_o = !rsp_valid_q && (count_q == 0) && !(ar_valid_q && !ar_stale_q);
+  assign oldest_valid_o = !empty_o;
+  assign oldest_eg_o = oldest_jw[JW_W-1:4];
+
+  // LOAD BUFFER
+  // Lane l of a beat holds register byte jw + l, so the beat is rotated up by jw mod 16
+  // bytes and split between element groups jw/16 and jw/16 + 1.
+  wire    [          3:0] rot = rsp_jw[3:0];
+  wire    [          7:0] rot_bits = {4'd0, 4'd0 - rot} << 3;
+  wire    [        255:0] rsp_pair = {rsp_data_q, rsp_data_q};
+  wire    [        255:0] rsp_pair_sh = rsp_pair >> ((rot == 4'd0) ? 8'd128 : rot_bits);
+  wire    [        127:0] rot_data = rsp_pair_sh[127:0];
+  wire    [         31:0] lane_pair = {rsp_lanes, rsp_lanes};
+  wire    [         31:0] lane_pair_sh = lane_pair >> ((rot == 4'd0) ? 5'd16 : {1'b0, 4'd0 - rot});
+  wire    [         15:0] rot_lanes = lane_pair_sh[15:0];
+  wire    [          2:0] slot_lo = rsp_jw[6:4];
+  wire    [          2:0] slot_hi = slot_lo + 3'd1;
+  wire                    fill = rsp_valid_q && !rsp_err_q && keep_i;
+
+  reg     [DEPTH*128-1:0] buf_q;
+  integer                 s;
+  integer                 b;
+  always @(posedge clk_i) begin
+    for (s = 0; s < DEPTH; s = s + 1) begin
+      for (b = 0; b < 16; b = b + 1) begin
+        if (fill && rot_lanes[b] &&
+            (((s[2:0] == slot_lo) && (b[3:0] >= rot)) || ((s[2:0] == slot_hi) && (b[3:0] < rot))))
+          buf_q[s*128+b*8+:8] <= rot_data[b*8+:8];
+      end
+    end
+  end
+
+  assign buf_data_o = buf_q[buf_slot_i*128+:128];
+
+  wire unused_bits = &{1'b0, oldest_jw[3:0], rsp_pair_sh[255:128], lane_pair_sh[31:16]};
+
+endmodule

@@ -1,0 +1,250 @@
+// Load-store write channel: store buffer, AW and W registers and write tracking queue.
+module rgv_lsu_st (
+    input wire clk_i,
+    input wire rst_ni,
+
+    // transaction from the address generator
+    input  wire        take_i,
+    input  wire [31:0] addr_i,
+    input  wire [ 2:0] size_i,
+    input  wire [11:0] jw_i,
+    input  wire [15:0] lanes_i,
+    input  wire [ 9:0] elem_i,
+    input  wire        single_i,
+    output wire        free_o,
+
+    // control
+    input wire flush_i,
+    input wire cancel_i, // withdraw a write that is not yet on the bus
+
+    // store buffer fill
+    input wire         fill_i,
+    input wire [  2:0] fill_slot_i,
+    input wire [127:0] fill_data_i,
+
+    // write response
+    output wire        rsp_valid_o,
+    output wire        rsp_err_o,
+    output wire [31:0] rsp_addr_o,
+    output wire [11:0] rsp_jw_o,
+    output wire [ 9:0] rsp_elem_o,
+    output wire        rsp_single_o,
+
+    output wire err_now_o,  // an error answer of this instruction arrives this cycle
+
+    // oldest unacknowledged write
+    output wire       head_valid_o,
+    output wire [9:0] head_elem_o,
+    output wire       empty_o,
+    output wire       owed_o,
+
+    // AXI4 write channels
+    output wire [  3:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer DEPTH = 8;
+  localparam integer PTR_W = 3;
+  localparam integer CNT_W = 4;
+  localparam integer REC_W = 55;  // {single, elem, jw, addr}
+  localparam integer JW_W = 12;
+  localparam [CNT_W-1:0] MAX_OUT = 4'd8;
+  localparam [1:0] BURST_INCR = 2'b01;
+
+  wire unused_b = &{1'b0, m_axi_bid, m_axi_bresp[0]};
+
+  reg  running_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  // STORE BUFFER
+  reg [DEPTH*128-1:0] buf_q;
+  always @(posedge clk_i) begin
+    if (fill_i) buf_q[fill_slot_i*128+:128] <= fill_data_i;
+  end
+
+  // Lane l carries register byte jw + l: pick each byte from element group jw/16 or the
+  // one above it, then rotate down by jw mod 16.
+  wire    [  3:0] rot = jw_i[3:0];
+  wire    [  2:0] slot_lo = jw_i[6:4];
+  wire    [  2:0] slot_hi = slot_lo + 3'd1;
+  wire    [127:0] eg_lo = buf_q[slot_lo*128+:128];
+  wire    [127:0] eg_hi = buf_q[slot_hi*128+:128];
+  reg     [127:0] composed;
+  integer         b;
+  always @* begin
+    for (b = 0; b < 16; b = b + 1) begin
+      composed[b*8+:8] = (b[3:0] >= rot) ? eg_lo[b*8+:8] : eg_hi[b*8+:8];
+    end
+  end
+  wire    [255:0] comp_pair = {composed, composed};
+  wire    [255:0] comp_sh = comp_pair >> {rot, 3'b000};
+  reg     [127:0] lane_bits;
+  integer         k;
+  always @* begin
+    for (k = 0; k < 16; k = k + 1) lane_bits[k*8+:8] = {8{lanes_i[k]}};
+  end
+  wire [    127:0] lane_data = comp_sh[127:0] & lane_bits;
+  wire             unused_comp = &{1'b0, comp_sh[255:128]};
+
+  // AW AND W REGISTERS
+  reg              aw_valid_q;
+  reg              aw_stale_q;
+  reg              aw_sent_q;  // the AW of the pending W has been accepted
+  reg  [      2:0] aw_size_q;
+  reg  [REC_W-1:0] aw_rec_q;
+  reg              w_valid_q;
+  reg  [    127:0] w_data_q;
+  reg  [     15:0] w_strb_q;
+  reg  [CNT_W-1:0] out_q;
+
+  // W is shown only with or after its AW, so a write held back by the outstanding
+  // limit has nothing on the bus yet and can still be withdrawn.
+  assign m_axi_awvalid = aw_valid_q && (out_q < MAX_OUT);
+  assign m_axi_wvalid  = w_valid_q && (aw_sent_q || m_axi_awvalid);
+  wire aw_hs = m_axi_awvalid && m_axi_awready;
+  wire w_hs = m_axi_wvalid && m_axi_wready;
+  wire aw_done = !aw_valid_q || aw_hs;
+  wire w_done = !w_valid_q || w_hs;
+  assign free_o = aw_done && w_done;
+  wire withdraw = cancel_i && aw_valid_q && !m_axi_awvalid;
+
+  assign m_axi_awid = 4'd0;
+  assign m_axi_awaddr = aw_rec_q[31:0];
+  assign m_axi_awlen = 8'd0;
+  assign m_axi_awsize = aw_size_q;
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_wdata = w_data_q;
+  assign m_axi_wstrb = w_strb_q;
+  assign m_axi_wlast = 1'b1;
+
+  // TRACKING QUEUE
+  reg  [DEPTH*REC_W-1:0] queue_q;
+  reg  [      PTR_W-1:0] wr_ptr_q;
+  reg  [      PTR_W-1:0] rd_ptr_q;
+  reg  [      CNT_W-1:0] count_q;
+  reg  [      CNT_W-1:0] owed_q;  // responses owed to flushed instructions
+
+  wire [      REC_W-1:0] head = queue_q[rd_ptr_q*REC_W+:REC_W];
+  assign m_axi_bready = running_q;
+  wire b_hs = m_axi_bvalid && m_axi_bready;
+  wire owed_pop = b_hs && (owed_q != 0);
+  wire pop = b_hs && (owed_q == 0);
+  wire push = aw_hs && !aw_stale_q;
+  wire [CNT_W-1:0] count_next = count_q + {3'd0, push} - {3'd0, pop};
+  assign err_now_o = pop && m_axi_bresp[1];
+  wire aw_pending = aw_valid_q && !aw_hs && !aw_stale_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_stale_q <= 1'b0;
+      aw_sent_q <= 1'b0;
+      aw_size_q <= 3'd0;
+      aw_rec_q <= {REC_W{1'b0}};
+      w_valid_q <= 1'b0;
+      w_strb_q <= 16'd0;
+      out_q <= {CNT_W{1'b0}};
+      wr_ptr_q <= {PTR_W{1'b0}};
+      rd_ptr_q <= {PTR_W{1'b0}};
+      count_q <= {CNT_W{1'b0}};
+      owed_q <= {CNT_W{1'b0}};
+    end else begin
+      out_q <= out_q + {3'd0, aw_hs} - {3'd0, b_hs};
+
+      if (take_i) begin
+        aw_valid_q <= 1'b1;
+        aw_stale_q <= 1'b0;
+        aw_sent_q  <= 1'b0;
+        aw_size_q  <= size_i;
+        aw_rec_q   <= {single_i, elem_i, jw_i, addr_i};
+        w_valid_q  <= 1'b1;
+        w_strb_q   <= lanes_i;
+      end else if (withdraw) begin
+        aw_valid_q <= 1'b0;
+        w_valid_q  <= 1'b0;
+      end else begin
+        if (aw_hs) begin
+          aw_valid_q <= 1'b0;
+          aw_stale_q <= 1'b0;
+          aw_sent_q  <= 1'b1;
+        end else if (flush_i && aw_valid_q) begin
+          aw_stale_q <= 1'b1;
+        end
+        if (w_hs) begin
+          w_valid_q <= 1'b0;
+          aw_sent_q <= 1'b0;
+        end
+      end
+
+      if (flush_i) begin
+        wr_ptr_q <= {PTR_W{1'b0}};
+        rd_ptr_q <= {PTR_W{1'b0}};
+        count_q  <= {CNT_W{1'b0}};
+        owed_q   <= owed_q - {3'd0, owed_pop} + count_next + {3'd0, aw_pending};
+      end else begin
+        if (push) wr_ptr_q <= wr_ptr_q + 3'd1;
+        if (pop) rd_ptr_q <= rd_ptr_q + 3'd1;
+        count_q <= count_next;
+        owed_q  <= owed_q - {3'd0, owed_pop};
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (take_i) w_data_q <= lane_data;
+    if (push) queue_q[wr_ptr_q*REC_W+:REC_W] <= aw_rec_q;
+  end
+
+  // RESPONSE
+  reg             rsp_valid_q;
+  reg             rsp_err_q;
+  reg [REC_W-1:0] rsp_rec_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rec_q   <= {REC_W{1'b0}};
+    end else begin
+      rsp_valid_q <= pop && !flush_i;
+      if (pop) begin
+        rsp_err_q <= m_axi_bresp[1];
+        rsp_rec_q <= head;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_err_o = rsp_err_q;
+  assign rsp_addr_o = rsp_rec_q[31:0];
+  assign rsp_jw_o = rsp_rec_q[32+:JW_W];
+  assign rsp_elem_o = rsp_rec_q[32+JW_W+:10];
+  assign rsp_single_o = rsp_rec_q[REC_W-1];
+
+  // OLDEST UNACKNOWLEDGED
+  wire aw_current = aw_valid_q && !aw_stale_q;
+  assign head_valid_o = rsp_valid_q || (count_q != 0) || aw_current;
+  assign head_elem_o = rsp_valid_q ? rsp_rec_q[32+JW_W+:10] :
+                       (count_q != 0) ? head[32+JW_W+:10] : aw_rec_q[32+JW_W+:10];
+  assign empty_o = !head_valid_o && !(w_valid_q && !aw_stale_q);
+  assign owed_o = (owed_q != 0) || (aw_valid_q && aw_stale_q);
+
+endmodule
