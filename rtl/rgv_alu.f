@@ -1,4 +1,5 @@
 +incdir+.
 rgv_alu_add.v
 rgv_alu_dp.v
+rgv_stop.v
 rgv_alu.v

@@ -43,7 +43,16 @@ module rgv_alu #(
     output wire         sat_valid_o,
     output wire [  2:0] sat_rob_o,
     output wire         cpl_valid_o,
-    output wire [  2:0] cpl_rob_o
+    output wire [  2:0] cpl_rob_o,
+
+    // replay, trap and flush
+    input  wire       rp_kill_i,
+    input  wire       rp_squash_i,
+    input  wire       rp_wbkill_i,
+    input  wire       flush_i,
+    output wire       stop_valid_o,
+    output wire [2:0] stop_rob_o,
+    output wire [8:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
@@ -54,6 +63,7 @@ module rgv_alu #(
   localparam integer POS_W = 7;  // element index within one mask element group
   localparam integer QUAD_W = 5;  // the same in units of four elements
   localparam integer HALF_W = 64;
+  localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
 
   // Unused inputs: vl never exceeds VLMAX, so the group size is not needed, and
   // the ALU never reads its destination, so the vd check bit is not either.
@@ -106,6 +116,9 @@ module rgv_alu #(
   wire [RGV_EGA_W-1:0] first_mask_addr = {5'd0, first_mask_group};
   wire [RGV_EGA_W-1:0] first_vd_addr = ds_cmp ? {ds_vd_i, first_mask_group}
                                                   : {ds_vd_i, 2'b00} + {2'b00, ds_first_idx};
+
+  wire [END_W-1:0] first_end = ds_cmp ? {{1'b0, first_mask_group} + 3'd1, 7'd0}
+                                     : ({{(END_W - IDX_W) {1'b0}}, ds_first_idx} + 10'd1) << ds_lg_dst;
 
   // SEQUENCER STATE
   reg busy_q;
@@ -167,6 +180,8 @@ module rgv_alu #(
   wire [RGV_EGA_W-1:0] mask_addr = {5'd0, uop_mask_group};
   wire [  RGV_EGA_W-1:0] vd_addr = seq_cmp_q ? {seq_vd_q, uop_mask_group}
                                              : {seq_vd_q, 2'b00} + {2'b00, seq_idx_q};
+  wire [END_W-1:0] uop_end = seq_cmp_q ? {{1'b0, uop_mask_group} + 3'd1, 7'd0}
+                                       : ({{(END_W - IDX_W) {1'b0}}, seq_idx_q} + 10'd1) << seq_lg_dst;
 
   // body elements of the granted micro-op, before masking
   wire [RGV_VSTART_W-1:0] body_vstart = busy_q ? seq_vstart_q : ds_vstart_i;
@@ -225,11 +240,72 @@ module rgv_alu #(
   assign gr_prod_o = busy_q ? seq_prod_q : ds_prod_i;
   assign ex_busy_o = busy_q;
 
-  wire seq_grant = seq_valid_q && gr_gnt_i;
-  wire first_grant = first_req && gr_gnt_i;
-  wire grant = seq_grant || first_grant;
+  wire                 seq_grant = seq_valid_q && gr_gnt_i;
+  wire                 first_grant = first_req && gr_gnt_i;
+  wire                 grant = seq_grant || first_grant;
+
+  // PIPELINE STAGES
+  // Each micro-op carries the sequencer state from before its grant, so a rewind
+  // restores it exactly, mask-buffer bookkeeping included.
+  reg                  rd_valid_q;
+  reg                  rd_mload_q;
+  reg                  rd_write_q;
+  reg                  rd_last_q;
+  reg  [RGV_ROB_W-1:0] rd_rob_q;
+  reg  [          5:0] rd_op_q;
+  reg  [          1:0] rd_sew_q;
+  reg                  rd_vv_q;
+  reg                  rd_wide_vs2_q;
+  reg                  rd_half_q;
+  reg  [          1:0] rd_vxrm_q;
+  reg                  rd_masked_q;
+  reg  [ RGV_XLEN-1:0] rd_scalar_q;
+  reg  [   QUAD_W-1:0] rd_pos_q;
+  reg  [  ELEMS_W-1:0] rd_body_q;
+  reg  [    END_W-1:0] rd_end_q;
+  reg  [    IDX_W-1:0] rd_seq_idx_q;
+  reg                  rd_seq_half_q;
+  reg                  rd_seq_loaded_q;
+  reg  [          1:0] rd_seq_group_q;
+
+  reg                  ex_valid_q;
+  reg                  ex_mload_q;
+  reg                  ex_write_q;
+  reg                  ex_last_q;
+  reg  [RGV_ROB_W-1:0] ex_rob_q;
+  reg  [          5:0] ex_op_q;
+  reg  [          1:0] ex_sew_q;
+  reg                  ex_vv_q;
+  reg                  ex_wide_vs2_q;
+  reg                  ex_half_q;
+  reg  [          1:0] ex_vxrm_q;
+  reg                  ex_masked_q;
+  reg  [ RGV_XLEN-1:0] ex_scalar_q;
+  reg  [   QUAD_W-1:0] ex_pos_q;
+  reg  [  ELEMS_W-1:0] ex_body_q;
+  reg  [    END_W-1:0] ex_end_q;
+  reg  [    IDX_W-1:0] ex_seq_idx_q;
+  reg                  ex_seq_half_q;
+  reg                  ex_seq_loaded_q;
+  reg  [          1:0] ex_seq_group_q;
+
+  // REWIND
+  // A killed micro-op in EX takes the younger one in RD with it. Otherwise a squash
+  // of RD rewinds to the micro-op there, and one in EX finishes normally.
+  wire                 rewind_ex = rp_kill_i && ex_valid_q;
+  wire                 rewind_rd = !rewind_ex && rp_squash_i && rd_valid_q;
+  wire                 rewind = rewind_ex || rewind_rd;
+  wire                 drop_rd = rp_squash_i || rewind_ex || flush_i;
+  wire                 ex_live = ex_valid_q && !rp_kill_i && !flush_i;
+
+  wire [    IDX_W-1:0] back_idx = rewind_ex ? ex_seq_idx_q : rd_seq_idx_q;
+  wire                 back_half = rewind_ex ? ex_seq_half_q : rd_seq_half_q;
+  wire                 back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
+  wire [          1:0] back_group = rewind_ex ? ex_seq_group_q : rd_seq_group_q;
 
   // SEQUENCER
+  // The unit stays busy until the last micro-op has left EX, so a rewind always
+  // targets the instruction it holds.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -258,8 +334,19 @@ module rgv_alu #(
       seq_half_q <= 1'b0;
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
+    end else if (flush_i) begin
+      busy_q <= 1'b0;
+      seq_valid_q <= 1'b0;
+      seq_zero_q <= 1'b0;
+      mask_loaded_q <= 1'b0;
+    end else if (rewind) begin
+      seq_valid_q <= 1'b1;
+      seq_idx_q <= back_idx;
+      seq_half_q <= back_half;
+      mask_loaded_q <= back_loaded;
+      mask_group_q <= back_group;
     end else if (ds_valid_i) begin
-      busy_q <= !(first_grant && first_single);
+      busy_q <= 1'b1;
       seq_valid_q <= !ds_empty && !(first_grant && first_single);
       seq_zero_q <= ds_empty;
       seq_op_q <= ds_op_i;
@@ -297,33 +384,15 @@ module rgv_alu #(
         mask_loaded_q <= 1'b1;
         mask_group_q  <= uop_mask_group;
       end else if (seq_grant) begin
-        if (uop_last) begin
-          seq_valid_q <= 1'b0;
-          busy_q <= 1'b0;
-        end
+        if (uop_last) seq_valid_q <= 1'b0;
         if (seq_narrow_q) seq_half_q <= !seq_half_q;
         if (!seq_narrow_q || seq_half_q) seq_idx_q <= seq_idx_q + 5'd1;
       end
+      if (!seq_valid_q && !seq_zero_q && !rd_valid_q) busy_q <= 1'b0;
     end
   end
 
   // READ STAGE
-  reg                 rd_valid_q;
-  reg                 rd_mload_q;
-  reg                 rd_write_q;
-  reg                 rd_last_q;
-  reg [RGV_ROB_W-1:0] rd_rob_q;
-  reg [          5:0] rd_op_q;
-  reg [          1:0] rd_sew_q;
-  reg                 rd_vv_q;
-  reg                 rd_wide_vs2_q;
-  reg                 rd_half_q;
-  reg [          1:0] rd_vxrm_q;
-  reg                 rd_masked_q;
-  reg [ RGV_XLEN-1:0] rd_scalar_q;
-  reg [   QUAD_W-1:0] rd_pos_q;
-  reg [  ELEMS_W-1:0] rd_body_q;
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
@@ -341,8 +410,13 @@ module rgv_alu #(
       rd_scalar_q <= {RGV_XLEN{1'b0}};
       rd_pos_q <= {QUAD_W{1'b0}};
       rd_body_q <= {ELEMS_W{1'b0}};
+      rd_end_q <= {END_W{1'b0}};
+      rd_seq_idx_q <= {IDX_W{1'b0}};
+      rd_seq_half_q <= 1'b0;
+      rd_seq_loaded_q <= 1'b0;
+      rd_seq_group_q <= 2'd0;
     end else begin
-      rd_valid_q <= grant;
+      rd_valid_q <= grant && !rewind && !flush_i;
       if (seq_grant) begin
         rd_mload_q <= uop_mload;
         rd_write_q <= uop_write;
@@ -358,6 +432,11 @@ module rgv_alu #(
         rd_scalar_q <= seq_scalar_q;
         rd_pos_q <= uop_base[POS_W-1:POS_W-QUAD_W];
         rd_body_q <= uop_body;
+        rd_end_q <= uop_end;
+        rd_seq_idx_q <= seq_idx_q;
+        rd_seq_half_q <= seq_half_q;
+        rd_seq_loaded_q <= mask_loaded_q;
+        rd_seq_group_q <= mask_group_q;
       end else if (first_grant) begin
         rd_mload_q <= ds_masked_i;
         rd_write_q <= first_write;
@@ -373,27 +452,16 @@ module rgv_alu #(
         rd_scalar_q <= ds_scalar_i;
         rd_pos_q <= first_base[POS_W-1:POS_W-QUAD_W];
         rd_body_q <= uop_body;
+        rd_end_q <= first_end;
+        rd_seq_idx_q <= ds_first_idx;
+        rd_seq_half_q <= 1'b0;
+        rd_seq_loaded_q <= 1'b0;
+        rd_seq_group_q <= first_mask_group;
       end
     end
   end
 
   // EXECUTE STAGE
-  reg                 ex_valid_q;
-  reg                 ex_mload_q;
-  reg                 ex_write_q;
-  reg                 ex_last_q;
-  reg [RGV_ROB_W-1:0] ex_rob_q;
-  reg [          5:0] ex_op_q;
-  reg [          1:0] ex_sew_q;
-  reg                 ex_vv_q;
-  reg                 ex_wide_vs2_q;
-  reg                 ex_half_q;
-  reg [          1:0] ex_vxrm_q;
-  reg                 ex_masked_q;
-  reg [ RGV_XLEN-1:0] ex_scalar_q;
-  reg [   QUAD_W-1:0] ex_pos_q;
-  reg [  ELEMS_W-1:0] ex_body_q;
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_valid_q <= 1'b0;
@@ -411,8 +479,13 @@ module rgv_alu #(
       ex_scalar_q <= {RGV_XLEN{1'b0}};
       ex_pos_q <= {QUAD_W{1'b0}};
       ex_body_q <= {ELEMS_W{1'b0}};
+      ex_end_q <= {END_W{1'b0}};
+      ex_seq_idx_q <= {IDX_W{1'b0}};
+      ex_seq_half_q <= 1'b0;
+      ex_seq_loaded_q <= 1'b0;
+      ex_seq_group_q <= 2'd0;
     end else begin
-      ex_valid_q <= rd_valid_q;
+      ex_valid_q <= rd_valid_q && !drop_rd;
       if (rd_valid_q) begin
         ex_mload_q <= rd_mload_q;
         ex_write_q <= rd_write_q;
@@ -428,6 +501,11 @@ module rgv_alu #(
         ex_scalar_q <= rd_scalar_q;
         ex_pos_q <= rd_pos_q;
         ex_body_q <= rd_body_q;
+        ex_end_q <= rd_end_q;
+        ex_seq_idx_q <= rd_seq_idx_q;
+        ex_seq_half_q <= rd_seq_half_q;
+        ex_seq_loaded_q <= rd_seq_loaded_q;
+        ex_seq_group_q <= rd_seq_group_q;
       end
     end
   end
@@ -441,7 +519,7 @@ module rgv_alu #(
   wire ex_narrow = (ex_op_q == RGV_ALU_NSRL) || (ex_op_q == RGV_ALU_NSRA) ||
                    (ex_op_q == RGV_ALU_NCLIPU) || (ex_op_q == RGV_ALU_NCLIP);
   wire ex_cmp = ex_op_q[5];
-  wire ex_compute = ex_valid_q && !ex_mload_q;
+  wire ex_compute = ex_live && !ex_mload_q;
 
   // MASK BUFFER
   reg [RGV_EG_W-1:0] mask_buf_q;
@@ -451,7 +529,7 @@ module rgv_alu #(
       ((ex_masked_q && (ex_op_q != RGV_ALU_MERGE)) ? mask_slice : {ELEMS_W{1'b1}});
 
   always @(posedge clk_i) begin
-    if (ex_valid_q && ex_mload_q) mask_buf_q <= ex_vs2;
+    if (ex_live && ex_mload_q) mask_buf_q <= ex_vs2;
   end
 
   // DATAPATH
@@ -525,6 +603,9 @@ module rgv_alu #(
     if (!rst_ni) begin
       cmp_data_q <= {RGV_EG_W{1'b0}};
       cmp_en_q   <= {RGV_EG_W{1'b0}};
+    end else if (flush_i) begin
+      cmp_data_q <= {RGV_EG_W{1'b0}};
+      cmp_en_q   <= {RGV_EG_W{1'b0}};
     end else if (ex_compute && ex_cmp) begin
       cmp_data_q <= ex_write_q ? {RGV_EG_W{1'b0}} : cmp_data_next;
       cmp_en_q   <= ex_write_q ? {RGV_EG_W{1'b0}} : cmp_en_next;
@@ -553,6 +634,8 @@ module rgv_alu #(
   reg  [ RGV_EG_W-1:0] wb_bmask_q;
   reg                  wb_sat_q;
   reg  [RGV_ROB_W-1:0] wb_rob_q;
+  reg                  wb_write_q;
+  reg  [    END_W-1:0] wb_end_q;
   wire                 ex_wb = ex_compute && ex_write_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -561,10 +644,16 @@ module rgv_alu #(
       wb_sat_q   <= 1'b0;
       wb_last_q  <= 1'b0;
       wb_rob_q   <= {RGV_ROB_W{1'b0}};
+      wb_write_q <= 1'b0;
+      wb_end_q   <= {END_W{1'b0}};
     end else begin
-      wb_sat_q  <= 1'b0;
-      wb_last_q <= ex_wb && ex_last_q;
-      if (ex_wb) wb_rob_q <= ex_rob_q;
+      wb_sat_q   <= 1'b0;
+      wb_last_q  <= ex_wb && ex_last_q;
+      wb_write_q <= ex_wb;
+      if (ex_wb) begin
+        wb_rob_q <= ex_rob_q;
+        wb_end_q <= ex_end_q;
+      end
       if (!ex_wb) wb_bmask_q <= {RGV_EG_W{1'b0}};
       else if (ex_cmp) wb_bmask_q <= cmp_en_next;
       else if (ex_narrow) begin
@@ -593,8 +682,38 @@ module rgv_alu #(
   // COMPLETION
   // An instruction with nothing to write completes in the cycle after dispatch, or in
   // the first later cycle without a write-back completion. It keeps the unit busy until
-  // then, so a deferred completion never meets the next instruction's.
-  assign cpl_valid_o = wb_last_q || seq_zero_q;
+  // then, so a deferred completion never meets the next instruction's. An instruction
+  // with a suppressed write-back never completes, because the trap that follows
+  // restarts it from its stop point.
+  wire stop_frozen;
+  wire wb_poisoned = rp_wbkill_i || (stop_frozen && (stop_rob_o == wb_rob_q));
+
+  assign cpl_valid_o = wb_last_q ? !wb_poisoned : seq_zero_q;
   assign cpl_rob_o   = wb_last_q ? wb_rob_q : seq_rob_q;
+
+  // STOP POINT
+  rgv_stop u_stop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .ds_valid_i   (ds_valid_i),
+      .ds_work_i    (!ds_empty),
+      .ds_rob_i     (ds_rob_i),
+      .ds_vstart_i  (ds_vstart_i),
+      .ds_zero_i    (1'b0),
+      .held_rob_i   (seq_rob_q),
+      .held_vstart_i(seq_vstart_q),
+      .held_zero_i  (1'b0),
+      .wb_valid_i   (wb_write_q),
+      .wb_rob_i     (wb_rob_q),
+      .wb_end_i     (wb_end_q),
+      .wbkill_i     (rp_wbkill_i),
+      .cpl_valid_i  (cpl_valid_o),
+      .cpl_rob_i    (cpl_rob_o),
+      .stop_valid_o (stop_valid_o),
+      .stop_rob_o   (stop_rob_o),
+      .stop_vstart_o(stop_vstart_o),
+      .stop_frozen_o(stop_frozen)
+  );
 
 endmodule

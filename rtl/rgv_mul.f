@@ -1,3 +1,4 @@
 +incdir+.
 rgv_mul_dp.v
+rgv_stop.v
 rgv_mul.v

@@ -41,7 +41,16 @@ module rgv_mul (
     output wire         sat_valid_o,
     output wire [  2:0] sat_rob_o,
     output wire         cpl_valid_o,
-    output wire [  2:0] cpl_rob_o
+    output wire [  2:0] cpl_rob_o,
+
+    // replay, trap and flush
+    input  wire       rp_kill_i,
+    input  wire       rp_squash_i,
+    input  wire       rp_wbkill_i,
+    input  wire       flush_i,
+    output wire       stop_valid_o,
+    output wire [2:0] stop_rob_o,
+    output wire [8:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
@@ -58,6 +67,7 @@ module rgv_mul (
   localparam integer GEG_W = 5;  // element group within an LMUL 8 group
   localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
   localparam integer MEG_W = 2;  // element group of v0
+  localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
 
   // The multiply unit has no .wv form and finds its element groups from vl, not LMUL.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -212,6 +222,32 @@ module rgv_mul (
     endcase
   end
 
+  // REWIND
+  // The RD and EX1 stages carry each micro-op's element group and mask-load flag,
+  // which is all the sequencer state it was granted from. A killed micro-op in EX1
+  // takes the younger one in RD with it. Tokens of instructions without work are not
+  // micro-ops and pass kills and squashes.
+  reg              rd_valid_q;
+  reg              rd_mload_q;
+  reg              rd_wr_q;
+  reg  [GEG_W-1:0] rd_eg_q;
+  reg              ex1_valid_q;
+  reg              ex1_mload_q;
+  reg              ex1_wr_q;
+  reg  [GEG_W-1:0] ex1_eg_q;
+
+  wire             rd_uop = rd_valid_q & (rd_wr_q | rd_mload_q);
+  wire             ex1_uop = ex1_wr_q | ex1_mload_q;
+  wire             rewind_ex = rp_kill_i & ex1_uop;
+  wire             rewind_rd = ~rewind_ex & rp_squash_i & rd_uop;
+  wire             rewind = rewind_ex | rewind_rd;
+  wire             rd_drop = flush_i | (rd_uop & (rp_squash_i | rewind_ex));
+  wire             ex1_live = ex1_valid_q & ~(rp_kill_i & ex1_uop) & ~flush_i;
+  wire [GEG_W-1:0] back_eg = rewind_ex ? ex1_eg_q : rd_eg_q;
+  wire             back_mload = rewind_ex ? ex1_mload_q : rd_mload_q;
+
+  // The unit stays busy until the last micro-op has left EX1, so a rewind always
+  // targets the instruction it holds.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q        <= 1'b0;
@@ -219,17 +255,24 @@ module rgv_mul (
       seq_mload_q   <= 1'b0;
       seq_eg_q      <= {GEG_W{1'b0}};
       seq_last_eg_q <= {GEG_W{1'b0}};
+    end else if (flush_i) begin
+      busy_q       <= 1'b0;
+      seq_active_q <= 1'b0;
+    end else if (rewind) begin
+      seq_active_q <= 1'b1;
+      seq_eg_q     <= back_eg;
+      seq_mload_q  <= back_mload;
     end else if (ds_valid_i) begin
-      busy_q        <= ~first_done;
+      busy_q        <= 1'b1;
       seq_active_q  <= ds_work & ~first_done;
       seq_mload_q   <= ds_masked_i & ~first_gnt;
       seq_eg_q      <= (first_gnt & ~ds_masked_i) ? ds_first_eg + 5'd1 : ds_first_eg;
       seq_last_eg_q <= ds_last_eg;
     end else begin
-      if (!seq_active_q) begin
+      if (!seq_active_q && !rd_uop) begin
         busy_q <= 1'b0;
-      end else if (seq_gnt && seq_last_uop) begin
-        busy_q       <= 1'b0;
+      end
+      if (seq_gnt && seq_last_uop) begin
         seq_active_q <= 1'b0;
       end else if (seq_gnt && seq_mload_q) begin
         seq_mload_q <= 1'b0;
@@ -289,6 +332,9 @@ module rgv_mul (
   assign gr_rob_o     = busy_q ? ins_rob_q : ds_rob_i;
   assign gr_prod_o    = busy_q ? ins_prod_q : ds_prod_i;
 
+  wire [GEG_W:0] uop_eg_next = {1'b0, uop_eg} + {{GEG_W{1'b0}}, 1'b1};
+  wire [END_W-1:0] uop_end = {{(END_W - GEG_W - 1) {1'b0}}, uop_eg_next} << (3'd4 - {1'b0, uop_eew});
+
   // BODY ELEMENTS
   // Per byte of the destination element group: the element lies in [vstart, vl).
   wire [EG_BYTES-1:0] uop_body;
@@ -320,9 +366,6 @@ module rgv_mul (
   wire                ds_token = ds_valid_i & ~ds_work & pipe_busy;
   wire                ds_early_cpl = ds_valid_i & ~ds_work & ~pipe_busy;
 
-  reg                 rd_valid_q;
-  reg                 rd_mload_q;
-  reg                 rd_wr_q;
   reg                 rd_last_q;
   reg  [   ROB_W-1:0] rd_rob_q;
   reg  [EG_BYTES-1:0] rd_body_q;
@@ -333,7 +376,6 @@ module rgv_mul (
   reg                 rd_vx_q;
   reg  [         1:0] rd_sew_q;
   reg                 rd_wide_q;
-  reg                 rd_half_q;
   reg                 rd_a_signed_q;
   reg                 rd_b_signed_q;
   reg                 rd_high_q;
@@ -341,6 +383,7 @@ module rgv_mul (
   reg                 rd_sub_q;
   reg                 rd_smul_q;
   reg  [         1:0] rd_vxrm_q;
+  reg  [   END_W-1:0] rd_end_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,6 +392,7 @@ module rgv_mul (
       rd_wr_q       <= 1'b0;
       rd_last_q     <= 1'b0;
       rd_rob_q      <= {ROB_W{1'b0}};
+      rd_eg_q       <= {GEG_W{1'b0}};
       rd_body_q     <= {EG_BYTES{1'b0}};
       rd_moff_q     <= {MOFF_W{1'b0}};
       rd_eew_q      <= RGV_SEW_8;
@@ -357,7 +401,6 @@ module rgv_mul (
       rd_vx_q       <= 1'b0;
       rd_sew_q      <= RGV_SEW_8;
       rd_wide_q     <= 1'b0;
-      rd_half_q     <= 1'b0;
       rd_a_signed_q <= 1'b0;
       rd_b_signed_q <= 1'b0;
       rd_high_q     <= 1'b0;
@@ -365,6 +408,11 @@ module rgv_mul (
       rd_sub_q      <= 1'b0;
       rd_smul_q     <= 1'b0;
       rd_vxrm_q     <= RGV_VXRM_RNU;
+      rd_end_q      <= {END_W{1'b0}};
+    end else if (flush_i || rewind) begin
+      rd_valid_q <= 1'b0;
+      rd_mload_q <= 1'b0;
+      rd_wr_q    <= 1'b0;
     end else if (seq_gnt | first_gnt) begin
       // a first micro-op takes its context from the dispatch bus
       rd_valid_q    <= 1'b1;
@@ -372,6 +420,7 @@ module rgv_mul (
       rd_wr_q       <= ~uop_mload;
       rd_last_q     <= busy_q ? seq_last_uop : first_single;
       rd_rob_q      <= busy_q ? ins_rob_q : ds_rob_i;
+      rd_eg_q       <= uop_eg;
       rd_body_q     <= uop_body;
       rd_moff_q     <= mask_offset;
       rd_eew_q      <= uop_eew;
@@ -380,7 +429,6 @@ module rgv_mul (
       rd_vx_q       <= busy_q ? ins_vx_q : ds_vx;
       rd_sew_q      <= busy_q ? ins_sew_q : ds_sew_i;
       rd_wide_q     <= busy_q ? ins_wide_q : ds_wide;
-      rd_half_q     <= uop_eg[0];
       rd_a_signed_q <= busy_q ? ins_a_signed_q : ds_a_signed;
       rd_b_signed_q <= busy_q ? ins_b_signed_q : ds_b_signed;
       rd_high_q     <= busy_q ? ins_high_q : ds_high;
@@ -388,6 +436,7 @@ module rgv_mul (
       rd_sub_q      <= busy_q ? ins_sub_q : ds_sub;
       rd_smul_q     <= busy_q ? ins_smul_q : ds_smul;
       rd_vxrm_q     <= busy_q ? ins_vxrm_q : ds_vxrm_i;
+      rd_end_q      <= uop_end;
     end else if (ds_token) begin
       rd_valid_q <= 1'b1;
       rd_mload_q <= 1'b0;
@@ -396,31 +445,33 @@ module rgv_mul (
       rd_rob_q   <= ds_rob_i;
     end else begin
       rd_valid_q <= 1'b0;
+      rd_mload_q <= 1'b0;
+      rd_wr_q    <= 1'b0;
     end
   end
 
   // EX1 STAGE
-  reg                ex1_valid_q;
-  reg                ex1_mload_q;
-  reg                ex1_wr_q;
-  reg                ex1_last_q;
-  reg [   ROB_W-1:0] ex1_rob_q;
-  reg [EG_BYTES-1:0] ex1_body_q;
-  reg [  MOFF_W-1:0] ex1_moff_q;
-  reg [         1:0] ex1_eew_q;
-  reg                ex1_masked_q;
-  reg [    XLEN-1:0] ex1_scalar_q;
-  reg                ex1_vx_q;
-  reg [         1:0] ex1_sew_q;
-  reg                ex1_wide_q;
-  reg                ex1_half_q;
-  reg                ex1_a_signed_q;
-  reg                ex1_b_signed_q;
-  reg                ex1_high_q;
-  reg                ex1_acc_q;
-  reg                ex1_sub_q;
-  reg                ex1_smul_q;
-  reg [         1:0] ex1_vxrm_q;
+  reg                 ex1_last_q;
+  reg  [   ROB_W-1:0] ex1_rob_q;
+  reg  [EG_BYTES-1:0] ex1_body_q;
+  reg  [  MOFF_W-1:0] ex1_moff_q;
+  reg  [         1:0] ex1_eew_q;
+  reg                 ex1_masked_q;
+  reg  [    XLEN-1:0] ex1_scalar_q;
+  reg                 ex1_vx_q;
+  reg  [         1:0] ex1_sew_q;
+  reg                 ex1_wide_q;
+  reg                 ex1_half_q;
+  reg                 ex1_a_signed_q;
+  reg                 ex1_b_signed_q;
+  reg                 ex1_high_q;
+  reg                 ex1_acc_q;
+  reg                 ex1_sub_q;
+  reg                 ex1_smul_q;
+  reg  [         1:0] ex1_vxrm_q;
+  reg  [   END_W-1:0] ex1_end_q;
+
+  wire                rd_pass = rd_valid_q & ~rd_drop;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,6 +480,7 @@ module rgv_mul (
       ex1_wr_q       <= 1'b0;
       ex1_last_q     <= 1'b0;
       ex1_rob_q      <= {ROB_W{1'b0}};
+      ex1_eg_q       <= {GEG_W{1'b0}};
       ex1_body_q     <= {EG_BYTES{1'b0}};
       ex1_moff_q     <= {MOFF_W{1'b0}};
       ex1_eew_q      <= RGV_SEW_8;
@@ -445,12 +497,14 @@ module rgv_mul (
       ex1_sub_q      <= 1'b0;
       ex1_smul_q     <= 1'b0;
       ex1_vxrm_q     <= RGV_VXRM_RNU;
+      ex1_end_q      <= {END_W{1'b0}};
     end else begin
-      ex1_valid_q    <= rd_valid_q;
-      ex1_mload_q    <= rd_valid_q & rd_mload_q;
-      ex1_wr_q       <= rd_valid_q & rd_wr_q;
-      ex1_last_q     <= rd_valid_q & rd_last_q;
+      ex1_valid_q    <= rd_pass;
+      ex1_mload_q    <= rd_pass & rd_mload_q;
+      ex1_wr_q       <= rd_pass & rd_wr_q;
+      ex1_last_q     <= rd_pass & rd_last_q;
       ex1_rob_q      <= rd_rob_q;
+      ex1_eg_q       <= rd_eg_q;
       ex1_body_q     <= rd_body_q;
       ex1_moff_q     <= rd_moff_q;
       ex1_eew_q      <= rd_eew_q;
@@ -459,7 +513,7 @@ module rgv_mul (
       ex1_vx_q       <= rd_vx_q;
       ex1_sew_q      <= rd_sew_q;
       ex1_wide_q     <= rd_wide_q;
-      ex1_half_q     <= rd_half_q;
+      ex1_half_q     <= rd_eg_q[0];
       ex1_a_signed_q <= rd_a_signed_q;
       ex1_b_signed_q <= rd_b_signed_q;
       ex1_high_q     <= rd_high_q;
@@ -467,6 +521,7 @@ module rgv_mul (
       ex1_sub_q      <= rd_sub_q;
       ex1_smul_q     <= rd_smul_q;
       ex1_vxrm_q     <= rd_vxrm_q;
+      ex1_end_q      <= rd_end_q;
     end
   end
 
@@ -480,7 +535,7 @@ module rgv_mul (
   reg  [EG_W-1:0] mask_q;
 
   always @(posedge clk_i) begin
-    if (ex1_mload_q) begin
+    if (ex1_mload_q && ex1_live) begin
       mask_q <= ex1_vs2;
     end
   end
@@ -528,16 +583,20 @@ module rgv_mul (
   );
 
   // EX2 AND EX3 STAGES
-  reg                ex2_valid_q;
-  reg                ex2_wr_q;
-  reg                ex2_last_q;
-  reg [   ROB_W-1:0] ex2_rob_q;
-  reg [EG_BYTES-1:0] ex2_active_q;
-  reg                ex3_valid_q;
-  reg                ex3_wr_q;
-  reg                ex3_last_q;
-  reg [   ROB_W-1:0] ex3_rob_q;
-  reg [EG_BYTES-1:0] ex3_active_q;
+  reg                 ex2_valid_q;
+  reg                 ex2_wr_q;
+  reg                 ex2_last_q;
+  reg  [   ROB_W-1:0] ex2_rob_q;
+  reg  [EG_BYTES-1:0] ex2_active_q;
+  reg  [   END_W-1:0] ex2_end_q;
+  reg                 ex3_valid_q;
+  reg                 ex3_wr_q;
+  reg                 ex3_last_q;
+  reg  [   ROB_W-1:0] ex3_rob_q;
+  reg  [EG_BYTES-1:0] ex3_active_q;
+  reg  [   END_W-1:0] ex3_end_q;
+
+  wire                ex1_write = ex1_wr_q & ex1_live;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -546,22 +605,26 @@ module rgv_mul (
       ex2_last_q   <= 1'b0;
       ex2_rob_q    <= {ROB_W{1'b0}};
       ex2_active_q <= {EG_BYTES{1'b0}};
+      ex2_end_q    <= {END_W{1'b0}};
       ex3_valid_q  <= 1'b0;
       ex3_wr_q     <= 1'b0;
       ex3_last_q   <= 1'b0;
       ex3_rob_q    <= {ROB_W{1'b0}};
       ex3_active_q <= {EG_BYTES{1'b0}};
+      ex3_end_q    <= {END_W{1'b0}};
     end else begin
-      ex2_valid_q  <= ex1_valid_q;
-      ex2_wr_q     <= ex1_wr_q;
-      ex2_last_q   <= ex1_last_q;
+      ex2_valid_q  <= ex1_live;
+      ex2_wr_q     <= ex1_write;
+      ex2_last_q   <= ex1_last_q & ex1_live;
       ex2_rob_q    <= ex1_rob_q;
-      ex2_active_q <= ex1_wr_q ? ex1_active : {EG_BYTES{1'b0}};
-      ex3_valid_q  <= ex2_valid_q;
-      ex3_wr_q     <= ex2_wr_q;
-      ex3_last_q   <= ex2_last_q;
+      ex2_active_q <= ex1_write ? ex1_active : {EG_BYTES{1'b0}};
+      ex2_end_q    <= ex1_end_q;
+      ex3_valid_q  <= ex2_valid_q & ~flush_i;
+      ex3_wr_q     <= ex2_wr_q & ~flush_i;
+      ex3_last_q   <= ex2_last_q & ~flush_i;
       ex3_rob_q    <= ex2_rob_q;
-      ex3_active_q <= ex2_active_q;
+      ex3_active_q <= flush_i ? {EG_BYTES{1'b0}} : ex2_active_q;
+      ex3_end_q    <= ex2_end_q;
     end
   end
 
@@ -570,13 +633,12 @@ module rgv_mul (
   // WRITE-BACK REGISTERS
   reg [EG_W-1:0] wb_data_q;
   reg [EG_BYTES-1:0] wb_bytes_q;
-  // Read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg wb_wr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [END_W-1:0] wb_end_q;
   reg sat_valid_q;
   reg [ROB_W-1:0] sat_rob_q;
   reg cpl_valid_q;
+  reg cpl_write_q;  // the completion comes with the last write-back
   reg [ROB_W-1:0] cpl_rob_q;
 
   always @(posedge clk_i) begin
@@ -587,16 +649,26 @@ module rgv_mul (
     if (!rst_ni) begin
       wb_bytes_q  <= {EG_BYTES{1'b0}};
       wb_wr_q     <= 1'b0;
+      wb_end_q    <= {END_W{1'b0}};
       sat_valid_q <= 1'b0;
       sat_rob_q   <= {ROB_W{1'b0}};
       cpl_valid_q <= 1'b0;
+      cpl_write_q <= 1'b0;
       cpl_rob_q   <= {ROB_W{1'b0}};
+    end else if (flush_i) begin
+      wb_bytes_q  <= {EG_BYTES{1'b0}};
+      wb_wr_q     <= 1'b0;
+      sat_valid_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      cpl_write_q <= 1'b0;
     end else begin
       wb_bytes_q  <= ex3_active_q;
       wb_wr_q     <= ex3_wr_q;
+      wb_end_q    <= ex3_end_q;
       sat_valid_q <= ex3_wr_q & (|(ex3_sat & ex3_active_q));
       sat_rob_q   <= ex3_rob_q;
       cpl_valid_q <= ex3_last_q | ds_early_cpl;
+      cpl_write_q <= ex3_last_q & ex3_wr_q;
       cpl_rob_q   <= ds_early_cpl ? ds_rob_i : ex3_rob_q;
     end
   end
@@ -611,7 +683,39 @@ module rgv_mul (
   assign wb_data_o   = wb_data_q;
   assign sat_valid_o = sat_valid_q;
   assign sat_rob_o   = sat_rob_q;
-  assign cpl_valid_o = cpl_valid_q;
+
+  // COMPLETION
+  // An instruction with a suppressed write-back never completes, because the trap that
+  // follows restarts it from its stop point.
+  wire stop_frozen;
+  wire cpl_poisoned = cpl_write_q & (rp_wbkill_i | (stop_frozen & (stop_rob_o == cpl_rob_q)));
+
+  assign cpl_valid_o = cpl_valid_q & ~cpl_poisoned;
   assign cpl_rob_o   = cpl_rob_q;
+
+  // STOP POINT
+  rgv_stop u_stop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .ds_valid_i   (ds_valid_i),
+      .ds_work_i    (ds_work),
+      .ds_rob_i     (ds_rob_i),
+      .ds_vstart_i  (ds_vstart_i),
+      .ds_zero_i    (1'b0),
+      .held_rob_i   (ins_rob_q),
+      .held_vstart_i(ins_vstart_q),
+      .held_zero_i  (1'b0),
+      .wb_valid_i   (wb_wr_q),
+      .wb_rob_i     (sat_rob_q),
+      .wb_end_i     (wb_end_q),
+      .wbkill_i     (rp_wbkill_i),
+      .cpl_valid_i  (cpl_valid_o),
+      .cpl_rob_i    (cpl_rob_o),
+      .stop_valid_o (stop_valid_o),
+      .stop_rob_o   (stop_rob_o),
+      .stop_vstart_o(stop_vstart_o),
+      .stop_frozen_o(stop_frozen)
+  );
 
 endmodule

@@ -1,3 +1,4 @@
 +incdir+.
 rgv_rdp_dp.v
+rgv_stop.v
 rgv_rdp.v

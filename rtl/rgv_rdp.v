@@ -42,7 +42,16 @@ module rgv_rdp (
     output wire [  2:0] sat_rob_o,
     output wire         cpl_valid_o,
     output wire [  2:0] cpl_rob_o,
-    output wire [ 31:0] cpl_data_o
+    output wire [ 31:0] cpl_data_o,
+
+    // replay, trap and flush
+    input  wire       rp_kill_i,
+    input  wire       rp_squash_i,
+    input  wire       rp_wbkill_i,
+    input  wire       flush_i,
+    output wire       stop_valid_o,
+    output wire [2:0] stop_rob_o,
+    output wire [8:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
@@ -62,6 +71,7 @@ module rgv_rdp (
   localparam integer SHIFT_W = 5;  // slide shift in bytes, 0 to 16
   localparam integer OFF_W = 10;  // slide offset, saturated
   localparam integer QUOT_W = 8;  // slide offset in element groups
+  localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
 
   // sequencer phases
   localparam [1:0] PH_IDLE = 2'd0;
@@ -265,6 +275,23 @@ module rgv_rdp (
   wire tree_head;
   wire drained = ~rd_valid_q & ~ex_valid_q & ~tree_head;
 
+  // REWIND
+  // Each micro-op carries its kind, destination group and source group, from which
+  // the request is rebuilt. A killed micro-op in EX takes the younger one in RD with
+  // it. Otherwise a squash of RD rewinds to the micro-op there.
+  reg [2:0] rd_kind_q;
+  reg [GEG_W-1:0] rd_eg_q;
+  reg [SRC_W-1:0] rd_src_q;
+  reg [2:0] ex_kind_q;
+  reg [GEG_W-1:0] ex_eg_q;
+  reg [SRC_W-1:0] ex_src_q;
+
+  wire rewind_ex = rp_kill_i & ex_valid_q;
+  wire rewind_rd = ~rewind_ex & rp_squash_i & rd_valid_q;
+  wire rewind = rewind_ex | rewind_rd;
+  wire rd_drop = rp_squash_i | rewind_ex | flush_i;
+  wire ex_live = ex_valid_q & ~rp_kill_i & ~flush_i;
+
   // next micro-op
   reg [1:0] phase_d;
   reg load;
@@ -293,46 +320,58 @@ module rgv_rdp (
     nx_kind = rq_kind_q;
     nx_eg = sq_eg_q;
     nx_src = sq_src_q;
-    case (phase_q)
-      PH_IDLE: begin
-        if (ds_valid_i & ~ds_idle_op) phase_d = PH_SETUP;
-      end
-      PH_SETUP: begin
-        load = 1'b1;
-        nx_valid = 1'b1;
-        nx_kind = mask_use ? UOP_MASK : data_kind;
-        nx_eg = first_eg;
-        nx_src = first_src;
-        phase_d = PH_RUN;
-      end
-      PH_RUN: begin
-        if (gnt) begin
-          load = 1'b1;
-          if (rq_kind_q == UOP_MASK) begin
-            nx_valid = 1'b1;
-            nx_kind  = data_kind;
-          end else if (rq_tail_q) begin
-            phase_d = (rq_kind_q == UOP_RED) ? PH_DRAIN : PH_IDLE;
-          end else begin
-            nx_valid = 1'b1;
-            nx_eg = eg_next;
-            nx_src = sq_src_q + 8'd1;
-            nx_kind = (mask_use & window_start) ? UOP_MASK : data_kind;
-          end
+    if (flush_i) begin
+      load = 1'b1;
+      phase_d = PH_IDLE;
+    end else if (rewind) begin
+      load = 1'b1;
+      nx_valid = 1'b1;
+      nx_kind = rewind_ex ? ex_kind_q : rd_kind_q;
+      nx_eg = rewind_ex ? ex_eg_q : rd_eg_q;
+      nx_src = rewind_ex ? ex_src_q : rd_src_q;
+      phase_d = PH_RUN;
+    end else begin
+      case (phase_q)
+        PH_IDLE: begin
+          if (ds_valid_i & ~ds_idle_op) phase_d = PH_SETUP;
         end
-      end
-      default: begin
-        // The result write waits until the last source group has reached
-        // the accumulator stage.
-        if (drained) begin
+        PH_SETUP: begin
           load = 1'b1;
           nx_valid = 1'b1;
-          nx_kind = UOP_RWR;
-          nx_eg = {GEG_W{1'b0}};
+          nx_kind = mask_use ? UOP_MASK : data_kind;
+          nx_eg = first_eg;
+          nx_src = first_src;
           phase_d = PH_RUN;
         end
-      end
-    endcase
+        PH_RUN: begin
+          if (gnt) begin
+            load = 1'b1;
+            if (rq_kind_q == UOP_MASK) begin
+              nx_valid = 1'b1;
+              nx_kind  = data_kind;
+            end else if (rq_tail_q) begin
+              phase_d = (rq_kind_q == UOP_RED) ? PH_DRAIN : PH_IDLE;
+            end else begin
+              nx_valid = 1'b1;
+              nx_eg = eg_next;
+              nx_src = sq_src_q + 8'd1;
+              nx_kind = (mask_use & window_start) ? UOP_MASK : data_kind;
+            end
+          end
+        end
+        default: begin
+          // The result write waits until the last source group has reached
+          // the accumulator stage.
+          if (drained) begin
+            load = 1'b1;
+            nx_valid = 1'b1;
+            nx_kind = UOP_RWR;
+            nx_eg = {GEG_W{1'b0}};
+            phase_d = PH_RUN;
+          end
+        end
+      endcase
+    end
   end
 
   // micro-op fields
@@ -435,7 +474,8 @@ module rgv_rdp (
       rq_wr_addr_q <= {EGA_W{1'b0}};
     end else begin
       phase_q <= phase_d;
-      busy_q  <= ds_valid_i | (phase_d != PH_IDLE);
+      // busy until the last micro-op has left EX
+      busy_q  <= ~flush_i & (ds_valid_i | (phase_d != PH_IDLE) | gnt | (rd_valid_q & ~rd_drop));
       if (load) begin
         sq_eg_q <= nx_eg;
         sq_src_q <= nx_src;
@@ -469,9 +509,7 @@ module rgv_rdp (
   // Each micro-op carries what its execute stage needs, because the next
   // instruction can be dispatched once the last micro-op is granted. The
   // group index travels along so that a replay can resume at a killed group.
-  reg [        2:0] rd_kind_q;
   reg               rd_last_q;
-  reg [  GEG_W-1:0] rd_eg_q;
   reg [        3:0] rd_lb_q;
   reg [  CNT_W-1:0] rd_ub_q;
   reg               rd_zero_lo_q;
@@ -490,6 +528,7 @@ module rgv_rdp (
       rd_kind_q <= UOP_MASK;
       rd_last_q <= 1'b0;
       rd_eg_q <= {GEG_W{1'b0}};
+      rd_src_q <= {SRC_W{1'b0}};
       rd_lb_q <= 4'd0;
       rd_ub_q <= {CNT_W{1'b0}};
       rd_zero_lo_q <= 1'b0;
@@ -502,11 +541,12 @@ module rgv_rdp (
       rd_rob_q <= {ROB_W{1'b0}};
       rd_scalar_q <= {XLEN{1'b0}};
     end else begin
-      rd_valid_q <= gnt;
+      rd_valid_q <= gnt & ~rewind & ~flush_i;
       if (gnt) begin
         rd_kind_q <= rq_kind_q;
         rd_last_q <= rq_tail_q & (rq_kind_q != UOP_RED);
         rd_eg_q <= sq_eg_q;
+        rd_src_q <= sq_src_q;
         rd_lb_q <= rq_lb_q;
         rd_ub_q <= rq_ub_q;
         rd_zero_lo_q <= rq_zero_lo_q;
@@ -523,9 +563,7 @@ module rgv_rdp (
   end
 
   // EXECUTE STAGE
-  reg [        2:0] ex_kind_q;
   reg               ex_last_q;
-  reg [  GEG_W-1:0] ex_eg_q;
   reg [        3:0] ex_lb_q;
   reg [  CNT_W-1:0] ex_ub_q;
   reg               ex_zero_lo_q;
@@ -544,6 +582,7 @@ module rgv_rdp (
       ex_kind_q <= UOP_MASK;
       ex_last_q <= 1'b0;
       ex_eg_q <= {GEG_W{1'b0}};
+      ex_src_q <= {SRC_W{1'b0}};
       ex_lb_q <= 4'd0;
       ex_ub_q <= {CNT_W{1'b0}};
       ex_zero_lo_q <= 1'b0;
@@ -556,11 +595,12 @@ module rgv_rdp (
       ex_rob_q <= {ROB_W{1'b0}};
       ex_scalar_q <= {XLEN{1'b0}};
     end else begin
-      ex_valid_q <= rd_valid_q;
+      ex_valid_q <= rd_valid_q & ~rd_drop;
       if (rd_valid_q) begin
         ex_kind_q <= rd_kind_q;
         ex_last_q <= rd_last_q;
         ex_eg_q <= rd_eg_q;
+        ex_src_q <= rd_src_q;
         ex_lb_q <= rd_lb_q;
         ex_ub_q <= rd_ub_q;
         ex_zero_lo_q <= rd_zero_lo_q;
@@ -578,9 +618,9 @@ module rgv_rdp (
 
   wire [EG_W-1:0] opd_lo = ex_opd_i[RGV_SLOT_VS2*EG_W+:EG_W];
   wire [EG_W-1:0] opd_hi = ex_opd_i[RGV_SLOT_VS1*EG_W+:EG_W];
-  wire ex_mask_load = ex_valid_q & (ex_kind_q == UOP_MASK);
-  wire ex_red = ex_valid_q & (ex_kind_q == UOP_RED);
-  wire            ex_write = ex_valid_q &
+  wire ex_mask_load = ex_live & (ex_kind_q == UOP_MASK);
+  wire ex_red = ex_live & (ex_kind_q == UOP_RED);
+  wire            ex_write = ex_live &
       ((ex_kind_q == UOP_SLIDE) | (ex_kind_q == UOP_RWR) | (ex_kind_q == UOP_MVSX));
 
   // MASK BUFFER AND ACCUMULATOR
@@ -644,13 +684,28 @@ module rgv_rdp (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [EG_W-1:0] wb_data_q;
   reg [EG_W-1:0] wb_bmask_q;
+  reg [ROB_W-1:0] wb_rob_q;
+  reg [END_W-1:0] wb_end_q;
+
+  // element after the destination group, for the stop point
+  wire [GEG_W:0] ex_eg_next = {1'b0, ex_eg_q} + {{GEG_W{1'b0}}, 1'b1};
+  wire [END_W-1:0] ex_end = {{(END_W - GEG_W - 1) {1'b0}}, ex_eg_next} << (3'd4 - {1'b0, ex_sew_q});
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
       wb_bmask_q <= {EG_W{1'b0}};
+      wb_rob_q   <= {ROB_W{1'b0}};
+      wb_end_q   <= {END_W{1'b0}};
+    end else if (flush_i) begin
+      wb_valid_q <= 1'b0;
+      wb_bmask_q <= {EG_W{1'b0}};
     end else begin
       wb_valid_q <= ex_write;
+      if (ex_write) begin
+        wb_rob_q <= ex_rob_q;
+        wb_end_q <= ex_end;
+      end
       if (!ex_write) wb_bmask_q <= {EG_W{1'b0}};
       else if (ex_kind_q == UOP_SLIDE) wb_bmask_q <= slide_bmask;
       else wb_bmask_q <= {{(EG_W - XLEN) {1'b0}}, elem0_mask};
@@ -672,8 +727,9 @@ module rgv_rdp (
   // The last micro-op completes in its write-back cycle. An instruction with
   // nothing to do completes in the cycle after dispatch, or one cycle later
   // when that cycle already carries the previous instruction's completion.
-  wire             ex_cpl = ex_valid_q & ex_last_q;
+  wire             ex_cpl = ex_live & ex_last_q;
   reg              cpl_valid_q;
+  reg              cpl_write_q;  // the completion comes with the last write-back
   reg  [ROB_W-1:0] cpl_rob_q;
   reg  [ XLEN-1:0] cpl_data_q;
   reg              held_valid_q;
@@ -682,12 +738,18 @@ module rgv_rdp (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;
+      cpl_write_q <= 1'b0;
       cpl_rob_q <= {ROB_W{1'b0}};
       cpl_data_q <= {XLEN{1'b0}};
       held_valid_q <= 1'b0;
       held_rob_q <= {ROB_W{1'b0}};
+    end else if (flush_i) begin
+      cpl_valid_q  <= 1'b0;
+      cpl_write_q  <= 1'b0;
+      held_valid_q <= 1'b0;
     end else begin
       cpl_valid_q <= ex_cpl | held_valid_q | ds_idle;
+      cpl_write_q <= ex_cpl & ex_write;
       if (ex_cpl) begin
         cpl_rob_q  <= ex_rob_q;
         cpl_data_q <= (ex_kind_q == UOP_MVXS) ? vs2_elem : {XLEN{1'b0}};
@@ -709,8 +771,48 @@ module rgv_rdp (
     end
   end
 
-  assign cpl_valid_o = cpl_valid_q;
+  // An instruction with a suppressed write-back never completes, because the trap that
+  // follows restarts it from its stop point.
+  wire stop_frozen;
+  wire cpl_poisoned = cpl_write_q & (rp_wbkill_i | (stop_frozen & (stop_rob_o == cpl_rob_q)));
+
+  assign cpl_valid_o = cpl_valid_q & ~cpl_poisoned;
   assign cpl_rob_o   = cpl_rob_q;
   assign cpl_data_o  = cpl_data_q;
+
+  // STOP POINT
+  // A reduction restarts from element 0. A slide-up whose offset lies past vstart
+  // writes nothing below the element group of the offset, so its stop point starts there.
+  wire [OFF_W-1:0] ds_offset = (|ds_scalar_i[XLEN-1:OFF_W]) ? {OFF_W{1'b1}} : ds_scalar_i[OFF_W-1:0];
+  wire [OFF_W-1:0] ds_offset_eg = ds_offset >> (3'd4 - {1'b0, ds_sew_i});
+  wire [OFF_W-1:0] ds_offset_floor = ds_offset_eg << (3'd4 - {1'b0, ds_sew_i});
+  wire ds_stop_late = (ds_op_i == RGV_RDP_SLIDEUP) && (ds_offset_floor > {1'b0, ds_vstart_i});
+  wire [VSTART_W-1:0] ds_stop_start = ds_stop_late ? ds_offset_floor[VSTART_W-1:0] : ds_vstart_i;
+  wire [VSTART_W-1:0] first_floor = {first_eg, 4'd0} >> in_sew_q;
+  wire [VSTART_W-1:0] held_stop_start = (first_floor > in_vstart_q) ? first_floor : in_vstart_q;
+
+  rgv_stop u_stop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .ds_valid_i   (ds_valid_i),
+      .ds_work_i    (!ds_idle_op),
+      .ds_rob_i     (ds_rob_i),
+      .ds_vstart_i  (ds_stop_start),
+      .ds_zero_i    (ds_red),
+      .held_rob_i   (in_rob_q),
+      .held_vstart_i(held_stop_start),
+      .held_zero_i  (is_red),
+      .wb_valid_i   (wb_valid_q),
+      .wb_rob_i     (wb_rob_q),
+      .wb_end_i     (wb_end_q),
+      .wbkill_i     (rp_wbkill_i),
+      .cpl_valid_i  (cpl_valid_o),
+      .cpl_rob_i    (cpl_rob_o),
+      .stop_valid_o (stop_valid_o),
+      .stop_rob_o   (stop_rob_o),
+      .stop_vstart_o(stop_vstart_o),
+      .stop_frozen_o(stop_frozen)
+  );
 
 endmodule

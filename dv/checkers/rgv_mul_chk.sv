@@ -22,7 +22,13 @@ module rgv_mul_chk (
     input logic [  2:0] sat_rob_o,
     input logic         cpl_valid_o,
     input logic [  2:0] cpl_rob_o,
-    input logic         wb_wr_q
+    input logic         wb_wr_q,
+    input logic         rp_kill_i,
+    input logic         rp_squash_i,
+    input logic         rp_wbkill_i,
+    input logic         flush_i,
+    input logic         stop_valid_o,
+    input logic [  2:0] stop_rob_o
 );
 
   localparam int LAT = 5;
@@ -38,8 +44,16 @@ module rgv_mul_chk (
   logic [2:0] head_q;
   logic [2:0] tail_q;
 
+  // After a suppressed write-back the instruction never completes, so completions
+  // are no longer in order until the flush that follows.
+  logic poisoned_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      count_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+    end else if (flush_i) begin
       count_q <= '0;
       head_q  <= '0;
       tail_q  <= '0;
@@ -55,6 +69,26 @@ module rgv_mul_chk (
 
   wire ds_work = (ds_vl_i != '0) && ({1'b0, ds_vstart_i} < ds_vl_i);
 
+  logic [DEPTH-1:0] open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      poisoned_q <= 1'b0;
+    end else if (flush_i) begin
+      open_q <= '0;
+      poisoned_q <= 1'b0;
+    end else begin
+      if (cpl_valid_o) open_q[cpl_rob_o] <= 1'b0;
+      if (ds_valid_i) open_q[ds_rob_i] <= 1'b1;
+      if (rp_wbkill_i) poisoned_q <= 1'b1;
+    end
+  end
+
+  // a rewind replaces the request without a grant
+  wire rewinding = rp_kill_i || rp_squash_i || flush_i;
+  wire write_grant = gr_req_o && gr_gnt_i && gr_wr_en_o;
+
   wire [42:0] req_fields = {
     gr_rd_en_o, gr_rd_addr_o, gr_rd_chk_o, gr_wr_en_o, gr_wr_addr_o, gr_rob_o, gr_prod_o
   };
@@ -66,7 +100,7 @@ module rgv_mul_chk (
   // HANDSHAKE
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gr_req_o && !gr_gnt_i |=> gr_req_o && $stable(
+      gr_req_o && !gr_gnt_i && !rewinding |=> gr_req_o && $stable(
       req_fields
   ))
   else begin
@@ -120,9 +154,10 @@ module rgv_mul_chk (
   end
 
   // WRITE-BACK TIMING
+  // A write grant reaches write-back unless RD is squashed or EX1 killed on the way.
   a_wb_after_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gr_req_o && gr_gnt_i && gr_wr_en_o |-> ##LAT wb_wr_q)
+      write_grant ##1 !rewinding ##1 !rp_kill_i && !flush_i ##1 !flush_i ##1 !flush_i |=> wb_wr_q)
   else begin
     $error("no write-back five cycles after a write grant");
     failures++;
@@ -130,7 +165,15 @@ module rgv_mul_chk (
 
   a_wb_only_after_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_wr_q |-> $past(
-      gr_req_o && gr_gnt_i && gr_wr_en_o, LAT
+      write_grant, LAT
+  ) && !$past(
+      rewinding, LAT - 1
+  ) && !$past(
+      rp_kill_i || flush_i, LAT - 2
+  ) && !$past(
+      flush_i, 2
+  ) && !$past(
+      flush_i, 1
   ))
   else begin
     $error("write-back without a write grant five cycles earlier");
@@ -151,10 +194,65 @@ module rgv_mul_chk (
     failures++;
   end
 
+  // REPLAY AND FLUSH
+  a_no_grant_in_squash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_squash_i |-> !gr_gnt_i)
+  else begin
+    $error("grant in a squash cycle");
+    failures++;
+  end
+
+  a_killed_no_write_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_kill_i |-> ##3 wb_bmask_o == '0 && !sat_valid_o && !wb_wr_q)
+  else begin
+    $error("write-back of a micro-op killed in EX1");
+    failures++;
+  end
+
+  // The unit holds its instruction until the last micro-op has left EX1.
+  a_busy_while_in_rd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && !flush_i |=> ex_busy_o)
+  else begin
+    $error("idle with a micro-op in RD");
+    failures++;
+  end
+
+  a_busy_while_in_ex1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gr_gnt_i && !flush_i ##1 !flush_i |=> ex_busy_o)
+  else begin
+    $error("idle with a micro-op in EX1");
+    failures++;
+  end
+
+  a_flush_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i |=> !ex_busy_o && !cpl_valid_o && wb_bmask_o == '0 && !stop_valid_o &&
+      (ds_valid_i || !gr_req_o))
+  else begin
+    $error("flush left the unit busy, requesting, writing or completing");
+    failures++;
+  end
+
+  a_stop_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_valid_o |-> open_q[stop_rob_o])
+  else begin
+    $error("stop point of an instruction not in flight");
+    failures++;
+  end
+
   // COMPLETION
+  a_cpl_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> open_q[cpl_rob_o])
+  else begin
+    $error("completion of an instruction not in flight");
+    failures++;
+  end
+
   a_cpl_dispatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_valid_o |-> count_q != 0 && cpl_rob_o == rob_fifo[head_q])
+      cpl_valid_o && !poisoned_q |-> count_q != 0 && cpl_rob_o == rob_fifo[head_q])
   else begin
     $error("completion of no outstanding instruction, or out of order");
     failures++;
@@ -162,7 +260,7 @@ module rgv_mul_chk (
 
   a_sat_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sat_valid_o |-> count_q != 0 && sat_rob_o == rob_fifo[head_q])
+      sat_valid_o && !poisoned_q |-> count_q != 0 && sat_rob_o == rob_fifo[head_q])
   else begin
     $error("saturation report for an instruction that is not the oldest outstanding");
     failures++;
@@ -177,7 +275,7 @@ module rgv_mul_chk (
 
   a_idle_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q == 0 && !ds_valid_i |-> !gr_req_o && !ex_busy_o)
+      count_q == 0 && !ds_valid_i && !poisoned_q |-> !gr_req_o && !ex_busy_o)
   else begin
     $error("request or busy with nothing outstanding");
     failures++;
@@ -210,5 +308,11 @@ bind rgv_mul rgv_mul_chk u_mul_chk (
     .sat_rob_o   (sat_rob_o),
     .cpl_valid_o (cpl_valid_o),
     .cpl_rob_o   (cpl_rob_o),
-    .wb_wr_q     (wb_wr_q)
+    .wb_wr_q     (wb_wr_q),
+    .rp_kill_i   (rp_kill_i),
+    .rp_squash_i (rp_squash_i),
+    .rp_wbkill_i (rp_wbkill_i),
+    .flush_i     (flush_i),
+    .stop_valid_o(stop_valid_o),
+    .stop_rob_o  (stop_rob_o)
 );

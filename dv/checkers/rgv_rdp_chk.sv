@@ -18,7 +18,12 @@ module rgv_rdp_chk (
     input logic         sat_valid_o,
     input logic         cpl_valid_o,
     input logic [  2:0] cpl_rob_o,
-    input logic         wb_valid_q
+    input logic         wb_valid_q,
+    input logic         rp_kill_i,
+    input logic         rp_squash_i,
+    input logic         flush_i,
+    input logic         stop_valid_o,
+    input logic [  2:0] stop_rob_o
 );
 
   localparam int LAT = 3;
@@ -43,6 +48,7 @@ module rgv_rdp_chk (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) open_q <= '0;
+    else if (flush_i) open_q <= '0;
     else open_q <= (open_q & ~open_clr) | open_set;
   end
 
@@ -60,6 +66,10 @@ module rgv_rdp_chk (
     end
   end
 
+  // a rewind replaces the request without a grant
+  wire rewinding = rp_kill_i || rp_squash_i || flush_i;
+  wire write_grant = gr_req_o && gr_gnt_i && gr_wr_en_o;
+
   wire [42:0] req_fields = {
     gr_rd_en_o, gr_rd_addr_o, gr_rd_chk_o, gr_wr_en_o, gr_wr_addr_o, gr_rob_o, gr_prod_o
   };
@@ -71,7 +81,7 @@ module rgv_rdp_chk (
   // HANDSHAKE
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gr_req_o && !gr_gnt_i |=> gr_req_o && $stable(
+      gr_req_o && !gr_gnt_i && !rewinding |=> gr_req_o && $stable(
       req_fields
   ))
   else begin
@@ -101,7 +111,7 @@ module rgv_rdp_chk (
   end
 
   a_busy_after_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i |=> ex_busy_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i && !flush_i |=> ex_busy_o)
   else begin
     $error("not busy in the cycle after dispatch");
     failures++;
@@ -135,9 +145,10 @@ module rgv_rdp_chk (
   end
 
   // WRITE-BACK TIMING
+  // A write grant reaches write-back unless RD is squashed or EX killed on the way.
   a_wb_after_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gr_req_o && gr_gnt_i && gr_wr_en_o |-> ##LAT wb_valid_q)
+      write_grant ##1 !rewinding ##1 !rp_kill_i && !flush_i |=> wb_valid_q)
   else begin
     $error("no write-back three cycles after a write grant");
     failures++;
@@ -145,7 +156,11 @@ module rgv_rdp_chk (
 
   a_wb_only_after_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_q |-> $past(
-      gr_req_o && gr_gnt_i && gr_wr_en_o, LAT
+      write_grant, LAT
+  ) && !$past(
+      rewinding, LAT - 1
+  ) && !$past(
+      rp_kill_i || flush_i, 1
   ))
   else begin
     $error("write-back without a write grant three cycles earlier");
@@ -163,6 +178,53 @@ module rgv_rdp_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !sat_valid_o)
   else begin
     $error("saturation report from a unit without saturating operations");
+    failures++;
+  end
+
+  // REPLAY AND FLUSH
+  a_no_grant_in_squash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_squash_i |-> !gr_gnt_i)
+  else begin
+    $error("grant in a squash cycle");
+    failures++;
+  end
+
+  a_killed_no_write_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_kill_i |=> wb_bmask_o == '0 && !wb_valid_q)
+  else begin
+    $error("write-back of a killed micro-op");
+    failures++;
+  end
+
+  // The unit holds its instruction until the last micro-op has left EX.
+  a_busy_while_in_rd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && !flush_i |=> ex_busy_o)
+  else begin
+    $error("idle with a micro-op in RD");
+    failures++;
+  end
+
+  a_busy_while_in_ex :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gr_gnt_i && !flush_i ##1 !flush_i |=> ex_busy_o)
+  else begin
+    $error("idle with a micro-op in EX");
+    failures++;
+  end
+
+  a_flush_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i |=> !ex_busy_o && !gr_req_o && !cpl_valid_o && wb_bmask_o == '0 && !stop_valid_o)
+  else begin
+    $error("flush left the unit busy, requesting, writing or completing");
+    failures++;
+  end
+
+  a_stop_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_valid_o |-> open_q[stop_rob_o])
+  else begin
+    $error("stop point of an instruction not in flight");
     failures++;
   end
 
@@ -211,5 +273,10 @@ bind rgv_rdp rgv_rdp_chk u_rdp_chk (
     .sat_valid_o (sat_valid_o),
     .cpl_valid_o (cpl_valid_o),
     .cpl_rob_o   (cpl_rob_o),
-    .wb_valid_q  (wb_valid_q)
+    .wb_valid_q  (wb_valid_q),
+    .rp_kill_i   (rp_kill_i),
+    .rp_squash_i (rp_squash_i),
+    .flush_i     (flush_i),
+    .stop_valid_o(stop_valid_o),
+    .stop_rob_o  (stop_rob_o)
 );

@@ -70,12 +70,30 @@ def expected_writes(ins):
     return sum(1 for _, write in expected_uops(ins) if write is not None)
 
 
+def stop_element(ins, addr):
+    """First element of destination EG addr."""
+    index = addr - ins["vd"] * 4
+    if ins["op"] in model.COMPARES:
+        return index * 128
+    dst_sew = 2 * ins["sew"] if ins["op"] in model.WIDENING else ins["sew"]
+    return index * (128 // dst_sew)
+
+
 class Bench:
-    def __init__(self, dut, stall=0.0, gap=0.0, seed=1):
+    def __init__(self, dut, stall=0.0, gap=0.0, seed=1, kill=0.0, squash=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.stall = stall
         self.gap = gap
+        self.kill = kill  # chance per cycle of a kill with its squash
+        self.squash = squash  # chance per cycle of a squash alone
+        self.kill_plan = {}  # rob -> micro-op positions killed once in EX
+        self.granted = {}  # grant cycle -> micro-op in flight
+        self.hold = False  # no grants and no dispatch
+        self.wbkill_at = set()  # cycles whose write-back the register file suppresses
+        self.force_kill = set()  # cycles with a kill and squash
+        self.kills = 0
+        self.lost = 0
         self.cycle = 0
         self.vrf = model.Vrf()
         self.ref = model.Vrf()
@@ -107,7 +125,7 @@ class Bench:
         for name in ("ds_valid_i", "ds_op_i", "ds_masked_i", "ds_opnd_i", "ds_wide_vs2_i", "ds_vd_i",
                      "ds_vs1_i", "ds_vs2_i", "ds_scalar_i", "ds_sew_i", "ds_lmul_i", "ds_vl_i",
                      "ds_vstart_i", "ds_vxrm_i", "ds_rob_i", "ds_chk_i", "ds_prod_i", "gr_gnt_i",
-                     "ex_opd_i"):
+                     "ex_opd_i", "rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         for _ in range(3):
@@ -140,6 +158,7 @@ class Bench:
         """Write-back, saturation and completion outputs of this cycle."""
         dut = self.dut
         now = self.cycle
+        self.check_stop()
         bmask = int(dut.wb_bmask_o.value)
         reservation = self.reservations.pop(now, None)
         if reservation is None:
@@ -147,15 +166,23 @@ class Bench:
                 self.error(f"cycle {now}: write-back mask without a write grant")
         else:
             addr, rob = reservation
+            record = self.inflight[rob]
+            if addr in record["written"]:
+                self.error(f"cycle {now}: {record['text']} writes EG {addr} a second time")
             data = int(dut.wb_data_o.value)
             old = self.vrf.eg(addr)
+            if int(dut.rp_wbkill_i.value):
+                # the register file suppresses the write, so the EG keeps its old value
+                record["suppressed"] = addr
+                data, bmask = old, MASK128
+            else:
+                record["written"].add(addr)
             self.vrf.put_eg(addr, (old & ~bmask & MASK128) | (data & bmask))
-            record = self.inflight[rob]
             record["writes"] += 1
             record["last_write"] = now
             if record["first_write"] is None:
                 record["first_write"] = now
-            expect = record["after"].eg(addr)
+            expect = record["after"].eg(addr) if record["suppressed"] != addr else old
             if self.vrf.eg(addr) != expect:
                 self.error(f"cycle {now}: {record['text']} EG {addr}: got {self.vrf.eg(addr):032x} "
                            f"expected {expect:032x}")
@@ -193,10 +220,76 @@ class Bench:
                 self.error(f"{text}: saturation reported {record['sat_seen']}, expected {record['sat']}")
             self.done.append(record)
 
+    def check_stop(self):
+        """The stop point names the oldest instruction held, and its first element not written."""
+        dut = self.dut
+        valid = int(dut.stop_valid_o.value)
+        working = [r for r in self.inflight.values() if r["total"]]
+        if not working:
+            if valid:
+                self.error(f"cycle {self.cycle}: stop point with no instruction that has work in flight")
+            return
+        record = min(working, key=lambda r: r["dispatched"])
+        ins = record["ins"]
+        dests = [write for _, write in expected_uops(ins) if write is not None]
+        if record["suppressed"] is not None:
+            first = record["suppressed"]
+        else:
+            first = next((addr for addr in dests if addr not in record["written"]), None)
+        want = ins["vstart"] if first is None else max(ins["vstart"], stop_element(ins, first))
+        got = (valid, int(dut.stop_rob_o.value), int(dut.stop_vstart_o.value))
+        if got != (1, record["rob"], want):
+            self.error(f"cycle {self.cycle}: {record['text']}: stop point {got}, expected (1, {record['rob']}, {want})")
+        record["stop_seen"] = want
+
+    def inject(self):
+        """Kill and squash decision for this cycle. Returns True when one is driven."""
+        dut = self.dut
+        now = self.cycle
+        ex = self.granted.get(now - 2)
+        rd = self.granted.get(now - 1)
+        planned = ex is not None and ex["index"] in self.kill_plan.get(ex["record"]["rob"], set())
+        roll = self.rng.random()
+        if planned:
+            self.kill_plan[ex["record"]["rob"]].discard(ex["index"])
+            kill = True
+        elif now in self.force_kill:
+            kill = True
+        elif roll < self.kill:
+            kill = True
+        elif roll < self.kill + self.squash:
+            kill = False
+        else:
+            return False
+        dut.rp_kill_i.value = int(kill)
+        dut.rp_squash_i.value = 1
+        dut.gr_gnt_i.value = 0
+        self.kills += 1
+        lost = [entry for entry in ((ex if kill else None), rd) if entry is not None]
+        for entry in lost:
+            self.granted.pop(entry["cycle"])
+            self.reservations.pop(entry["cycle"] + 3, None)
+        if lost:
+            record = lost[0]["record"]
+            if any(entry["record"] is not record for entry in lost):
+                self.error(f"cycle {now}: micro-ops of two instructions in RD and EX")
+            record["uops"][:0] = [entry["uop"] for entry in lost]
+            record["lost"] += len(lost)
+            self.lost += len(lost)
+        return True
+
     def grant(self):
         """Grant decision for the request presented in this cycle."""
         dut = self.dut
         now = self.cycle
+        dut.rp_kill_i.value = 0
+        dut.rp_squash_i.value = 0
+        self.granted.pop(now - 3, None)
+        if self.inject():
+            return False
+        if self.hold:
+            dut.gr_gnt_i.value = 0
+            return False
         if not int(dut.gr_req_o.value):
             dut.gr_gnt_i.value = 0
             return False
@@ -218,7 +311,9 @@ class Bench:
             self.error(f"cycle {now}: request from rob {rob} with no micro-op expected")
             return True
         record["grants"].append(now)
+        index = record["total"] - len(record["uops"])
         want_reads, want_write = record["uops"].pop(0)
+        self.granted[now] = {"record": record, "uop": (want_reads, want_write), "index": index, "cycle": now}
         got_write = wr_addr if wr_en else None
         if reads != want_reads or got_write != want_write:
             self.error(f"cycle {now}: {record['text']} micro-op reads {reads} write {got_write}, "
@@ -239,6 +334,37 @@ class Bench:
             slots = [self.rng.getrandbits(128) for _ in range(3)]
         self.dut.ex_opd_i.value = slots[0] | (slots[1] << 128) | (slots[2] << 256)
 
+    hook = None  # called every cycle after the grant; True ends the run at once
+
+    async def next_cycle(self):
+        """Falling edge of the next cycle, with that cycle's write suppression settled."""
+        await FallingEdge(self.dut.clk_i)
+        self.cycle += 1
+        self.dut.rp_wbkill_i.value = int(self.cycle in self.wbkill_at)
+        await Timer(1, unit="ps")
+
+    async def flush(self):
+        """One-cycle flush at the next falling edge: every instruction in flight is dropped."""
+        dut = self.dut
+        await self.next_cycle()
+        self.observe()
+        self.drive_operands()
+        dut.ds_valid_i.value = 0
+        dut.gr_gnt_i.value = 0
+        dut.rp_kill_i.value = 0
+        dut.rp_squash_i.value = 0
+        dut.flush_i.value = 1
+        self.inflight.clear()
+        self.granted.clear()
+        self.reservations = {c: r for c, r in self.reservations.items() if c <= self.cycle}
+        await self.next_cycle()
+        dut.flush_i.value = 0
+        self.observe()
+        if int(dut.ex_busy_o.value) or int(dut.gr_req_o.value) or int(dut.stop_valid_o.value):
+            self.error("unit not idle after a flush")
+        # what was written stays, and later instructions start from it
+        self.ref = self.vrf.copy()
+
     async def run(self, program):
         """Dispatches every instruction of program and waits until all have completed.
 
@@ -250,14 +376,13 @@ class Bench:
         next_rob = 0
         idle = 0
         while queue or self.inflight:
-            await FallingEdge(dut.clk_i)
-            self.cycle += 1
+            await self.next_cycle()
             before = (len(queue), len(self.done))
             self.observe()
             self.drive_operands()
             dut.ds_valid_i.value = 0
             if queue and not int(dut.ex_busy_o.value) and next_rob not in self.inflight \
-                    and self.rng.random() >= self.gap:
+                    and not self.hold and self.rng.random() >= self.gap:
                 ins = queue.pop(0)
                 after = self.ref.copy()
                 sat = model.execute(after, ins)
@@ -266,12 +391,16 @@ class Bench:
                     "ins": ins, "text": describe(ins), "uops": expected_uops(ins), "after": after,
                     "sat": sat, "sat_seen": False, "writes": 0,
                     "expected_writes": expected_writes(ins), "last_write": None,
-                    "dispatched": self.cycle, "grants": [], "first_write": None,
+                    "dispatched": self.cycle, "grants": [], "first_write": None, "rob": next_rob,
+                    "written": set(), "suppressed": None, "lost": 0, "total": len(expected_uops(ins)),
+                    "stop_seen": None,
                 }
                 self.drive_dispatch(ins, next_rob)
                 next_rob = (next_rob + 1) % 8
             await Timer(1, unit="ns")
             granted = self.grant()
+            if self.hook is not None and self.hook(self):
+                return
             if granted or (len(queue), len(self.done)) != before:
                 idle = 0
             else:
@@ -465,14 +594,18 @@ async def test_back_to_back(dut):
             ins["vl"] = 0
         program.append(ins)
     await bench.run(program)
-    assert bench.deferred > 0, "no empty instruction met a write-back completion"
+    # The unit takes an instruction only after the last micro-op of the previous one has
+    # left EX, so an empty instruction never meets a write-back completion any more. The
+    # deferral rule is still checked in observe for every completion.
+    dut._log.info(f"{bench.deferred} deferred empty completions")
 
 
 @cocotb.test()
 async def test_dispatch_to_write_back(dut):
     """With every request granted, the first micro-op is granted in the dispatch cycle, a
     first micro-op that writes does so three cycles after dispatch, and the next
-    instruction in the unit is granted in the cycle after its predecessor's last grant."""
+    instruction in the unit is granted three cycles after its predecessor's last grant, once
+    that micro-op has left EX."""
     rng = random.Random(15)
     bench = Bench(dut, seed=15)
     bench.random_vrf()
@@ -500,5 +633,132 @@ async def test_dispatch_to_write_back(dut):
         assert latency == 3 + first_writer, f"{text}: dispatch to first write-back {latency} cycles"
     assert any(r["first_write"] - r["dispatched"] == 3 for r in records)
     for older, newer in zip(records, records[1:]):
-        assert newer["grants"][0] == older["grants"][-1] + 1, \
+        assert newer["grants"][0] == older["grants"][-1] + 3, \
             f"{newer['text']}: first grant in cycle {newer['grants'][0]}, previous last grant in {older['grants'][-1]}"
+
+
+@cocotb.test()
+async def test_replay_random(dut):
+    """Random kills and squashes on a random stream: every destination EG is written exactly once,
+    results match the model, and the stop point follows the writes."""
+    rng = random.Random(16)
+    bench = Bench(dut, stall=0.2, gap=0.2, seed=16, kill=0.06, squash=0.06)
+    bench.random_vrf()
+    await bench.reset()
+    program = [make_ins(rng, rng.choice(model.OPS)) for _ in range(400)]
+    await bench.run(program)
+    dut._log.info(f"{bench.kills} kills and squashes, {bench.lost} micro-ops replayed")
+    assert bench.lost > 100, f"only {bench.lost} micro-ops replayed"
+
+
+@cocotb.test()
+async def test_replay_cost(dut):
+    """Compares and narrowing at LMUL 8 with one kill in EX at the first, a middle, a
+    mask-completing and the last source micro-op: the killed micro-op and the one behind it
+    in RD are granted again, and the last grant comes exactly three cycles later than
+    without the kill, wherever the kill was."""
+    rng = random.Random(17)
+    bench = Bench(dut, seed=17)
+    bench.random_vrf()
+    await bench.reset()
+    cases = []
+    for op, sew in (("MSLT", 8), ("MSEQ", 32), ("NCLIP", 8), ("ADD", 16)):
+        lmul = 4 if op in model.NARROWING else 8
+        for masked in (False, True):
+            ins = make_ins(rng, op, sew=sew, lmul=lmul, vl=lmul * 512 // sew, vstart=0, masked=masked)
+            total = len(expected_uops(ins))
+            for position in (None, 0, total // 2, 7, total - 1):
+                cases.append((dict(ins), position, total))
+    spans = {}
+    for ins, position, total in cases:
+        # run() numbers its instructions from ROB index 0
+        bench.kill_plan = {0: set() if position is None else {position}}
+        start = len(bench.done)
+        await bench.run([ins])
+        # run() numbers instructions from rob 0, so keep the plan in step
+        record = bench.done[start]
+        span = record["grants"][-1] - record["grants"][0]
+        key = (record["text"], ins["masked"])
+        lost = record["lost"]
+        if position is None:
+            spans[key] = span
+            assert lost == 0 and len(record["grants"]) == total
+            continue
+        want_lost = 1 if position == total - 1 else 2
+        assert lost == want_lost, f"{record['text']}: kill at micro-op {position} lost {lost}"
+        assert len(record["grants"]) == total + want_lost, \
+            f"{record['text']}: {len(record['grants'])} grants for {total} micro-ops"
+        assert span == spans[key] + 3, \
+            f"{record['text']}: kill at micro-op {position} of {total}: span {span}, without kill {spans[key]}"
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush in mid-instruction, after some writes: no later write-back, request or completion,
+    and the next instructions run normally from what was written."""
+    rng = random.Random(18)
+    bench = Bench(dut, stall=0.2, seed=18, kill=0.03, squash=0.03)
+    bench.random_vrf()
+    await bench.reset()
+    for trial in range(30):
+        ins = make_ins(rng, rng.choice(["ADD", "MSLTU", "NCLIPU", "WADD", "MERGE"]), vstart=0)
+        ins["vl"] = ins["lmul"] * 512 // ins["sew"]
+        after = rng.randrange(1, 8)
+
+        def hook(bench, after=after):
+            records = list(bench.inflight.values())
+            return bool(records) and len(records[0]["grants"]) >= after
+
+        bench.hook = hook
+        await bench.run([ins, make_ins(rng, "ADD")])
+        bench.hook = None
+        await bench.flush()
+        await bench.run([make_ins(rng, rng.choice(model.OPS)) for _ in range(3)])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def test_suppressed_write(dut):
+    """A suppressed write-back (rp_wbkill) holds the stop point at that EG after the kill that
+    follows and the drain, the instruction does not complete, and a flush frees the unit."""
+    rng = random.Random(19)
+    bench = Bench(dut, seed=19)
+    bench.random_vrf()
+    await bench.reset()
+    for trial in range(24):
+        op = ["ADD", "WADDU", "NSRL", "MSNE"][trial % 4]
+        ins = make_ins(rng, op, vstart=rng.choice([0, 3]), masked=bool(trial % 3 == 0))
+        ins["vl"] = ins["lmul"] * 512 // ins["sew"]
+        writes = [w for _, w in expected_uops(ins) if w is not None]
+        if len(writes) < 2:
+            continue
+        target = rng.randrange(len(writes))
+        state = {"phase": 0, "count": 0}
+
+        def hook(bench, target=target, state=state):
+            records = list(bench.inflight.values())
+            if state["phase"] == 0:
+                reservation = bench.reservations.get(bench.cycle + 1)
+                if records and reservation is not None and reservation[1] == records[0]["rob"]:
+                    if state["count"] == target:
+                        # suppress the next write-back, then kill as the trap does and drain
+                        bench.wbkill_at.add(bench.cycle + 1)
+                        bench.force_kill.add(bench.cycle + 2)
+                        state["phase"] = 1
+                    state["count"] += 1
+                return False
+            if state["phase"] == 1:
+                bench.hold = True
+            state["phase"] += 1
+            return state["phase"] > 10
+
+        bench.hook = hook
+        await bench.run([ins])
+        bench.hook = None
+        record = next(iter(bench.inflight.values()))
+        assert record["suppressed"] is not None, f"{record['text']}: no write-back was suppressed"
+        assert int(dut.stop_valid_o.value) == 1
+        assert int(dut.stop_vstart_o.value) == max(ins["vstart"], stop_element(ins, record["suppressed"]))
+        bench.hold = False
+        await bench.flush()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"

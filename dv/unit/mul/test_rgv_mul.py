@@ -220,8 +220,14 @@ class MulBench:
     """Drives the dispatch bus, grants micro-ops with random stalls, serves operands from a register array
     and merges write-backs, checking every grant and completion against the reference model."""
 
-    def __init__(self, dut, rng, grant_rate=0.7, dispatch_rate=0.8, cycle_limit=200000):
+    def __init__(self, dut, rng, grant_rate=0.7, dispatch_rate=0.8, cycle_limit=200000, kill=0.0, squash=0.0):
         self.dut = dut
+        self.kill = kill  # chance per cycle of a kill with its squash
+        self.squash = squash  # chance per cycle of a squash alone
+        self.kill_plan = set()  # (ROB index, micro-op position) killed once in EX1
+        self.kills = 0
+        self.lost = 0
+        self.hook = None  # called every cycle after the grant; True ends the run at once
         self.rng = rng
         self.grant_rate = grant_rate
         self.dispatch_rate = dispatch_rate
@@ -253,6 +259,8 @@ class MulBench:
         self.drive_idle_dispatch()
         dut.gr_gnt_i.value = 0
         dut.ex_opd_i.value = 0
+        for name in ("rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i"):
+            getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
@@ -317,6 +325,7 @@ class MulBench:
             self.cycle += 1
             n = self.cycle
             assert n < self.cycle_limit, "cycle watchdog: the unit stopped making progress"
+            self.check_stop(n)
             self.read_stage(n)
             self.write_back(n)
             self.completion(n)
@@ -328,6 +337,8 @@ class MulBench:
                 self.drive_idle_dispatch()
             await Timer(1, unit="ns")
             self.grant(n)
+            if self.hook is not None and self.hook(self):
+                return
             if not pending and not self.outstanding:
                 idle_after += 1
                 if idle_after > LAT + 3:
@@ -346,7 +357,7 @@ class MulBench:
         entry = {
             "ins": ins, "regs": after.copy(), "sat": saturated, "uops": expected_uops(ins),
             "dispatch": n, "sat_seen": False, "older": len(self.outstanding), "granted": 0,
-            "grant_cycles": [], "first_wb": None,
+            "grant_cycles": [], "first_wb": None, "written": set(), "lost": 0,
         }
         self.outstanding.append(entry)
         self.current = entry
@@ -367,11 +378,15 @@ class MulBench:
     def write_back(self, n):
         record = self.grants.pop(n - LAT, None)
         sat_valid = self.val("sat_valid_o")
+        bmask = self.val("wb_bmask_o")
         if record is None or not record["wr_en"]:
             assert not sat_valid, f"cycle {n}: saturation report without a write-back"
+            assert bmask == 0, f"cycle {n}: write-back mask without a live write grant"
             return
         data = self.val("wb_data_o")
-        bmask = self.val("wb_bmask_o")
+        written = record["entry"]["written"]
+        assert record["wr_addr"] not in written, f"cycle {n}: EG {record['wr_addr']} written twice by {self.name(record['entry']['ins'])}"
+        written.add(record["wr_addr"])
         if record["entry"]["first_wb"] is None:
             record["entry"]["first_wb"] = n
         old = self.array.eg(record["wr_addr"])
@@ -402,6 +417,85 @@ class MulBench:
         assert entry["sat_seen"] == entry["sat"], f"{self.name(ins)}: vxsat report {entry['sat_seen']}, expected {entry['sat']}"
         self.completed.append(entry)
 
+    def check_stop(self, n):
+        """The stop point names the oldest instruction held, and its first element not written."""
+        valid = self.val("stop_valid_o")
+        working = [e for e in self.outstanding if e["uops"]]
+        if not working:
+            assert not valid, f"cycle {n}: stop point with no instruction that has work outstanding"
+            return
+        entry = working[0]
+        ins = entry["ins"]
+        deew = 2 * ins["sew"] if ins["op"] in WIDENING else ins["sew"]
+        dests = [u["wr_addr"] for u in entry["uops"] if u["wr_en"]]
+        first = next((a for a in dests if a not in entry["written"]), None)
+        want = ins["vstart"] if first is None else max(ins["vstart"], (first - 4 * ins["vd"]) * (128 // deew))
+        got = (valid, self.val("stop_rob_o"), self.val("stop_vstart_o"))
+        assert got == (1, ins["rob"], want), f"cycle {n}: {self.name(ins)}: stop point {got}, expected (1, {ins['rob']}, {want})"
+
+    def inject(self, n):
+        """Kill and squash decision for this cycle. Returns True when one is driven."""
+        dut = self.dut
+        ex = self.grants.get(n - 2)
+        rd = self.grants.get(n - 1)
+        planned = ex is not None and (ex["entry"]["ins"]["rob"], ex["index"]) in self.kill_plan
+        roll = self.rng.random()
+        if planned:
+            self.kill_plan.discard((ex["entry"]["ins"]["rob"], ex["index"]))
+            kill = True
+        elif roll < self.kill:
+            kill = True
+        elif roll < self.kill + self.squash:
+            kill = False
+        else:
+            return False
+        dut.rp_kill_i.value = int(kill)
+        dut.rp_squash_i.value = 1
+        dut.gr_gnt_i.value = 0
+        self.kills += 1
+        self.prev_req = None
+        for cycle, record in ((n - 2, ex if kill else None), (n - 1, rd)):
+            if record is None:
+                continue
+            del self.grants[cycle]
+            self.reads.pop(cycle, None)
+            if record["wr_en"]:
+                self.reservations.remove((cycle + LAT, record["wr_addr"]))
+            record["entry"]["granted"] -= 1
+            record["entry"]["lost"] += 1
+            self.lost += 1
+        return True
+
+    async def flush(self):
+        """One-cycle flush: every instruction in flight is dropped and the model restarts from
+        what was written."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        n = self.cycle
+        self.check_stop(n)
+        self.read_stage(n)
+        self.write_back(n)
+        self.completion(n)
+        self.drive_operands(n)
+        self.drive_idle_dispatch()
+        dut.gr_gnt_i.value = 0
+        dut.rp_kill_i.value = 0
+        dut.rp_squash_i.value = 0
+        dut.flush_i.value = 1
+        self.outstanding = []
+        self.current = None
+        self.prev_req = None
+        self.grants = {}
+        self.reservations = []
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        dut.flush_i.value = 0
+        assert self.val("ex_busy_o") == 0 and self.val("gr_req_o") == 0 and self.val("stop_valid_o") == 0, \
+            "unit not idle after a flush"
+        assert self.val("cpl_valid_o") == 0 and self.val("wb_bmask_o") == 0, "write-back or completion after a flush"
+        self.model = self.array.copy()
+
     def drive_operands(self, n):
         values = self.reads.pop(n - 2, None)
         word = 0
@@ -412,6 +506,10 @@ class MulBench:
 
     def grant(self, n):
         dut = self.dut
+        dut.rp_kill_i.value = 0
+        dut.rp_squash_i.value = 0
+        if self.inject(n):
+            return
         if not self.val("gr_req_o"):
             assert self.prev_req is None, f"cycle {n}: request dropped before its grant"
             dut.gr_gnt_i.value = 0
@@ -450,6 +548,7 @@ class MulBench:
             dut.gr_gnt_i.value = 1
             record = dict(fields)
             record["entry"] = entry
+            record["index"] = entry["granted"]
             self.grants[n] = record
             entry["granted"] += 1
             entry["grant_cycles"].append(n)
@@ -591,8 +690,9 @@ async def test_throughput(dut):
     assert first == list(range(first[0], first[0] + 32)), f"grants of the first instruction on cycles {first}"
     second = cycles[32:]
     assert len(second) == 33 and second == list(range(second[0], second[0] + 33)), f"grants of the second instruction on cycles {second}"
-    # the second instruction is dispatched as soon as the unit is free and granted at once
-    assert second[0] == first[-1] + 1, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
+    # the second instruction is dispatched as soon as the last micro-op of the first has left
+    # EX1, and granted at once
+    assert second[0] == first[-1] + 3, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
 
 
 @cocotb.test()
@@ -618,3 +718,62 @@ async def test_dispatch_to_write_back(dut):
         dut._log.info(f"{label}: dispatch to first write-back {latency} cycles")
         want = LAT + (1 if entry["ins"]["masked"] else 0)
         assert latency == want, f"{label}: dispatch to first write-back {latency} cycles, expected {want}"
+
+
+@cocotb.test()
+async def test_replay_random(dut):
+    """Random kills and squashes on a random stream: every destination EG is written exactly once,
+    results match the model, and the stop point follows the writes."""
+    bench, rng = await start(dut, 9, grant_rate=0.7, dispatch_rate=0.8, kill=0.06, squash=0.06)
+    program = []
+    for _ in range(250):
+        op, sew, lmul = random_op_config(rng)
+        program.append(make_instr(rng, op, sew, lmul))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+    dut._log.info(f"{bench.kills} kills and squashes, {bench.lost} micro-ops replayed")
+    assert bench.lost > 100, f"only {bench.lost} micro-ops replayed"
+
+
+@cocotb.test()
+async def test_macc_chain_replay(dut):
+    """vmacc and vnmsac chains into v8 with kills in the middle of each instruction: no product
+    is added twice and the chain matches the model."""
+    bench, rng = await start(dut, 10, dispatch_rate=1.0, grant_rate=0.9, kill=0.04, squash=0.04)
+    program = []
+    for sew in (8, 16, 32):
+        for lmul in (1, 2, 8):
+            for step in range(6):
+                op = MACC if step % 3 else NMSAC
+                program.append(make_instr(rng, op, sew, lmul, vd=8, vl=vlmax(sew, lmul), vstart=0, masked=step == 4))
+    for index, ins in enumerate(program):
+        count = len(expected_uops(dict(ins)))
+        bench.kill_plan.add((index % 8, count // 2))
+    await bench.run(program)
+    assert len(bench.completed) == len(program)
+    killed = sum(1 for e in bench.completed if e["lost"])
+    dut._log.info(f"{killed} of {len(program)} instructions lost micro-ops, {bench.lost} in all")
+    assert killed >= len(program) // 2
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush in mid-instruction: no later write-back, request or completion, and the next
+    instructions run normally from what was written."""
+    bench, rng = await start(dut, 11, kill=0.03, squash=0.03)
+    for trial in range(30):
+        op, sew, lmul = random_op_config(rng)
+        after = rng.randrange(1, 8)
+
+        def hook(bench, after=after):
+            return bool(bench.outstanding) and bench.outstanding[0]["granted"] >= after
+
+        bench.hook = hook
+        await bench.run([make_instr(rng, op, sew, lmul, vstart=0), make_instr(rng, MUL, 8, 1)])
+        bench.hook = None
+        await bench.flush()
+        more = []
+        for _ in range(3):
+            op, sew, lmul = random_op_config(rng)
+            more.append(make_instr(rng, op, sew, lmul))
+        await bench.run(more)

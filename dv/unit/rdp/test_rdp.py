@@ -199,6 +199,9 @@ class Insn:
         self.cpl_cycle = None
         self.cpl_data = None
         self.expect_data = 0
+        self.written = []
+        self.lost = 0
+        self.first_grant = None
 
     def __repr__(self):
         return (f"{NAMES[self.op]} sew={sew_bits(self.sew)} lmul={1 << self.lmul} vl={self.vl} "
@@ -231,6 +234,12 @@ class Bench:
         self.errors = []
         self.vrf = [0] * NEG
         self.grants = {}
+        self.kill = 0.0  # chance per cycle of a kill with its squash
+        self.squash = 0.0  # chance per cycle of a squash alone
+        self.kill_plan = set()  # (instruction, grant position) killed once in EX
+        self.flush_when = None  # called each cycle; True drives a flush
+        self.kills = 0
+        self.lost = 0
         self.busy_log = {}
         self.cpl_log = {}
         self.by_rob = {}
@@ -246,6 +255,8 @@ class Bench:
         dut.rst_ni.value = 0
         dut.ds_valid_i.value = 0
         dut.gr_gnt_i.value = 0
+        for name in ("rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i"):
+            getattr(dut, name).value = 0
         self.idle_bus()
         dut.ex_opd_i.value = 0
         for _ in range(3):
@@ -352,10 +363,17 @@ class Bench:
         c = self.cycle
 
         # write-back of the micro-op granted three cycles ago
+        self.check_stop()
         grant = self.grants.get(c - 3)
-        if grant is not None and grant.wr_en:
+        if grant is None or not grant.wr_en:
+            if int(dut.wb_bmask_o.value):
+                self.error(f"cycle {c}: write-back mask without a live write grant")
+        else:
             data = int(dut.wb_data_o.value)
             bmask = int(dut.wb_bmask_o.value)
+            if grant.wr_addr in grant.ins.written:
+                self.error(f"cycle {c}: EG {grant.wr_addr} written twice: {grant.ins}")
+            grant.ins.written.append(grant.wr_addr)
             old = self.vrf[grant.wr_addr]
             self.vrf[grant.wr_addr] = (old & ~bmask & EG_MASK) | (data & bmask)
 
@@ -381,11 +399,27 @@ class Bench:
                 ins.cpl_cycle = c
                 ins.cpl_data = int(dut.cpl_data_o.value)
 
-        # grant
+        # flush, kill and squash, then grant
         busy = int(dut.ex_busy_o.value)
         self.busy_log[c] = busy
         gnt = 0
-        if int(dut.gr_req_o.value):
+        dut.rp_kill_i.value = 0
+        dut.rp_squash_i.value = 0
+        dut.flush_i.value = 0
+        if self.flush_when is not None and self.flush_when(self):
+            dut.flush_i.value = 1
+            dut.gr_gnt_i.value = 0
+            dut.ds_valid_i.value = 0
+            self.idle_bus()
+            for ins in self.by_rob.values():
+                if ins.cpl_cycle is None:
+                    ins.cpl_cycle = "flushed"
+            for cycle in [g for g in self.grants if g > c - 3]:
+                del self.grants[cycle]
+            return
+        if self.inject():
+            dut.gr_gnt_i.value = 0
+        elif int(dut.gr_req_o.value):
             rd_en, rd_addr, rd_chk, wr_en, wr_addr, rob, prod = self.read_request()
             ins = self.by_rob.get(rob)
             if ins is None or ins.cpl_cycle is not None:
@@ -401,6 +435,9 @@ class Bench:
                         self.error(f"cycle {c}: reads EG {rd_addr[s]}, written by the micro-op "
                                    f"granted one cycle earlier")
                 grant = Grant(c, ins, rd_en, rd_addr, rd_chk, wr_en, wr_addr)
+                grant.index = len(ins.grants)
+                if ins.first_grant is None:
+                    ins.first_grant = c
                 self.grants[c] = grant
                 ins.grants.append(grant)
         dut.gr_gnt_i.value = gnt
@@ -417,6 +454,57 @@ class Bench:
         else:
             dut.ds_valid_i.value = 0
             self.idle_bus()
+
+    def check_stop(self):
+        """The stop point names the oldest instruction with work in flight, and its first element
+        not written (0 for a reduction)."""
+        dut = self.dut
+        c = self.cycle
+        held = [i for i in self.by_rob.values()
+                if i.cpl_cycle is None and i.dispatch_cycle is not None and i.dispatch_cycle < c and has_work(i)]
+        valid = int(dut.stop_valid_o.value)
+        if not held:
+            if valid:
+                self.error(f"cycle {c}: stop point with no instruction that has work in flight")
+            return
+        ins = min(held, key=lambda i: i.dispatch_cycle)
+        if ins.op in RED_OPS:
+            want = 0
+        else:
+            first = next((a for a in expected_writes(ins) if a not in ins.written), None)
+            want = ins.vstart if first is None else max(ins.vstart, (first - ins.vd * EGS_PER_REG) * per_eg(ins.sew))
+        got = (valid, int(dut.stop_rob_o.value), int(dut.stop_vstart_o.value))
+        if got != (1, ins.rob, want):
+            self.error(f"cycle {c}: stop point {got}, expected (1, {ins.rob}, {want}): {ins}")
+
+    def inject(self):
+        """Kill and squash decision for this cycle. Returns True when one is driven."""
+        dut = self.dut
+        c = self.cycle
+        ex = self.grants.get(c - 2)
+        rd = self.grants.get(c - 1)
+        planned = ex is not None and (id(ex.ins), ex.index) in self.kill_plan
+        roll = self.rng.random()
+        if planned:
+            self.kill_plan.discard((id(ex.ins), ex.index))
+            kill = True
+        elif roll < self.kill:
+            kill = True
+        elif roll < self.kill + self.squash:
+            kill = False
+        else:
+            return False
+        dut.rp_kill_i.value = int(kill)
+        dut.rp_squash_i.value = 1
+        self.kills += 1
+        for grant in ((ex if kill else None), rd):
+            if grant is None:
+                continue
+            del self.grants[grant.cycle]
+            grant.ins.grants.remove(grant)
+            grant.ins.lost += 1
+            self.lost += 1
+        return True
 
     # PER-INSTRUCTION CHECKS
 
@@ -522,10 +610,10 @@ class Bench:
                 self.error(f"completion in cycle {c}, last read granted in {last}: {name}")
             if any(g.cycle > c for g in ins.grants):
                 self.error(f"grant after completion: {name}")
-            if not all(self.busy_log.get(t, 0) for t in range(d + 1, last + 1)):
-                self.error(f"ex_busy low between dispatch and the last grant: {name}")
-            if self.busy_log.get(last + 1, 1):
-                self.error(f"ex_busy still high in the cycle after the last grant: {name}")
+            if not all(self.busy_log.get(t, 0) for t in range(d + 1, last + 3)):
+                self.error(f"ex_busy low before the last micro-op has left EX: {name}")
+            if self.busy_log.get(last + 3, 1):
+                self.error(f"ex_busy still high after the last micro-op has left EX: {name}")
         else:
             if expected_writes(ins) or ins.op == MVXS:
                 self.error(f"no micro-op: {name}")
@@ -540,6 +628,13 @@ class Bench:
         if failures:
             self.error(f"{failures} checker assertion failures")
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+def has_work(ins):
+    """The instruction has micro-ops."""
+    if ins.op in RED_OPS:
+        return ins.vl > 0
+    return ins.op == MVXS or bool(expected_writes(ins))
 
 
 # PROGRAM GENERATION
@@ -738,4 +833,109 @@ async def test_full_rate(dut):
         cycles = [g.cycle for g in ins.grants if not (ins.op in RED_OPS and g.wr_en)]
         if cycles != list(range(cycles[0], cycles[0] + len(cycles))):
             bench.error(f"grants not in consecutive cycles ({cycles}): {ins}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_replay_random(dut):
+    """Random kills and squashes on random instructions: every destination EG is written exactly
+    once, results and scalar results match the model, and the stop point follows the writes."""
+    bench = Bench(dut, 61)
+    await bench.reset()
+    bench.kill = 0.06
+    bench.squash = 0.06
+    rng = bench.rng
+    for gnt_prob in (1.0, 0.6):
+        program = [random_insn(rng) for _ in range(150)]
+        await run_batches(bench, program, batch=8, gnt_prob=gnt_prob, gap_prob=0.1)
+    dut._log.info(f"{bench.kills} kills and squashes, {bench.lost} micro-ops replayed")
+    if bench.lost < 100:
+        bench.error(f"only {bench.lost} micro-ops replayed")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reduction_replay_cost(dut):
+    """Reductions and slides at LMUL 8 with one kill in EX at the first, a middle and the last
+    source group: the killed micro-op and the one behind it are granted again, nothing is added
+    twice, and the last grant comes a fixed three cycles later wherever the kill was."""
+    bench = Bench(dut, 62)
+    await bench.reset()
+    rng = bench.rng
+    for op, sew, masked in ((REDSUM, 0, False), (REDMAXU, 2, True), (REDMIN, 1, False),
+                            (SLIDEDOWN, 0, False), (SLIDEUP, 2, True)):
+        if op in RED_OPS:
+            base = reduction(rng, op, sew, 3, vlmax(sew, 3), masked)
+        else:
+            base = slide(rng, op, sew, 3, vlmax(sew, 3), 5, masked, 0)
+        spans = None
+        count = None
+        for position in (None, 0, 9, "last"):
+            ins = Insn(base.op, base.sew, base.lmul, base.vl, vd=base.vd, vs1=base.vs1, vs2=base.vs2,
+                       scalar=base.scalar, masked=base.masked, vstart=base.vstart)
+            sources = [None] if count is None else list(range(count))
+            if position is not None:
+                index = count - 1 if position == "last" else position
+                bench.kill_plan = {(id(ins), index)}
+            await bench.run([ins], gnt_prob=1.0, gap_prob=0.0)
+            if ins.op in RED_OPS:
+                # the last source group, not the result write
+                groups = [g for g in ins.grants if not g.wr_en]
+            else:
+                groups = ins.grants
+            span = groups[-1].cycle - ins.first_grant
+            if position is None:
+                spans, count = span, len(groups)
+                continue
+            want = 1 if position == "last" else 2
+            if ins.lost != want:
+                bench.error(f"kill at group {position} lost {ins.lost} micro-ops: {ins}")
+            if span != spans + 3:
+                bench.error(f"kill at group {position}: span {span}, without kill {spans}: {ins}")
+            del sources
+    bench.finish()
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush in mid-instruction: no later write-back, request or completion, what was written
+    matches the model, and the next instructions run normally."""
+    bench = Bench(dut, 63)
+    await bench.reset()
+    rng = bench.rng
+    for trial in range(20):
+        op = rng.choice((SLIDEUP, SLIDEDOWN, REDSUM))
+        if op in RED_OPS:
+            ins = reduction(rng, op, rng.randrange(3), 3, 0, False)
+            ins.vl = vlmax(ins.sew, 3)
+        else:
+            ins = slide(rng, op, rng.randrange(3), 3, 0, rng.randrange(20), rng.random() < 0.5, 0)
+            ins.vl = vlmax(ins.sew, 3)
+        ins.rob = trial % 8
+        ins.chk = rng.getrandbits(4)
+        init = list(bench.vrf) if trial else [rng.getrandbits(EG_BITS) for _ in range(NEG)]
+        bench.vrf = list(init)
+        model = VecState(init)
+        reference(ins, model)
+        after = rng.randrange(1, 12)
+        bench.flush_when = lambda b, ins=ins, after=after: ins.cpl_cycle is None and len(ins.grants) >= after
+        queue = deque([ins])
+        for _ in range(200):
+            bench.step(queue, 0.8, 0.0)
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+            if ins.cpl_cycle is not None:
+                break
+        bench.flush_when = None
+        for _ in range(6):
+            bench.step(deque(), 0.8, 0.0)
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+            if int(dut.ex_busy_o.value) or int(dut.gr_req_o.value) or int(dut.stop_valid_o.value):
+                bench.error(f"unit not idle after a flush: {ins}")
+        for eg in set(ins.written):
+            if bench.vrf[eg] != model.egs[eg]:
+                bench.error(f"EG {eg} written before the flush is {bench.vrf[eg]:032x}, "
+                            f"expected {model.egs[eg]:032x}: {ins}")
+        await bench.run([random_insn(rng) for _ in range(3)], init=list(bench.vrf))
     bench.finish()
