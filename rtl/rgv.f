@@ -1,9 +1,23 @@
 +incdir+.
--F rgv_issue.f
--F rgv_vrf.f
--F rgv_sb.f
--F rgv_alu.f
--F rgv_mul.f
--F rgv_rdp.f
--F rgv_cmt.f
+rgv_iq.v
+rgv_issue_dec.v
+rgv_issue.v
+rgv_secded_enc.v
+rgv_secded_dec.v
+rgv_vrf_lane.v
+rgv_vrf_wport.v
+rgv_vrf_arb.v
+rgv_vrf.v
+rgv_sb_copy.v
+rgv_sb.v
+rgv_stop.v
+rgv_alu_add.v
+rgv_alu_dp.v
+rgv_alu.v
+rgv_mul_dp.v
+rgv_mul.v
+rgv_rdp_dp.v
+rgv_rdp.v
+rgv_undo.v
+rgv_cmt.v
 rgv_top.v

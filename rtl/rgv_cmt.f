@@ -1,2 +1,3 @@
 +incdir+.
+rgv_undo.v
 rgv_cmt.v

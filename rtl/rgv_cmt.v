@@ -1,4 +1,4 @@
-// Commit unit: reorder buffer, in-order responses, saturation and trap reporting.
+// Commit unit: reorder buffer, in-order responses, saturation, the trap sequence and the undo log.
 module rgv_cmt (
     clk_i,
     rst_ni,
@@ -10,6 +10,8 @@ module rgv_cmt (
     alloc_cause_i,
     alloc_data_i,
     alloc_vstart_i,
+    alloc_vtype_i,
+    alloc_vl_i,
     rob_tail_o,
     rob_head_o,
     rob_full_o,
@@ -17,6 +19,9 @@ module rgv_cmt (
     cpl_valid_i,
     cpl_rob_i,
     cpl_data_i,
+    cpl_trap_i,
+    cpl_cause_i,
+    cpl_vstart_i,
     sat_valid_i,
     sat_rob_i,
     resp_valid_o,
@@ -30,13 +35,27 @@ module rgv_cmt (
     cmt_vxsat_o,
     cmt_trap_o,
     cmt_trap_vstart_o,
-    rd_err_single_i,
-    rd_err_double_i,
-    rd_err_addr_i,
-    rd_err_lane_i,
-    rd_guard_fail_i,
+    cmt_trap_vtype_o,
+    cmt_trap_vl_o,
+    cmt_restore_o,
+    cmt_err_o,
+    err_valid_i,
+    err_tval_i,
     sb_fault_i,
-    gnt_hold_o,
+    vrf_idle_i,
+    stop_valid_i,
+    stop_rob_i,
+    stop_vstart_i,
+    trap_hold_o,
+    flush_o,
+    wr_valid_i,
+    wr_addr_i,
+    wr_rob_i,
+    wr_old_i,
+    ul_full_o,
+    ul_restore_o,
+    ul_restore_addr_o,
+    ul_restore_old_o,
     busy_o
 );
 
@@ -46,7 +65,12 @@ module rgv_cmt (
   localparam integer IDX_W = RGV_ROB_W;
   localparam integer PTR_W = RGV_ROB_W + 1;  // index and wrap bit
   localparam integer NU = RGV_NUNIT;
+  localparam integer NWR = RGV_NWR;
+  localparam integer VTYPE_W = 9;  // vill and vtype bits 7:0
+  localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
   localparam [NU-1:0] SCALAR_UNITS = 1 << RGV_UNIT_RDP;  // units whose completion carries data
+  localparam [NU-1:0] FAULT_UNITS = 1 << RGV_UNIT_LSU;  // units whose completion can carry a fault
+  localparam [RGV_XLEN-1:0] CTRL_TVAL = {RGV_XLEN{1'b0}};
 
   input wire clk_i;
   input wire rst_ni;
@@ -60,6 +84,8 @@ module rgv_cmt (
   input wire [RGV_CAUSE_W-1:0] alloc_cause_i;
   input wire [RGV_XLEN-1:0] alloc_data_i;
   input wire [RGV_VSTART_W-1:0] alloc_vstart_i;
+  input wire [VTYPE_W-1:0] alloc_vtype_i;
+  input wire [RGV_VL_W-1:0] alloc_vl_i;
   output wire [IDX_W-1:0] rob_tail_o;
   output wire [IDX_W-1:0] rob_head_o;
   output wire rob_full_o;
@@ -69,6 +95,9 @@ module rgv_cmt (
   input wire [NU-1:0] cpl_valid_i;
   input wire [NU*IDX_W-1:0] cpl_rob_i;
   input wire [NU*RGV_XLEN-1:0] cpl_data_i;
+  input wire cpl_trap_i;  // load-store slot only
+  input wire [RGV_CAUSE_W-1:0] cpl_cause_i;
+  input wire [RGV_VSTART_W-1:0] cpl_vstart_i;
   input wire [NU-1:0] sat_valid_i;
   input wire [NU*IDX_W-1:0] sat_rob_i;
 
@@ -81,23 +110,37 @@ module rgv_cmt (
   output wire [RGV_CAUSE_W-1:0] resp_cause_o;
   output wire [RGV_VSTART_W-1:0] resp_vstart_o;
 
-  // commit
+  // commit and CSR restore
   output wire cmt_valid_o;
   output wire cmt_vxsat_o;
   output wire cmt_trap_o;
   output wire [RGV_VSTART_W-1:0] cmt_trap_vstart_o;
+  output wire [VTYPE_W-1:0] cmt_trap_vtype_o;
+  output wire [RGV_VL_W-1:0] cmt_trap_vl_o;
+  output wire cmt_restore_o;
+  output wire cmt_err_o;
 
-  // Replay and the uncorrectable-error traps are not built yet, so the
-  // radiation reports are accepted and ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire rd_err_single_i;
-  input wire rd_err_double_i;
-  input wire [RGV_EGA_W-1:0] rd_err_addr_i;
-  input wire [1:0] rd_err_lane_i;
-  input wire rd_guard_fail_i;
+  // radiation reports and trap control
+  input wire err_valid_i;
+  input wire [RGV_XLEN-1:0] err_tval_i;
   input wire sb_fault_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire gnt_hold_o;
+  input wire vrf_idle_i;
+  input wire [NU-1:0] stop_valid_i;
+  input wire [NU*IDX_W-1:0] stop_rob_i;
+  input wire [NU*RGV_VSTART_W-1:0] stop_vstart_i;
+  output wire trap_hold_o;
+  output wire flush_o;
+
+  // undo log
+  input wire [NWR-1:0] wr_valid_i;
+  input wire [NWR*RGV_EGA_W-1:0] wr_addr_i;
+  input wire [NWR*IDX_W-1:0] wr_rob_i;
+  input wire [NWR*OLD_W-1:0] wr_old_i;
+  output wire ul_full_o;
+  output wire [NWR-1:0] ul_restore_o;
+  output wire [NWR*RGV_EGA_W-1:0] ul_restore_addr_o;
+  output wire [NWR*OLD_W-1:0] ul_restore_old_o;
+
   output wire busy_o;
 
   // POINTERS
@@ -111,6 +154,26 @@ module rgv_cmt (
 
   wire cmt_alloc = alloc_valid_i && !cmt_full;
 
+  // TRAP STATE
+  reg cmt_err_q;  // an internal error waits for its trap
+  reg [RGV_CAUSE_W-1:0] cmt_err_cause_q;
+  reg [RGV_XLEN-1:0] cmt_err_tval_q;
+  reg cmt_taken_q;  // the head's trap is decided and its response not yet taken
+  reg cmt_undo_q;  // flush done, undo log not yet written back
+  reg cmt_restore_go_q;  // undo log write-back started
+  reg cmt_pulse_q;  // flush and CSR restore
+  reg [IDX_W-1:0] cmt_trap_rob_q;
+  reg [RGV_VSTART_W-1:0] cmt_trap_vstart_q;
+  reg [VTYPE_W-1:0] cmt_trap_vtype_q;
+  reg [RGV_VL_W-1:0] cmt_trap_vl_q;
+
+  wire cmt_quiet = !cmt_taken_q && !cmt_undo_q;
+
+  // An error that finds the ROB empty waits for the next allocation, which the
+  // issue unit sends without a unit, and traps there.
+  wire cmt_held = cmt_err_q && cmt_quiet && cmt_empty;
+  wire cmt_convert = cmt_held && cmt_alloc;
+
   // ENTRY STORAGE
   reg [DEPTH*RGV_TAG_W-1:0] cmt_tag_q;
   reg [DEPTH*RGV_UNIT_W-1:0] cmt_unit_q;
@@ -120,32 +183,73 @@ module rgv_cmt (
   reg [DEPTH*RGV_CAUSE_W-1:0] cmt_cause_q;
   reg [DEPTH*RGV_XLEN-1:0] cmt_data_q;
   reg [DEPTH*RGV_VSTART_W-1:0] cmt_vstart_q;
+  reg [DEPTH*VTYPE_W-1:0] cmt_vtype_q;
+  reg [DEPTH*RGV_VL_W-1:0] cmt_vl_q;
 
-  // Completions and saturation reports count only from the unit that the entry
-  // was allocated to. A late report from a discarded instruction in another
-  // unit then cannot mark a reused entry.
+  // HEAD ENTRY
+  wire [RGV_UNIT_W-1:0] head_unit = cmt_unit_q[cmt_head_idx*RGV_UNIT_W+:RGV_UNIT_W];
+  wire head_done = !cmt_empty && cmt_done_q[cmt_head_idx];
+  wire head_trap = cmt_trap_q[cmt_head_idx];
+
+  // the head's unit holds it with writes left, so it can be stopped here
+  reg head_stop;
+  reg head_cpl;
+  reg [RGV_VSTART_W-1:0] head_stop_vstart;
+  integer u;
+  always @* begin
+    head_stop = 1'b0;
+    head_cpl = 1'b0;
+    head_stop_vstart = {RGV_VSTART_W{1'b0}};
+    for (u = 0; u < NU; u = u + 1) begin
+      if (head_unit == u[RGV_UNIT_W-1:0]) begin
+        head_stop = stop_valid_i[u] && (stop_rob_i[u*IDX_W+:IDX_W] == cmt_head_idx);
+        head_cpl = cpl_valid_i[u] && (cpl_rob_i[u*IDX_W+:IDX_W] == cmt_head_idx);
+        head_stop_vstart = stop_vstart_i[u*RGV_VSTART_W+:RGV_VSTART_W];
+      end
+    end
+  end
+
+  // TRAP DECISION
+  // A head that already carries a trap takes it. With an internal error
+  // pending, a complete head commits normally and the first unfinished head
+  // traps once the register file is idle and its unit holds it.
+  wire take_own = cmt_quiet && head_done && head_trap;
+  wire take_err = cmt_quiet && cmt_err_q && !cmt_empty && !cmt_done_q[cmt_head_idx] &&
+                  vrf_idle_i && head_stop && !head_cpl;
+  wire take = take_own || take_err;
+
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      localparam [IDX_W-1:0] INDEX = entry;
       wire [RGV_UNIT_W-1:0] unit = cmt_unit_q[entry*RGV_UNIT_W+:RGV_UNIT_W];
-      wire alloc_here = cmt_alloc && (cmt_tail_idx == entry);
+      wire alloc_here = cmt_alloc && (cmt_tail_idx == INDEX);
+      wire stop_here = take_err && (cmt_head_idx == INDEX);
 
+      // Completions and saturation reports count only from the unit that the
+      // entry was allocated to, so a late report from a discarded instruction
+      // in another unit cannot mark a reused entry.
       reg [NU-1:0] cpl_hit;
       reg [NU-1:0] sat_hit;
       reg [RGV_XLEN-1:0] cpl_data;
-      integer u;
+      integer unit_index;
       always @* begin
         cpl_data = {RGV_XLEN{1'b0}};
-        for (u = 0; u < NU; u = u + 1) begin
-          cpl_hit[u] = cpl_valid_i[u] && (cpl_rob_i[u*IDX_W+:IDX_W] == entry) && (unit == u[RGV_UNIT_W-1:0]);
-          sat_hit[u] = sat_valid_i[u] && (sat_rob_i[u*IDX_W+:IDX_W] == entry) && (unit == u[RGV_UNIT_W-1:0]);
-          if (cpl_hit[u] && SCALAR_UNITS[u]) begin
-            cpl_data = cpl_data | cpl_data_i[u*RGV_XLEN+:RGV_XLEN];
+        for (unit_index = 0; unit_index < NU; unit_index = unit_index + 1) begin
+          cpl_hit[unit_index] = cpl_valid_i[unit_index] &&
+              (cpl_rob_i[unit_index*IDX_W+:IDX_W] == INDEX) && (unit == unit_index[RGV_UNIT_W-1:0]);
+          sat_hit[unit_index] = sat_valid_i[unit_index] &&
+              (sat_rob_i[unit_index*IDX_W+:IDX_W] == INDEX) && (unit == unit_index[RGV_UNIT_W-1:0]);
+          if (cpl_hit[unit_index] && (SCALAR_UNITS[unit_index] || FAULT_UNITS[unit_index])) begin
+            cpl_data = cpl_data | cpl_data_i[unit_index*RGV_XLEN+:RGV_XLEN];
           end
         end
       end
 
-      wire scalar_hit = |(cpl_hit & SCALAR_UNITS);
+      wire open = !cmt_done_q[entry];
+      wire cpl_any = open && (cpl_hit != {NU{1'b0}});
+      wire cpl_fault = cpl_any && ((cpl_hit & FAULT_UNITS) != {NU{1'b0}}) && cpl_trap_i;
+      wire cpl_scalar = cpl_any && ((cpl_hit & SCALAR_UNITS) != {NU{1'b0}});
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -157,6 +261,19 @@ module rgv_cmt (
           cmt_cause_q[entry*RGV_CAUSE_W+:RGV_CAUSE_W] <= {RGV_CAUSE_W{1'b0}};
           cmt_data_q[entry*RGV_XLEN+:RGV_XLEN] <= {RGV_XLEN{1'b0}};
           cmt_vstart_q[entry*RGV_VSTART_W+:RGV_VSTART_W] <= {RGV_VSTART_W{1'b0}};
+          cmt_vtype_q[entry*VTYPE_W+:VTYPE_W] <= {VTYPE_W{1'b0}};
+          cmt_vl_q[entry*RGV_VL_W+:RGV_VL_W] <= {RGV_VL_W{1'b0}};
+        end else if (alloc_here && cmt_convert) begin
+          cmt_tag_q[entry*RGV_TAG_W+:RGV_TAG_W] <= alloc_tag_i;
+          cmt_unit_q[entry*RGV_UNIT_W+:RGV_UNIT_W] <= RGV_UNIT_NONE[RGV_UNIT_W-1:0];
+          cmt_done_q[entry] <= 1'b1;
+          cmt_trap_q[entry] <= 1'b1;
+          cmt_sat_q[entry] <= 1'b0;
+          cmt_cause_q[entry*RGV_CAUSE_W+:RGV_CAUSE_W] <= cmt_err_cause_q;
+          cmt_data_q[entry*RGV_XLEN+:RGV_XLEN] <= cmt_err_tval_q;
+          cmt_vstart_q[entry*RGV_VSTART_W+:RGV_VSTART_W] <= alloc_vstart_i;
+          cmt_vtype_q[entry*VTYPE_W+:VTYPE_W] <= alloc_vtype_i;
+          cmt_vl_q[entry*RGV_VL_W+:RGV_VL_W] <= alloc_vl_i;
         end else if (alloc_here) begin
           cmt_tag_q[entry*RGV_TAG_W+:RGV_TAG_W] <= alloc_tag_i;
           cmt_unit_q[entry*RGV_UNIT_W+:RGV_UNIT_W] <= alloc_unit_i;
@@ -166,11 +283,27 @@ module rgv_cmt (
           cmt_cause_q[entry*RGV_CAUSE_W+:RGV_CAUSE_W] <= alloc_trap_i ? alloc_cause_i : {RGV_CAUSE_W{1'b0}};
           cmt_data_q[entry*RGV_XLEN+:RGV_XLEN] <= alloc_done_i ? alloc_data_i : {RGV_XLEN{1'b0}};
           cmt_vstart_q[entry*RGV_VSTART_W+:RGV_VSTART_W] <= alloc_trap_i ? alloc_vstart_i : {RGV_VSTART_W{1'b0}};
+          cmt_vtype_q[entry*VTYPE_W+:VTYPE_W] <= alloc_vtype_i;
+          cmt_vl_q[entry*RGV_VL_W+:RGV_VL_W] <= alloc_vl_i;
+        end else if (stop_here) begin
+          cmt_done_q[entry] <= 1'b1;
+          cmt_trap_q[entry] <= 1'b1;
+          cmt_cause_q[entry*RGV_CAUSE_W+:RGV_CAUSE_W] <= cmt_err_cause_q;
+          cmt_data_q[entry*RGV_XLEN+:RGV_XLEN] <= cmt_err_tval_q;
+          cmt_vstart_q[entry*RGV_VSTART_W+:RGV_VSTART_W] <= head_stop_vstart;
+          if (|sat_hit) begin
+            cmt_sat_q[entry] <= 1'b1;
+          end
         end else begin
-          if (|cpl_hit) begin
+          if (cpl_any) begin
             cmt_done_q[entry] <= 1'b1;
           end
-          if (scalar_hit) begin
+          if (cpl_fault) begin
+            cmt_trap_q[entry] <= 1'b1;
+            cmt_cause_q[entry*RGV_CAUSE_W+:RGV_CAUSE_W] <= cpl_cause_i;
+            cmt_vstart_q[entry*RGV_VSTART_W+:RGV_VSTART_W] <= cpl_vstart_i;
+          end
+          if (cpl_scalar || cpl_fault) begin
             cmt_data_q[entry*RGV_XLEN+:RGV_XLEN] <= cpl_data;
           end
           if (|sat_hit) begin
@@ -182,23 +315,23 @@ module rgv_cmt (
   endgenerate
 
   // RESPONSE FROM THE OLDEST ENTRY
-  assign resp_valid_o = !cmt_empty && cmt_done_q[cmt_head_idx];
+  // A trap response waits until its flush has been issued, so the issue port
+  // is already closed when the scalar core can take it.
+  assign resp_valid_o = head_done && (!head_trap || cmt_taken_q);
   assign resp_tag_o = cmt_tag_q[cmt_head_idx*RGV_TAG_W+:RGV_TAG_W];
-  assign resp_trap_o = cmt_trap_q[cmt_head_idx];
+  assign resp_trap_o = head_trap;
   assign resp_data_o = cmt_data_q[cmt_head_idx*RGV_XLEN+:RGV_XLEN];
   assign resp_cause_o = cmt_cause_q[cmt_head_idx*RGV_CAUSE_W+:RGV_CAUSE_W];
   assign resp_vstart_o = cmt_vstart_q[cmt_head_idx*RGV_VSTART_W+:RGV_VSTART_W];
 
   // COMMIT
   wire cmt_fire = resp_valid_o && resp_ready_i;
-  wire cmt_flush = cmt_fire && resp_trap_o;
 
   assign cmt_valid_o = cmt_fire;
   assign cmt_vxsat_o = cmt_fire && cmt_sat_q[cmt_head_idx];
-  assign cmt_trap_o = cmt_flush;
-  assign cmt_trap_vstart_o = resp_vstart_o;
 
-  // A trap discards every younger entry, including one allocated in the same cycle.
+  // A trap keeps only the trapping entry, and drops an entry allocated in the
+  // same cycle.
   wire [PTR_W-1:0] cmt_head_next = cmt_head_q + {{IDX_W{1'b0}}, 1'b1};
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,7 +341,7 @@ module rgv_cmt (
       if (cmt_fire) begin
         cmt_head_q <= cmt_head_next;
       end
-      if (cmt_flush) begin
+      if (take) begin
         cmt_tail_q <= cmt_head_next;
       end else if (cmt_alloc) begin
         cmt_tail_q <= cmt_tail_q + {{IDX_W{1'b0}}, 1'b1};
@@ -216,14 +349,107 @@ module rgv_cmt (
     end
   end
 
+  // ERROR LATCH
+  // The first error is kept while one is pending. Cause 24 wins over cause 25
+  // in the same cycle.
+  wire err_new = err_valid_i || sb_fault_i;
+  wire err_used = take_err || cmt_convert;
+  wire err_load = err_new && (!cmt_err_q || err_used);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmt_err_q <= 1'b0;
+      cmt_err_cause_q <= {RGV_CAUSE_W{1'b0}};
+      cmt_err_tval_q <= {RGV_XLEN{1'b0}};
+    end else begin
+      cmt_err_q <= (cmt_err_q && !err_used) || err_new;
+      if (err_load) begin
+        cmt_err_cause_q <= err_valid_i ? RGV_CAUSE_VRF_UNCORRECTABLE : RGV_CAUSE_CTRL_UNCORRECTABLE;
+        cmt_err_tval_q <= err_valid_i ? err_tval_i : CTRL_TVAL;
+      end
+    end
+  end
+
+  // TRAP SEQUENCE
+  // The write-back of the undo log starts once no write is left in the
+  // register-file pipeline, and the log is then complete.
+  wire ul_last;
+  wire restore_start = cmt_undo_q && !cmt_restore_go_q && !cmt_pulse_q && vrf_idle_i &&
+                       (wr_valid_i == {NWR{1'b0}});
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmt_taken_q <= 1'b0;
+      cmt_undo_q <= 1'b0;
+      cmt_restore_go_q <= 1'b0;
+      cmt_pulse_q <= 1'b0;
+      cmt_trap_rob_q <= {IDX_W{1'b0}};
+      cmt_trap_vstart_q <= {RGV_VSTART_W{1'b0}};
+      cmt_trap_vtype_q <= {VTYPE_W{1'b0}};
+      cmt_trap_vl_q <= {RGV_VL_W{1'b0}};
+    end else begin
+      cmt_pulse_q <= take;
+      if (take) begin
+        cmt_taken_q <= 1'b1;
+        cmt_undo_q <= 1'b1;
+        cmt_restore_go_q <= 1'b0;
+        cmt_trap_rob_q <= cmt_head_idx;
+        cmt_trap_vstart_q <= take_err ? head_stop_vstart :
+                             cmt_vstart_q[cmt_head_idx*RGV_VSTART_W+:RGV_VSTART_W];
+        cmt_trap_vtype_q <= cmt_vtype_q[cmt_head_idx*VTYPE_W+:VTYPE_W];
+        cmt_trap_vl_q <= cmt_vl_q[cmt_head_idx*RGV_VL_W+:RGV_VL_W];
+      end else begin
+        if (cmt_fire && head_trap) begin
+          cmt_taken_q <= 1'b0;
+        end
+        if (restore_start) begin
+          cmt_restore_go_q <= 1'b1;
+        end
+        if (ul_last) begin
+          cmt_undo_q <= 1'b0;
+          cmt_restore_go_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign flush_o = cmt_pulse_q;
+  assign cmt_trap_o = cmt_pulse_q;
+  assign cmt_trap_vstart_o = cmt_trap_vstart_q;
+  assign cmt_trap_vtype_o = cmt_trap_vtype_q;
+  assign cmt_trap_vl_o = cmt_trap_vl_q;
+  assign cmt_restore_o = cmt_taken_q || cmt_undo_q;
+  assign cmt_err_o = cmt_err_q;
+
+  // Grants stop in the cycle an error is reported, ahead of the latch.
+  assign trap_hold_o = cmt_err_q || cmt_undo_q || err_valid_i || sb_fault_i;
+
+  // UNDO LOG
+  // During a trap the trapping entry stays the oldest for the log, also after
+  // its response has been taken.
+  wire [IDX_W-1:0] ul_head = cmt_undo_q ? cmt_trap_rob_q : cmt_head_idx;
+
+  rgv_undo u_undo (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_i         (ul_head),
+      .wr_valid_i     (wr_valid_i),
+      .wr_addr_i      (wr_addr_i),
+      .wr_rob_i       (wr_rob_i),
+      .wr_old_i       (wr_old_i),
+      .full_o         (ul_full_o),
+      .restore_start_i(restore_start),
+      .restore_last_o (ul_last),
+      .restore_o      (ul_restore_o),
+      .restore_addr_o (ul_restore_addr_o),
+      .restore_old_o  (ul_restore_old_o)
+  );
+
   // STATUS
   assign rob_tail_o = cmt_tail_idx;
   assign rob_head_o = cmt_head_idx;
   assign rob_full_o = cmt_full;
   assign rob_empty_o = cmt_empty;
   assign busy_o = !cmt_empty;
-
-  // No grant hold until replay is built.
-  assign gnt_hold_o = 1'b0;
 
 endmodule

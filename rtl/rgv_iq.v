@@ -13,6 +13,7 @@ module rgv_iq (
 
     // control
     input wire vrf_clear_busy_i,
+    input wire hold_i,
     input wire flush_i,
     input wire ds_fire_i,
 
@@ -619,10 +620,11 @@ module rgv_iq (
   wire queue_empty = (count_q == {COUNT_W{1'b0}});
   wire queue_full = (count_q == RGV_IQ_DEPTH[COUNT_W-1:0]);
 
-  // the flush cycle accepts nothing, so no instruction younger than the trap slips through
-  assign issue_ready_o = run_q && !vrf_clear_busy_i && !queue_full && !flush_i;
+  // Ready comes from registered state only. An instruction accepted in a flush
+  // cycle is dropped with the rest.
+  assign issue_ready_o = run_q && !vrf_clear_busy_i && !queue_full && !hold_i;
 
-  wire accept = issue_valid_i && issue_ready_o;
+  wire accept = issue_valid_i && issue_ready_o && !flush_i;
   wire ds_free = !ds_valid_q || ds_fire_i;
   wire pop = ds_free && !queue_empty;
   wire push = accept && !(ds_free && queue_empty);

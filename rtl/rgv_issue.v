@@ -43,6 +43,8 @@ module rgv_issue (
     output wire [ 4:0] alloc_cause_o,
     output wire [31:0] alloc_data_o,
     output wire [ 8:0] alloc_vstart_o,
+    output wire [ 8:0] alloc_vtype_o,
+    output wire [ 9:0] alloc_vl_o,
     input  wire [ 2:0] rob_tail_i,
     input  wire        rob_full_i,
     input  wire        rob_empty_i,
@@ -54,13 +56,18 @@ module rgv_issue (
     input  wire [ 31:0] sb_busy_i,
     input  wire [ 95:0] sb_tag_i,
 
-    // completion and commit
+    // completion, commit and traps
     input wire [ 4:0] cpl_valid_i,
     input wire [14:0] cpl_rob_i,
     input wire        cmt_valid_i,
     input wire        cmt_vxsat_i,
     input wire        cmt_trap_i,
     input wire [ 8:0] cmt_trap_vstart_i,
+    input wire [ 8:0] cmt_trap_vtype_i,
+    input wire [ 9:0] cmt_trap_vl_i,
+    input wire        cmt_restore_i,
+    input wire        cmt_err_i,
+    input wire        flush_i,
 
     input  wire vrf_clear_busy_i,
     output wire iq_busy_o
@@ -127,7 +134,8 @@ module rgv_issue (
       .issue_rs2_i     (issue_rs2_i),
       .issue_tag_i     (issue_tag_i),
       .vrf_clear_busy_i(vrf_clear_busy_i),
-      .flush_i         (cmt_trap_i),
+      .hold_i          (cmt_restore_i),
+      .flush_i         (flush_i),
       .ds_fire_i       (ds_fire),
       .ds_valid_o      (ds_valid),
       .ds_insn_o       (ds_insn),
@@ -170,7 +178,6 @@ module rgv_issue (
   reg  [             1:0] vxrm_q;
   reg                     vxsat_q;
   reg                     stop_q;
-  reg                     lsu_open_q;
 
   wire [             1:0] cur_sew = vtype_q[4:3];
   wire [             1:0] cur_lmul = vtype_q[1:0];
@@ -255,6 +262,8 @@ module rgv_issue (
           unit_q  <= UNIT_NONE;
           dst_q   <= {RGV_NREG{1'b0}};
           src_q   <= {RGV_NREG{1'b0}};
+        end else if (flush_i) begin
+          valid_q <= 1'b0;
         end else if (set) begin
           valid_q <= 1'b1;
           unit_q  <= target_index;
@@ -316,12 +325,17 @@ module rgv_issue (
   // DISPATCH DECISION
   // Each CSR access that touches vstart or the fixed-point state waits for an empty
   // ROB, so it sees every older saturation and no older instruction sees its write.
-  wire ds_base = ds_valid && !stop_q && !rob_full_i && !cmt_trap_i;
-  wire vset_go = !lsu_open_q || rob_empty_i;
+  // While an internal error waits for an instruction to trap at, the next one is
+  // allocated into the empty ROB without a unit and changes no state, and the
+  // commit unit turns it into the trap.
+  wire ds_err = cmt_err_i;
+  wire ds_base = ds_valid && !stop_q && !rob_full_i && !flush_i && !cmt_restore_i &&
+                 (!ds_err || rob_empty_i);
   wire csr_go = !ds_csr_sync || rob_empty_i;
-  wire kind_go = ds_illegal ? 1'b1 : ds_vset ? vset_go : ds_csr ? csr_go : unit_go;
+  wire kind_go = (ds_illegal || ds_err) ? 1'b1 : ds_vset ? 1'b1 : ds_csr ? csr_go : unit_go;
   wire ds_go = ds_base && kind_go;
-  assign ds_issue = ds_go && !ds_illegal && ds_vector;
+  wire ds_run = ds_go && !ds_err;
+  assign ds_issue = ds_run && !ds_illegal && ds_vector;
   wire [NU-1:0] ds_target = ds_issue ? target : {NU{1'b0}};
   assign target_index = target[RGV_UNIT_ALU1] ? UNIT_ALU1 : ds_unit;
 
@@ -362,21 +376,25 @@ module rgv_issue (
   wire [RGV_VSTART_W-1:0] csr_cur = csr_old[RGV_VSTART_W-1:0];
   wire [RGV_VSTART_W-1:0] csr_new = (csr_func == 2'b01) ? csr_src :
                                     (csr_func == 2'b10) ? (csr_cur | csr_src) : (csr_cur & ~csr_src);
-  wire csr_we = ds_go && !ds_illegal && ds_csr && ds_csr_write;
+  wire csr_we = ds_run && !ds_illegal && ds_csr && ds_csr_write;
   wire csr_we_vstart = csr_we && (csr_num == RGV_CSR_VSTART);
   wire csr_we_vxsat = csr_we && ((csr_num == RGV_CSR_VXSAT) || (csr_num == RGV_CSR_VCSR));
   wire csr_we_vxrm = csr_we && ((csr_num == RGV_CSR_VXRM) || (csr_num == RGV_CSR_VCSR));
   wire [1:0] csr_vxrm = (csr_num == RGV_CSR_VCSR) ? csr_new[2:1] : csr_new[1:0];
 
   // STATE UPDATE
-  wire vset_we = ds_go && !ds_illegal && ds_vset;
-  wire vector_done = ds_go && !ds_illegal && !ds_csr;
+  wire vset_we = ds_run && !ds_illegal && ds_vset;
+  wire vector_done = ds_run && !ds_illegal && !ds_csr;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vill_q  <= 1'b1;
       vtype_q <= 8'd0;
       vl_q    <= {RGV_VL_W{1'b0}};
+    end else if (cmt_trap_i) begin
+      vill_q  <= cmt_trap_vtype_i[8];
+      vtype_q <= cmt_trap_vtype_i[7:0];
+      vl_q    <= cmt_trap_vl_i;
     end else if (vset_we) begin
       vill_q  <= vset_vill;
       vtype_q <= vset_vill ? 8'd0 : new_vtype;
@@ -412,23 +430,14 @@ module rgv_issue (
     end
   end
 
-  // A trapping load or store restores no vtype, so a vset waits for every older
-  // load or store to commit.
+  // STOP BEHIND A TRAP
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stop_q     <= 1'b0;
-      lsu_open_q <= 1'b0;
-    end else begin
-      if (cmt_trap_i) begin
-        stop_q <= 1'b0;
-      end else if (ds_go && ds_illegal) begin
-        stop_q <= 1'b1;
-      end
-      if (ds_target[RGV_UNIT_LSU]) begin
-        lsu_open_q <= 1'b1;
-      end else if (rob_empty_i) begin
-        lsu_open_q <= 1'b0;
-      end
+      stop_q <= 1'b0;
+    end else if (flush_i) begin
+      stop_q <= 1'b0;
+    end else if (ds_go && (ds_illegal || ds_err)) begin
+      stop_q <= 1'b1;
     end
   end
 
@@ -459,16 +468,30 @@ module rgv_issue (
   assign alloc_tag_o = ds_tag;
   assign alloc_unit_o = ds_issue ? target_index : UNIT_NONE;
   assign alloc_done_o = !ds_issue;
-  assign alloc_trap_o = ds_illegal;
-  assign alloc_cause_o = ds_illegal ? RGV_CAUSE_ILLEGAL : {RGV_CAUSE_W{1'b0}};
-  assign alloc_data_o   = ds_illegal ? ds_insn :
+  assign alloc_trap_o = ds_illegal && !ds_err;
+  assign alloc_cause_o = alloc_trap_o ? RGV_CAUSE_ILLEGAL : {RGV_CAUSE_W{1'b0}};
+  assign alloc_data_o   = ds_err ? {RGV_XLEN{1'b0}} :
+                          ds_illegal ? ds_insn :
                           ds_vset ? {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vset_vl} :
                           ds_csr ? csr_old : {RGV_XLEN{1'b0}};
   assign alloc_vstart_o = vstart_q;
+  assign alloc_vtype_o = {vill_q, vtype_q};
+  assign alloc_vl_o = vl_q;
 
   // SCOREBOARD DISPATCH
+  // Only registers that hold an EG the instruction writes take its tag. A register
+  // it leaves alone keeps its older writer, which a same-unit successor may share.
+  wire [RGV_NREG-1:0] sb_regs;
+
+  genvar sb_reg;
+  generate
+    for (sb_reg = 0; sb_reg < RGV_NREG; sb_reg = sb_reg + 1) begin : g_sb_reg
+      assign sb_regs[sb_reg] = (dec_clr[sb_reg*RGV_EGS+:RGV_EGS] != {RGV_EGS{1'b0}});
+    end
+  endgenerate
+
   assign sb_ds_valid_o = ds_issue && ds_writes_vd;
-  assign sb_ds_regs_o = dst_regs;
-  assign sb_ds_clr_o = dec_clr;
+  assign sb_ds_regs_o  = sb_regs;
+  assign sb_ds_clr_o   = dec_clr;
 
 endmodule

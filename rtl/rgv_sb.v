@@ -5,6 +5,7 @@ module rgv_sb #(
 ) (
     clk_i,
     rst_ni,
+    flush_i,
     ds_valid_i,
     ds_regs_i,
     ds_clr_i,
@@ -34,6 +35,7 @@ module rgv_sb #(
 
   input wire clk_i;
   input wire rst_ni;
+  input wire flush_i;
   input wire ds_valid_i;
   input wire [NREG-1:0] ds_regs_i;
   input wire [NEG-1:0] ds_clr_i;
@@ -62,6 +64,7 @@ module rgv_sb #(
       ) u_copy (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .flush_i    (flush_i),
           .copies_i   (sb_copy_q),
           .ds_valid_i (ds_valid_i),
           .ds_regs_i  (ds_regs_i),

@@ -6,6 +6,7 @@ module rgv_sb_copy #(
 ) (
     clk_i,
     rst_ni,
+    flush_i,
     copies_i,
     ds_valid_i,
     ds_regs_i,
@@ -33,6 +34,7 @@ module rgv_sb_copy #(
 
   input wire clk_i;
   input wire rst_ni;
+  input wire flush_i;
   // Parity is recomputed after the vote, so the stored parity bits are not read here.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [3*SB_W-1:0] copies_i;
@@ -120,8 +122,11 @@ module rgv_sb_copy #(
   endgenerate
 
   // STORAGE
+  // A trap flush discards every writer, so the copies return to the reset state.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      entry_q <= {NREG{RESET_ENTRY}};
+    end else if (flush_i) begin
       entry_q <= {NREG{RESET_ENTRY}};
     end else begin
       entry_q <= entry_d;

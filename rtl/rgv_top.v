@@ -59,6 +59,7 @@ module rgv_top (
   `include "rgv_defines.vh"
 
   localparam integer NU = RGV_NUNIT;
+  localparam integer OLD_W = RGV_LANES * RGV_WORD_W;  // raw old words of one EG
 
   // DISPATCH BUS
   wire [                  NU-1:0] ds_valid;
@@ -96,6 +97,8 @@ module rgv_top (
   wire [         RGV_CAUSE_W-1:0] alloc_cause;
   wire [            RGV_XLEN-1:0] alloc_data;
   wire [        RGV_VSTART_W-1:0] alloc_vstart;
+  wire [                     8:0] alloc_vtype;
+  wire [            RGV_VL_W-1:0] alloc_vl;
   wire [           RGV_ROB_W-1:0] rob_tail;
   wire [           RGV_ROB_W-1:0] rob_head;
   wire                            rob_full;
@@ -122,7 +125,6 @@ module rgv_top (
   wire [        NU*RGV_ROB_W-1:0] gr_rob;
   wire [               NU*NU-1:0] gr_prod;
   wire [                  NU-1:0] gr_gnt;
-  wire                            gnt_hold;
 
   // OPERANDS AND WRITE-BACK
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,20 +144,45 @@ module rgv_top (
   wire [        NU*RGV_ROB_W-1:0] cpl_rob;
   wire [         NU*RGV_XLEN-1:0] cpl_data;
 
+  // The load-store unit, not built yet, is the only source of a completion fault.
+  wire                            cpl_trap;
+  wire [         RGV_CAUSE_W-1:0] cpl_cause;
+  wire [        RGV_VSTART_W-1:0] cpl_vstart;
+
   // COMMIT
   wire                            cmt_valid;
   wire                            cmt_vxsat;
   wire                            cmt_trap;
   wire [        RGV_VSTART_W-1:0] cmt_trap_vstart;
+  wire [                     8:0] cmt_trap_vtype;
+  wire [            RGV_VL_W-1:0] cmt_trap_vl;
+  wire                            cmt_restore;
+  wire                            cmt_err;
   wire                            iq_busy;
   wire                            rob_busy;
 
-  // RADIATION REPORTS
-  wire                            rd_err_single;
-  wire                            rd_err_double;
-  wire [           RGV_EGA_W-1:0] rd_err_addr;
-  wire [                     1:0] rd_err_lane;
-  wire                            rd_guard_fail;
+  // REPLAY AND TRAPS
+  wire [                  NU-1:0] rp_kill;
+  wire                            rp_squash;
+  wire [                  NU-1:0] rp_wbkill;
+  wire                            err_valid;
+  wire [            RGV_XLEN-1:0] err_tval;
+  wire                            vrf_idle;
+  wire                            trap_hold;
+  wire                            flush;
+  wire [                  NU-1:0] stop_valid;
+  wire [        NU*RGV_ROB_W-1:0] stop_rob;
+  wire [     NU*RGV_VSTART_W-1:0] stop_vstart;
+
+  // UNDO LOG
+  wire [             RGV_NWR-1:0] wr_valid;
+  wire [   RGV_NWR*RGV_EGA_W-1:0] wr_addr;
+  wire [   RGV_NWR*RGV_ROB_W-1:0] wr_rob;
+  wire [       RGV_NWR*OLD_W-1:0] wr_old;
+  wire                            ul_full;
+  wire [             RGV_NWR-1:0] ul_restore;
+  wire [   RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
+  wire [       RGV_NWR*OLD_W-1:0] ul_restore_old;
 
   assign busy_o = iq_busy | rob_busy;
   assign sb_ready_now = sb_ready | sb_set;
@@ -199,6 +226,8 @@ module rgv_top (
       .alloc_cause_o    (alloc_cause),
       .alloc_data_o     (alloc_data),
       .alloc_vstart_o   (alloc_vstart),
+      .alloc_vtype_o    (alloc_vtype),
+      .alloc_vl_o       (alloc_vl),
       .rob_tail_i       (rob_tail),
       .rob_full_i       (rob_full),
       .rob_empty_i      (rob_empty),
@@ -213,38 +242,54 @@ module rgv_top (
       .cmt_vxsat_i      (cmt_vxsat),
       .cmt_trap_i       (cmt_trap),
       .cmt_trap_vstart_i(cmt_trap_vstart),
+      .cmt_trap_vtype_i (cmt_trap_vtype),
+      .cmt_trap_vl_i    (cmt_trap_vl),
+      .cmt_restore_i    (cmt_restore),
+      .cmt_err_i        (cmt_err),
+      .flush_i          (flush),
       .vrf_clear_busy_i (vrf_clear_busy),
       .iq_busy_o        (iq_busy)
   );
 
   // REGISTER FILE, READ STAGE AND ARBITER
   rgv_vrf u_vrf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (gr_req),
-      .req_rd_en_i    (gr_rd_en),
-      .req_rd_addr_i  (gr_rd_addr),
-      .req_rd_chk_i   (gr_rd_chk),
-      .req_wr_en_i    (gr_wr_en),
-      .req_wr_addr_i  (gr_wr_addr),
-      .req_rob_i      (gr_rob),
-      .req_prod_i     (gr_prod),
-      .gnt_o          (gr_gnt),
-      .gnt_hold_i     (gnt_hold),
-      .rob_head_i     (rob_head),
-      .sb_ready_i     (sb_ready_now),
-      .opd_o          (ex_opd),
-      .wb_data_i      (wb_data),
-      .wb_bmask_i     (wb_bmask),
-      .wp_valid_o     (wp_valid),
-      .wp_addr_o      (wp_addr),
-      .wp_rob_o       (wp_rob),
-      .clear_busy_o   (vrf_clear_busy),
-      .rd_err_single_o(rd_err_single),
-      .rd_err_double_o(rd_err_double),
-      .rd_err_addr_o  (rd_err_addr),
-      .rd_err_lane_o  (rd_err_lane),
-      .rd_guard_fail_o(rd_guard_fail)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (gr_req),
+      .req_rd_en_i      (gr_rd_en),
+      .req_rd_addr_i    (gr_rd_addr),
+      .req_rd_chk_i     (gr_rd_chk),
+      .req_wr_en_i      (gr_wr_en),
+      .req_wr_addr_i    (gr_wr_addr),
+      .req_rob_i        (gr_rob),
+      .req_prod_i       (gr_prod),
+      .gnt_o            (gr_gnt),
+      .rob_head_i       (rob_head),
+      .sb_ready_i       (sb_ready_now),
+      .opd_o            (ex_opd),
+      .wb_data_i        (wb_data),
+      .wb_bmask_i       (wb_bmask),
+      .wp_valid_o       (wp_valid),
+      .wp_addr_o        (wp_addr),
+      .wp_rob_o         (wp_rob),
+      .clear_busy_o     (vrf_clear_busy),
+      .rp_kill_o        (rp_kill),
+      .rp_squash_o      (rp_squash),
+      .rp_wbkill_o      (rp_wbkill),
+      .err_valid_o      (err_valid),
+      .err_tval_o       (err_tval),
+      .vrf_idle_o       (vrf_idle),
+      .trap_hold_i      (trap_hold),
+      .flush_i          (flush),
+      .sb_fault_i       (sb_fault),
+      .wr_valid_o       (wr_valid),
+      .wr_addr_o        (wr_addr),
+      .wr_rob_o         (wr_rob),
+      .wr_old_o         (wr_old),
+      .ul_full_i        (ul_full),
+      .ul_restore_i     (ul_restore),
+      .ul_restore_addr_i(ul_restore_addr),
+      .ul_restore_old_i (ul_restore_old)
   );
 
   // SCOREBOARD
@@ -254,6 +299,7 @@ module rgv_top (
   ) u_sb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (flush),
       .ds_valid_i (sb_ds_valid),
       .ds_regs_i  (sb_ds_regs),
       .ds_clr_i   (sb_ds_clr),
@@ -312,7 +358,14 @@ module rgv_top (
           .sat_valid_o  (sat_valid[alu_index]),
           .sat_rob_o    (sat_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
           .cpl_valid_o  (cpl_valid[alu_index]),
-          .cpl_rob_o    (cpl_rob[alu_index*RGV_ROB_W+:RGV_ROB_W])
+          .cpl_rob_o    (cpl_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .rp_kill_i    (rp_kill[alu_index]),
+          .rp_squash_i  (rp_squash),
+          .rp_wbkill_i  (rp_wbkill[alu_index]),
+          .flush_i      (flush),
+          .stop_valid_o (stop_valid[alu_index]),
+          .stop_rob_o   (stop_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .stop_vstart_o(stop_vstart[alu_index*RGV_VSTART_W+:RGV_VSTART_W])
       );
       assign cpl_data[alu_index*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
     end
@@ -355,7 +408,14 @@ module rgv_top (
       .sat_valid_o  (sat_valid[RGV_UNIT_MUL]),
       .sat_rob_o    (sat_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
       .cpl_valid_o  (cpl_valid[RGV_UNIT_MUL]),
-      .cpl_rob_o    (cpl_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W])
+      .cpl_rob_o    (cpl_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .rp_kill_i    (rp_kill[RGV_UNIT_MUL]),
+      .rp_squash_i  (rp_squash),
+      .rp_wbkill_i  (rp_wbkill[RGV_UNIT_MUL]),
+      .flush_i      (flush),
+      .stop_valid_o (stop_valid[RGV_UNIT_MUL]),
+      .stop_rob_o   (stop_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .stop_vstart_o(stop_vstart[RGV_UNIT_MUL*RGV_VSTART_W+:RGV_VSTART_W])
   );
   assign cpl_data[RGV_UNIT_MUL*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
 
@@ -397,7 +457,14 @@ module rgv_top (
       .sat_rob_o    (sat_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
       .cpl_valid_o  (cpl_valid[RGV_UNIT_RDP]),
       .cpl_rob_o    (cpl_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
-      .cpl_data_o   (cpl_data[RGV_UNIT_RDP*RGV_XLEN+:RGV_XLEN])
+      .cpl_data_o   (cpl_data[RGV_UNIT_RDP*RGV_XLEN+:RGV_XLEN]),
+      .rp_kill_i    (rp_kill[RGV_UNIT_RDP]),
+      .rp_squash_i  (rp_squash),
+      .rp_wbkill_i  (rp_wbkill[RGV_UNIT_RDP]),
+      .flush_i      (flush),
+      .stop_valid_o (stop_valid[RGV_UNIT_RDP]),
+      .stop_rob_o   (stop_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
+      .stop_vstart_o(stop_vstart[RGV_UNIT_RDP*RGV_VSTART_W+:RGV_VSTART_W])
   );
 
   // LOAD-STORE UNIT NOT YET BUILT
@@ -419,6 +486,12 @@ module rgv_top (
   assign cpl_valid[RGV_UNIT_LSU] = 1'b0;
   assign cpl_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
   assign cpl_data[RGV_UNIT_LSU*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
+  assign cpl_trap = 1'b0;
+  assign cpl_cause = {RGV_CAUSE_W{1'b0}};
+  assign cpl_vstart = {RGV_VSTART_W{1'b0}};
+  assign stop_valid[RGV_UNIT_LSU] = 1'b0;
+  assign stop_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
+  assign stop_vstart[RGV_UNIT_LSU*RGV_VSTART_W+:RGV_VSTART_W] = {RGV_VSTART_W{1'b0}};
 
   // AXI PORT, IDLE UNTIL THE LOAD-STORE UNIT IS BUILT
   assign m_axi_awid = 4'd0;
@@ -452,6 +525,8 @@ module rgv_top (
       .alloc_cause_i    (alloc_cause),
       .alloc_data_i     (alloc_data),
       .alloc_vstart_i   (alloc_vstart),
+      .alloc_vtype_i    (alloc_vtype),
+      .alloc_vl_i       (alloc_vl),
       .rob_tail_o       (rob_tail),
       .rob_head_o       (rob_head),
       .rob_full_o       (rob_full),
@@ -459,6 +534,9 @@ module rgv_top (
       .cpl_valid_i      (cpl_valid),
       .cpl_rob_i        (cpl_rob),
       .cpl_data_i       (cpl_data),
+      .cpl_trap_i       (cpl_trap),
+      .cpl_cause_i      (cpl_cause),
+      .cpl_vstart_i     (cpl_vstart),
       .sat_valid_i      (sat_valid),
       .sat_rob_i        (sat_rob),
       .resp_valid_o     (resp_valid_o),
@@ -472,13 +550,27 @@ module rgv_top (
       .cmt_vxsat_o      (cmt_vxsat),
       .cmt_trap_o       (cmt_trap),
       .cmt_trap_vstart_o(cmt_trap_vstart),
-      .rd_err_single_i  (rd_err_single),
-      .rd_err_double_i  (rd_err_double),
-      .rd_err_addr_i    (rd_err_addr),
-      .rd_err_lane_i    (rd_err_lane),
-      .rd_guard_fail_i  (rd_guard_fail),
+      .cmt_trap_vtype_o (cmt_trap_vtype),
+      .cmt_trap_vl_o    (cmt_trap_vl),
+      .cmt_restore_o    (cmt_restore),
+      .cmt_err_o        (cmt_err),
+      .err_valid_i      (err_valid),
+      .err_tval_i       (err_tval),
       .sb_fault_i       (sb_fault),
-      .gnt_hold_o       (gnt_hold),
+      .vrf_idle_i       (vrf_idle),
+      .stop_valid_i     (stop_valid),
+      .stop_rob_i       (stop_rob),
+      .stop_vstart_i    (stop_vstart),
+      .trap_hold_o      (trap_hold),
+      .flush_o          (flush),
+      .wr_valid_i       (wr_valid),
+      .wr_addr_i        (wr_addr),
+      .wr_rob_i         (wr_rob),
+      .wr_old_i         (wr_old),
+      .ul_full_o        (ul_full),
+      .ul_restore_o     (ul_restore),
+      .ul_restore_addr_o(ul_restore_addr),
+      .ul_restore_old_o (ul_restore_old),
       .busy_o           (rob_busy)
   );
 

@@ -15,8 +15,14 @@ module rgv_issue_chk (
     input logic        alloc_trap_o,
     input logic [ 4:0] alloc_cause_o,
     input logic        rob_full_i,
+    input logic        rob_empty_i,
     input logic        sb_ds_valid_o,
+    input logic [31:0] sb_ds_regs_o,
+    input logic [127:0] sb_ds_clr_o,
     input logic        cmt_trap_i,
+    input logic        cmt_restore_i,
+    input logic        cmt_err_i,
+    input logic        flush_i,
     input logic        vrf_clear_busy_i,
     input logic        iq_busy_o
 );
@@ -34,14 +40,14 @@ module rgv_issue_chk (
       held    <= 0;
       stopped <= 1'b0;
     end else begin
-      if (cmt_trap_i) begin
+      if (flush_i) begin
         held <= 0;
       end else begin
         held <= held + int'(issue_valid_i && issue_ready_o) - int'(alloc_valid_o);
       end
-      if (cmt_trap_i) begin
+      if (flush_i) begin
         stopped <= 1'b0;
-      end else if (alloc_valid_o && alloc_trap_o) begin
+      end else if (alloc_valid_o && (alloc_trap_o || cmt_err_i)) begin
         stopped <= 1'b1;
       end
     end
@@ -57,12 +63,13 @@ module rgv_issue_chk (
   ready_low_while_clearing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_clear_busy_i |-> !issue_ready_o);
 
-  ready_low_in_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_trap_i |-> !issue_ready_o);
+  ready_low_in_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_restore_i |-> !issue_ready_o);
 
+  // the scalar core withdraws its offer when it sees a trap
   offer_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_i && !issue_ready_o && !cmt_trap_i |=>
+      issue_valid_i && !issue_ready_o && !cmt_trap_i && !cmt_restore_i |=>
       issue_valid_i && $stable(issue_insn_i) && $stable(issue_rs1_i) &&
       $stable(issue_rs2_i) && $stable(issue_tag_i));
 
@@ -102,7 +109,15 @@ module rgv_issue_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> !rob_full_i);
 
   no_alloc_in_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_trap_i |-> !alloc_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i || cmt_restore_i |-> !alloc_valid_o);
+
+  no_alloc_behind_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_err_i && !rob_empty_i |-> !alloc_valid_o);
+
+  held_error_allocates_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmt_err_i && alloc_valid_o |->
+      alloc_done_o && !alloc_trap_o && ds_valid_o == '0 && alloc_unit_o == RGV_UNIT_NONE[2:0]);
 
   stop_behind_illegal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stopped |-> !alloc_valid_o);
@@ -114,6 +129,15 @@ module rgv_issue_chk (
 
   scoreboard_with_dispatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_ds_valid_o |-> ds_valid_o != '0);
+
+  // a register takes the writer tag exactly when one of its EGs will be written
+  logic [31:0] clr_regs;
+  always_comb begin
+    for (int r = 0; r < 32; r++) clr_regs[r] = |sb_ds_clr_o[4*r+:4];
+  end
+
+  scoreboard_regs_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_ds_valid_o |-> sb_ds_regs_o == clr_regs);
 
 endmodule
 
@@ -134,8 +158,14 @@ bind rgv_issue rgv_issue_chk u_issue_chk (
     .alloc_trap_o    (alloc_trap_o),
     .alloc_cause_o   (alloc_cause_o),
     .rob_full_i      (rob_full_i),
+    .rob_empty_i     (rob_empty_i),
     .sb_ds_valid_o   (sb_ds_valid_o),
+    .sb_ds_regs_o    (sb_ds_regs_o),
+    .sb_ds_clr_o     (sb_ds_clr_o),
     .cmt_trap_i      (cmt_trap_i),
+    .cmt_restore_i   (cmt_restore_i),
+    .cmt_err_i       (cmt_err_i),
+    .flush_i         (flush_i),
     .vrf_clear_busy_i(vrf_clear_busy_i),
     .iq_busy_o       (iq_busy_o)
 );

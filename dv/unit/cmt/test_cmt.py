@@ -1,4 +1,5 @@
-"""Commit unit: in-order responses, saturation and trap discards against a Python reorder buffer."""
+"""Commit unit: in-order responses, saturation and illegal-instruction traps against a Python
+reorder buffer, cycle by cycle."""
 
 import os
 import random
@@ -13,6 +14,7 @@ UNIT_RDP = 3  # returns a scalar (vmv.x.s)
 UNIT_NONE = 7  # complete at allocation
 IDX_BITS = 3
 XLEN = 32
+OLD_BITS = 156
 WATCHDOG = 2000  # cycles without a response while one is owed
 
 
@@ -20,8 +22,26 @@ def rng_for(name):
     return random.Random(f"{name}:{os.environ.get('RGV_SEED', '1')}")
 
 
+def quiet_radiation(dut, rng):
+    """Every radiation and trap-control input inactive, with random values in the idle fields."""
+    dut.err_valid_i.value = 0
+    dut.err_tval_i.value = rng.getrandbits(XLEN)
+    dut.sb_fault_i.value = 0
+    dut.vrf_idle_i.value = 1
+    dut.stop_valid_i.value = 0
+    dut.stop_rob_i.value = rng.getrandbits(UNITS * IDX_BITS)
+    dut.stop_vstart_i.value = rng.getrandbits(UNITS * 9)
+    dut.wr_valid_i.value = 0
+    dut.wr_addr_i.value = rng.getrandbits(14)
+    dut.wr_rob_i.value = rng.getrandbits(6)
+    dut.wr_old_i.value = rng.getrandbits(2 * OLD_BITS)
+    dut.cpl_trap_i.value = 0
+    dut.cpl_cause_i.value = rng.randrange(32)
+    dut.cpl_vstart_i.value = rng.randrange(512)
+
+
 class Entry:
-    def __init__(self, seq, index, tag, unit, done, trap, cause, data, vstart):
+    def __init__(self, seq, index, tag, unit, done, trap, cause, data, vstart, vtype=0, vl=0):
         self.seq = seq
         self.index = index
         self.tag = tag
@@ -31,31 +51,44 @@ class Entry:
         self.cause = cause if trap else 0
         self.data = data if done else 0
         self.vstart = vstart if trap else 0
+        self.vtype = vtype
+        self.vl = vl
         self.sat = False
         self.completed = done  # a completion was driven (takes effect at the edge)
 
 
 class Rob:
-    """Reorder buffer model: program order, head and tail indices, discards on a trap."""
+    """Reorder buffer model: program order, head and tail indices, and the trap state.
+
+    A head that carries a trap is taken first: in the next cycle the flush and the CSR
+    restore pulse, younger entries are gone and the trap response is offered. The issue
+    port stays closed (cmt_restore_o) until the response is taken and the undo log,
+    empty here, has been written back two cycles after the pulse."""
 
     def __init__(self):
         self.entries = []
         self.head = 0
         self.tail = 0
+        self.taken = False
+        self.undo = False
+        self.started = False
+        self.busy = False
+        self.pulse = None  # entry whose flush pulses this cycle
 
     def full(self):
         return len(self.entries) == DEPTH
 
-    def by_index(self, index):
-        for e in self.entries:
-            if e.index == index:
-                return e
-        return None
+    def restore(self):
+        return self.taken or self.undo
 
     def offered(self):
-        if self.entries and self.entries[0].done:
+        if self.entries and self.entries[0].done and (not self.entries[0].trap or self.taken):
             return self.entries[0]
         return None
+
+    def take_now(self):
+        return bool(not self.taken and not self.undo and self.entries and self.entries[0].done
+                    and self.entries[0].trap)
 
 
 class Bench:
@@ -75,10 +108,6 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         self.idle()
         dut.resp_ready_i.value = 0
-        for name in ("rd_err_single_i", "rd_err_double_i", "rd_guard_fail_i", "sb_fault_i"):
-            getattr(dut, name).value = 0
-        dut.rd_err_addr_i.value = 0
-        dut.rd_err_lane_i.value = 0
         dut.rst_ni.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk_i)
@@ -98,23 +127,28 @@ class Bench:
         dut.alloc_cause_i.value = rng.randrange(32)
         dut.alloc_data_i.value = rng.getrandbits(XLEN)
         dut.alloc_vstart_i.value = rng.randrange(512)
+        dut.alloc_vtype_i.value = rng.getrandbits(9)
+        dut.alloc_vl_i.value = rng.randrange(1024)
         dut.cpl_valid_i.value = 0
         dut.cpl_rob_i.value = rng.getrandbits(UNITS * IDX_BITS)
         dut.cpl_data_i.value = rng.getrandbits(UNITS * XLEN)
         dut.sat_valid_i.value = 0
         dut.sat_rob_i.value = rng.getrandbits(UNITS * IDX_BITS)
+        quiet_radiation(dut, rng)
 
     # STIMULUS FOR ONE CYCLE
     def drive(self, alloc_rate, cpl_rate, sat_rate, ready_rate, trap_rate):
         dut, rng, rob = self.dut, self.rng, self.rob
         self.idle()
         new = None
-        if not rob.full() and rng.random() < alloc_rate:
+        # the issue unit allocates nothing while a trap closes the port
+        if not rob.full() and not rob.restore() and rng.random() < alloc_rate:
             unit = rng.choice([0, 1, 2, 3, 4, UNIT_NONE, UNIT_NONE])
             done = unit == UNIT_NONE
             trap = done and rng.random() < trap_rate
             cause, data, vstart = rng.randrange(1, 32), rng.getrandbits(XLEN), rng.randrange(512)
-            new = Entry(self.seq, rob.tail, self.seq % 8, unit, done, trap, cause, data, vstart)
+            vtype, vl = rng.getrandbits(9), rng.randrange(1024)
+            new = Entry(self.seq, rob.tail, self.seq % 8, unit, done, trap, cause, data, vstart, vtype, vl)
             self.seq += 1
             dut.alloc_valid_i.value = 1
             dut.alloc_tag_i.value = new.tag
@@ -124,6 +158,8 @@ class Bench:
             dut.alloc_cause_i.value = cause
             dut.alloc_data_i.value = data
             dut.alloc_vstart_i.value = vstart
+            dut.alloc_vtype_i.value = vtype
+            dut.alloc_vl_i.value = vl
 
         # completions, out of order, at most one per unit
         completions = []
@@ -170,12 +206,22 @@ class Bench:
         assert dut.rob_full_o.value == int(rob.full()), f"{where}: rob_full_o"
         assert dut.rob_head_o.value.to_unsigned() == rob.head, f"{where}: rob_head_o"
         assert dut.rob_tail_o.value.to_unsigned() == rob.tail, f"{where}: rob_tail_o"
-        assert dut.gnt_hold_o.value == 0, f"{where}: gnt_hold_o"
+        assert dut.trap_hold_o.value == int(rob.undo), f"{where}: trap_hold_o"
+        assert dut.cmt_restore_o.value == int(rob.restore()), f"{where}: cmt_restore_o"
+        assert dut.cmt_err_o.value == 0, f"{where}: cmt_err_o"
+        assert dut.ul_restore_o.value == 0, f"{where}: ul_restore_o with an empty undo log"
+        pulse = rob.pulse
+        assert dut.flush_o.value == int(pulse is not None), f"{where}: flush_o"
+        assert dut.cmt_trap_o.value == int(pulse is not None), f"{where}: cmt_trap_o"
+        if pulse is not None:
+            got = (dut.cmt_trap_vstart_o.value.to_unsigned(), dut.cmt_trap_vtype_o.value.to_unsigned(),
+                   dut.cmt_trap_vl_o.value.to_unsigned())
+            want = (pulse.vstart, pulse.vtype, pulse.vl)
+            assert got == want, f"{where}: CSR restore {got}, expected {want}"
         head = rob.offered()
         assert dut.resp_valid_o.value == int(head is not None), f"{where}: resp_valid_o"
         fire = head is not None and dut.resp_ready_i.value == 1
         assert dut.cmt_valid_o.value == int(fire), f"{where}: cmt_valid_o"
-        assert dut.cmt_trap_o.value == int(fire and head.trap), f"{where}: cmt_trap_o"
         if head is not None:
             got = (
                 dut.resp_tag_o.value.to_unsigned(),
@@ -188,13 +234,14 @@ class Bench:
             assert got == want, f"{where}: response of entry {head.seq} is {got}, expected {want}"
         if fire:
             assert dut.cmt_vxsat_o.value == int(head.sat), f"{where}: cmt_vxsat_o of entry {head.seq}"
-            if head.trap:
-                assert dut.cmt_trap_vstart_o.value.to_unsigned() == head.vstart, f"{where}: cmt_trap_vstart_o"
         return head if fire else None
 
     # MODEL UPDATE AT THE EDGE
     def edge(self, committed, new, completions, sats):
         rob = self.rob
+        take = rob.take_now()
+        start = rob.undo and not rob.started and rob.pulse is None
+        last = rob.busy
         for e in sats:
             e.sat = True
         for e, data in completions:
@@ -203,6 +250,21 @@ class Bench:
         if new is not None:
             rob.entries.append(new)
             rob.tail = (rob.tail + 1) % DEPTH
+        rob.pulse = None
+        if take:
+            trapping = rob.entries[0]
+            self.traps += 1
+            self.discarded.extend(e.seq for e in rob.entries[1:])
+            rob.entries = [trapping]
+            rob.tail = (rob.head + 1) % DEPTH
+            rob.taken = rob.undo = True
+            rob.started = rob.busy = False
+            rob.pulse = trapping
+        else:
+            if last:
+                rob.undo = rob.started = rob.busy = False
+            elif start:
+                rob.started = rob.busy = True
         if committed is not None:
             assert rob.entries[0] is committed
             rob.entries.pop(0)
@@ -210,10 +272,7 @@ class Bench:
             self.responses.append(committed.seq)
             self.sat_commits += committed.sat
             if committed.trap:
-                self.traps += 1
-                self.discarded.extend(e.seq for e in rob.entries)
-                rob.entries.clear()
-                rob.tail = rob.head
+                rob.taken = False
 
     async def run(self, cycles, **rates):
         dut = self.dut
@@ -233,7 +292,7 @@ class Bench:
     async def drain(self):
         """Stops allocation and completes everything until the buffer is empty."""
         for _ in range(WATCHDOG):
-            if not self.rob.entries:
+            if not self.rob.entries and not self.rob.restore():
                 break
             await self.run(1, alloc_rate=0, cpl_rate=0.6, sat_rate=0.1, ready_rate=0.7, trap_rate=0)
         assert not self.rob.entries, "reorder buffer did not drain"
@@ -323,3 +382,205 @@ async def test_foreign_completion_ignored(dut):
     await bench.drain()
     bench.account()
     assert checked > 50
+
+
+# TRAP SEQUENCE WITH STAND-IN UNITS AND REGISTER FILE
+
+from trap_env import CAUSE_CTRL, CAUSE_VRF, ELEMS_PER_EG, UNIT_LSU, TrapEnv  # noqa: E402
+
+
+async def trap_env(dut, name, **knobs):
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    env = TrapEnv(dut, rng_for(name), **knobs)
+    await env.reset()
+    return env
+
+
+def random_spec(rng):
+    if rng.random() < 0.15:
+        return {"unit": UNIT_NONE}
+    return {"unit": rng.choice([0, 1, 2, 3]), "egs": rng.randrange(2, 9)}
+
+
+def unfinished(insn, left=2):
+    return insn.unit in (0, 1, 2, 3) and len(insn.targets) - insn.granted >= left
+
+
+async def wait_for(env, condition, limit=300):
+    for _ in range(limit):
+        if condition():
+            return True
+        await env.step()
+    return False
+
+
+def check_error_trap(env, insn, cause, tval):
+    """The trap response and CSR restore of an internal error at insn."""
+    r = env.trap_of(insn)
+    assert r is not None, f"{insn} got no response"
+    _, trap, data, got_cause, vstart, _ = r
+    want_vstart = insn.vstart + (0 if insn.unit == UNIT_NONE else ELEMS_PER_EG * insn.written)
+    assert (trap, got_cause, data, vstart) == (1, cause, tval, want_vstart), (
+        f"{insn}: response {(trap, got_cause, data, vstart)}, expected {(1, cause, tval, want_vstart)}")
+    assert not insn.completed or insn.unit == UNIT_NONE, f"{insn} trapped after it completed"
+    pulses = [p for p in env.pulses if p[4] is insn]
+    assert len(pulses) == 1, f"{insn}: {len(pulses)} flush pulses"
+    _, p_vstart, p_vtype, p_vl, _ = pulses[0]
+    assert (p_vstart, p_vtype, p_vl) == (want_vstart, insn.vtype, insn.vl), f"{insn}: CSR restore values"
+    for i in env.all:
+        if i.seq < insn.seq and i.seq not in env.discarded:
+            o = env.trap_of(i)
+            assert o is not None and o[5] < r[5], f"{i} older than the trap is not answered before it"
+
+
+async def error_rounds(dut, name, cause, rounds):
+    env = await trap_env(dut, name)
+    latencies = []
+    for _ in range(rounds):
+        for _ in range(4):
+            env.plan = [random_spec(env.rng) for _ in range(8)]
+            env.plan.insert(0, {"unit": env.rng.choice([0, 2, 3]), "egs": 8})
+            ok = await wait_for(env, lambda: env.rob and unfinished(env.rob[0]) and env.rob[0].granted >= 1
+                                and len(env.rob) >= 2, limit=150)
+            if ok:
+                break
+        assert ok, "no unfinished oldest instruction to trap at"
+        head = env.rob[0]
+        # hold the oldest back for a while, so younger writers fill the undo log
+        env.frozen = {head.unit}
+        await wait_for(env, lambda: sum(e.valid for e in env.buffer) >= 4, limit=40)
+        tval = env.rng.getrandbits(32) if cause == CAUSE_VRF else 0
+        env.inject = (cause, tval)
+        await env.step()
+        assert int(dut.trap_hold_o.value) == 1, "grants not held in the error cycle"
+        detected = env.errors_at[-1][0] - 1  # err_valid follows detection by one cycle
+        env.frozen = set()
+        await env.settle()
+        check_error_trap(env, head, cause, tval)
+        latency = env.trap_of(head)[5] - detected
+        latencies.append(latency)
+        assert latency <= 8, f"trap response {latency} cycles after detection"
+    env.check_all()
+    dut._log.info(f"trap latencies from detection {sorted(latencies)}, {len(env.restored)} EGs written back")
+    return env
+
+
+@cocotb.test()
+async def test_error_at_unfinished_head(dut):
+    """Cause 24 traps at the oldest unfinished instruction with its unit's stop_vstart,
+    within 8 cycles of detection, and the undo log puts back every younger write."""
+    env = await error_rounds(dut, "unfinished", CAUSE_VRF, 16)
+    assert len(env.restored) > 20, "too few undo-log write-backs to judge"
+
+
+@cocotb.test()
+async def test_ctrl_error(dut):
+    """A scoreboard fault traps with cause 25 and tval 0 at the oldest unfinished instruction."""
+    await error_rounds(dut, "ctrl", CAUSE_CTRL, 8)
+
+
+@cocotb.test()
+async def test_error_at_complete_head(dut):
+    """A complete oldest instruction commits normally and the trap is taken at the next one."""
+    env = await trap_env(dut, "complete", ready_rate=0.0)
+    for _ in range(6):
+        env.ready_rate = 0.0
+        env.plan = [{"unit": 0, "egs": 2}, {"unit": 2, "egs": 8}] + [random_spec(env.rng) for _ in range(4)]
+        ok = await wait_for(env, lambda: len(env.rob) >= 2 and env.rob[0].completed and unfinished(env.rob[1]))
+        assert ok, "no complete head with an unfinished successor"
+        first, second = env.rob[0], env.rob[1]
+        tval = env.rng.getrandbits(32)
+        env.inject = (CAUSE_VRF, tval)
+        await env.run(3)
+        assert env.trap_of(first) is None, "the complete head answered while the port stalled"
+        env.ready_rate = 1.0
+        await env.settle()
+        r = env.trap_of(first)
+        assert r is not None and r[1] == 0, "the complete head did not commit normally"
+        check_error_trap(env, second, CAUSE_VRF, tval)
+    env.check_all()
+
+
+@cocotb.test()
+async def test_error_with_empty_rob(dut):
+    """An error with nothing in flight is held, grants stay off, and the next instruction
+    traps at its own vstart without being dispatched."""
+    env = await trap_env(dut, "empty")
+    for round_index in range(4):
+        await env.run(5)
+        tval = env.rng.getrandbits(32)
+        cause = CAUSE_VRF if round_index % 2 == 0 else CAUSE_CTRL
+        env.inject = (cause, tval)
+        await env.step()
+        for _ in range(6):
+            await env.step()
+            assert int(dut.cmt_err_o.value) == 1 and int(dut.trap_hold_o.value) == 1, "error not held"
+            assert int(dut.resp_valid_o.value) == 0 and not env.rob
+        env.plan = [{"unit": 1, "egs": 4, "vstart": 3 + round_index}, {"unit": 0, "egs": 3}]
+        await env.settle()
+        held, after = env.all[-2], env.all[-1]
+        assert held.held and not after.held
+        check_error_trap(env, held, cause, tval if cause == CAUSE_VRF else 0)
+        assert env.trap_of(held)[5] - held.alloc_cycle <= 3, "held error not taken at once"
+        r = env.trap_of(after)
+        assert r is not None and r[1] == 0, "the instruction after the held trap did not run"
+    env.check_all()
+
+
+@cocotb.test()
+async def test_memory_fault(dut):
+    """A load-store fault marks its entry and traps with the fault's cause, tval and vstart,
+    at once when it is the oldest and only after the older instructions otherwise."""
+    env = await trap_env(dut, "memfault")
+    at_head = behind = 0
+    for round_index in range(8):
+        fault = (env.rng.choice([4, 5, 6, 7]), env.rng.getrandbits(32), env.rng.randrange(64))
+        lsu = {"unit": UNIT_LSU, "cycles": 1 + round_index % 3, "fault": fault}
+        if round_index % 2:
+            env.plan = [{"unit": 2, "egs": 8}, lsu] + [random_spec(env.rng) for _ in range(4)]
+        else:
+            env.plan = [lsu] + [random_spec(env.rng) for _ in range(4)]
+        await env.settle()
+        insn = [i for i in env.all if i.unit == UNIT_LSU][-1]
+        r = env.trap_of(insn)
+        assert r is not None and (r[1], r[3], r[2], r[4]) == (1,) + fault, f"{insn}: response {r}"
+        older = [i for i in env.all if i.seq < insn.seq and env.trap_of(i) is not None
+                 and env.trap_of(i)[5] > insn.done_cycle]
+        if round_index % 2:
+            behind += bool(older)
+        else:
+            at_head += 1
+        for i in env.all:
+            if i.seq > insn.seq and i.alloc_cycle < r[5]:
+                assert i.seq in env.discarded, f"{i} younger than the fault was kept"
+    env.check_all()
+    assert at_head == 4 and behind >= 3, f"{at_head} faults at the head, {behind} behind an older instruction"
+
+
+@cocotb.test()
+async def test_undo_log_full(dut):
+    """The full flag rises when fewer than 10 entries would remain, grants of younger writers
+    wait on it, and a trap at the stuck oldest instruction writes the whole log back."""
+    env = await trap_env(dut, "full", grant_rate=0.9)
+    env.frozen = {0}
+    env.plan = [{"unit": 0, "egs": 2}, {"unit": 2, "egs": 8}, {"unit": 1, "egs": 8}, {"unit": 3, "egs": 8}]
+    await env.run(60)
+    assert env.full_seen > 10, "the undo log never reported full"
+    assert env.max_used >= 22, f"the log held only {env.max_used} entries"
+    # the younger writers completed what fitted; release the oldest
+    env.frozen = set()
+    env.plan = [{"unit": 2, "egs": 8}, {"unit": 1, "egs": 8}, {"unit": 3, "egs": 8}]
+    await env.settle(limit=800)
+    # fill again behind a stuck oldest instruction and trap there
+    env.frozen = {0}
+    env.plan = [{"unit": 0, "egs": 4}, {"unit": 2, "egs": 8}, {"unit": 1, "egs": 8}, {"unit": 3, "egs": 8}]
+    await env.run(60)
+    head = env.rob[0]
+    env.inject = (CAUSE_VRF, 0x55)
+    await env.step()
+    await env.settle()
+    check_error_trap(env, head, CAUSE_VRF, 0x55)
+    env.check_all()
+    dut._log.info(f"log held up to {env.max_used} entries, full in {env.full_seen} of {env.full_checked} "
+                  f"cycles, {len(env.restored)} EGs written back")
+    assert len(env.restored) >= 20

@@ -203,7 +203,7 @@ class ListStimulus:
 
 class IssueEnv:
     def __init__(self, dut, consts, rng, stimulus, busy_noise=0.2, commit_rate=0.8,
-                 hold=(1, 6), offer_rate=0.8, clear_cycles=70):
+                 hold=(1, 6), offer_rate=0.8, clear_cycles=70, fault_rate=0.0):
         self.dut = dut
         self.c = consts
         self.rng = rng
@@ -219,6 +219,10 @@ class IssueEnv:
         self.cycle = 0
         self.force_busy = None
         self.hold_commit = False
+        self.fault_rate = fault_rate  # a unit instruction at the head traps (memory fault)
+        self.restore_left = 0  # cycles the commit stand-in keeps cmt_restore_i high
+        self.err_pending = False  # an internal error waits for an instruction to trap at
+        self.last_before = None
 
         # commit stand-in
         self.rob = deque()  # entries: dict(index, done, trap, vstart, unit)
@@ -243,7 +247,7 @@ class IssueEnv:
         # counters
         self.stats = {"accepted": 0, "illegal": 0, "vset": 0, "csr": 0, "unit": 0, "trap": 0,
                       "max_pending": 0, "full_cycles": 0, "flushed": 0, "same_unit_waw": 0,
-                      "alu0_follows_writer": 0, "alu1_follows_writer": 0}
+                      "alu0_follows_writer": 0, "alu1_follows_writer": 0, "fault": 0, "held": 0}
         self.alloc_cycles = []
         self.accept_cycles = []
 
@@ -262,19 +266,32 @@ class IssueEnv:
         d["rob_empty"] = len(self.rob) == 0
         d["rob_tail"] = self.rob_tail
 
-        # commit of the oldest completed entry
+        # commit of the oldest completed entry; a trap flushes, restores the CSRs and keeps
+        # the issue port closed for a few cycles
         d["cmt_valid"] = 0
         d["cmt_vxsat"] = 0
         d["cmt_trap"] = 0
         d["cmt_vstart"] = 0
-        if self.rob and self.rob[0]["done"] and not self.hold_commit and rng.random() < self.commit_rate:
-            head = self.rob[0]
+        d["cmt_state"] = None
+        d["cmt_err"] = int(self.err_pending)
+        head = self.rob[0] if self.rob else None
+        if head is not None and not head["done"] and head["unit"] != rvv_ref.UNIT_NONE and (
+                self.err_pending or (rng.random() < self.fault_rate and not self.hold_commit)):
+            head["done"] = head["trap"] = True
+            head["vstart"] = head["vstart"] + rng.randrange(0, 5)
+            head["fault"] = True
+            self.err_pending = False
+        elif (head is not None and head["done"] and not self.hold_commit and self.restore_left == 0
+              and rng.random() < self.commit_rate):
             if head["trap"]:
                 d["cmt_trap"] = 1
-                d["cmt_vstart"] = head["vstart"]
+                d["cmt_vstart"] = head["vstart"] & 0x1FF
+                d["cmt_state"] = head["state"]
+                d["cmt_csr"] = head["csr"]
             else:
                 d["cmt_valid"] = 1
                 d["cmt_vxsat"] = int(head["unit"] != rvv_ref.UNIT_NONE and rng.random() < 0.2)
+        d["cmt_restore"] = int(d["cmt_trap"] or self.restore_left > 0)
 
         # completions
         cpl_valid = 0
@@ -326,6 +343,12 @@ class IssueEnv:
         dut.cmt_vxsat_i.value = d["cmt_vxsat"]
         dut.cmt_trap_i.value = d["cmt_trap"]
         dut.cmt_trap_vstart_i.value = d["cmt_vstart"]
+        vtype_word, vl = d["cmt_csr"] if d["cmt_state"] is not None else (0, 0)
+        dut.cmt_trap_vtype_i.value = vtype_word
+        dut.cmt_trap_vl_i.value = vl
+        dut.cmt_restore_i.value = d["cmt_restore"]
+        dut.cmt_err_i.value = d["cmt_err"]
+        dut.flush_i.value = d["cmt_trap"]
         dut.vrf_clear_busy_i.value = int(self.clear_left > 0)
         self.drv = d
 
@@ -336,7 +359,8 @@ class IssueEnv:
                  "ds_vd_o", "ds_vs1_o", "ds_vs2_o", "ds_scalar_o", "ds_rs2_o", "ds_sew_o", "ds_lmul_o",
                  "ds_vl_o", "ds_vstart_o", "ds_vxrm_o", "ds_rob_o", "ds_chk_o", "ds_prod_o", "ds_mop_o",
                  "ds_eew_o", "alloc_valid_o", "alloc_tag_o", "alloc_unit_o", "alloc_done_o", "alloc_trap_o",
-                 "alloc_cause_o", "alloc_data_o", "alloc_vstart_o", "sb_ds_valid_o", "sb_ds_regs_o",
+                 "alloc_cause_o", "alloc_data_o", "alloc_vstart_o", "alloc_vtype_o", "alloc_vl_o",
+                 "sb_ds_valid_o", "sb_ds_regs_o",
                  "sb_ds_clr_o", "iq_busy_o"]
         s = {}
         for name in names:
@@ -352,8 +376,10 @@ class IssueEnv:
     def advance(self, s):
         d = self.drv
         accepted = self.offer is not None and s["issue_ready_o"]
-        if s["issue_ready_o"] and (self.clear_left > 0 or d["cmt_trap"]):
-            self.error("issue_ready_o high while clearing or flushing")
+        if s["issue_ready_o"] and (self.clear_left > 0 or d["cmt_restore"]):
+            self.error("issue_ready_o high while clearing, flushing or restoring")
+        if s["alloc_valid_o"] and d["cmt_err"] and not d["rob_empty"]:
+            self.error("allocation behind a pending error")
 
         if s["alloc_valid_o"]:
             self.check_alloc(s)
@@ -381,14 +407,27 @@ class IssueEnv:
             entry = self.rob.popleft()
             if d["cmt_vxsat"]:
                 self.ref.state.vxsat = 1
+        if self.restore_left > 0:
+            self.restore_left -= 1
         if d["cmt_trap"]:
-            if len(self.rob) != 1:
-                self.error("entries behind a trapping entry")
+            trapping = self.rob[0]
             self.rob.clear()
-            self.ref.state.vstart = d["cmt_vstart"]
+            # The flush discards every younger instruction in the units, the in-flight
+            # table and the scoreboard, and the CSRs go back to the trapping instruction's.
+            self.unit_jobs = [deque() for _ in range(NU)]
+            self.unit_busy = [0] * NU
+            self.fly.clear()
+            self.sb_busy = [False] * 32
+            state = self.ref.state
+            state.vill, state.vtype, state.vl = d["cmt_state"]
+            state.vstart = d["cmt_vstart"]
+            self.restore_left = self.rng.randint(0, 4)
             # The scalar core sends the flushed instructions again, ahead of its
-            # current offer, which it withdraws.
+            # current offer, which it withdraws. A faulting instruction is sent again too.
             again = [entry[:3] for entry in self.pending]
+            if trapping.get("fault"):
+                again.insert(0, trapping["insn"])
+                self.stats["fault"] += 1
             if self.offer is not None:
                 again.append(self.offer[:3])
                 self.offer = None
@@ -423,8 +462,7 @@ class IssueEnv:
         insn, rs1, rs2, tag = self.pending.popleft()
         state = self.ref.state
         before = {"vstart": state.vstart, "vl": state.vl, "vtype": state.vtype, "vxrm": state.vxrm}
-        exp = self.ref.step(insn, rs1, rs2)
-        self.last = exp
+        self.last_before = ((insn, rs1, rs2), (state.vill, state.vtype, state.vl))
         where = f"insn {insn:08x}"
 
         def expect(name, got, want):
@@ -433,6 +471,20 @@ class IssueEnv:
 
         expect("alloc_tag", s["alloc_tag_o"], tag)
         expect("alloc_vstart", s["alloc_vstart_o"], before["vstart"])
+        expect("alloc_vtype", s["alloc_vtype_o"], (int(state.vill) << 8) | (0 if state.vill else state.vtype))
+        expect("alloc_vl", s["alloc_vl_o"], state.vl)
+        if self.drv["cmt_err"]:
+            # held error: allocated without a unit, nothing executes
+            self.last = None
+            expect("alloc_done", s["alloc_done_o"], 1)
+            expect("alloc_trap", s["alloc_trap_o"], 0)
+            expect("alloc_unit", s["alloc_unit_o"], rvv_ref.UNIT_NONE)
+            expect("ds_valid", s["ds_valid_o"], 0)
+            expect("sb_ds_valid", s["sb_ds_valid_o"], 0)
+            self.stats["held"] += 1
+            return
+        exp = self.ref.step(insn, rs1, rs2)
+        self.last = exp
         expect("alloc_trap", s["alloc_trap_o"], int(exp.kind == "illegal"))
         self.alloc_cycles.append(self.cycle)
         if exp.kind != "unit":
@@ -520,18 +572,30 @@ class IssueEnv:
 
         expect("sb_ds_valid", s["sb_ds_valid_o"], int(bool(exp.dst)))
         if exp.dst:
-            expect("sb_ds_regs", s["sb_ds_regs_o"], mask_of(exp.dst))
+            # only registers with an EG to write take the tag
+            expect("sb_ds_regs", s["sb_ds_regs_o"], mask_of({a // 4 for a in exp.clr}))
             expect("sb_ds_clr", s["sb_ds_clr_o"], mask_of(exp.clr))
 
     def apply_alloc(self, s):
         exp = self.last
         index = self.rob_tail
-        entry = {"index": index, "done": exp.kind != "unit", "trap": exp.kind == "illegal",
-                 "vstart": s["alloc_vstart_o"], "unit": s["alloc_unit_o"]}
+        insn, state = self.last_before
+        if exp is None:
+            # the commit stand-in turns the held error into a trap at this entry
+            entry = {"index": index, "done": True, "trap": True, "vstart": s["alloc_vstart_o"],
+                     "unit": rvv_ref.UNIT_NONE, "state": state, "insn": insn, "fault": True,
+                     "csr": (s["alloc_vtype_o"], s["alloc_vl_o"])}
+            self.err_pending = False
+        else:
+            entry = {"index": index, "done": exp.kind != "unit", "trap": exp.kind == "illegal",
+                     "vstart": s["alloc_vstart_o"], "unit": s["alloc_unit_o"], "state": state, "insn": insn,
+                     "csr": (s["alloc_vtype_o"], s["alloc_vl_o"])}
         if len(self.rob) >= ROB_DEPTH:
             self.error("allocation into a full ROB")
         self.rob.append(entry)
         self.rob_tail = (self.rob_tail + 1) % ROB_DEPTH
+        if exp is None:
+            return
         if exp.kind == "unit" and s["ds_valid_o"]:
             unit = s["ds_valid_o"].bit_length() - 1
             cycles = self.rng.randint(*self.hold)

@@ -16,7 +16,8 @@ SEED = int(os.environ.get("RGV_SEED", "1"))
 
 INPUTS = ["issue_valid_i", "issue_insn_i", "issue_rs1_i", "issue_rs2_i", "issue_tag_i", "ex_busy_i",
           "rob_tail_i", "rob_full_i", "rob_empty_i", "sb_busy_i", "sb_tag_i", "cpl_valid_i", "cpl_rob_i",
-          "cmt_valid_i", "cmt_vxsat_i", "cmt_trap_i", "cmt_trap_vstart_i", "vrf_clear_busy_i"]
+          "cmt_valid_i", "cmt_vxsat_i", "cmt_trap_i", "cmt_trap_vstart_i", "cmt_trap_vtype_i", "cmt_trap_vl_i",
+          "cmt_restore_i", "cmt_err_i", "flush_i", "vrf_clear_busy_i"]
 
 VADD_VV = 0b000000
 VMSEQ = 0b011000
@@ -192,3 +193,84 @@ async def test_random_alu_hazards(dut):
     report(dut, env, errors)
     assert env.stats["unit"] > 500, env.stats
     assert env.stats["alu0_follows_writer"] > 5 and env.stats["alu1_follows_writer"] > 5, env.stats
+
+
+@cocotb.test()
+async def test_restore_on_trap(dut):
+    """Traps at unit instructions flush younger ones, including vsets already applied, and
+    restore vtype, vl and vstart; every later allocation is checked against the reference."""
+    await reset(dut)
+    rng = random.Random(SEED + 20)
+    env = IssueEnv(dut, CONSTS, rng, Stimulus(random.Random(SEED + 21), 1500), busy_noise=0.1,
+                   hold=(2, 10), commit_rate=0.7, fault_rate=0.03)
+    errors = await env.run(1500 * 60)
+    report(dut, env, errors)
+    assert env.stats["fault"] > 30 and env.stats["flushed"] > 30, env.stats
+
+
+@cocotb.test()
+async def test_held_error(dut):
+    """A pending internal error stops dispatch behind a non-empty ROB, and into an empty ROB
+    the next instruction is allocated without a unit and changes no state."""
+    await reset(dut)
+    rng = random.Random(SEED + 30)
+    env = IssueEnv(dut, CONSTS, rng, Stimulus(random.Random(SEED + 31), 800), busy_noise=0.1,
+                   hold=(2, 8), commit_rate=0.8)
+    for _ in range(800 * 60):
+        if env.idle():
+            break
+        if not env.err_pending and rng.random() < 0.02:
+            env.err_pending = True
+        await env.step()
+    report(dut, env, env.errors)
+    assert env.stats["held"] > 10 and env.stats["fault"] > 20, env.stats
+
+
+@cocotb.test()
+async def test_ready_from_state(dut):
+    """issue_ready_o does not follow the trap inputs within a cycle: it is low exactly while
+    cmt_restore_i is high, and an offer accepted in a flush cycle is dropped."""
+    await reset(dut)
+    items = [(vsetvli(1, 1, vtype_bits(0, 0)), 20, 0)]
+    env = IssueEnv(dut, CONSTS, random.Random(SEED), ListStimulus(items), busy_noise=0.0, offer_rate=1.0,
+                   clear_cycles=3)
+    while not env.idle():
+        await env.step()
+    for value in (0, 1):
+        await FallingEdge(dut.clk_i)
+        dut.cmt_trap_i.value = value
+        dut.flush_i.value = value
+        dut.cmt_err_i.value = value
+        dut.cmt_restore_i.value = 0
+        await ReadOnly()
+        assert int(dut.issue_ready_o.value) == 1, "issue_ready_o follows the trap inputs in the same cycle"
+    await FallingEdge(dut.clk_i)
+    dut.cmt_trap_i.value = 0
+    dut.flush_i.value = 0
+    dut.cmt_err_i.value = 0
+    dut.cmt_restore_i.value = 1
+    await ReadOnly()
+    assert int(dut.issue_ready_o.value) == 0, "issue_ready_o high while the undo log is written back"
+    # an instruction accepted in a flush cycle does not survive
+    await FallingEdge(dut.clk_i)
+    dut.cmt_restore_i.value = 0
+    dut.cmt_trap_vtype_i.value = 0
+    dut.cmt_trap_vl_i.value = 16
+    dut.cmt_trap_vstart_i.value = 0
+    dut.rob_empty_i.value = 1
+    dut.flush_i.value = 1
+    dut.cmt_trap_i.value = 1
+    dut.issue_valid_i.value = 1
+    dut.issue_insn_i.value = opv(VADD_VV, 1, 2, 3, F3_IVV, 4)
+    await ReadOnly()
+    assert int(dut.issue_ready_o.value) == 1
+    await FallingEdge(dut.clk_i)
+    dut.issue_valid_i.value = 0
+    dut.flush_i.value = 0
+    dut.cmt_trap_i.value = 0
+    await ReadOnly()
+    assert int(dut.iq_busy_o.value) == 0, "the instruction accepted in the flush cycle was kept"
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        assert int(dut.alloc_valid_o.value) == 0

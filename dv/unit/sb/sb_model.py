@@ -27,13 +27,17 @@ class SbModel:
         self.tag = [0] * self.nreg
         self.ready = [[1] * self.egs for _ in range(self.nreg)]
 
-    def step(self, ds, wbs, cpls):
+    def step(self, ds, wbs, cpls, flush=False):
         """One clock edge.
 
         ds: None or (set of registers, set of EG addresses to clear, rob)
         wbs: list of (EG address, rob), one per active write port
         cpls: list of completing robs
+        flush: a trap flush, which discards every writer
         """
+        if flush:
+            self.reset()
+            return
         valid = list(self.valid)
         tag = list(self.tag)
         ready = [list(row) for row in self.ready]
@@ -133,9 +137,10 @@ class Traffic:
         return ds, wbs, cpls
 
 
-def drive(dut, model, ds, wbs, cpls, rng):
+def drive(dut, model, ds, wbs, cpls, rng, flush=False):
     """Puts one cycle of traffic on the ports; idle fields carry random values."""
     nreg, egs = model.nreg, model.egs
+    dut.flush_i.value = int(flush)
     if ds is None:
         dut.ds_valid_i.value = 0
         dut.ds_regs_i.value = rng.getrandbits(nreg)

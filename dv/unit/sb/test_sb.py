@@ -111,3 +111,35 @@ async def test_reset_mid_run(dut):
     dut.rst_ni.value = 1
     await ReadOnly()
     check_copies(dut, model, "after reset")
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """A flush returns every copy to idle with valid parity, whatever else happens in its cycle."""
+    nreg, egs = geometry(dut)
+    model = SbModel(nreg, egs)
+    rng = seeded_rng("flush")
+    await start(dut, model, rng)
+    traffic = Traffic(model, rng)
+    flushes = busy_flushes = 0
+    for cycle in range(CYCLES):
+        await FallingEdge(dut.clk_i)
+        ds, wbs, cpls = traffic.next()
+        flush = rng.random() < 0.04
+        drive(dut, model, ds, wbs, cpls, rng, flush=flush)
+        await ReadOnly()
+        check_outputs(dut, model, f"cycle {cycle}")
+        check_copies(dut, model, f"cycle {cycle}")
+        assert dut.fault_o.value == 0, f"cycle {cycle}: fault without an upset"
+        flushes += flush
+        busy_flushes += flush and any(model.valid)
+        await RisingEdge(dut.clk_i)
+        model.step(ds, *active(wbs, cpls), flush=flush)
+        if flush:
+            await ReadOnly()
+            check_copies(dut, model, f"cycle {cycle}, after the flush")
+            assert dut.busy_o.value.to_unsigned() == 0, f"cycle {cycle}: a register still valid after the flush"
+            ready = dut.ready_o.value.to_unsigned()
+            assert ready == (1 << (nreg * egs)) - 1, f"cycle {cycle}: ready bits clear after the flush"
+    dut._log.info(f"{flushes} flushes, {busy_flushes} with registers in flight")
+    assert busy_flushes > 30, "too few flushes with registers in flight"
