@@ -49,7 +49,7 @@ test-model: cases
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # unit tests: each runs one unit with its bound checker
-UNITS := issue secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp
+UNITS := issue secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp lsu
 SB_SMALL := -G NREG=8 -G EGS=2
 
 unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4):$(PYPATH),$(5),$(6))
@@ -78,15 +78,22 @@ test-unit-mul:
 	$(call unit_run,mul,rgv_mul,test_rgv_mul,mul,$(RTL_DIR)/rgv_mul.f dv/checkers/rgv_mul_chk.sv,)
 test-unit-rdp:
 	$(call unit_run,rdp,rgv_rdp,test_rdp,rdp,$(RTL_DIR)/rgv_rdp.f dv/checkers/rgv_rdp_chk.sv,)
+test-unit-lsu:
+	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review
+TOP_TESTS := smoke random programs targets reset review mulrdp
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
 test-top-%:
 	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
 	$(call cocotb_run,$(BUILD)/top/$*,$(TOP),test_top_$*,$(PYPATH),$(RTL_F) $(CHECKERS_F),)
+
+# deposits of upsets break the checkers' no-upset invariants on purpose
+test-top-radiation: cases
+	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
+	$(call cocotb_run,$(BUILD)/top/radiation,$(TOP),test_top_radiation,$(PYPATH),$(RTL_F) $(CHECKERS_F),+rgv_upsets)
 
 # the smoke test again with every flop starting from a random value
 test-top-random-init: cases

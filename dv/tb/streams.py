@@ -139,6 +139,24 @@ ALU_OPS = {
     "vwsub.w": (OPMVV, 0b110111, "vx", "widenw"),
 }
 
+# MULTIPLY OPERATIONS OF THE SUBSET
+#   kinds as above, plus accumulate (vd is also a source)
+
+MUL_OPS = {
+    "vmul": (OPMVV, 0b100101, "vx", "plain"),
+    "vmulh": (OPMVV, 0b100111, "vx", "plain"),
+    "vmulhu": (OPMVV, 0b100100, "vx", "plain"),
+    "vmulhsu": (OPMVV, 0b100110, "vx", "plain"),
+    "vwmul": (OPMVV, 0b111011, "vx", "widen"),
+    "vwmulu": (OPMVV, 0b111000, "vx", "widen"),
+    "vwmulsu": (OPMVV, 0b111010, "vx", "widen"),
+    "vmacc": (OPMVV, 0b101101, "vx", "accumulate"),
+    "vnmsac": (OPMVV, 0b101111, "vx", "accumulate"),
+    "vsmul": (OPIVV, 0b100111, "vx", "plain"),
+}
+
+ARITH_OPS = {**ALU_OPS, **MUL_OPS}
+
 FORM_FUNCT3 = {
     (OPIVV, "v"): OPIVV, (OPIVV, "x"): OPIVX, (OPIVV, "i"): OPIVI,
     (OPMVV, "v"): OPMVV, (OPMVV, "x"): OPMVX,
@@ -158,8 +176,8 @@ def form_suffix(name, kind, form):
 
 
 def alu(name, form, vd, vs2, src, vm=1, scalar=0, rs1=5):
-    """One ALU instruction; src is vs1 for .vv, the immediate for .vi, ignored for .vx (rs1 used)."""
-    funct3_vv, funct6, forms, kind = ALU_OPS[name]
+    """One ALU or multiply instruction; src is vs1 for .vv, the immediate for .vi, ignored for .vx."""
+    funct3_vv, funct6, forms, kind = ARITH_OPS[name]
     if form not in forms:
         raise ValueError(f"{name} has no {form} form")
     funct3 = FORM_FUNCT3[(funct3_vv, form)]
@@ -170,10 +188,63 @@ def alu(name, form, vd, vs2, src, vm=1, scalar=0, rs1=5):
     field1 = {"v": src, "x": rs1, "i": src & 31}[form]
     insn = encode_opv(funct6, vm, vs2, field1, funct3, vd)
     operand = {"v": f"v{src}", "x": f"x{rs1}({scalar & 0xFFFFFFFF:#x})", "i": f"{_simm5(src)}"}[form]
-    sources = operand if kind == "move" else f"v{vs2}, {operand}"
+    if kind == "move":
+        sources = operand
+    elif kind == "accumulate":
+        sources = f"{operand}, v{vs2}"
+    else:
+        sources = f"v{vs2}, {operand}"
     tail = ", v0" if kind == "merge" else (", v0.t" if vm == 0 else "")
     text = f"{name}{form_suffix(name, kind, form)} v{vd}, {sources}{tail}"
     return Op(insn, rs1=scalar if form == "x" else 0, text=text)
+
+
+mul = alu
+
+
+# REDUCTION AND PERMUTE OPERATIONS
+
+REDUCTION_OPS = {
+    "vredsum": (OPMVV, 0b000000),
+    "vredminu": (OPMVV, 0b000100),
+    "vredmin": (OPMVV, 0b000101),
+    "vredmaxu": (OPMVV, 0b000110),
+    "vredmax": (OPMVV, 0b000111),
+    "vwredsumu": (OPIVV, 0b110000),
+    "vwredsum": (OPIVV, 0b110001),
+}
+WIDENING_REDUCTIONS = ("vwredsumu", "vwredsum")
+SLIDE_FUNCT6 = {"vslideup": 0b001110, "vslidedown": 0b001111}
+MOVE_SCALAR_FUNCT6 = 0b010000
+
+
+def _mask_text(vm):
+    return "" if vm else ", v0.t"
+
+
+def reduction(name, vd, vs2, vs1, vm=1):
+    funct3, funct6 = REDUCTION_OPS[name]
+    return Op(encode_opv(funct6, vm, vs2, vs1, funct3, vd),
+              text=f"{name}.vs v{vd}, v{vs2}, v{vs1}{_mask_text(vm)}")
+
+
+def slide(name, form, vd, vs2, offset, vm=1, rs1=5):
+    """vslideup or vslidedown; offset is the rs1 value for .vx and the 5-bit immediate for .vi."""
+    funct6 = SLIDE_FUNCT6[name]
+    if form == "x":
+        return Op(encode_opv(funct6, vm, vs2, rs1, OPIVX, vd), rs1=offset,
+                  text=f"{name}.vx v{vd}, v{vs2}, x{rs1}({offset & 0xFFFFFFFF:#x}){_mask_text(vm)}")
+    return Op(encode_opv(funct6, vm, vs2, offset & 31, OPIVI, vd),
+              text=f"{name}.vi v{vd}, v{vs2}, {offset & 31}{_mask_text(vm)}")
+
+
+def move_to_scalar(rd, vs2):
+    return Op(encode_opv(MOVE_SCALAR_FUNCT6, 1, vs2, 0, OPMVV, rd), text=f"vmv.x.s x{rd}, v{vs2}")
+
+
+def move_from_scalar(vd, value, rs1=5):
+    return Op(encode_opv(MOVE_SCALAR_FUNCT6, 1, 0, rs1, OPMVX, vd), rs1=value,
+              text=f"vmv.s.x v{vd}, x{rs1}({value & 0xFFFFFFFF:#x})")
 
 
 def _simm5(value):
@@ -201,13 +272,20 @@ ILLEGAL_FUNCT = (
 
 
 class StreamGenerator:
-    """Random instruction streams of ALU and configuration instructions on a fixed seed."""
+    """Random instruction streams on a fixed seed.
+
+    By default a stream holds ALU and configuration instructions only. With mixed, multiply,
+    reduction, slide and scalar-move instructions and producer-consumer pairs are added. The mixed
+    option draws nothing from the generator in the default case, so the ALU-only seeds keep their
+    streams.
+    """
 
     EDGE_SCALARS = (0, 1, 2, 0x7F, 0x80, 0xFF, 0x7FFF, 0x8000, 0xFFFF, 0x7FFFFFFF,
                     0x80000000, 0xFFFFFFFF, 0xFFFFFFFE)
 
-    def __init__(self, seed, illegal_rate=0.04, wild_rate=0.04):
+    def __init__(self, seed, illegal_rate=0.04, wild_rate=0.04, mixed=False):
         self.rng = random.Random(seed)
+        self.mixed = mixed
         self.illegal_rate = illegal_rate
         self.wild_rate = wild_rate
         self.sew, self.lmul, self.vl = 8, 1, 0
@@ -373,12 +451,143 @@ class StreamGenerator:
         insn = encode_opv(funct6, vm, rng.randrange(32), rng.randrange(32), funct3, rng.randrange(32))
         return Op(insn, rs1=self.scalar(), text=f"{name} (outside the subset)")
 
+    def mul_op(self, name=None):
+        rng = self.rng
+        if name is None:
+            name = rng.choice(list(MUL_OPS))
+        kind = MUL_OPS[name][3]
+        if kind == "widen" and (self.lmul == 8 or self.sew == 32) and rng.random() < 0.7:
+            name = rng.choice([n for n, v in MUL_OPS.items() if v[3] != "widen"])
+            kind = MUL_OPS[name][3]
+        form = rng.choice("vx")
+        vm = 0 if rng.random() < 0.35 else 1
+        lmul = self.lmul
+        big = min(2 * lmul, 8) if kind == "widen" else lmul
+
+        if rng.random() < self.wild_rate:
+            vd, vs2, vs1 = rng.randrange(32), rng.randrange(32), rng.randrange(32)
+        elif kind == "widen":
+            vd = self.group(big, allow_v0=vm)
+            vs2 = self.group(lmul, avoid=((vd, big),))
+            vs1 = self.group(lmul, avoid=((vd, big),))
+        else:
+            vd = self.group(lmul, allow_v0=vm)
+            vs2 = self.group(lmul)
+            vs1 = self.group(lmul)
+        src = vs1 if form == "v" else 0
+        return mul(name, form, vd, vs2, src, vm=vm, scalar=self.scalar(), rs1=self.xreg())
+
+    def slide_offset(self, form):
+        rng = self.rng
+        if form == "i":
+            return rng.randrange(32)
+        limit = vlmax(self.sew, self.lmul)
+        return rng.choice((0, 1, 2, limit - 1, limit, limit + 1, 2 * limit, rng.randrange(0, limit),
+                           rng.randrange(0, 8), 0x80000000, 0xFFFFFFFF, rng.getrandbits(32)))
+
+    def reduction_op(self, vs2=None):
+        rng = self.rng
+        name = rng.choice(list(REDUCTION_OPS))
+        if name in WIDENING_REDUCTIONS and self.sew == 32 and rng.random() < 0.7:
+            name = rng.choice([n for n in REDUCTION_OPS if n not in WIDENING_REDUCTIONS])
+        vm = 0 if rng.random() < 0.35 else 1
+        if vs2 is None:
+            vs2 = rng.randrange(32) if rng.random() < self.wild_rate else self.group(self.lmul)
+        return reduction(name, rng.randrange(32), vs2, rng.randrange(32), vm=vm)
+
+    def slide_op(self, vs2=None):
+        rng = self.rng
+        name = rng.choice(("vslideup", "vslidedown"))
+        form = rng.choice("xi")
+        vm = 0 if rng.random() < 0.35 else 1
+        lmul = self.lmul
+        if rng.random() < self.wild_rate:
+            vd, vs2 = rng.randrange(32), rng.randrange(32) if vs2 is None else vs2
+        else:
+            if vs2 is None:
+                vs2 = self.group(lmul)
+            if name == "vslideup":
+                vd = self.group(lmul, avoid=((vs2, lmul),), allow_v0=vm)
+            elif vs2 and rng.random() < 0.25:
+                vd = vs2
+            else:
+                vd = self.group(lmul, allow_v0=vm)
+        return slide(name, form, vd, vs2, self.slide_offset(form), vm=vm, rs1=self.xreg())
+
+    def rdp_op(self):
+        pick = self.rng.random()
+        if pick < 0.45:
+            return self.reduction_op()
+        if pick < 0.8:
+            return self.slide_op()
+        if pick < 0.9:
+            return move_to_scalar(self.xreg(), self.rng.randrange(32))
+        return move_from_scalar(self.rng.randrange(32), self.scalar(), rs1=self.xreg())
+
+    def chained_pair(self):
+        """A producer and a consumer that reads the producer's destination group."""
+        rng = self.rng
+        lmul = self.lmul
+        target = self.group(lmul, allow_v0=False)
+
+        def other():
+            return self.group(lmul, avoid=((target, lmul),))
+
+        vm = 0 if rng.random() < 0.3 else 1
+        producer = rng.choice(("vmul", "vmacc", "vnmsac", "vsmul", "vmulh", "vadd", "vslidedown",
+                               "vmv.s.x"))
+        if producer == "vadd":
+            first = alu("vadd", "v", target, other(), other(), vm=vm)
+        elif producer == "vslidedown":
+            first = slide("vslidedown", "x", target, other(), self.slide_offset("x"), vm=vm)
+        elif producer == "vmv.s.x":
+            first = move_from_scalar(target, self.scalar())
+        else:
+            form = rng.choice("vx")
+            first = mul(producer, form, target, other(), other() if form == "v" else 0, vm=vm,
+                        scalar=self.scalar(), rs1=self.xreg())
+
+        consumer = rng.random()
+        if consumer < 0.35:
+            second = self.reduction_op(vs2=target)
+        elif consumer < 0.6:
+            second = self.slide_op(vs2=target)
+        elif consumer < 0.75:
+            second = move_to_scalar(self.xreg(), target)
+        elif consumer < 0.9:
+            name = rng.choice(("vmul", "vmacc", "vmulhu", "vsmul"))
+            second = mul(name, "v", other(), target, target if rng.random() < 0.3 else other())
+        else:
+            second = reduction(rng.choice(list(REDUCTION_OPS)[:5]), rng.randrange(32), other(), target)
+        return [first, second]
+
+    def vstart_then_unit_op(self):
+        limit = max(self.vl, 1)
+        value = self.rng.choice((self.rng.randrange(0, limit + 1), 1, limit - 1, limit,
+                                 self.rng.randrange(0, 512)))
+        follower = self.rng.choice((self.mul_op, self.slide_op, self.rdp_op, self.alu_op))
+        return [csr_write(CSR_VSTART, value), follower()]
+
     # streams
 
     def stream(self, length):
         ops = [self.vset()]
         while len(ops) < length:
             pick = self.rng.random()
+            if self.mixed:
+                if pick < 0.2:
+                    ops.append(self.mul_op())
+                    continue
+                if pick < 0.36:
+                    ops.append(self.rdp_op())
+                    continue
+                if pick < 0.44:
+                    ops.extend(self.chained_pair())
+                    continue
+                if pick < 0.48:
+                    ops.extend(self.vstart_then_unit_op())
+                    continue
+                pick = (pick - 0.48) / 0.52
             if pick < 0.12:
                 ops.append(self.vset())
             elif pick < 0.22:

@@ -1,9 +1,10 @@
 import cocotb
 
 from tb.runner import Harness, seed_from_environment
-from tb.streams import alu, set_vtype
+from tb.streams import alu, mul, set_vtype
 
 ISSUE_TO_WRITEBACK_LIMIT = 4
+MUL_ISSUE_TO_WRITEBACK_LIMIT = 6
 DEPENDENT_ADD_GAP_LIMIT = 5
 
 
@@ -26,8 +27,8 @@ def watch_writes(dut, writes):
     return hook
 
 
-@cocotb.test()
-async def issue_to_writeback(dut):
+async def first_writeback(dut, op, vd=8):
+    """Cycles from the accepting edge of op, issued to an idle block, to the write of vd's EG 0."""
     harness = Harness(dut, seed=seed_from_environment(), resp_ready_rate=1.0)
     await harness.start()
     await harness.run_ops([set_vtype(32, 1)])
@@ -35,15 +36,26 @@ async def issue_to_writeback(dut):
 
     writes = []
     harness.env.edge_hooks.append(watch_writes(dut, writes))
-    vd = 8
-    add = harness.issue_op(alu("vadd", "v", vd, 16, 24))
+    pending = harness.issue_op(op)
     await harness.drain()
-    accept = add.item.accept_cycle
+    accept = pending.item.accept_cycle
     target = [cycle for cycle, _, address in writes if address == 4 * vd and cycle >= accept]
     assert target, f"no write of v{vd} EG 0 seen on the write ports after cycle {accept}: {writes}"
-    dut._log.info(f"accepted in cycle {accept}; writes (cycle, port, EG address): {writes}")
-    report("issue_to_writeback", target[0] - accept, ISSUE_TO_WRITEBACK_LIMIT)
+    dut._log.info(f"{op.text} accepted in cycle {accept}; writes (cycle, port, EG address): {writes}")
     await harness.finish()
+    return target[0] - accept
+
+
+@cocotb.test()
+async def issue_to_writeback(dut):
+    cycles = await first_writeback(dut, alu("vadd", "v", 8, 16, 24))
+    report("issue_to_writeback", cycles, ISSUE_TO_WRITEBACK_LIMIT)
+
+
+@cocotb.test()
+async def mul_issue_to_writeback(dut):
+    cycles = await first_writeback(dut, mul("vmul", "v", 8, 16, 24))
+    report("mul_issue_to_writeback", cycles, MUL_ISSUE_TO_WRITEBACK_LIMIT)
 
 
 @cocotb.test()
