@@ -47,11 +47,10 @@ module rgv_vrf_arb #(
 
   localparam integer NSRC = NRD + NWR;
   localparam integer NSLOT = NUNIT * NRD;
-  localparam integer CNT_W = $clog2(NRD + 1);
-  localparam integer RANK_W = $clog2(NUNIT);
-  localparam integer WPORT_W = (NWR > 1) ? $clog2(NWR) : 1;
-  localparam integer KEY_W = 2 + ROB_W;
   localparam integer NLAT = DEPTH + 1;
+  localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
+  localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
+  localparam integer RANK_W = NUNIT + 1;  // thermometer, bit k: at least k units ahead
 
   function automatic integer unit_latency;
     input integer unit;
@@ -64,210 +63,349 @@ module rgv_vrf_arb #(
   endfunction
 
   // RESERVATION STATE
+  // Beside the shift registers, a per-EG vector of the writes reserved for a
+  // later cycle is kept from the next state, so a read looks it up like the
+  // ready bits. The writes due in this cycle are only two, and comparing
+  // against them is shallower than selecting from a vector.
   reg [NWR*DEPTH-1:0] res_valid_q;
   reg [NWR*DEPTH*UNIT_W-1:0] res_unit_q;
   reg [NWR*DEPTH*EGA_W-1:0] res_addr_q;
   reg [NWR*DEPTH*ROB_W-1:0] res_rob_q;
+  reg [NEG-1:0] later_q;
 
-  // READ READINESS
+  // SLOT LOOKUPS
   // A read is served by a chain register when a port writes its EG in this
-  // cycle, and stalls while a write to it is reserved for a later cycle.
+  // cycle, and stalls while a write to it is reserved for a later cycle. A
+  // checked read needs its writer's own write: the chain register of a port
+  // that writes this EG for an older writer of the same unit does not count,
+  // and sb_ready_i already holds this cycle's tagged writes.
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
-  reg [NUNIT-1:0] unit_ready;
-  reg [NUNIT-1:0] unit_chain;
-  reg [NUNIT*CNT_W-1:0] unit_reads;
+  reg [NSLOT-1:0] slot_array;
+  reg [NSLOT-1:0] slot_ok;
   reg [EGA_W-1:0] slot_addr;
-  reg slot_pending;
-  reg slot_ok;
-  integer ready_unit;
-  integer ready_slot;
-  integer ready_port;
-  integer ready_entry;
+  reg port_hit;
+  reg slot_hit;
+  integer lookup_slot;
+  integer lookup_port;
 
   always @* begin
     slot_chain = {NSLOT{1'b0}};
     slot_chain_port = {NSLOT * NWR{1'b0}};
-    unit_ready = {NUNIT{1'b0}};
-    unit_chain = {NUNIT{1'b0}};
-    unit_reads = {NUNIT * CNT_W{1'b0}};
-    for (ready_unit = 0; ready_unit < NUNIT; ready_unit = ready_unit + 1) begin
-      unit_ready[ready_unit] = req_valid_i[ready_unit];
-      for (ready_slot = 0; ready_slot < NRD; ready_slot = ready_slot + 1) begin
-        slot_addr = req_rd_addr_i[(ready_unit*NRD+ready_slot)*EGA_W+:EGA_W];
-        slot_pending = 1'b0;
-        for (ready_port = 0; ready_port < NWR; ready_port = ready_port + 1) begin
-          if (res_valid_q[ready_port*DEPTH]
-              && res_addr_q[ready_port*DEPTH*EGA_W+:EGA_W] == slot_addr
-              && !slot_chain[ready_unit*NRD+ready_slot]) begin
-            slot_chain[ready_unit*NRD+ready_slot] = 1'b1;
-            slot_chain_port[(ready_unit*NRD+ready_slot)*NWR+ready_port] = 1'b1;
-          end
-          for (ready_entry = 1; ready_entry < DEPTH; ready_entry = ready_entry + 1) begin
-            if (res_valid_q[ready_port*DEPTH+ready_entry]
-                && res_addr_q[(ready_port*DEPTH+ready_entry)*EGA_W+:EGA_W] == slot_addr) begin
-              slot_pending = 1'b1;
-            end
-          end
-        end
-        // A checked read needs its writer's own write: the chain register of a
-        // port that writes this EG for an older writer of the same unit does
-        // not count, and sb_ready_i already holds this cycle's tagged writes.
-        slot_ok = !slot_pending
-            && (!req_rd_chk_i[ready_unit*NRD+ready_slot] || sb_ready_i[slot_addr]);
-        if (req_rd_en_i[ready_unit*NRD+ready_slot]) begin
-          if (!slot_ok) unit_ready[ready_unit] = 1'b0;
-          if (slot_chain[ready_unit*NRD+ready_slot]) unit_chain[ready_unit] = 1'b1;
-          else unit_reads[ready_unit*CNT_W+:CNT_W] = unit_reads[ready_unit*CNT_W+:CNT_W] + 1'b1;
-        end
+    slot_array = {NSLOT{1'b0}};
+    slot_ok = {NSLOT{1'b0}};
+    for (lookup_slot = 0; lookup_slot < NSLOT; lookup_slot = lookup_slot + 1) begin
+      slot_addr = req_rd_addr_i[lookup_slot*EGA_W+:EGA_W];
+      slot_hit  = 1'b0;
+      for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
+        port_hit = res_valid_q[lookup_port*DEPTH]
+            && res_addr_q[lookup_port*DEPTH*EGA_W+:EGA_W] == slot_addr;
+        slot_chain_port[lookup_slot*NWR+lookup_port] = port_hit && !slot_hit;
+        slot_hit = slot_hit || port_hit;
       end
+      slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
+      slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
+      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot]
+          || (!later_q[slot_addr] && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr]));
     end
   end
 
-  // FREE WRITE PORTS AT EACH UNIT'S WRITE CYCLE
-  wire [NUNIT*NWR-1:0] unit_free;
-
-  genvar free_unit;
-  genvar free_port;
-  generate
-    for (free_unit = 0; free_unit < NUNIT; free_unit = free_unit + 1) begin : g_free
-      localparam integer LATENCY = unit_latency(free_unit);
-      for (free_port = 0; free_port < NWR; free_port = free_port + 1) begin : g_port
-        if (LATENCY >= DEPTH) begin : g_beyond
-          assign unit_free[free_unit*NWR+free_port] = 1'b1;
-        end else begin : g_within
-          assign unit_free[free_unit*NWR+free_port] = ~res_valid_q[free_port*DEPTH+LATENCY];
-        end
-      end
-    end
-  endgenerate
-
-  // PRIORITY
-  // Key, lowest first: chain readers, then units whose gr_prod names another
-  // requesting unit, then ROB age. Among the second group the youngest goes
-  // first, because a consumer is younger than its producer and this keeps
-  // every consumer ahead of every producer it names.
-  reg [NUNIT*KEY_W-1:0] unit_key;
-  reg [NUNIT*NUNIT-1:0] ahead;  // bit v*NUNIT+u: unit v ranks before unit u
-  reg [NUNIT*RANK_W-1:0] unit_rank;
-  reg [ROB_W-1:0] age;
-  reg catch_up;
-  reg [KEY_W-1:0] key_u;
-  reg [KEY_W-1:0] key_v;
-  integer key_unit;
-  integer rank_unit;
-  integer rank_other;
+  // UNIT SUMMARY
+  wire grant_allowed = !gnt_hold_i && !clear_busy_i;
+  reg [NUNIT-1:0] unit_ok;
+  reg [NUNIT-1:0] unit_chain;
+  reg [NUNIT*READS_W-1:0] unit_reads;
+  reg [READS_W-1:0] reads_count;
+  integer summary_unit;
+  integer summary_slot;
+  integer summary_bit;
 
   always @* begin
-    unit_key = {NUNIT * KEY_W{1'b0}};
-    for (key_unit = 0; key_unit < NUNIT; key_unit = key_unit + 1) begin
-      age = req_rob_i[key_unit*ROB_W+:ROB_W] - rob_head_i;
-      catch_up = 1'b0;
-      for (rank_other = 0; rank_other < NUNIT; rank_other = rank_other + 1) begin
-        if (rank_other != key_unit && req_prod_i[key_unit*NUNIT+rank_other] && req_valid_i[rank_other])
-          catch_up = 1'b1;
+    unit_ok = {NUNIT{1'b0}};
+    unit_chain = {NUNIT{1'b0}};
+    unit_reads = {NUNIT * READS_W{1'b0}};
+    for (summary_unit = 0; summary_unit < NUNIT; summary_unit = summary_unit + 1) begin
+      unit_ok[summary_unit] = grant_allowed && req_valid_i[summary_unit]
+          && (&slot_ok[summary_unit*NRD+:NRD]);
+      unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
+      reads_count = {{(READS_W - 1) {1'b0}}, 1'b1};
+      for (summary_slot = 0; summary_slot < NRD; summary_slot = summary_slot + 1) begin
+        for (summary_bit = NRD; summary_bit > 0; summary_bit = summary_bit - 1) begin
+          reads_count[summary_bit] = reads_count[summary_bit]
+              || (reads_count[summary_bit-1] && slot_array[summary_unit*NRD+summary_slot]);
+        end
       end
-      unit_key[key_unit*KEY_W+:KEY_W] = {~unit_chain[key_unit], ~catch_up, catch_up ? ~age : age};
+      unit_reads[summary_unit*READS_W+:READS_W] = reads_count;
+    end
+  end
+
+  // ORDER FROM THE REQUEST FIELDS
+  // Units whose gr_prod names another requesting unit go ahead of the rest.
+  // Among them the youngest goes first, because a consumer is younger than
+  // its producer and this keeps every consumer ahead of every producer it
+  // names. Otherwise the older goes first, and equal keys go by unit index.
+  // Age is compared without subtracting the head: an index below the head
+  // has wrapped and is younger than every index that has not.
+  reg [NUNIT-1:0] catch_up;
+  reg [NUNIT-1:0] wrapped;
+  reg [NUNIT*NUNIT-1:0] order_ahead;  // bit v*NUNIT+u: unit v before unit u
+  reg [ROB_W-1:0] rob_u;
+  reg [ROB_W-1:0] rob_v;
+  reg older;
+  reg younger;
+  reg by_age;
+  integer order_unit;
+  integer order_other;
+
+  always @* begin
+    for (order_unit = 0; order_unit < NUNIT; order_unit = order_unit + 1) begin
+      catch_up[order_unit] = 1'b0;
+      for (order_other = 0; order_other < NUNIT; order_other = order_other + 1) begin
+        if (order_other != order_unit && req_prod_i[order_unit*NUNIT+order_other]
+            && req_valid_i[order_other])
+          catch_up[order_unit] = 1'b1;
+      end
+      wrapped[order_unit] = req_rob_i[order_unit*ROB_W+:ROB_W] < rob_head_i;
     end
 
-    ahead = {NUNIT * NUNIT{1'b0}};
-    unit_rank = {NUNIT * RANK_W{1'b0}};
-    for (rank_unit = 0; rank_unit < NUNIT; rank_unit = rank_unit + 1) begin
-      key_u = unit_key[rank_unit*KEY_W+:KEY_W];
-      for (rank_other = 0; rank_other < NUNIT; rank_other = rank_other + 1) begin
-        key_v = unit_key[rank_other*KEY_W+:KEY_W];
-        if (rank_other < rank_unit) ahead[rank_other*NUNIT+rank_unit] = key_v <= key_u;
-        else if (rank_other > rank_unit) ahead[rank_other*NUNIT+rank_unit] = key_v < key_u;
-        if (ahead[rank_other*NUNIT+rank_unit])
-          unit_rank[rank_unit*RANK_W+:RANK_W] = unit_rank[rank_unit*RANK_W+:RANK_W] + 1'b1;
+    order_ahead = {NUNIT * NUNIT{1'b0}};
+    for (order_unit = 0; order_unit < NUNIT; order_unit = order_unit + 1) begin
+      rob_u = req_rob_i[order_unit*ROB_W+:ROB_W];
+      for (order_other = 0; order_other < NUNIT; order_other = order_other + 1) begin
+        rob_v = req_rob_i[order_other*ROB_W+:ROB_W];
+        older = (!wrapped[order_other] && wrapped[order_unit])
+            || (wrapped[order_other] == wrapped[order_unit] && rob_v < rob_u);
+        younger = (wrapped[order_other] && !wrapped[order_unit])
+            || (wrapped[order_other] == wrapped[order_unit] && rob_v > rob_u);
+        if (catch_up[order_unit]) by_age = younger || (rob_v == rob_u && order_other < order_unit);
+        else by_age = older || (rob_v == rob_u && order_other < order_unit);
+        if (order_other != order_unit)
+          order_ahead[order_other*NUNIT+order_unit] =
+              (catch_up[order_other] && !catch_up[order_unit])
+              || (catch_up[order_other] == catch_up[order_unit] && by_age);
       end
     end
   end
 
-  // GRANTS IN PRIORITY ORDER
-  // Ranks form a permutation, so each position picks exactly one unit. A unit
-  // that does not fit takes nothing and lower ranks may still be granted.
-  wire grant_allowed = !gnt_hold_i && !clear_busy_i;
-  reg [CNT_W:0] reads_used;
-  reg [NLAT*NWR-1:0] port_taken;  // write port claimed this cycle, by latency
-  reg [NUNIT*CNT_W-1:0] unit_base;  // first array read port of a granted unit
-  reg [NUNIT*WPORT_W-1:0] unit_wport;
-  reg [NWR-1:0] avail;
-  reg port_found;
-  integer grant_rank;
-  integer grant_unit;
-  integer grant_port;
+  // RANKS
+  // Chain readers go first, since a chain register holds its value for one
+  // cycle only. The ranks form a permutation, kept one-hot by rank.
+  reg [NUNIT*NUNIT-1:0] at_rank;  // bit r*NUNIT+u: unit u holds rank r
+  reg [RANK_W-1:0] rank_count;
+  reg unit_behind;
+  integer rank_unit;
+  integer rank_other;
+  integer rank_bit;
+
+  always @* begin
+    at_rank = {NUNIT * NUNIT{1'b0}};
+    for (rank_unit = 0; rank_unit < NUNIT; rank_unit = rank_unit + 1) begin
+      rank_count = {{(RANK_W - 1) {1'b0}}, 1'b1};
+      for (rank_other = 0; rank_other < NUNIT; rank_other = rank_other + 1) begin
+        if (rank_other != rank_unit) begin
+          unit_behind = (unit_chain[rank_other] && !unit_chain[rank_unit])
+              || (unit_chain[rank_other] == unit_chain[rank_unit]
+                  && order_ahead[rank_other*NUNIT+rank_unit]);
+          for (rank_bit = NUNIT; rank_bit > 0; rank_bit = rank_bit - 1) begin
+            rank_count[rank_bit] = rank_count[rank_bit] || (rank_count[rank_bit-1] && unit_behind);
+          end
+        end
+      end
+      for (rank_bit = 0; rank_bit < NUNIT; rank_bit = rank_bit + 1) begin
+        at_rank[rank_bit*NUNIT+rank_unit] = rank_count[rank_bit] && !rank_count[rank_bit+1];
+      end
+    end
+  end
+
+  // FREE WRITE PORTS AT EACH LATENCY
+  // The k-th write granted at one latency takes the k-th lowest free port.
+  reg [NLAT*NWR-1:0] port_free;
+  reg [NLAT*WRITES_W-1:0] free_count;
+  reg [NLAT*NWR*NWR-1:0] nth_free;  // bit (l*NWR+k)*NWR+p: port p is the k-th free one
+  reg [WRITES_W-1:0] free_below;
+  integer free_lat;
+  integer free_port;
+  integer free_bit;
+
+  always @* begin
+    port_free  = {NLAT * NWR{1'b0}};
+    free_count = {NLAT * WRITES_W{1'b0}};
+    nth_free   = {NLAT * NWR * NWR{1'b0}};
+    for (free_lat = 0; free_lat < NLAT; free_lat = free_lat + 1) begin
+      free_below = {{(WRITES_W - 1) {1'b0}}, 1'b1};
+      for (free_port = 0; free_port < NWR; free_port = free_port + 1) begin
+        if (free_lat >= DEPTH) port_free[free_lat*NWR+free_port] = 1'b1;
+        else port_free[free_lat*NWR+free_port] = !res_valid_q[free_port*DEPTH+free_lat];
+        for (free_bit = 0; free_bit < NWR; free_bit = free_bit + 1) begin
+          nth_free[(free_lat*NWR+free_bit)*NWR+free_port] = port_free[free_lat*NWR+free_port]
+              && free_below[free_bit] && !free_below[free_bit+1];
+        end
+        for (free_bit = NWR; free_bit > 0; free_bit = free_bit - 1) begin
+          free_below[free_bit] = free_below[free_bit]
+              || (free_below[free_bit-1] && port_free[free_lat*NWR+free_port]);
+        end
+      end
+      free_count[free_lat*WRITES_W+:WRITES_W] = free_below;
+    end
+  end
+
+  // GRANTS IN RANK ORDER
+  // A micro-op that does not fit takes nothing and lower ranks may still be
+  // granted. Read ports and write ports used so far are thermometer counts.
+  reg [NUNIT-1:0] rank_gnt;
+  reg [NUNIT*READS_W-1:0] rank_base;  // array reads granted to higher ranks
+  reg [NUNIT*NLAT*WRITES_W-1:0] rank_writes;  // writes granted to higher ranks, by latency
+  reg [READS_W-1:0] reads_used;
+  reg [READS_W-1:0] reads_sum;
+  reg [NLAT*WRITES_W-1:0] writes_used;
+  reg [READS_W-1:0] pick_reads;
+  reg [NLAT-1:0] pick_write;
+  reg pick_ok;
+  reg reads_fit;
+  reg writes_fit;
+  integer chain_rank;
+  integer chain_unit;
+  integer chain_lat;
+  integer chain_bit;
+  integer chain_part;
+
+  always @* begin
+    rank_gnt = {NUNIT{1'b0}};
+    rank_base = {NUNIT * READS_W{1'b0}};
+    rank_writes = {NUNIT * NLAT * WRITES_W{1'b0}};
+    reads_used = {{(READS_W - 1) {1'b0}}, 1'b1};
+    writes_used = {NLAT{{(WRITES_W - 1) {1'b0}}, 1'b1}};
+    for (chain_rank = 0; chain_rank < NUNIT; chain_rank = chain_rank + 1) begin
+      pick_ok = 1'b0;
+      pick_reads = {READS_W{1'b0}};
+      pick_write = {NLAT{1'b0}};
+      for (chain_unit = 0; chain_unit < NUNIT; chain_unit = chain_unit + 1) begin
+        if (at_rank[chain_rank*NUNIT+chain_unit]) begin
+          pick_ok = pick_ok || unit_ok[chain_unit];
+          pick_reads = pick_reads | unit_reads[chain_unit*READS_W+:READS_W];
+          pick_write[unit_latency(chain_unit)] = pick_write[unit_latency(chain_unit)] ||
+              req_wr_en_i[chain_unit];
+        end
+      end
+
+      reads_fit = 1'b1;
+      for (chain_bit = 1; chain_bit <= NRD; chain_bit = chain_bit + 1) begin
+        if (reads_used[chain_bit] && pick_reads[NRD+1-chain_bit]) reads_fit = 1'b0;
+      end
+      writes_fit = 1'b1;
+      for (chain_lat = 0; chain_lat < NLAT; chain_lat = chain_lat + 1) begin
+        if (pick_write[chain_lat]
+            && !(|(free_count[chain_lat*WRITES_W+1+:NWR] & ~writes_used[chain_lat*WRITES_W+1+:NWR])))
+          writes_fit = 1'b0;
+      end
+      rank_gnt[chain_rank] = pick_ok && reads_fit && writes_fit;
+      rank_base[chain_rank*READS_W+:READS_W] = reads_used;
+      rank_writes[chain_rank*NLAT*WRITES_W+:NLAT*WRITES_W] = writes_used;
+
+      for (chain_bit = NRD; chain_bit > 0; chain_bit = chain_bit - 1) begin
+        reads_sum[chain_bit] = 1'b0;
+        for (chain_part = 0; chain_part <= chain_bit; chain_part = chain_part + 1) begin
+          if (reads_used[chain_part] && pick_reads[chain_bit-chain_part])
+            reads_sum[chain_bit] = 1'b1;
+        end
+      end
+      reads_sum[0] = 1'b1;
+      if (rank_gnt[chain_rank]) reads_used = reads_sum;
+      for (chain_lat = 0; chain_lat < NLAT; chain_lat = chain_lat + 1) begin
+        if (rank_gnt[chain_rank] && pick_write[chain_lat]) begin
+          writes_used[chain_lat*WRITES_W+:WRITES_W] = {
+            writes_used[chain_lat*WRITES_W+:WRITES_W-1], 1'b1
+          };
+        end
+      end
+    end
+  end
+
+  // GRANTS AND PORTS BY UNIT
+  reg [NUNIT*READS_W-1:0] unit_base;
+  reg [NUNIT*WRITES_W-1:0] unit_writes;
+  reg [NUNIT*NWR-1:0] unit_wport;  // one-hot write port of a granted write
+  reg [WRITES_W-1:0] writes_ahead;
+  integer back_unit;
+  integer back_rank;
+  integer back_bit;
 
   always @* begin
     gnt_o = {NUNIT{1'b0}};
-    reads_used = {(CNT_W + 1) {1'b0}};
-    port_taken = {NLAT * NWR{1'b0}};
-    unit_base = {NUNIT * CNT_W{1'b0}};
-    unit_wport = {NUNIT * WPORT_W{1'b0}};
-    avail = {NWR{1'b0}};
-    port_found = 1'b0;
-    for (grant_rank = 0; grant_rank < NUNIT; grant_rank = grant_rank + 1) begin
-      for (grant_unit = 0; grant_unit < NUNIT; grant_unit = grant_unit + 1) begin
-        if (unit_rank[grant_unit*RANK_W+:RANK_W] == grant_rank[RANK_W-1:0]) begin
-          avail = unit_free[grant_unit*NWR+:NWR] & ~port_taken[unit_latency(grant_unit)*NWR+:NWR];
-          if (grant_allowed && unit_ready[grant_unit]
-              && reads_used + {1'b0, unit_reads[grant_unit*CNT_W+:CNT_W]} <= NRD[CNT_W:0]
-              && (!req_wr_en_i[grant_unit] || (|avail))) begin
-            gnt_o[grant_unit] = 1'b1;
-            unit_base[grant_unit*CNT_W+:CNT_W] = reads_used[CNT_W-1:0];
-            reads_used = reads_used + {1'b0, unit_reads[grant_unit*CNT_W+:CNT_W]};
-            if (req_wr_en_i[grant_unit]) begin
-              port_found = 1'b0;
-              for (grant_port = 0; grant_port < NWR; grant_port = grant_port + 1) begin
-                if (avail[grant_port] && !port_found) begin
-                  port_found = 1'b1;
-                  unit_wport[grant_unit*WPORT_W+:WPORT_W] = grant_port[WPORT_W-1:0];
-                  port_taken[unit_latency(grant_unit)*NWR+grant_port] = 1'b1;
-                end
-              end
-            end
-          end
+    unit_base = {NUNIT * READS_W{1'b0}};
+    unit_writes = {NUNIT * WRITES_W{1'b0}};
+    unit_wport = {NUNIT * NWR{1'b0}};
+    for (back_unit = 0; back_unit < NUNIT; back_unit = back_unit + 1) begin
+      for (back_rank = 0; back_rank < NUNIT; back_rank = back_rank + 1) begin
+        if (at_rank[back_rank*NUNIT+back_unit]) begin
+          gnt_o[back_unit] = gnt_o[back_unit] || rank_gnt[back_rank];
+          unit_base[back_unit*READS_W+:READS_W] = unit_base[back_unit*READS_W+:READS_W]
+              | rank_base[back_rank*READS_W+:READS_W];
+          unit_writes[back_unit*WRITES_W+:WRITES_W] = unit_writes[back_unit*WRITES_W+:WRITES_W]
+              | rank_writes[(back_rank*NLAT+unit_latency(back_unit))*WRITES_W+:WRITES_W];
+        end
+      end
+      writes_ahead = unit_writes[back_unit*WRITES_W+:WRITES_W];
+      for (back_bit = 0; back_bit < NWR; back_bit = back_bit + 1) begin
+        if (writes_ahead[back_bit] && !writes_ahead[back_bit+1]) begin
+          unit_wport[back_unit*NWR+:NWR] = unit_wport[back_unit*NWR+:NWR] |
+              nth_free[(unit_latency(back_unit)*NWR+back_bit)*NWR+:NWR];
         end
       end
     end
   end
 
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
+  // A unit's array reads take consecutive ports from the count granted to
+  // higher ranks, in slot order.
   reg [NRD-1:0] rd_valid_d;
   reg [NRD*EGA_W-1:0] rd_addr_d;
   reg [NRD-1:0] rd_chk_d;
   reg [NSLOT*NSRC-1:0] opd_src_d;
-  reg [CNT_W-1:0] next_port;
-  reg [NSRC-1:0] array_src;
+  reg [READS_W-1:0] before_slot;
+  reg [READS_W-1:0] slot_base;
+  reg [READS_W-1:0] slot_port;
+  reg [NRD-1:0] slot_onehot;
   integer assign_unit;
   integer assign_slot;
-  integer assign_wport;
+  integer assign_bit;
+  integer assign_part;
+  integer assign_port;
 
   always @* begin
     rd_valid_d = {NRD{1'b0}};
     rd_addr_d  = {NRD * EGA_W{1'b0}};
     rd_chk_d   = {NRD{1'b0}};
     opd_src_d  = {NSLOT * NSRC{1'b0}};
-    next_port  = {CNT_W{1'b0}};
-    array_src  = {NSRC{1'b0}};
     for (assign_unit = 0; assign_unit < NUNIT; assign_unit = assign_unit + 1) begin
-      next_port = unit_base[assign_unit*CNT_W+:CNT_W];
+      slot_base   = unit_base[assign_unit*READS_W+:READS_W];
+      before_slot = {{(READS_W - 1) {1'b0}}, 1'b1};
       for (assign_slot = 0; assign_slot < NRD; assign_slot = assign_slot + 1) begin
-        if (gnt_o[assign_unit] && req_rd_en_i[assign_unit*NRD+assign_slot]) begin
-          if (slot_chain[assign_unit*NRD+assign_slot]) begin
-            for (assign_wport = 0; assign_wport < NWR; assign_wport = assign_wport + 1) begin
-              opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+NRD+assign_wport] =
-                  slot_chain_port[(assign_unit*NRD+assign_slot)*NWR+assign_wport];
-            end
-          end else begin
-            rd_valid_d[next_port] = 1'b1;
-            rd_addr_d[next_port*EGA_W+:EGA_W] =
-                req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W];
-            rd_chk_d[next_port] = req_rd_chk_i[assign_unit*NRD+assign_slot];
-            array_src = {{(NSRC - 1) {1'b0}}, 1'b1} << next_port;
-            opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+:NSRC] = array_src;
-            next_port = next_port + 1'b1;
+        for (assign_bit = 0; assign_bit <= NRD; assign_bit = assign_bit + 1) begin
+          slot_port[assign_bit] = 1'b0;
+          for (assign_part = 0; assign_part <= assign_bit; assign_part = assign_part + 1) begin
+            if (slot_base[assign_part] && before_slot[assign_bit-assign_part])
+              slot_port[assign_bit] = 1'b1;
           end
+        end
+        for (assign_port = 0; assign_port < NRD; assign_port = assign_port + 1) begin
+          slot_onehot[assign_port] = gnt_o[assign_unit] && slot_array[assign_unit*NRD+assign_slot]
+              && slot_port[assign_port] && !slot_port[assign_port+1];
+          if (slot_onehot[assign_port]) begin
+            rd_valid_d[assign_port] = 1'b1;
+            rd_addr_d[assign_port*EGA_W+:EGA_W] =
+                req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W];
+            rd_chk_d[assign_port] = req_rd_chk_i[assign_unit*NRD+assign_slot];
+          end
+        end
+        opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+:NSRC] = {
+          slot_chain_port[(assign_unit*NRD+assign_slot)*NWR+:NWR]
+              & {NWR{gnt_o[assign_unit] && slot_chain[assign_unit*NRD+assign_slot]}},
+          slot_onehot
+        };
+        for (assign_bit = NRD; assign_bit > 0; assign_bit = assign_bit - 1) begin
+          before_slot[assign_bit] = before_slot[assign_bit]
+              || (before_slot[assign_bit-1] && slot_array[assign_unit*NRD+assign_slot]);
         end
       end
     end
@@ -293,10 +431,10 @@ module rgv_vrf_arb #(
   reg [NWR*DEPTH*UNIT_W-1:0] res_unit_d;
   reg [NWR*DEPTH*EGA_W-1:0] res_addr_d;
   reg [NWR*DEPTH*ROB_W-1:0] res_rob_d;
-  reg [WPORT_W-1:0] new_port;
   integer shift_port;
   integer shift_entry;
   integer new_unit;
+  integer new_port;
   integer new_entry;
 
   always @* begin
@@ -304,6 +442,7 @@ module rgv_vrf_arb #(
     res_unit_d  = {NWR * DEPTH * UNIT_W{1'b0}};
     res_addr_d  = {NWR * DEPTH * EGA_W{1'b0}};
     res_rob_d   = {NWR * DEPTH * ROB_W{1'b0}};
+    new_entry   = 0;
     for (shift_port = 0; shift_port < NWR; shift_port = shift_port + 1) begin
       for (shift_entry = 0; shift_entry < DEPTH - 1; shift_entry = shift_entry + 1) begin
         res_valid_d[shift_port*DEPTH+shift_entry] = res_valid_q[shift_port*DEPTH+shift_entry+1];
@@ -315,16 +454,44 @@ module rgv_vrf_arb #(
             res_rob_q[(shift_port*DEPTH+shift_entry+1)*ROB_W+:ROB_W];
       end
     end
-    new_port  = {WPORT_W{1'b0}};
-    new_entry = 0;
     for (new_unit = 0; new_unit < NUNIT; new_unit = new_unit + 1) begin
-      if (gnt_o[new_unit] && req_wr_en_i[new_unit]) begin
-        new_port = unit_wport[new_unit*WPORT_W+:WPORT_W];
-        new_entry = new_port * DEPTH + unit_latency(new_unit) - 1;
-        res_valid_d[new_entry] = 1'b1;
-        res_unit_d[new_entry*UNIT_W+:UNIT_W] = new_unit[UNIT_W-1:0];
-        res_addr_d[new_entry*EGA_W+:EGA_W] = req_wr_addr_i[new_unit*EGA_W+:EGA_W];
-        res_rob_d[new_entry*ROB_W+:ROB_W] = req_rob_i[new_unit*ROB_W+:ROB_W];
+      for (new_port = 0; new_port < NWR; new_port = new_port + 1) begin
+        if (gnt_o[new_unit] && req_wr_en_i[new_unit] && unit_wport[new_unit*NWR+new_port]) begin
+          new_entry = new_port * DEPTH + unit_latency(new_unit) - 1;
+          res_valid_d[new_entry] = 1'b1;
+          res_unit_d[new_entry*UNIT_W+:UNIT_W] = new_unit[UNIT_W-1:0];
+          res_addr_d[new_entry*EGA_W+:EGA_W] = req_wr_addr_i[new_unit*EGA_W+:EGA_W];
+          res_rob_d[new_entry*ROB_W+:ROB_W] = req_rob_i[new_unit*ROB_W+:ROB_W];
+        end
+      end
+    end
+  end
+
+  // LATER-WRITE VECTOR
+  // Built from the shifted entries and the granted writes directly, not from
+  // res_addr_d, so the grant reaches it through one gate. Every unit's
+  // latency is at least two, so a new write always lands in a later entry.
+  reg [NEG-1:0] later_d;
+  integer later_port;
+  integer later_entry;
+  integer later_unit;
+  integer later_address;
+
+  always @* begin
+    later_d = {NEG{1'b0}};
+    for (later_address = 0; later_address < NEG; later_address = later_address + 1) begin
+      for (later_port = 0; later_port < NWR; later_port = later_port + 1) begin
+        for (later_entry = 2; later_entry < DEPTH; later_entry = later_entry + 1) begin
+          if (res_valid_q[later_port*DEPTH+later_entry]
+              && res_addr_q[(later_port*DEPTH+later_entry)*EGA_W+:EGA_W]
+                 == later_address[EGA_W-1:0])
+            later_d[later_address] = 1'b1;
+        end
+      end
+      for (later_unit = 0; later_unit < NUNIT; later_unit = later_unit + 1) begin
+        if (gnt_o[later_unit] && req_wr_en_i[later_unit]
+            && req_wr_addr_i[later_unit*EGA_W+:EGA_W] == later_address[EGA_W-1:0])
+          later_d[later_address] = 1'b1;
       end
     end
   end
@@ -342,6 +509,7 @@ module rgv_vrf_arb #(
       res_unit_q <= {NWR * DEPTH * UNIT_W{1'b0}};
       res_addr_q <= {NWR * DEPTH * EGA_W{1'b0}};
       res_rob_q <= {NWR * DEPTH * ROB_W{1'b0}};
+      later_q <= {NEG{1'b0}};
       rd_valid_q <= {NRD{1'b0}};
       rd_sel_q <= {NRD * NEG{1'b0}};
       rd_addr_q <= {NRD * EGA_W{1'b0}};
@@ -352,6 +520,7 @@ module rgv_vrf_arb #(
       res_unit_q <= res_unit_d;
       res_addr_q <= res_addr_d;
       res_rob_q <= res_rob_d;
+      later_q <= later_d;
       rd_valid_q <= rd_valid_d;
       rd_sel_q <= rd_sel_d;
       rd_addr_q <= rd_addr_d;
