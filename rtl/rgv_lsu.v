@@ -51,8 +51,9 @@ module rgv_lsu (
     input  wire       rp_kill_i,
     input  wire       rp_squash_i,
     input  wire       flush_i,
+    output wire       stop_valid_o,
+    output wire [2:0] stop_rob_o,
     output wire [8:0] stop_vstart_o,
-    output wire       stop_done_o,
 
     // AXI4 manager
     output wire [  3:0] m_axi_awid,
@@ -764,8 +765,9 @@ module rgv_lsu (
     else store_stop = ag_elem;
   end
   assign stop_vstart_o = store_q ? store_stop[8:0] : load_stop[8:0];
-  assign stop_done_o = !busy || (state_q == S_CPL) ||
-                       ((state_q == S_RUN) && (store_q ? (ag_done && st_empty) : load_done));
+  // A store's stop point is final only once nothing it sent is unanswered.
+  assign stop_valid_o = working && (!store_q || st_empty);
+  assign stop_rob_o = rob_q;
 
   // Byte offsets stay below 512, groups below 32 and buffer slots below 8, so the
   // remaining bits of these values are never needed.

@@ -272,7 +272,7 @@ class Bench:
                 acc.cpl = (int(dut.cpl_rob_o.value), int(dut.cpl_trap_o.value),
                            int(dut.cpl_cause_o.value), int(dut.cpl_data_o.value),
                            int(dut.cpl_vstart_o.value))
-                acc.stop_done_at_cpl = int(dut.stop_done_o.value)
+                acc.stop_valid_at_cpl = int(dut.stop_valid_o.value)
                 self.current = None
 
         # replay: kill EX, squash RD, no grant
@@ -405,8 +405,8 @@ class Bench:
         want = (int(exp.trap), exp.cause, exp.tval, exp.vstart if exp.trap else 0)
         if got != want:
             self.error(f"completion trap/cause/tval/vstart {got}, expected {want}: {name}")
-        if not exp.trap and not acc.stop_done_at_cpl:
-            self.error(f"stop_done low at completion: {name}")
+        if acc.stop_valid_at_cpl:
+            self.error(f"stop point still offered at completion: {name}")
         if acc.store:
             mem = self.memory()
             before = acc.mem_before
