@@ -17,7 +17,7 @@ PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw clean
+	cases mutants mutants-draw synth clean
 
 all: ci
 ci: lint test elab
@@ -108,3 +108,9 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS
+# The whole design at the slow corner, with the per-stage worst paths.
+synth:
+	$(TOOLS_DIR)synth-block $(TOP) $(RTL_F) 2500 $(BUILD)/synth syn/rgv_top.sdc syn/stages.tcl
+	grep -A2 "^== stage" $(BUILD)/synth/$(TOP).log

@@ -1,0 +1,96 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by reviewers who had no part in it and had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The table keeps each finding, the fix now in the design, and the test or run that covers it. Tests are named as ``module.test`` under ``dv/tests`` (top level) or ``dv/unit`` (unit level).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``vmslt.vv v0,v8,v16`` at LMUL 1 and 8: every micro-op merged its mask bits into one word through a stale old-destination read, and the first write marked the mask ready, so a chained ``v0.t`` consumer used a partial mask.
+     - wrong data
+     - Every destination EG is written by exactly one micro-op. Compares, narrowing and element-wise loads collect the EG first, and the mask is marked ready only by that write.
+     - ``test_top_review.compare_then_masked_use`` (LMUL 1 and 8, masked vadd and vmerge), ``test_top_review.mask_producer_then_masked_use``, and the write-once assertion in ``rgv_top_chk``
+   * - The read stage carried array mux, operand mux and correction in series, about 2.5 ns, and threw the correction away.
+     - timing
+     - The operand path carries the raw word. Syndrome and corrected word are registered beside it, the micro-op is killed in the next stage, and the correction feeds only the scrub write.
+     - RD-stage timing in ``make synth`` (see the README); replay cost in ``test_top_radiation``
+   * - Decode, dispatch and the first grant did not fit in cycle 1.
+     - timing, latency target
+     - The grant uses only registered state and the late dispatch valid. The first micro-op is requested in the dispatch cycle.
+     - ``test_top_targets.issue_to_writeback`` (4 cycles); DS and GR timing in ``make synth``
+   * - A double flip in the consumer's operand of a chained pair trapped only when the producer committed, 32 cycles later.
+     - missed figure
+     - An uncorrectable error traps at the oldest instruction at once, which stops at its first unwritten element, and younger work is undone.
+     - ``test_top_radiation`` (trap latency, chained pair and behind a long instruction)
+   * - ``vnclip.wv v4,v8,v12,v0.t`` needed five reads for one all-or-nothing grant and hung.
+     - hang
+     - Three read ports. The write port reads the old word itself, and masks load through a separate micro-op, so no micro-op needs more than three reads.
+     - ``test_top_review.masked_narrow_widen`` (every masked narrowing and widening form at SEW 8 and 16, both mask policies)
+   * - ``vmul.vv v8,v16,v24`` then an independent ``vadd.vv v0,v16,v24`` at LMUL 8: the add waited 33 cycles for read ports.
+     - lost throughput
+     - The old value for merge and undo log is captured at the write port, outside arbitration.
+     - ``test_top_mulrdp.mul_and_add_overlap``
+   * - vstart was cleared at completion but read at dispatch, so a younger ``vadd`` skipped elements after a restarted load.
+     - wrong data
+     - Each instruction captures vstart at dispatch and the dispatch copy is zeroed. CSR accesses to vstart wait for older instructions.
+     - ``test_top_review.vstart_then_add``; the restart of a masked strided load in ``test_top_memory``
+   * - A two-copy scoreboard upset was rewritten as the new majority after one cycle, so a consumer read an unwritten EG or waited forever.
+     - broken invariant, hang
+     - Two copies failing parity latch cause 25, all grants stop and the trap is taken at the oldest instruction.
+     - ``dv/unit/sb`` (``test_sb_upset``), ``test_top_radiation`` (two-copy deposits on a chained source entry, both directions)
+   * - A unit-stride access fault was charged to the whole 16-byte beat, so a handler looped on a good address.
+     - imprecise trap
+     - The beat's active elements are retried one transaction each.
+     - ``dv/unit/lsu`` (``test_faults``), ``test_top_memory`` (masked vle8 and vse8, error on inactive elements only and on the third active element)
+   * - A double-bit error in store data while earlier writes were unacknowledged gave either an imprecise trap or an unbounded latency.
+     - imprecise trap, missed figure
+     - Unacknowledged writes are counted, the trap waits for them, an earlier access fault wins, and the store's 8 cycles count from its last response.
+     - not yet written at the top level (see the known issues)
+   * - ``vmul`` v8, ``vmacc`` v8, ``vadd v0,v8`` at LMUL 8: one ready bit per EG could not track two writers of v8, so the add read the ``vmul`` result.
+     - wrong data
+     - A writer tag per register, updates only for the tagged writer, the in-pipeline write check, and same-unit WAW.
+     - ``test_top_mulrdp.mul_macc_add`` (LMUL 1 and 8), ``test_top_mulrdp.vmacc_chain`` (throughput), ``test_top_review.same_destination_twice``
+   * - Stores could read only once oldest, and the next iteration's load waited for every write response.
+     - lost throughput
+     - Stores read their data chained into an 8-EG store buffer and send once oldest. A load waits only for overlapping unacknowledged writes.
+     - ``test_top_memory`` (add-to-store chain, load-compute-store on disjoint and overlapping buffers)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The three scoreboard copies load the same value every cycle, so register merging in synthesis could keep one copy, and every check would still pass.
+     - silent loss of protection
+     - Each copy is its own module instance, marked to keep its hierarchy and registers, and synthesis is given no leave to merge them. The flop count of the synthesized scoreboard is checked.
+     - ``make synth`` (864 scoreboard flops, see the README)
+   * - Replay rewound every sequencer to its oldest unwritten EG, so a ``vmacc`` whose EGs were still in the multiply pipe added them twice.
+     - wrong data
+     - Each sequencer rewinds to its oldest killed or squashed micro-op, and a sequencer that lost none does not rewind.
+     - ``dv/unit/mul`` (accumulate chain with kills), ``test_top_radiation`` (vmacc chain with a flip)
+   * - A double-bit trap could be taken at an oldest instruction that had already written its whole result, so a reduction into its own source would be applied twice on restart.
+     - wrong data
+     - An oldest instruction that has finished its writes commits normally and the trap is taken at the next one. With nothing in flight the error waits for the next instruction.
+     - ``dv/unit/cmt`` (complete head, empty ROB), ``test_top_radiation`` (``vredsum.vs v8,v16,v8`` restart)
+   * - Strided and indexed elements that cross a 16-byte word were silently truncated.
+     - wrong data
+     - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it.
+     - ``dv/unit/lsu`` (``test_faults``), ``test_top_memory``
+   * - An upset in the last source EG of a compare or reduction at LMUL 8 cost about 35 cycles, because the sequencer rewound to the first source EG.
+     - missed figure
+     - Collected mask bits and partial reductions are kept across a replay and updated only from micro-ops that were not killed, so the unit resumes at the faulting EG.
+     - ``dv/unit/alu`` and ``dv/unit/rdp`` (replay cost by position), ``test_top_radiation``
