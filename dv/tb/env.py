@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, RisingEdge, Timer
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
 
 CLOCK_PERIOD_NS = 2.5
 CLEAR_CYCLES = 64
@@ -70,6 +70,7 @@ class Env:
         self.stall_cycles = stall_cycles
         self.check_axi_idle = True
         self.busy_lag = 1                    # cycles busy_o may stay high after the last response
+        self.offer_only_when_ready = False   # raise issue_valid_i only in cycles with issue_ready_o high
 
         self.cycle = 0
         self.release_cycle = None
@@ -151,6 +152,13 @@ class Env:
         self.pending.append(item)
         return item
 
+    def withdraw(self):
+        """Drops the offered and queued instructions, as the scalar core may after a trap response."""
+        dropped = ([self.offered] if self.offered is not None else []) + list(self.pending)
+        self.offered = None
+        self.pending.clear()
+        return dropped
+
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.clk_i)
@@ -199,8 +207,11 @@ class Env:
                     f"with {self.outstanding} instructions waiting for a response"
                     + (f" and insn {self.offered.insn:#010x} offered" if self.offered else ""))
 
-            self._drive_issue()
             self._drive_resp_ready()
+            if self.offer_only_when_ready:
+                await self._drive_issue_when_ready()
+            else:
+                self._drive_issue()
 
     def _sample_issue(self):
         if self.offered is None:
@@ -287,6 +298,17 @@ class Env:
             dut.issue_rs2_i.value = self.offered.rs2
             dut.issue_tag_i.value = self.offered.tag
         dut.issue_valid_i.value = 1 if self.offered is not None else 0
+
+    async def _drive_issue_when_ready(self):
+        # issue_ready_o comes from registered state, so the value after the edge holds for the cycle
+        await ReadOnly()
+        value = self.dut.issue_ready_o.value
+        ready = value.is_resolvable and int(value)
+        await Timer(1, unit="ps")
+        if ready or self.offered is not None:
+            self._drive_issue()
+        else:
+            self.dut.issue_valid_i.value = 0
 
     def _drive_resp_ready(self):
         if self.resp_ready_hold is not None:

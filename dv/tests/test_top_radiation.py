@@ -1,0 +1,539 @@
+import random
+
+import cocotb
+
+from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_VALID,
+                          RadiationHarness, RandomCopyFlips, RandomUpsets, deposit_now, model_word,
+                          operand_groups, register_contents, report_target, sweep_ops)
+from tb.runner import MismatchError, seed_from_environment
+from tb.streams import (CSR_VSTART, CSR_VXSAT, StreamGenerator, alu, csr_write, mul, reduction,
+                        set_vtype, vlmax)
+from tb.vrf_access import EGS_PER_REG, LANES, VLENB
+
+REPLAY_COST_LIMIT = 14
+TRAP_LATENCY_LIMIT = 8
+POSITION_SPREAD = 1           # cycles the replay cost may vary with the position of the upset
+
+SINGLE_SEEDS = tuple(range(8))    # lane = seed mod 4, data bits for 0 to 3, check bits for 4 to 7
+DOUBLE_SEEDS = tuple(range(6))    # lane = seed mod 4, two data, data and check, two check bits
+
+
+def salted(seed):
+    return seed + 7919 * (seed_from_environment() - 1)
+
+
+def single_bits(rng, seed):
+    if (seed // LANES) % 2 == 0:
+        return [rng.randrange(DATA_BITS)]
+    return [rng.choice(CHECK_BIT_POSITIONS)]
+
+
+def double_bits(rng, seed):
+    kind = seed % 3
+    if kind == 0:
+        return rng.sample(range(DATA_BITS), 2)
+    if kind == 1:
+        return [rng.randrange(DATA_BITS), rng.choice(CHECK_BIT_POSITIONS)]
+    return rng.sample(CHECK_BIT_POSITIONS, 2)
+
+
+def group_address(base, eg):
+    """EG address of element group eg of a register group starting at v(base)."""
+    return base * EGS_PER_REG + eg
+
+
+def radiation_stream(seed, length):
+    return StreamGenerator(seed, illegal_rate=0.01, wild_rate=0.0, mixed=True).stream(length)
+
+
+async def new_harness(dut, salt, ready_rate=1.0):
+    harness = RadiationHarness(dut, seed=salted(salt), resp_ready_rate=ready_rate)
+    await harness.start()
+    return harness
+
+
+# TIMED RUNS
+
+async def timed_run(harness, contents, setup, ops, plan=None):
+    """Runs ops from reset with the given contents; plan(harness, pendings) schedules upsets.
+    Returns the cycles from the first acceptance to the last response, and the pendings."""
+    harness.env.resp_ready_hold = 1
+    await harness.restart_from(contents)
+    for op in setup:
+        harness.issue_op(op)
+    await harness.drain()
+    pre = plan(harness, None) if plan is not None else None
+    if pre is not None:
+        await deposit_now(harness, pre)
+    harness.probes.clear()
+    pendings = [harness.issue_op(op) for op in ops]
+    if plan is not None:
+        plan(harness, pendings)
+    await harness.drain()
+    if not harness.injector.idle:
+        raise MismatchError(f"seed {harness.seed}: an upset was never deposited, its trigger did not fire")
+    return pendings[-1].seen.cycle - pendings[0].item.accept_cycle, pendings
+
+
+async def replay_cost(harness, contents, setup, ops, plan, what):
+    clean, _ = await timed_run(harness, contents, setup, ops)
+    await harness.finish_radiation()
+    flipped, pendings = await timed_run(harness, contents, setup, ops, plan)
+    upsets = list(harness.radiation.history)
+    harness.probes.need("rp_squash_o")
+    if not harness.probes.squash_cycles:
+        raise MismatchError(f"seed {harness.seed} {what}: no replay seen on u_vrf.rp_squash_o for "
+                            + "; ".join(str(u) for u in upsets))
+    await harness.finish_radiation()
+    for upset in upsets:
+        raw = harness.radiation.raw(upset.lane, upset.address)
+        want = model_word(harness.model, upset.lane, upset.address)
+        assert raw & 0xFFFFFFFF == want, f"{what}: {upset} holds data {raw & 0xFFFFFFFF:#x}, expected {want:#x}"
+    harness.radiation.history.clear()
+    cost = flipped - clean
+    harness.log.info(f"seed {harness.seed} {what}: {clean} cycles clean, {flipped} with "
+                     f"{'; '.join(str(u) for u in upsets)}: cost {cost}")
+    return cost
+
+
+def pre_flip(lane, address, bits):
+    """Plan that deposits one upset before the instructions are sent."""
+    def plan(harness, pendings):
+        if pendings is None:
+            return lambda: harness.radiation.flip_word(lane, address, bits)
+        return None
+    return plan
+
+
+# SINGLE-BIT UPSETS ON ONE INSTRUCTION
+
+SINGLE_KINDS = {
+    "vadd.vv e32 m8": (32, 8, alu("vadd", "v", 8, 16, 24)),
+    "vsadd.vx e16 m4": (16, 4, alu("vsadd", "x", 8, 16, 0, scalar=0x7FF0)),
+    "vnclip.wv e8 m4": (8, 4, alu("vnclip", "v", 4, 8, 16)),
+    "vmul.vv e16 m4": (16, 4, mul("vmul", "v", 8, 16, 24)),
+    "vmacc.vv e32 m2": (32, 2, mul("vmacc", "v", 8, 16, 24)),
+    "vwmul.vv e8 m2": (8, 2, mul("vwmul", "v", 8, 16, 24)),
+    "vredsum.vs e8 m8": (8, 8, reduction("vredsum", 4, 16, 2)),
+    "vmslt.vv e16 m8": (16, 8, alu("vmslt", "v", 4, 16, 24)),
+}
+
+
+def source_word(rng, op, sew, lmul, lane):
+    """A word that the instruction reads as a source (the accumulator counts). The scalar operand of
+    a reduction is left out, because only its element 0 is read."""
+    reducing = op.text.startswith("vred")
+    groups = [g for g in operand_groups(op.insn, sew, lmul)
+              if g.role == "vs2" or (g.role == "vs1" and not reducing)
+              or (g.role == "vd" and op.text.startswith("vmacc"))]
+    group = rng.choice(groups)
+    return group.role, rng.choice(group.addresses())
+
+
+@cocotb.test()
+async def replay_cost_single(dut):
+    """Single-bit upsets in a source word of one instruction: invisible, corrected, cost measured."""
+    harness = await new_harness(dut, 1)
+    worst = 0
+    for name, (sew, lmul, op) in SINGLE_KINDS.items():
+        for seed in SINGLE_SEEDS:
+            rng = random.Random(f"single {name} {salted(seed)}")
+            lane = seed % LANES
+            bits = single_bits(rng, seed)
+            role, address = source_word(rng, op, sew, lmul, lane)
+            contents = register_contents(rng)
+            cost = await replay_cost(harness, contents, [set_vtype(sew, lmul)], [op],
+                                     pre_flip(lane, address, bits), f"{name} {role} seed {seed}")
+            worst = max(worst, cost)
+    report_target("replay_cost_single", worst, REPLAY_COST_LIMIT)
+
+
+# SINGLE-BIT UPSET ON A CHAINED PAIR
+
+CHAINED_PAIR = [alu("vadd", "v", 8, 16, 24), alu("vadd", "v", 0, 8, 16)]
+
+
+def chained_flip(lane, bits, source, eg, trigger_eg):
+    """Flips the producer's source EG when the producer writes v8 EG trigger_eg, with the consumer in flight."""
+    def plan(harness, pendings):
+        if pendings is None:
+            return None
+        consumer = pendings[1]
+
+        def action():
+            if consumer.item.accept_cycle < 0 or consumer.seen is not None:
+                raise MismatchError(f"seed {harness.seed}: the consumer is not in flight at the upset")
+            harness.radiation.flip_word(lane, group_address(source, eg), bits)
+        harness.injector.at(harness.injector.on_write(group_address(8, trigger_eg)), action,
+                            f"flip v{source} EG {eg}")
+    return plan
+
+
+@cocotb.test()
+async def replay_cost_chained(dut):
+    harness = await new_harness(dut, 2)
+    worst = 0
+    for seed in SINGLE_SEEDS:
+        rng = random.Random(f"chained {salted(seed)}")
+        lane = seed % LANES
+        bits = single_bits(rng, seed)
+        trigger_eg = rng.randrange(3, 22)
+        source = rng.choice((16, 24))
+        contents = register_contents(rng)
+        cost = await replay_cost(harness, contents, [set_vtype(32, 8)], CHAINED_PAIR,
+                                 chained_flip(lane, bits, source, trigger_eg + 6, trigger_eg),
+                                 f"chained pair seed {seed}")
+        worst = max(worst, cost)
+    report_target("replay_cost_chained", worst, REPLAY_COST_LIMIT)
+
+
+# ACCUMULATE CHAIN
+
+@cocotb.test()
+@cocotb.parametrize(seed=(0, 1, 2, 3, 4, 5))
+async def vmacc_chain_single_flips(dut, seed):
+    """Upsets in the accumulator and a multiplicand of a vmacc chain: no product is added twice."""
+    harness = await new_harness(dut, 300 + seed)
+    rng = random.Random(f"vmacc {harness.seed}")
+    ops = [mul("vmacc", "v", 8, 24, 16), mul("vmacc", "v", 8, 16, 24), mul("vnmsac", "v", 8, 16, 16)]
+    lanes = [(seed + k) % LANES for k in range(3)]
+
+    def plan(harness, pendings):
+        radiation, injector = harness.radiation, harness.injector
+        if pendings is None:
+            return lambda: radiation.flip_word(lanes[0], group_address(8, rng.randrange(4, 32)),
+                                               single_bits(rng, seed))
+        injector.at(injector.on_write(group_address(8, 6)),
+                    lambda: radiation.flip_word(lanes[1], group_address(16, 20), single_bits(rng, seed + 4)),
+                    "flip v16 EG 20")
+        # the second vmacc starts once the first has written its last EG
+        injector.at(injector.on_write(group_address(8, 31)),
+                    lambda: radiation.flip_word(lanes[2], group_address(8, 10), single_bits(rng, seed)),
+                    "flip v8 EG 10")
+        return None
+
+    contents = register_contents(rng)
+    cost = await replay_cost(harness, contents, [set_vtype(32, 8)], ops, plan, f"vmacc chain seed {seed}")
+    assert cost <= 3 * REPLAY_COST_LIMIT, f"three replays cost {cost} cycles"
+
+
+# POSITION OF THE UPSET IN A COLLECTING INSTRUCTION
+
+POSITION_KINDS = {
+    "vmslt.vv e8 m8": (8, 8, alu("vmslt", "v", 4, 16, 24), 24),
+    "vmseq.vx e32 m8": (32, 8, alu("vmseq", "x", 0, 16, 0, scalar=5), 16),
+    "vredsum.vs e32 m8": (32, 8, reduction("vredsum", 4, 16, 2), 16),
+    "vredmaxu.vs e8 m8": (8, 8, reduction("vredmaxu", 5, 24, 3), 24),
+    "vwredsum.vs e16 m8": (16, 8, reduction("vwredsum", 6, 16, 7), 16),
+}
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=tuple(POSITION_KINDS))
+async def collect_cost_by_position(dut, kind):
+    """Compares and reductions at LMUL 8: the replay cost does not depend on the source EG."""
+    sew, lmul, op, source = POSITION_KINDS[kind]
+    harness = await new_harness(dut, 400 + len(kind))
+    costs = {}
+    for seed in (0, 5):
+        rng = random.Random(f"position {kind} {harness.seed} {seed}")
+        contents = register_contents(rng)
+        for eg in (0, 1, 16, 31):
+            bits = single_bits(rng, seed)
+            costs[(seed, eg)] = await replay_cost(harness, contents, [set_vtype(sew, lmul)], [op],
+                                                  pre_flip(seed % LANES, group_address(source, eg), bits),
+                                                  f"{kind} EG {eg} seed {seed}")
+    harness.log.info(f"{kind}: cost by (seed, source EG): {costs}")
+    worst, best = max(costs.values()), min(costs.values())
+    assert worst <= REPLAY_COST_LIMIT, f"{kind}: replay cost {worst} over the limit of {REPLAY_COST_LIMIT}"
+    assert worst - best <= POSITION_SPREAD, f"{kind}: replay cost varies from {best} to {worst} with the position"
+
+
+# UNCORRECTABLE UPSETS IN A SOURCE WORD
+
+async def double_flip_case(harness, case, seed):
+    """Runs one case; returns the trap record after the restart has completed."""
+    rng = random.Random(f"double {case} {harness.seed} {seed}")
+    lane = seed % LANES
+    bits = double_bits(rng, seed)
+    radiation, injector = harness.radiation, harness.injector
+    await harness.restart_from(register_contents(rng))
+    harness.env.resp_ready_hold = 1
+
+    if case in ("chained_producer", "chained_consumer"):
+        trigger_eg = 12 if case == "chained_producer" else 31
+        setup, ops = [set_vtype(32, 8)], CHAINED_PAIR
+        expected_index = 0 if case == "chained_producer" else 1
+        injector.at(injector.on_write(group_address(8, trigger_eg)),
+                    lambda: radiation.flip_word(lane, group_address(16, trigger_eg), bits),
+                    f"flip v16 EG {trigger_eg}")
+        pre = None
+    elif case == "behind_long_older":
+        # one read each, so that the two ALUs share the three read ports and run side by side
+        setup = [set_vtype(8, 8)]
+        ops = [alu("vadd", "i", 8, 16, 3), alu("vxor", "i", 24, 0, 7)]
+        expected_index = 0
+        pre = (lane, group_address(0, 3), bits)
+    elif case == "finished_reduction":
+        setup = [set_vtype(32, 8)]
+        ops = [reduction("vredsum", 8, 16, 8), alu("vadd", "v", 0, 8, 24)]
+        expected_index = 1
+        pre = (lane, group_address(24, 0), bits)
+    elif case == "empty_pipeline":
+        # element 5 at SEW 32 is lane 1 of EG 1
+        setup = [set_vtype(32, 1), csr_write(CSR_VSTART, 5)]
+        ops = [alu("vadd", "v", 8, 16, 24)]
+        expected_index = 0
+        pre = (1, group_address(16, 1), bits)
+    else:
+        raise ValueError(case)
+
+    await harness.run_restartable(setup)
+    if pre is not None:
+        await deposit_now(harness, lambda: radiation.flip_word(*pre))
+    harness.traps.clear()
+    await harness.run_restartable(ops)
+    if not harness.traps:
+        raise MismatchError(f"seed {harness.seed} {case}: no trap for {radiation.history[-1]}")
+    record = harness.traps[0]
+    if record.response.cause != CAUSE_VRF:
+        raise MismatchError(f"{case}: trap cause {record.response.cause}, expected {CAUSE_VRF}")
+    if record.index != expected_index:
+        raise MismatchError(f"seed {harness.seed} {case}: trap at {record.text}, expected at "
+                            f"{ops[expected_index].text}")
+    if case == "empty_pipeline" and record.response.vstart != 5:
+        raise MismatchError(f"{case}: vstart {record.response.vstart}, expected 5")
+    if case == "behind_long_older" and record.response.vstart == 0:
+        raise MismatchError(f"{case}: the older instruction reported vstart 0 with EGs written")
+    if len(harness.traps) != 1:
+        raise MismatchError(f"{case}: {len(harness.traps)} traps for one upset")
+    await harness.finish_radiation()
+    return record
+
+
+DOUBLE_CASES = ("chained_producer", "chained_consumer", "behind_long_older", "finished_reduction",
+                "empty_pipeline")
+
+
+@cocotb.test()
+@cocotb.parametrize(case=DOUBLE_CASES)
+async def uncorrectable_source(dut, case):
+    harness = await new_harness(dut, 500 + DOUBLE_CASES.index(case))
+    latencies = []
+    for seed in DOUBLE_SEEDS:
+        record = await double_flip_case(harness, case, seed)
+        latencies.append(record.latency)
+    harness.log.info(f"{case}: detection to trap response by seed {latencies}")
+
+
+@cocotb.test()
+async def trap_latency(dut):
+    harness = await new_harness(dut, 600)
+    worst = 0
+    for case in DOUBLE_CASES:
+        for seed in DOUBLE_SEEDS[:4]:
+            record = await double_flip_case(harness, case, seed)
+            worst = max(worst, record.latency)
+    report_target("trap_latency", worst, TRAP_LATENCY_LIMIT)
+
+
+# UNCORRECTABLE OLD DESTINATION UNDER A MASK
+
+OLD_DESTINATION_KINDS = {
+    "vadd.vv e16 m8 masked": (16, 8, alu("vadd", "v", 16, 8, 24, vm=0)),
+    "vmulh.vv e16 m8 masked": (16, 8, mul("vmulh", "v", 16, 8, 24, vm=0)),
+    "vmacc.vv e32 m4 masked": (32, 4, mul("vmacc", "v", 16, 8, 24, vm=0)),
+}
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=tuple(OLD_DESTINATION_KINDS))
+async def uncorrectable_old_destination(dut, kind):
+    """The write port finds the word it merges into uncorrectable: the write is suppressed, the
+    trap is precise and the restart completes the instruction."""
+    sew, lmul, op = OLD_DESTINATION_KINDS[kind]
+    harness = await new_harness(dut, 1200 + len(kind))
+    for seed in DOUBLE_SEEDS[:4]:
+        rng = random.Random(f"old destination {kind} {harness.seed} {seed}")
+        await harness.restart_from(register_contents(rng))
+        await harness.run_restartable([set_vtype(sew, lmul)])
+        eg = rng.randrange(4, 4 * lmul - 2)
+        await deposit_now(harness, lambda: harness.radiation.flip_word(
+            seed % LANES, group_address(16, eg), double_bits(rng, seed)))
+        harness.traps.clear()
+        await harness.run_restartable([op])
+        assert len(harness.traps) == 1, f"{kind}: {len(harness.traps)} traps for one upset"
+        await harness.finish_radiation()
+
+
+# SCOREBOARD
+
+@cocotb.test()
+@cocotb.parametrize(direction=("0to1", "1to0"), pair=((0, 1), (1, 2), (0, 2)))
+async def scoreboard_two_copies_chained(dut, direction, pair):
+    """Two copies of a chained source entry flipped in one cycle: cause 25, precise, restartable."""
+    harness = await new_harness(dut, 700 + 10 * pair[0] + pair[1] + (direction == "1to0") * 100)
+    radiation, injector = harness.radiation, harness.injector
+    await harness.run_restartable([set_vtype(32, 8)])
+    # v13 holds EGs 20 to 23 of the producer's group, still unwritten when v8 EG 10 is written
+    reg = 13
+    bit = 0 if direction == "0to1" else ENTRY_VALID
+    want = 0 if direction == "0to1" else 1
+    seen = []
+
+    def action():
+        voted = radiation.voted_entry(reg)
+        seen.append(voted)
+        if (voted >> bit) & 1 != want:
+            raise MismatchError(f"scoreboard entry of v{reg} is {voted:#05x} at the upset, bit {bit} is "
+                                f"not {want}")
+        radiation.flip_copies(reg, [(pair[0], bit), (pair[1], bit)])
+    injector.at(injector.on_write(group_address(8, 10)), action, f"flip v{reg} entry bit {bit}")
+    harness.traps.clear()
+    await harness.run_restartable(CHAINED_PAIR)
+    assert seen, "the upset was never deposited"
+    assert len(harness.traps) == 1, f"{len(harness.traps)} traps for one scoreboard upset"
+    record = harness.traps[0]
+    assert record.response.cause == CAUSE_CONTROL, f"trap cause {record.response.cause}, expected 25"
+    assert record.index == 0, f"trap at {record.text}, expected at the producer, the oldest unfinished"
+    await harness.finish_radiation()
+
+
+@cocotb.test()
+@cocotb.parametrize(direction=("0to1", "1to0"))
+async def scoreboard_two_copies_idle(dut, direction):
+    """Two copies flipped with nothing in flight: the trap is taken at the next instruction."""
+    harness = await new_harness(dut, 800 + (direction == "1to0"))
+    radiation = harness.radiation
+    await harness.run_restartable([set_vtype(16, 2), csr_write(CSR_VSTART, 9)])
+    reg = 20
+    bit = ENTRY_VALID if direction == "0to1" else 2
+
+    def action():
+        voted = radiation.voted_entry(reg)
+        if (voted >> bit) & 1 != (direction == "1to0"):
+            raise MismatchError(f"idle entry of v{reg} is {voted:#05x}")
+        radiation.flip_copies(reg, [(0, bit), (2, bit)])
+    await deposit_now(harness, action)
+    await harness.env.cycles(5)
+    harness.traps.clear()
+    await harness.run_restartable([alu("vadd", "v", 4, 20, 22)])
+    assert len(harness.traps) == 1, f"{len(harness.traps)} traps for one scoreboard upset"
+    record = harness.traps[0]
+    assert record.response.cause == CAUSE_CONTROL
+    assert record.response.vstart == 9, f"vstart {record.response.vstart}, expected the instruction's own 9"
+    await harness.finish_radiation()
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=(1, 2, 3, 4, 5, 6, 7, 8))
+async def scoreboard_single_copy_random(dut, seed):
+    """One copy flipped at random cycles: no visible effect, copies agree one cycle later."""
+    harness = await new_harness(dut, 900 + seed, ready_rate=0.7)
+    harness.allowed_causes = ()
+    flips = RandomCopyFlips(harness, harness.seed, rate=0.25)
+    harness.injector.sources.append(flips)
+    await harness.run_ops(radiation_stream(harness.seed, 200))
+    await harness.drain()
+    harness.injector.sources.clear()
+    await harness.env.cycles(2)
+    await harness.finish_radiation()
+    assert flips.flips > 100, f"only {flips.flips} flips deposited"
+    harness.log.info(f"seed {harness.seed}: {flips.flips} single-copy flips")
+
+
+# SATURATION BELOW VSTART
+
+def saturating_contents(rng, saturating_egs):
+    """vsadd.vv v8, v16, v24 at SEW 8 saturates exactly in the given EGs of the group."""
+    def fill(reg):
+        if not 16 <= reg < 32:
+            return None
+        data = bytearray(VLENB)
+        for offset in range(VLENB):
+            eg = ((reg % 8) * VLENB + offset) // 16
+            if eg in saturating_egs:
+                data[offset] = rng.randrange(0x60, 0x80)
+            else:
+                data[offset] = rng.randrange(0, 0x20)
+        return data
+    return register_contents(rng, fill)
+
+
+@cocotb.test()
+@cocotb.parametrize(variant=("early", "late"))
+async def vxsat_below_vstart(dut, variant):
+    harness = await new_harness(dut, 1000 + (variant == "late"))
+    for seed in DOUBLE_SEEDS[:4]:
+        rng = random.Random(f"vxsat {variant} {harness.seed} {seed}")
+        saturating, flip_eg, expected = (range(0, 4), 24, 1) if variant == "early" else (range(28, 32), 20, 0)
+        await harness.restart_from(saturating_contents(rng, set(saturating)))
+        await harness.run_restartable([set_vtype(8, 8), csr_write(CSR_VXSAT, 0)])
+        await deposit_now(harness, lambda: harness.radiation.flip_word(
+            seed % LANES, group_address(16 if seed % 2 else 24, flip_eg), double_bits(rng, seed)))
+        harness.traps.clear()
+        vxsat_at_trap = []
+        await harness.run_restartable([alu("vsadd", "v", 8, 16, 24)],
+                                      on_trap=lambda record: vxsat_at_trap.append(harness.model.vxsat))
+        assert len(harness.traps) == 1, f"{len(harness.traps)} traps for one upset"
+        assert vxsat_at_trap == [expected], \
+            f"vxsat {vxsat_at_trap} at the trap (vstart {harness.traps[0].response.vstart}) by the model, " \
+            f"the case needs {expected}"
+        assert harness.model.vxsat == 1
+        await harness.finish_radiation()
+
+
+# RESTART FROM A NONZERO VSTART
+
+FORM_CLASSES = {
+    "single_width": (32, 8, alu("vadd", "v", 8, 16, 24), 24, 27),
+    "widening": (8, 4, alu("vwadd", "v", 8, 16, 20), 16, 13),
+    "narrowing": (8, 4, alu("vnclip", "v", 4, 8, 16), 8, 27),
+    "compare": (8, 8, alu("vmslt", "v", 4, 16, 24), 24, 29),
+    "merge": (16, 8, alu("vmerge", "v", 8, 16, 24), 16, 26),
+    "masked_single_width": (16, 8, alu("vsub", "v", 8, 16, 24, vm=0), 24, 22),
+}
+
+
+@cocotb.test()
+@cocotb.parametrize(form=tuple(FORM_CLASSES))
+async def restart_nonzero_vstart(dut, form):
+    sew, lmul, op, source, eg = FORM_CLASSES[form]
+    harness = await new_harness(dut, 1100 + len(form))
+    for seed in DOUBLE_SEEDS[:4]:
+        rng = random.Random(f"restart {form} {harness.seed} {seed}")
+        await harness.restart_from(register_contents(rng))
+        await harness.run_restartable([set_vtype(sew, lmul, avl=vlmax(sew, lmul) - seed)])
+        await deposit_now(harness, lambda: harness.radiation.flip_word(
+            seed % LANES, group_address(source, eg), double_bits(rng, seed)))
+        harness.traps.clear()
+        await harness.run_restartable([op])
+        assert len(harness.traps) == 1, f"{form}: {len(harness.traps)} traps for one upset"
+        vstart = harness.traps[0].response.vstart
+        assert vstart > 0, f"{form}: trap with vstart 0, though the EGs before EG {eg} were written"
+        harness.log.info(f"{form} seed {seed}: restarted from vstart {vstart}")
+        await harness.finish_radiation()
+
+
+# RANDOM REGRESSION
+
+REGRESSION_SEEDS = (11, 12, 13, 14, 15, 16, 17, 18)
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=REGRESSION_SEEDS)
+async def random_radiation(dut, seed):
+    harness = await new_harness(dut, seed, ready_rate=0.8)
+    upsets = RandomUpsets(harness, harness.seed, rate=0.06, double_rate=0.2)
+    harness.injector.sources.append(upsets)
+    await harness.run_restartable(radiation_stream(harness.seed, 150))
+    harness.injector.sources.clear()
+    await harness.run_restartable(sweep_ops())
+    await harness.finish_radiation()
+    harness.log.info(f"seed {harness.seed}: {upsets.singles} single and {upsets.doubles} double upsets, "
+                     f"kinds {upsets.by_kind}, roles {upsets.by_role}, lanes {upsets.by_lane}, "
+                     f"{len(harness.traps)} traps, {len(harness.radiation.resolved)} words corrected or "
+                     f"overwritten")
+    assert upsets.singles >= 10, f"only {upsets.singles} single upsets deposited"
+    doubles_seen = sum(1 for u in harness.radiation.history if u.double)
+    assert len(harness.traps) <= doubles_seen, "more traps than uncorrectable upsets"
