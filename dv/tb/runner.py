@@ -9,7 +9,8 @@ from cocotb.triggers import Event
 from model.elf import load_elf
 from model.memory import SparseMemory
 from model.rv32_iss import Rv32Iss
-from model.rvv_model import Response, RvvModel
+from model.rvv_model import CAUSE_ILLEGAL, Response, RvvModel
+from tb.axi_mem import AxiMemory
 from tb.env import Env
 from tb.streams import CSR_NAMES, CSRRW, VECTOR_CSRS, csr_insn, csr_read
 from tb.vrf_access import REGS, VLENB, VrfAccess, diff_regs
@@ -57,6 +58,12 @@ class Harness:
         self.vrf = VrfAccess(dut)
         self.model = model if model is not None else RvvModel()
         self.executed = frozenset(executed)
+        self.axi = None
+        if "lsu" in self.executed:
+            if self.model.mem is None:
+                self.model.mem = SparseMemory()
+            self.axi = AxiMemory(dut, self.env, self.model, seed=seed,
+                                 head=lambda: self.expected[0] if self.expected else None)
         self.expected = deque()
         self.next_tag = 0
         self.issued = 0
@@ -67,6 +74,8 @@ class Harness:
 
     async def start(self, randomize=True):
         self.env.start()
+        if self.axi is not None:
+            self.axi.attach()
         await self.env.reset()
         self.model.reset()
         if randomize:
@@ -77,7 +86,13 @@ class Harness:
         for pending in self.expected:
             pending.done.set()
         self.expected.clear()
-        await self.env.reset(wait_ready=wait_ready)
+        if self.axi is None:
+            await self.env.reset(wait_ready=wait_ready)
+        else:
+            await self.env.reset(wait_ready=False)
+            self.axi.after_reset()
+            if wait_ready:
+                await self.env.wait_ready()
         self.model.reset()
 
     def randomize_vrf(self):
@@ -91,8 +106,12 @@ class Harness:
 
     def issue(self, insn, rs1=0, rs2=0, text=""):
         """Executes the instruction on the model and queues it on the issue port."""
+        plan = self.axi.plan(insn, rs1, rs2, text) if self.axi is not None else None
         expected = self.model.execute(insn, rs1, rs2)
-        return self._queue(insn, rs1, rs2, text, expected)
+        pending = self._queue(insn, rs1, rs2, text, expected)
+        if plan is not None and not (expected.trap and expected.cause == CAUSE_ILLEGAL):
+            self.axi.announce(plan, pending)
+        return pending
 
     def issue_op(self, op):
         return self.issue(op.insn, op.rs1, op.rs2, op.text)
@@ -189,6 +208,8 @@ class Harness:
     async def finish(self):
         await self.drain()
         self.check_vrf()
+        if self.axi is not None:
+            self.axi.check()
         await self.check_csrs()
         self.check_vrf("after the CSR reads")
         self.log.info(f"seed {self.seed}: {self.issued} instructions, {self.env.cycle} cycles, "
@@ -258,7 +279,7 @@ async def run_program(dut, path, seed=1, resp_ready_rate=0.7, max_steps=2_000_00
     harness = Harness(dut, seed=seed, resp_ready_rate=resp_ready_rate,
                       model=RvvModel(mem=memory), executed=executed)
     await harness.start(randomize=False)
-    core = Rv32Iss(memory, image.entry)
+    core = Rv32Iss(memory if harness.axi is None else harness.axi.scalar_port(), image.entry)
 
     steps = 0
     while not core.halted:
@@ -266,6 +287,10 @@ async def run_program(dut, path, seed=1, resp_ready_rate=0.7, max_steps=2_000_00
         if steps > max_steps:
             raise MismatchError(f"{Path(path).name}: no exit after {max_steps} scalar steps")
         request = core.step()
+        if harness.axi is not None and harness.axi.scalar_writes:
+            # the block finishes older vector accesses before the RAM sees the scalar store
+            await harness.drain()
+            harness.axi.flush_scalar_writes()
         if request is None:
             continue
         group = harness.model.classify(request.insn)

@@ -1,0 +1,793 @@
+import random
+from collections import Counter, deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.constants import AxiResp
+
+from model.memory import PAGE_SIZE, SparseMemory
+from model.rvv_model import CAUSE_ILLEGAL, decode
+
+BEAT_BYTES = 16
+MAX_READS = 8
+MAX_WRITES = 8
+BURST_INCR = 1
+SIZE_OF_WIDTH = {1: 0, 2: 1, 4: 2}
+MEMORY_CAUSES = (4, 5, 6, 7)
+
+
+class AxiRuleError(AssertionError):
+    pass
+
+
+class MemoryMismatch(AssertionError):
+    pass
+
+
+def _signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def _pauses(rng, rate):
+    while True:
+        yield rng.random() < rate
+
+
+# ACCESS PLAN OF ONE INSTRUCTION
+
+@dataclass
+class Element:
+    index: int
+    address: int
+    width: int
+    data: bytes = None             # stores: the bytes to be written
+    ok: bool = False               # a transaction holding it ended with OKAY
+    error: bool = False            # a transaction holding it ended with an error
+    accessed: bool = False
+    retried: bool = False          # unit-stride: fetched alone after an error on its beat
+
+    @property
+    def beat(self):
+        return self.address & ~(BEAT_BYTES - 1)
+
+    @property
+    def misaligned(self):
+        return self.address % self.width != 0
+
+    def byte_addresses(self):
+        return [(self.address + k) & 0xFFFFFFFF for k in range(self.width)]
+
+    def strobe(self):
+        lane = self.address % BEAT_BYTES
+        return ((1 << self.width) - 1) << lane
+
+
+@dataclass
+class Plan:
+    text: str
+    store: bool
+    mode: str                      # unit, strided, indexed
+    width: int
+    elements: list
+    body: tuple                    # unit-stride: bytes of the elements vstart..vl-1
+    stride_x0: bool = False        # strided with rs2 = x0: fewer accesses are allowed
+
+    def beat_elements(self, beat):
+        return [e for e in self.elements if e.beat == beat]
+
+
+def access_plan(model, insn, rs1, rs2, text=""):
+    """Every active element of a load or store, from the model state before it executes."""
+    decoded = decode(insn)
+    if decoded is None or decoded.group != "lsu" or model.vill:
+        return None
+    store = decoded.kind == "store"
+    data_eew = model.sew if decoded.name == "indexed" else decoded.eew
+    width = data_eew // 8
+    stride = _signed32(rs2)
+    elements = []
+    try:
+        for index in range(model.vstart, model.vl):
+            if decoded.vm == 0 and not model.mask_bit(0, index):
+                continue
+            if decoded.name == "unit":
+                address = rs1 + index * width
+            elif decoded.name == "strided":
+                address = rs1 + index * stride
+            else:
+                address = rs1 + model.element(decoded.rs2, index, decoded.eew)
+            address &= 0xFFFFFFFF
+            data = model.element(decoded.vd, index, data_eew).to_bytes(width, "little") if store else None
+            elements.append(Element(index, address, width, data))
+    except IndexError:
+        # a register group past v31 is illegal and the model answers it as such
+        return None
+    body = (rs1 + model.vstart * width, rs1 + max(model.vl, model.vstart) * width)
+    return Plan(text or f"insn {insn:#010x}", store, decoded.name, width, elements, body,
+                stride_x0=decoded.name == "strided" and decoded.rs2 == 0)
+
+
+# TRANSACTIONS AND INSTRUCTIONS IN FLIGHT
+
+@dataclass
+class Transaction:
+    write: bool
+    address: int
+    size: int
+    cycle: int
+    strobe: int = 0
+    data: bytes = b""
+    record: object = None
+    beat: int = None               # unit-stride beat, None for an element transaction
+    elements: list = field(default_factory=list)
+    resp: int = None
+
+    @property
+    def span(self):
+        count = 1 << self.size
+        low = self.address & ~(count - 1)
+        return low, count
+
+    def describe(self):
+        kind = "write" if self.write else "read"
+        text = f"{kind} addr {self.address:#010x} size {self.size}"
+        if self.write:
+            text += f" strb {self.strobe:#06x}"
+        return text
+
+
+class Record:
+    def __init__(self, seq, plan, pending):
+        self.seq = seq
+        self.plan = plan
+        self.pending = pending
+        self.transactions = []
+        self.beats_issued = set()
+        self.error_beats = set()
+        self.finished = False
+        self.unacked = Counter()
+        if plan.store:
+            for element in plan.elements:
+                self.unacked.update(element.byte_addresses())
+
+    @property
+    def number(self):
+        return getattr(self.pending, "number", self.seq)
+
+    @property
+    def discarded(self):
+        return self.pending.done.is_set() and self.pending.seen is None
+
+    @property
+    def answered(self):
+        return self.pending.seen is not None
+
+    def name(self):
+        return f"#{self.number} {self.plan.text}"
+
+
+class AxiMonitor:
+    """Checks every transaction on the m_axi port against the access plans of the instructions in flight."""
+
+    def __init__(self, dut, head=lambda: None, log=None, seed=0):
+        self.dut = dut
+        self.head = head
+        self.log = log or dut._log
+        self.seed = seed
+        self.records = []
+        self.sequence = 0
+        self.trace = None              # list of (cycle, channel, transaction) when enabled
+        self.discarded_reads = 0
+        self.reset()
+
+    def reset(self):
+        self.records.clear()
+        self.reads = deque()
+        self.writes = deque()
+        self.aw_queue = deque()
+        self.w_queue = deque()
+        self.aw_count = self.w_count = self.b_count = 0
+
+    def announce(self, plan, pending):
+        record = Record(self.sequence, plan, pending)
+        self.sequence += 1
+        self.records.append(record)
+        return record
+
+    def fail(self, cycle, message):
+        raise AxiRuleError(f"seed {self.seed} cycle {cycle}: {message}")
+
+    # SAMPLING
+
+    def _bit(self, cycle, name):
+        value = getattr(self.dut, name).value
+        if not value.is_resolvable:
+            self.fail(cycle, f"{name} is not resolvable: {value}")
+        return int(value)
+
+    def _field(self, name):
+        value = getattr(self.dut, name).value
+        return int(value) if value.is_resolvable else None
+
+    def sample(self, cycle):
+        fire = {}
+        for channel, manager_side in (("ar", True), ("aw", True), ("w", True), ("r", False), ("b", False)):
+            valid = self._bit(cycle, f"m_axi_{channel}valid")
+            ready = self._bit(cycle, f"m_axi_{channel}ready")
+            fire[channel] = bool(valid and ready)
+
+        if fire["r"]:
+            self._on_r(cycle)
+        if fire["b"]:
+            self._on_b(cycle)
+        if fire["ar"]:
+            self._on_ar(cycle)
+        if fire["aw"]:
+            self._on_aw(cycle)
+        if fire["w"]:
+            self._on_w(cycle)
+        self._pair_writes(cycle)
+        self._check_offered(cycle)
+        self._retire(cycle)
+
+    # READS
+
+    def _address_fields(self, cycle, prefix):
+        fields = {name: self._field(f"m_axi_{prefix}{name}") for name in ("id", "addr", "len", "size", "burst")}
+        for name, value in fields.items():
+            if value is None:
+                self.fail(cycle, f"m_axi_{prefix}{name} is not resolvable at the handshake")
+        if fields["id"] != 0:
+            self.fail(cycle, f"{prefix}id {fields['id']}, every transaction uses ID 0")
+        if fields["len"] != 0:
+            self.fail(cycle, f"{prefix}len {fields['len']}, every transaction is a single beat")
+        if fields["burst"] != BURST_INCR:
+            self.fail(cycle, f"{prefix}burst {fields['burst']}, expected INCR")
+        if fields["size"] not in (0, 1, 2, 4):
+            self.fail(cycle, f"{prefix}size {fields['size']} at {fields['addr']:#010x}")
+        return fields["addr"], fields["size"]
+
+    def _on_ar(self, cycle):
+        address, size = self._address_fields(cycle, "ar")
+        txn = Transaction(False, address, size, cycle)
+        record = self._match_read(cycle, txn)
+        self._check_read_order(cycle, txn, record)
+        self.reads.append(txn)
+        if len(self.reads) > MAX_READS:
+            self.fail(cycle, f"{len(self.reads)} reads outstanding, at most {MAX_READS} are allowed")
+        if self.trace is not None:
+            self.trace.append((cycle, "ar", txn))
+
+    def _on_r(self, cycle):
+        if not self.reads:
+            self.fail(cycle, "read data with no read outstanding")
+        last = self._field("m_axi_rlast")
+        if last != 1:
+            self.fail(cycle, f"rlast {last} on a single-beat read")
+        txn = self.reads.popleft()
+        resp = self._field("m_axi_rresp")
+        self._complete(txn, resp)
+        if self.trace is not None:
+            self.trace.append((cycle, "r", txn))
+
+    def _match_read(self, cycle, txn):
+        reasons = []
+        for record in self.records:
+            if record.finished or record.plan.store:
+                continue
+            reason = self._match(record, txn)
+            if reason is None:
+                if record.discarded:
+                    self.discarded_reads += 1
+                return record
+            reasons.append(f"{record.name()}: {reason}")
+        self.fail(cycle, f"{txn.describe()} belongs to no load in flight"
+                  + ("".join(f"\n  {reason}" for reason in reasons) if reasons else ""))
+
+    def _check_read_order(self, cycle, txn, record):
+        low, count = txn.span
+        read_bytes = {(low + k) & 0xFFFFFFFF for k in range(count)}
+        for older in self.records:
+            if older.seq >= record.seq:
+                break
+            if not older.plan.store or older.finished:
+                continue
+            clash = read_bytes & {address for address, left in older.unacked.items() if left > 0}
+            if clash:
+                self.fail(cycle, f"{txn.describe()} of {record.name()} overlaps bytes "
+                                 f"{min(clash):#010x}.. that the older store {older.name()} has "
+                                 f"not yet written")
+
+    # WRITES
+
+    def _on_aw(self, cycle):
+        address, size = self._address_fields(cycle, "aw")
+        self.aw_count += 1
+        self.aw_queue.append((address, size, cycle))
+        if self.trace is not None:
+            self.trace.append((cycle, "aw", None))
+        self._check_store_turn(cycle, "write address")
+        if self.aw_count - self.b_count > MAX_WRITES:
+            self.fail(cycle, f"{self.aw_count - self.b_count} writes outstanding, at most {MAX_WRITES} "
+                             f"are allowed")
+
+    def _on_w(self, cycle):
+        last = self._field("m_axi_wlast")
+        if last != 1:
+            self.fail(cycle, f"wlast {last} on a single-beat write")
+        strobe, data = self._field("m_axi_wstrb"), self._field("m_axi_wdata")
+        if strobe is None or data is None:
+            self.fail(cycle, "wstrb or wdata is not resolvable at the handshake")
+        self.w_count += 1
+        self.w_queue.append((strobe, data.to_bytes(BEAT_BYTES, "little"), cycle))
+        if self.trace is not None:
+            self.trace.append((cycle, "wd", None))
+        self._check_store_turn(cycle, "write data")
+        if self.w_count - self.b_count > MAX_WRITES:
+            self.fail(cycle, f"{self.w_count - self.b_count} write beats outstanding, at most "
+                             f"{MAX_WRITES} are allowed")
+
+    def _writing_store(self):
+        for record in self.records:
+            if record.plan.store and not record.finished and not record.discarded:
+                return record
+        return None
+
+    def _check_store_turn(self, cycle, what):
+        store = self._writing_store()
+        if store is None:
+            self.fail(cycle, f"{what} handshake with no store in flight")
+        head = self.head()
+        if head is not store.pending:
+            older = (f"the older instruction #{head.number} {head.text} has no response" if head is not None
+                     else "it is not waiting for a response")
+            self.fail(cycle, f"{what} of store {store.name()} while {older}")
+
+    def _pair_writes(self, cycle):
+        while self.aw_queue and self.w_queue:
+            address, size, aw_cycle = self.aw_queue.popleft()
+            strobe, data, _ = self.w_queue.popleft()
+            txn = Transaction(True, address, size, aw_cycle, strobe, data)
+            store = self._writing_store()
+            if store is None:
+                self.fail(cycle, f"{txn.describe()} with no store in flight")
+            reason = self._match(store, txn)
+            if reason is not None:
+                self.fail(cycle, f"{txn.describe()} does not fit store {store.name()}: {reason}")
+            self.writes.append(txn)
+            if self.trace is not None:
+                self.trace.append((cycle, "w", txn))
+
+    def _on_b(self, cycle):
+        if not self.writes:
+            if self.b_count >= self.aw_count:
+                self.fail(cycle, "write response with no write outstanding")
+            self.fail(cycle, "write response before the write data of its transaction")
+        self.b_count += 1
+        txn = self.writes.popleft()
+        resp = self._field("m_axi_bresp")
+        self._complete(txn, resp)
+        if self.trace is not None:
+            self.trace.append((cycle, "b", txn))
+
+    # MATCHING
+
+    def _match(self, record, txn):
+        """Binds the transaction to the record's beat or element, or says why it does not fit."""
+        plan = record.plan
+        if plan.mode == "unit" and txn.size == 4:
+            return self._match_beat(record, txn)
+        if txn.size != SIZE_OF_WIDTH[plan.width]:
+            return f"size {txn.size}, the element width is {plan.width} bytes"
+        if txn.address % plan.width:
+            return f"address not aligned to the {plan.width}-byte element"
+        candidates = [e for e in plan.elements if e.address == txn.address]
+        if plan.mode == "unit":
+            candidates = [e for e in candidates if e.beat in record.error_beats and not e.retried]
+            if not candidates:
+                return "an element transaction of a unit-stride access without an error on its beat"
+        elif not plan.stride_x0:
+            candidates = [e for e in candidates if not e.accessed]
+        if not candidates:
+            return "no active element left at this address"
+        if txn.write:
+            fitting = [e for e in candidates if self._write_fits(txn, [e]) is None]
+            if not fitting:
+                return self._write_fits(txn, [candidates[0]])
+            candidates = fitting
+        element = candidates[0]
+        element.accessed = True
+        element.retried = plan.mode == "unit"
+        txn.elements = [element]
+        txn.record = record
+        record.transactions.append(txn)
+        return None
+
+    def _match_beat(self, record, txn):
+        plan = record.plan
+        if txn.address % BEAT_BYTES:
+            return "a unit-stride beat must be 16-byte aligned"
+        if any(e.misaligned for e in plan.elements):
+            return "the access is misaligned and must trap without a transaction"
+        if txn.address in record.beats_issued:
+            return "beat already issued"
+        elements = plan.beat_elements(txn.address)
+        low, high = plan.body
+        if not elements and not (txn.address < high and low < txn.address + BEAT_BYTES):
+            return "beat holds no element of the instruction"
+        if txn.write:
+            reason = self._write_fits(txn, elements)
+            if reason is not None:
+                return reason
+        record.beats_issued.add(txn.address)
+        for element in elements:
+            element.accessed = True
+        txn.beat = txn.address
+        txn.elements = elements
+        txn.record = record
+        record.transactions.append(txn)
+        return None
+
+    @staticmethod
+    def _write_fits(txn, elements):
+        strobe = 0
+        for element in elements:
+            strobe |= element.strobe()
+        if txn.strobe != strobe:
+            return f"wstrb {txn.strobe:#06x}, the active elements need {strobe:#06x}"
+        for element in elements:
+            lane = element.address % BEAT_BYTES
+            seen = txn.data[lane:lane + element.width]
+            if seen != element.data:
+                return (f"element {element.index} at {element.address:#010x} written as {seen.hex()}, "
+                        f"expected {element.data.hex()}")
+        return None
+
+    def _complete(self, txn, resp):
+        txn.resp = resp
+        record = txn.record
+        if record is None:
+            return
+        for element in txn.elements:
+            if resp == 0:
+                element.ok = True
+            elif txn.beat is None:
+                element.error = True
+        if resp != 0 and txn.beat is not None:
+            record.error_beats.add(txn.beat)
+        if txn.write and (resp == 0 or txn.beat is None):
+            for element in txn.elements:
+                record.unacked.subtract(element.byte_addresses())
+
+    # RESPONSES
+
+    def _check_offered(self, cycle):
+        if not int(self.dut.resp_valid_o.value):
+            return
+        head = self.head()
+        trap = int(self.dut.resp_trap_o.value)
+        for record in self.records:
+            # a load that traps drops the data of its reads still on the bus
+            if record.pending is head and not record.finished and (record.plan.store or not trap):
+                busy = [t for t in record.transactions if t.resp is None]
+                if busy:
+                    self.fail(cycle, f"response of {record.name()} offered with its "
+                                     f"{busy[0].describe()} still outstanding")
+
+    def _retire(self, cycle):
+        for record in self.records:
+            if record.finished:
+                continue
+            if record.answered:
+                record.finished = True
+                self._judge(cycle, record, record.pending.seen)
+            elif record.discarded:
+                record.finished = True
+        while self.records and self.records[0].finished:
+            self.records.pop(0)
+
+    def _judge(self, cycle, record, response):
+        plan = record.plan
+        outstanding = [t for t in record.transactions if t.resp is None]
+        if outstanding and (plan.store or not response.trap):
+            self.fail(cycle, f"response of {record.name()} taken with its {outstanding[0].describe()} "
+                             f"still outstanding")
+        if response.trap and response.cause == CAUSE_ILLEGAL:
+            if record.transactions:
+                self.fail(cycle, f"{record.name()} trapped as illegal after accessing memory")
+            return
+        if response.trap and response.cause not in MEMORY_CAUSES:
+            return
+        limit = response.vstart if response.trap else None
+        done = [e for e in plan.elements if limit is None or e.index < limit]
+        if plan.stride_x0:
+            if done and not any(e.ok for e in done):
+                self.fail(cycle, f"{record.name()} answered without accessing memory")
+        else:
+            for element in done:
+                if not element.ok:
+                    self.fail(cycle, f"{record.name()} answered "
+                                     f"{'with trap at vstart ' + str(limit) if limit is not None else 'without trap'}"
+                                     f", but element {element.index} at {element.address:#010x} was "
+                                     f"{'not' if not element.accessed else 'not successfully'} "
+                                     f"{'written' if plan.store else 'read'}")
+        if not response.trap:
+            return
+        faulting = [e for e in plan.elements if e.index == response.vstart]
+        if response.cause in (4, 6):
+            for element in faulting:
+                if element.accessed:
+                    self.fail(cycle, f"{record.name()} accessed the misaligned element {element.index}")
+            if plan.store:
+                late = [e for e in plan.elements if e.index >= response.vstart and e.accessed]
+                if late:
+                    self.fail(cycle, f"{record.name()} wrote element {late[0].index} at or above its "
+                                     f"misaligned element {response.vstart}")
+        else:
+            for element in faulting:
+                if not element.error:
+                    self.fail(cycle, f"{record.name()} reports an access fault at element "
+                                     f"{element.index}, which got no error response")
+
+
+# SUBORDINATE
+
+class _ReadPort(AxiRamRead):
+    def __init__(self, owner, bus, clock, reset, mem):
+        self.owner = owner
+        self.delayed = deque()
+        self.wake = Event()
+        self._respond_cr = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._respond_cr is not None:
+                self._respond_cr.cancel()
+                self._respond_cr = None
+            self.delayed.clear()
+        elif self._respond_cr is None:
+            self._respond_cr = cocotb.start_soon(self._respond())
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            address, size = int(ar.araddr), int(ar.arsize)
+            r = self.r_channel._transaction_obj()
+            r.rid = int(ar.arid)
+            r.rlast = 1
+            count = 1 << size
+            if self.owner.faults(address & ~(count - 1), count):
+                r.rresp = AxiResp.SLVERR
+                r.rdata = 0
+            else:
+                r.rresp = AxiResp.OKAY
+                r.rdata = int.from_bytes(self.read(address & ~(BEAT_BYTES - 1), BEAT_BYTES), "little")
+            self.delayed.append((self.owner.edges + self.owner.latency(), r))
+            self.wake.set()
+
+    async def _respond(self):
+        while True:
+            while not self.delayed:
+                self.wake.clear()
+                await self.wake.wait()
+            due, r = self.delayed[0]
+            while self.owner.edges < due:
+                await RisingEdge(self.clock)
+            self.delayed.popleft()
+            await self.r_channel.send(r)
+
+
+class _WritePort(AxiRamWrite):
+    def __init__(self, owner, bus, clock, reset, mem):
+        self.owner = owner
+        self.delayed = deque()
+        self.wake = Event()
+        self._respond_cr = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._respond_cr is not None:
+                self._respond_cr.cancel()
+                self._respond_cr = None
+            self.delayed.clear()
+        elif self._respond_cr is None:
+            self._respond_cr = cocotb.start_soon(self._respond())
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            w = await self.w_channel.recv()
+            address, size = int(aw.awaddr), int(aw.awsize)
+            strobe = int(w.wstrb)
+            data = int(w.wdata).to_bytes(BEAT_BYTES, "little")
+            b = self.b_channel._transaction_obj()
+            b.bid = int(aw.awid)
+            count = 1 << size
+            if self.owner.faults(address & ~(count - 1), count):
+                b.bresp = AxiResp.SLVERR
+            else:
+                b.bresp = AxiResp.OKAY
+                base = address & ~(BEAT_BYTES - 1)
+                for lane in range(BEAT_BYTES):
+                    if strobe >> lane & 1:
+                        self.write(base + lane, data[lane:lane + 1])
+            self.delayed.append((self.owner.edges + self.owner.latency(), b))
+            self.wake.set()
+
+    async def _respond(self):
+        while True:
+            while not self.delayed:
+                self.wake.clear()
+                await self.wake.wait()
+            due, b = self.delayed[0]
+            while self.owner.edges < due:
+                await RisingEdge(self.clock)
+            self.delayed.popleft()
+            await self.b_channel.send(b)
+
+
+class _ByteView:
+    """The slice interface that cocotbext-axi's Memory expects, over a SparseMemory."""
+
+    def __init__(self, memory):
+        self.memory = memory
+
+    def __len__(self):
+        return 1 << 32
+
+    def __getitem__(self, key):
+        return self.memory.read(key.start, key.stop - key.start)
+
+    def __setitem__(self, key, data):
+        self.memory.write(key.start, bytes(data))
+
+
+class _ScalarPort:
+    """Scalar-core view: reads and writes the reference memory and queues its writes for the RAM."""
+
+    def __init__(self, owner):
+        self.owner = owner
+
+    def read(self, address, count):
+        return self.owner.reference.read(address, count)
+
+    def write(self, address, data):
+        self.owner.reference.write(address, data)
+        self.owner.scalar_writes.append((address, bytes(data)))
+
+
+# THE MEMORY SYSTEM
+
+class AxiMemory:
+    """RAM on the m_axi port with its monitor.
+
+    The RAM holds the design's memory. The reference model runs ahead in program order on its own
+    memory, which starts as the same image, and the two are compared byte for byte.
+    """
+
+    def __init__(self, dut, env, model, seed=1, head=lambda: None, max_latency=0, pause_rate=0.0):
+        self.dut = dut
+        self.env = env
+        self.model = model
+        self.reference = model.mem
+        self.system = SparseMemory()
+        self.rng = random.Random(seed * 7919 + 17)
+        self.max_latency = max_latency
+        self.pause_rate = pause_rate
+        self.monitor = AxiMonitor(dut, head=head, seed=seed)
+        self.scalar_writes = []
+        self.edges = 0
+        self.read_port = None
+        self.write_port = None
+
+    def attach(self):
+        """Starts the RAM on the ports with the current image; call with the block in reset."""
+        self.copy_reference()
+        bus = AxiBus.from_prefix(self.dut, "m_axi")
+        view = _ByteView(self.system)
+        self.write_port = _WritePort(self, bus.write, self.dut.clk_i, self.dut.rst_ni, view)
+        self.read_port = _ReadPort(self, bus.read, self.dut.clk_i, self.dut.rst_ni, view)
+        for port in (self.write_port, self.read_port):
+            port.log.setLevel("WARNING")
+        for channel in (self.write_port.aw_channel, self.write_port.w_channel, self.write_port.b_channel,
+                        self.read_port.ar_channel, self.read_port.r_channel):
+            channel.log.setLevel("WARNING")
+        self.set_traffic(self.max_latency, self.pause_rate)
+        cocotb.start_soon(self._count_edges())
+        self.env.edge_hooks.append(self.monitor.sample)
+
+    def set_traffic(self, max_latency, pause_rate):
+        """Latency bound in cycles and the chance of a pause on each channel in each cycle."""
+        self.max_latency = max_latency
+        self.pause_rate = pause_rate
+        if self.read_port is None:
+            return
+        channels = (self.write_port.aw_channel, self.write_port.w_channel, self.write_port.b_channel,
+                    self.read_port.ar_channel, self.read_port.r_channel)
+        for number, channel in enumerate(channels):
+            if pause_rate > 0:
+                channel.set_pause_generator(_pauses(random.Random(self.rng.getrandbits(32) + number),
+                                                    pause_rate))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+
+    def latency(self):
+        return self.rng.randint(0, self.max_latency) if self.max_latency else 0
+
+    def faults(self, address, count):
+        addresses = self.model.fault_addresses
+        return any((address + k) & 0xFFFFFFFF in addresses for k in range(count))
+
+    async def _count_edges(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.edges += 1
+
+    # INSTRUCTIONS
+
+    def plan(self, insn, rs1, rs2, text=""):
+        return access_plan(self.model, insn, rs1, rs2, text)
+
+    def announce(self, plan, pending):
+        return self.monitor.announce(plan, pending)
+
+    def after_reset(self):
+        """Forgets the transactions abandoned by reset; stores cut short leave the RAM as it is."""
+        self.monitor.reset()
+        self.copy_system()
+
+    # MEMORY CONTENTS
+
+    def copy_reference(self):
+        self.system.pages = {page: bytearray(data) for page, data in self.reference.pages.items()}
+
+    def copy_system(self):
+        self.reference.pages.clear()
+        self.reference.pages.update({page: bytearray(data) for page, data in self.system.pages.items()})
+
+    def preload(self, address, data):
+        self.reference.write(address, data)
+        self.system.write(address, data)
+
+    def scalar_port(self):
+        return _ScalarPort(self)
+
+    def flush_scalar_writes(self):
+        for address, data in self.scalar_writes:
+            self.system.write(address, data)
+        self.scalar_writes.clear()
+
+    def differences(self, limit=8, loose=None):
+        """Bytes in which the RAM differs from the reference; loose maps addresses to allowed values."""
+        lines = []
+        zero = bytes(PAGE_SIZE)
+        for page in sorted(set(self.reference.pages) | set(self.system.pages)):
+            want = self.reference.pages.get(page, zero)
+            seen = self.system.pages.get(page, zero)
+            if want == seen:
+                continue
+            for offset in range(PAGE_SIZE):
+                if want[offset] == seen[offset]:
+                    continue
+                address = page * PAGE_SIZE + offset
+                if loose is not None and seen[offset] in loose.get(address, ()):
+                    continue
+                lines.append(f"byte {address:#010x}: expected {want[offset]:#04x} seen {seen[offset]:#04x}")
+                if len(lines) >= limit:
+                    return lines
+        return lines
+
+    def check(self, where="end of test", loose=None):
+        lines = self.differences(loose=loose)
+        if lines:
+            raise MemoryMismatch(f"seed {self.monitor.seed} cycle {self.env.cycle}: memory differs from "
+                                 f"the model at {where}:\n  " + "\n  ".join(lines))

@@ -1,0 +1,461 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from model.rvv_model import Response
+from tb.runner import EXECUTED_GROUPS, Harness, MismatchError, seed_from_environment
+from tb.streams import CSR_VSTART, Op, alu, csr_write, set_vtype, vlmax
+from tb.vrf_access import VLENB
+
+WINDOW = 0x0010_0000
+WINDOW_BYTES = 0x4_0000
+MIDDLE = WINDOW + WINDOW_BYTES // 2
+RS1, STRIDE_REG = 10, 11
+WIDTH_CODE = {8: 0, 16: 5, 32: 6}
+CASES = int(os.environ.get("RGV_MEMORY_CASES", 40))
+
+
+# ENCODERS
+
+def memory_op(store, mode, eew, vd, base, stride=0, vs2=0, vm=1, stride_reg=STRIDE_REG):
+    """vle/vse, vlse/vsse (stride_reg 0 is x0) and vluxei/vsuxei (eew is the index EEW)."""
+    mop = {"unit": 0, "indexed": 1, "strided": 2}[mode]
+    field = {"unit": 0, "indexed": vs2, "strided": stride_reg}[mode]
+    insn = ((mop << 26) | (vm << 25) | ((field & 31) << 20) | (RS1 << 15) | (WIDTH_CODE[eew] << 12)
+            | ((vd & 31) << 7) | (0x27 if store else 0x07))
+    name = {"unit": "e", "strided": "se", "indexed": "uxei"}[mode]
+    text = f"v{'s' if store else 'l'}{name}{eew}.v v{vd}, ({base:#x})"
+    if mode == "strided":
+        text += f", x{stride_reg}({stride})" if stride_reg else ", x0"
+    if mode == "indexed":
+        text += f", v{vs2}"
+    if not vm:
+        text += ", v0.t"
+    rs2 = stride & 0xFFFFFFFF if mode == "strided" and stride_reg else 0
+    return Op(insn, rs1=base & 0xFFFFFFFF, rs2=rs2, text=text)
+
+
+# SETUP
+
+async def memory_harness(dut, seed, max_latency=0, pause_rate=0.0, resp_ready_rate=0.8):
+    harness = Harness(dut, seed=seed, resp_ready_rate=resp_ready_rate, executed=EXECUTED_GROUPS | {"lsu"})
+    await harness.start()
+    harness.axi.set_traffic(max_latency, pause_rate)
+    harness.axi.preload(WINDOW, random.Random(seed).randbytes(WINDOW_BYTES))
+    return harness
+
+
+async def set_reg(harness, reg, contents):
+    await harness.drain()
+    harness.model.vregs[reg][:] = contents
+    harness.vrf.poke_reg(reg, bytes(contents))
+
+
+def set_element(harness, contents, base, index, eew, value):
+    """Writes one element into a copy of a register group (a list of bytearrays)."""
+    size = eew // 8
+    offset = index * size
+    contents[offset // VLENB][offset % VLENB:offset % VLENB + size] = \
+        (value & ((1 << eew) - 1)).to_bytes(size, "little")
+
+
+def active_elements(harness, vl, vm, vstart=0):
+    return [i for i in range(vstart, vl) if vm or harness.model.mask_bit(0, i)]
+
+
+def mask_bytes(bits):
+    out = bytearray(VLENB)
+    for index, bit in enumerate(bits):
+        if bit:
+            out[index >> 3] |= 1 << (index & 7)
+    return out
+
+
+async def expect_trap(harness, op, cause, vstart):
+    pending = harness.issue_op(op)
+    want = pending.expected
+    assert want.trap and want.cause == cause and want.vstart == vstart, \
+        f"the test set-up is wrong: the model answers {op.text} with {want}"
+    await pending.done.wait()
+    return pending
+
+
+# RANDOM ADDRESSING MODES
+
+def pick_group(rng, size, avoid):
+    choices = [r for r in range(0, 32, size) if not any(r <= a < r + size for a in avoid)]
+    return rng.choice(choices)
+
+
+async def random_case(harness, rng, number):
+    sew = rng.choice((8, 16, 32))
+    lmul = rng.choice((1, 2, 4, 8))
+    mode = rng.choice(("unit", "unit", "strided", "indexed"))
+    store = rng.random() < 0.5
+    masked = rng.random() < 0.5
+    eew = rng.choice((8, 16, 32))
+    if mode == "indexed":
+        data_eew, index_emul = sew, eew * lmul / sew
+        if index_emul > 8:
+            return False
+        index_regs = max(1, int(index_emul))
+    else:
+        data_eew, emul = eew, eew * lmul / sew
+        if emul > 8:
+            return False
+        index_regs = 0
+    data_regs = max(1, int(data_eew * lmul / sew)) if mode != "indexed" else lmul
+    width = data_eew // 8
+    maximum = vlmax(sew, lmul)
+
+    vl = rng.choice((0, 1, maximum, maximum - 1, rng.randint(1, maximum), rng.randint(1, maximum)))
+    vstart = 0
+    roll = rng.random()
+    if roll < 0.1:
+        vstart = vl
+    elif roll < 0.15:
+        vstart = min(maximum - 1, vl + rng.randint(0, 4))
+    elif roll < 0.35 and vl > 1:
+        vstart = rng.choice((vl - 1, rng.randint(1, vl - 1)))
+
+    # registers: v0 the mask, vs2 the index, vd the data
+    avoid = [0] if masked else []
+    vs2 = pick_group(rng, index_regs, avoid) if mode == "indexed" else 0
+    if mode == "indexed":
+        avoid += list(range(vs2, vs2 + index_regs))
+    vd = pick_group(rng, data_regs, avoid)
+    if masked:
+        style = rng.random()
+        bits = [1] * maximum if style < 0.1 else [0] * maximum if style < 0.15 else \
+            [rng.random() < 0.6 for _ in range(maximum)]
+        await set_reg(harness, 0, mask_bytes(bits))
+
+    # addresses
+    misaligned = width > 1 and rng.random() < 0.05
+    span = WINDOW_BYTES // 4
+    stride = 0
+    stride_reg = STRIDE_REG
+    if mode == "unit":
+        base = MIDDLE + rng.randrange(-span, span - maximum * width, width)
+    elif mode == "strided":
+        kind = rng.choice(("positive", "negative", "zero", "x0"))
+        limit = max(1, span // (max(vl, 1) * width))
+        stride = rng.randint(1, limit) * width
+        if kind == "negative":
+            stride = -stride
+        elif kind == "zero":
+            stride = 0
+        elif kind == "x0":
+            stride, stride_reg = 0, 0
+        if misaligned and kind in ("positive", "negative"):
+            stride += 1 if stride > 0 else -1
+        base = MIDDLE + rng.randrange(-64, 64, width)
+    else:
+        base = MIDDLE + rng.randrange(-span, 0, width)
+        reach = min(1 << eew, span) // width
+        indexes = list(range(reach))
+        rng.shuffle(indexes)
+        values = [indexes[i % reach] * width for i in range(maximum)] if store else \
+            [rng.randrange(reach) * width for _ in range(maximum)]
+        if misaligned:
+            values[rng.randrange(maximum)] += 1
+        contents = [bytearray(harness.model.vregs[vs2 + r]) for r in range(index_regs)]
+        for index, value in enumerate(values):
+            set_element(harness, contents, vs2, index, eew, value)
+        for r in range(index_regs):
+            await set_reg(harness, vs2 + r, contents[r])
+        if store:
+            # colliding indexes carry the same data, because an unordered store may write them in any order
+            first = {}
+            data = [bytearray(harness.model.vregs[vd + r]) for r in range(data_regs)]
+            for index, value in enumerate(values):
+                if value in first:
+                    earlier = harness.model.element(vd, first[value], data_eew)
+                    set_element(harness, data, vd, index, data_eew, earlier)
+                else:
+                    first[value] = index
+            for r in range(data_regs):
+                await set_reg(harness, vd + r, data[r])
+    if misaligned and mode == "unit":
+        base += 1
+
+    op = memory_op(store, mode, eew, vd, base, stride, vs2, vm=0 if masked else 1, stride_reg=stride_reg)
+    ops = [set_vtype(sew, lmul, avl=vl)]
+    if vstart:
+        ops.append(csr_write(CSR_VSTART, vstart))
+    ops.append(op)
+
+    # a follower right behind: a load that reads what a store wrote, or arithmetic on a load
+    if store and mode == "unit" and rng.random() < 0.5:
+        ops.append(set_vtype(8, 1, avl=64))
+        ops.append(memory_op(False, "unit", 8, pick_group(rng, 1, [0, vd]), base - rng.randrange(0, 32)))
+    elif not store and data_eew == sew and data_regs == lmul and rng.random() < 0.5:
+        target = pick_group(rng, lmul, [vd] + ([0] if masked else []))
+        ops.append(alu("vadd", "v", target, vd, vd))
+    # every element of a store with stride zero writes one address, in an order of the block's choosing
+    loose = {}
+    if store and mode == "strided" and stride == 0:
+        for index in active_elements(harness, vl, 0 if masked else 1, vstart):
+            value = harness.model.element(vd, index, data_eew).to_bytes(width, "little")
+            for k in range(width):
+                loose.setdefault(base + k, set()).add(value[k])
+
+    harness.log.info(f"case {number}: e{sew} m{lmul} vl {vl} vstart {vstart}: {op.text}")
+    await harness.run_ops(ops)
+    await harness.drain()
+    harness.check_vrf(f"case {number} ({op.text})")
+    harness.axi.check(f"case {number} ({op.text})", loose=loose)
+    for address in loose:
+        harness.axi.reference.write(address, harness.axi.system.read(address, 1))
+    return True
+
+
+@cocotb.test()
+@cocotb.parametrize(traffic=((0, 0.0), (6, 0.3), (24, 0.6)))
+async def addressing_modes(dut, traffic):
+    max_latency, pause_rate = traffic
+    seed = seed_from_environment() * 97 + max_latency
+    harness = await memory_harness(dut, seed, max_latency, pause_rate)
+    rng = random.Random(seed)
+    done = 0
+    while done < CASES:
+        if await random_case(harness, rng, done):
+            done += 1
+    await harness.finish()
+
+
+# ACCESS FAULTS
+
+@cocotb.test()
+async def strided_load_fault_restart(dut):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 1, 6, 0.2)
+    rng = random.Random(harness.seed)
+    bits = [rng.random() < 0.5 for _ in range(32)]
+    for index in (3, 9, 14, 20, 27):
+        bits[index] = True
+    await set_reg(harness, 0, mask_bytes(bits))
+    await harness.run_ops([set_vtype(32, 2, avl=32)])
+    active = active_elements(harness, 32, 0)
+    faulting = active[4]
+    base, stride = WINDOW + 0x100, 12
+    harness.model.fault_addresses.add(base + faulting * stride + 2)
+
+    load = memory_op(False, "strided", 32, 8, base, stride, vm=0)
+    younger = [alu("vadd", "v", 16, 24, 24), memory_op(True, "unit", 32, 20, WINDOW + 0x8000)]
+    pending = harness.issue_op(load)
+    assert pending.expected.trap and pending.expected.cause == 5 and pending.expected.vstart == faulting
+    for op in younger:
+        harness.issue_unmodelled(op.insn, op.rs1, op.rs2, op.text + " (younger than the trap)", Response())
+    await pending.done.wait()
+    harness.env.withdraw()
+    await harness.drain()
+    harness.check_vrf("after the load fault")
+    harness.axi.check("after the load fault")
+    await harness.check_csrs()
+
+    harness.model.fault_addresses.clear()
+    await harness.run_ops([load] + younger)
+    await harness.finish()
+
+
+@cocotb.test()
+async def indexed_store_fault_restart(dut):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 2, 8, 0.3)
+    rng = random.Random(harness.seed)
+    await harness.run_ops([set_vtype(32, 1, avl=16)])
+    order = list(range(16))
+    rng.shuffle(order)
+    indexes = bytearray(harness.model.vregs[4])
+    for index, slot in enumerate(order):
+        indexes[4 * index:4 * index + 4] = (slot * 8).to_bytes(4, "little")
+    await set_reg(harness, 4, indexes)
+    base = WINDOW + 0x1000
+    middle = 8
+    address = base + order[middle] * 8
+    harness.model.fault_addresses.add(address)
+
+    store = memory_op(True, "indexed", 32, 8, base, vs2=4)
+    pending = await expect_trap(harness, store, 7, middle)
+    assert pending.seen.data == address
+    await harness.drain()
+
+    # later elements may have been written with their data
+    loose = {}
+    for index in range(middle + 1, 16):
+        value = harness.model.element(8, index, 32).to_bytes(4, "little")
+        for k in range(4):
+            loose[base + order[index] * 8 + k] = {value[k]}
+    harness.axi.check("after the store fault", loose=loose)
+    harness.check_vrf("after the store fault")
+
+    harness.model.fault_addresses.clear()
+    await harness.run_ops([store])
+    await harness.finish()
+
+
+@cocotb.test()
+async def unit_stride_masked_beat_faults(dut):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 3, 4, 0.3)
+    rng = random.Random(harness.seed)
+    bits = [rng.random() < 0.7 for _ in range(64)]
+    for index in range(16, 32):
+        bits[index] = False
+    bits[2] = bits[5] = bits[7] = True
+    await set_reg(harness, 0, mask_bytes(bits))
+    await harness.run_ops([set_vtype(8, 1, avl=64)])
+    load_base, store_base = WINDOW + 0x2000, WINDOW + 0x3000
+    load = memory_op(False, "unit", 8, 8, load_base, vm=0)
+    store = memory_op(True, "unit", 8, 9, store_base, vm=0)
+
+    # an error on a beat of masked-off elements only: no trap
+    harness.model.fault_addresses.update({load_base + 16 + 5, store_base + 16 + 9})
+    await harness.run_ops([load, store])
+    await harness.drain()
+    harness.check_vrf("after the faults on masked-off beats")
+    harness.axi.check("after the faults on masked-off beats")
+    harness.model.fault_addresses.clear()
+
+    # an error on the third active element
+    third = active_elements(harness, 64, 0)[2]
+    harness.model.fault_addresses.add(load_base + third)
+    await expect_trap(harness, load, 5, third)
+    await harness.drain()
+    harness.check_vrf("after the load fault")
+    harness.model.fault_addresses.clear()
+    await harness.run_ops([load])
+
+    harness.model.fault_addresses.add(store_base + third)
+    await expect_trap(harness, store, 7, third)
+    await harness.drain()
+    loose = {}
+    for index in active_elements(harness, 64, 0, third + 1):
+        loose[store_base + index] = {harness.model.element(9, index, 8)}
+    harness.axi.check("after the store fault", loose=loose)
+    harness.model.fault_addresses.clear()
+    await harness.run_ops([store])
+    await harness.finish()
+
+
+# CHAINING
+
+class WriteBackWatch:
+    """First cycle in which a write port writes an element group of the given registers."""
+
+    def __init__(self, harness, first_reg, count):
+        self.dut = harness.dut
+        self.low, self.high = 4 * first_reg, 4 * (first_reg + count)
+        self.cycle = None
+        harness.env.edge_hooks.append(self.sample)
+
+    def sample(self, cycle):
+        if self.cycle is not None:
+            return
+        valid = self.dut.u_vrf.wp_valid_wb.value
+        address = self.dut.u_vrf.wp_addr_wb.value
+        if not valid.is_resolvable or not address.is_resolvable:
+            return
+        for port in range(2):
+            if int(valid) >> port & 1 and self.low <= (int(address) >> (7 * port)) & 0x7F < self.high:
+                self.cycle = cycle
+                return
+
+
+@cocotb.test()
+async def add_to_store_chain(dut):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 4, resp_ready_rate=1.0)
+    await harness.run_ops([set_vtype(32, 8)])
+    await harness.drain()
+    watch = WriteBackWatch(harness, 8, 8)
+    harness.axi.monitor.trace = []
+    await harness.run_ops([alu("vadd", "v", 8, 16, 24), memory_op(True, "unit", 32, 8, WINDOW + 0x4000)])
+    await harness.drain()
+    data_beats = [cycle for cycle, channel, _ in harness.axi.monitor.trace if channel == "wd"]
+    assert watch.cycle is not None, "no write-back of the add was seen"
+    assert data_beats, "the store sent no write data"
+    print(f"MEASURE add_to_store_chain={data_beats[0] - watch.cycle}", flush=True)
+    await harness.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(overlap=(False, True))
+async def load_compute_store_loop(dut, overlap):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 5 + overlap, 5, 0.25)
+    source = WINDOW + 0x6000
+    target = source + 32 if overlap else source + 0x4000
+    ops = [set_vtype(32, 1, avl=16)]
+    for step in range(12):
+        ops.append(memory_op(False, "unit", 32, 1, source + 64 * step))
+        ops.append(alu("vadd", "i", 2, 1, step + 1))
+        ops.append(memory_op(True, "unit", 32, 2, target + 64 * step))
+    await harness.run_ops(ops)
+    await harness.finish()
+
+
+# RESET IN TRAFFIC
+
+@cocotb.test()
+async def reset_with_transactions_outstanding(dut):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 6, 25, 0.0)
+    monitor = harness.axi.monitor
+    await harness.run_ops([set_vtype(32, 8)])
+    harness.issue_op(memory_op(True, "unit", 32, 8, WINDOW + 0x8000))
+    harness.issue_op(memory_op(False, "unit", 32, 16, WINDOW + 0xA000))
+    harness.issue_op(memory_op(False, "unit", 32, 24, WINDOW + 0xC000))
+    for _ in range(3000):
+        await RisingEdge(dut.clk_i)
+        if monitor.reads and monitor.aw_count > monitor.b_count:
+            break
+    else:
+        raise MismatchError("reads and writes were never outstanding together")
+    harness.log.info(f"reset at cycle {harness.env.cycle} with {len(monitor.reads)} reads and "
+                     f"{monitor.aw_count - monitor.b_count} writes outstanding")
+
+    await harness.reset(wait_ready=False)
+    ready = []
+
+    def first_ready(cycle):
+        if not ready and int(dut.issue_ready_o.value):
+            ready.append(cycle)
+    harness.env.edge_hooks.append(first_ready)
+    first = harness.issue_op(set_vtype(32, 4))
+    await harness.run_ops([memory_op(False, "unit", 32, 8, WINDOW + 0xA000), alu("vadd", "v", 16, 8, 8),
+                           alu("vxor", "v", 20, 16, 12), memory_op(True, "unit", 32, 20, WINDOW + 0xE000)])
+    await harness.drain()
+    assert first.item.accept_cycle == ready[0], \
+        f"the first instruction was accepted in cycle {first.item.accept_cycle}, ready rose in {ready[0]}"
+    await harness.finish()
+
+
+# THROUGHPUT
+
+def beats_per_cycle(trace, start_channels, end_channel):
+    starts = [cycle for cycle, channel, _ in trace if channel in start_channels]
+    ends = [cycle for cycle, channel, _ in trace if channel == end_channel]
+    assert starts and ends, f"no {end_channel} beats were seen"
+    return len(ends) / (ends[-1] - starts[0] + 1)
+
+
+@cocotb.test()
+async def unit_stride_throughput(dut):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 7, resp_ready_rate=1.0)
+    monitor = harness.axi.monitor
+    await harness.run_ops([set_vtype(32, 8)])
+    await harness.drain()
+
+    monitor.trace = []
+    await harness.run_ops([memory_op(False, "unit", 32, vd, WINDOW + 0x200 * k)
+                           for k, vd in enumerate((8, 16, 24, 8))])
+    await harness.drain()
+    loads = beats_per_cycle(monitor.trace, ("ar",), "r")
+
+    monitor.trace = []
+    await harness.run_ops([memory_op(True, "unit", 32, vd, WINDOW + 0x10000 + 0x200 * k)
+                           for k, vd in enumerate((8, 16, 24, 8))])
+    await harness.drain()
+    stores = beats_per_cycle(monitor.trace, ("aw", "wd"), "b")
+    monitor.trace = None
+    print(f"MEASURE unit_stride_load_beats_per_cycle={loads:.3f}", flush=True)
+    print(f"MEASURE unit_stride_store_beats_per_cycle={stores:.3f}", flush=True)
+    await harness.finish()
