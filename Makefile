@@ -49,7 +49,7 @@ test-model: cases
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # unit tests: each runs one unit with its bound checker
-UNITS := issue secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp lsu
+UNITS := issue issue-sweep secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp lsu
 SB_SMALL := -G NREG=8 -G EGS=2
 
 unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4):$(PYPATH),$(5),$(6))
@@ -58,6 +58,11 @@ test-unit: $(addprefix test-unit-,$(UNITS))
 
 test-unit-issue:
 	$(call unit_run,issue,rgv_issue,test_issue,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
+test-unit-issue-sweep:
+	$(call unit_run,issue_sweep,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
+# every case of the sweep, outside CI
+test-unit-issue-sweep-full:
+	RGV_SWEEP=full $(call unit_run,issue_sweep_full,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
 test-unit-secded:
 	$(call unit_run,secded,tb_secded,test_secded,vrf,$(RTL_DIR)/rgv_secded.f dv/unit/vrf/tb_secded.v,)
 test-unit-vrf:
@@ -82,7 +87,7 @@ test-unit-lsu:
 	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review mulrdp
+TOP_TESTS := smoke random programs targets reset review mulrdp config radiation
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 

@@ -207,7 +207,7 @@ Subset
    * - configuration
      - ``vsetvli``, ``vsetivli``, ``vsetvl``, and ``csrrw``, ``csrrs``, ``csrrc``, ``csrrwi``, ``csrrsi``, ``csrrci`` on the vector CSRs
 
-Each instruction is supported in every operand form (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``) and masking that RVV 1.0 defines for it. Widening and narrowing arithmetic needs SEW 8 or 16 and LMUL 4 or less. Widening reductions need SEW 8 or 16 and allow LMUL 8, because their wide operands are single elements. Indexed accesses need a data EEW equal to SEW. A load or store whose EEW gives an EMUL below 1 is legal and occupies one register, and one whose EMUL would exceed 8 is illegal.
+Each instruction is supported in every operand form (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``) and masking that RVV 1.0 defines for it. Widening and narrowing arithmetic needs SEW 8 or 16 and LMUL 4 or less. Widening reductions need SEW 8 or 16 and allow LMUL 8, because their wide operands are single elements. Indexed accesses need a data EEW equal to SEW. A load or store whose EEW gives an EMUL below 1 is legal and occupies one register, and one whose EMUL would exceed 8 is illegal. The same holds for the index group of an indexed access. An index group with EMUL below 1 still counts as a source of EMUL below 1 for the overlap rules, so the data group of an indexed load with a data EEW wider than the index EEW may not overlap it at all.
 
 Implementation choices
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -267,7 +267,7 @@ Vector CSRs
 
 CSR instructions follow the Zicsr rules: ``csrrs`` and ``csrrc`` with rs1 = x0 (or a zero immediate in the ``i`` forms) do not write, and a read-only CSR is illegal only when the instruction writes it. A CSR instruction takes effect after every older instruction has taken effect, and every younger instruction sees its effect. In particular a read of vxsat or vcsr includes the saturation of every older instruction, and a write of vstart applies to the next vector instruction.
 
-vsetvli, vsetivli and vsetvl follow RVV 1.0. VLMAX is LMUL times 512 divided by SEW. With rs1 not x0 the AVL is ``issue_rs1_i`` (the uimm field for ``vsetivli``) and vl becomes the smaller of AVL and VLMAX. With rs1 = x0 and rd not x0, vl becomes VLMAX. With rs1 = x0 and rd = x0, vl is kept, and a new vtype whose VLMAX differs from the current one sets vill. While vill is set the current VLMAX counts as different from every new one. A vtype with fractional LMUL, SEW 64, a reserved vsew or vlmul value, or any nonzero bit in 30:8 sets vill, and vill sets vl to 0.
+vsetvli, vsetivli and vsetvl follow RVV 1.0. VLMAX is LMUL times 512 divided by SEW. With rs1 not x0 the AVL is ``issue_rs1_i`` (the uimm field for ``vsetivli``) and vl becomes the smaller of AVL and VLMAX. With rs1 = x0 and rd not x0, vl becomes VLMAX. With rs1 = x0 and rd = x0, vl is kept, and a new vtype whose VLMAX differs from the current one sets vill. While vill is set the current VLMAX counts as different from every new one. A vtype with fractional LMUL, SEW 64, a reserved vsew or vlmul value, or any nonzero bit in 30:8 sets vill, and so does bit 31 of the ``vsetvl`` source. vill sets vl to 0 and reads back as vtype 0x80000000. ``vsetivli`` always takes its uimm field as the AVL, zero included, so the rs1 = x0 rules do not apply to it. The encodings with bits 31:30 equal to 10 and bits 29:25 not zero are reserved and illegal.
 
 Every vector instruction that completes without a trap sets vstart to 0. Zicsr instructions do not change vstart unless they write it.
 

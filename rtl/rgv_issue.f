@@ -1,4 +1,5 @@
 +incdir+.
+rgv_issue_pre.v
 rgv_iq.v
 rgv_issue_dec.v
 rgv_issue.v

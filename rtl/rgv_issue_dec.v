@@ -78,17 +78,21 @@ module rgv_issue_dec (
   wire indexed = mem_i && (mop_i == RGV_MOP_INDEXED);
 
   // EFFECTIVE LMUL AND EEW, AS LOG2
+  // The memory EMUL runs from -2 to 5. A fractional EMUL takes one register, and
+  // one above 8 is reserved.
   wire [3:0] mem_emul = {2'b00, eew_i} + {2'b00, lmul_i} - {2'b00, sew_i};
-  wire mem_emul_ok = (mem_emul[3:2] == 2'b00);
+  wire mem_emul_frac = mem_emul[3];
+  wire mem_emul_big = !mem_emul[3] && mem_emul[2];
+  wire [EMUL_W-1:0] mem_emul_regs = mem_emul_frac ? 3'd0 : mem_emul[2:0];
   wire [EMUL_W-1:0] lmul_wide = {1'b0, lmul_i} + 3'd1;
   wire [2:0] sew_wide = {1'b0, sew_i} + 3'd1;
 
   wire [EMUL_W-1:0] emul_vd = (mask_d_i || single_d_i) ? 3'd0 :
                               wide_d_i ? lmul_wide :
-                              (mem_i && !indexed) ? mem_emul[2:0] : {1'b0, lmul_i};
+                              (mem_i && !indexed) ? mem_emul_regs : {1'b0, lmul_i};
   wire [EMUL_W-1:0] emul_vs2 = single_vs2_i ? 3'd0 :
                                wide_vs2_i ? lmul_wide :
-                               indexed ? mem_emul[2:0] : {1'b0, lmul_i};
+                               indexed ? mem_emul_regs : {1'b0, lmul_i};
   wire [EMUL_W-1:0] emul_vs1 = single_vs1_i ? 3'd0 : {1'b0, lmul_i};
 
   wire [2:0] eew_vd = wide_d_i ? sew_wide : (mem_i && !indexed) ? {1'b0, eew_i} : {1'b0, sew_i};
@@ -114,7 +118,7 @@ module rgv_issue_dec (
 
   // WIDTH AND ALIGNMENT RULES
   wire widen_bad = (wide_d_i || wide_vs2_i) && ((sew_i == RGV_SEW_32) || (!red_i && (lmul_i == RGV_LMUL_8)));
-  wire mem_bad = mem_i && !mem_emul_ok;
+  wire mem_bad = mem_i && mem_emul_big;
   wire align_bad = ((writes_vd_i || reads_vd_i) && misaligned(
       vd[2:0], emul_vd
   )) || (uses_vs2_i && misaligned(
@@ -136,9 +140,11 @@ module rgv_issue_dec (
   wire overlap_vs2 = writes_vd_i && uses_vs2_i && ((group_vs2 & dst_regs) != {RGV_NREG{1'b0}});
   wire overlap_vs1 = writes_vd_i && uses_vs1_i && ((group_vs1 & dst_regs) != {RGV_NREG{1'b0}});
 
+  // a narrower source needs an EMUL of at least 1 to share the top of the destination
+  wire vs2_frac = indexed && mem_emul_frac;
   wire vs2_overlap_ok = !slideup_i && (
       (mask_d_i || (eew_vd < eew_vs2)) ? (vs2 == vd) :
-      (eew_vd > eew_vs2) ? ({1'b0, vs2} == vd_top_vs2) : 1'b1);
+      (eew_vd > eew_vs2) ? (!vs2_frac && ({1'b0, vs2} == vd_top_vs2)) : 1'b1);
   wire vs1_overlap_ok = (mask_d_i || (eew_vd < eew_vs1)) ? (vs1 == vd) :
                         (eew_vd > eew_vs1) ? ({1'b0, vs1} == vd_top_vs1) : 1'b1;
 

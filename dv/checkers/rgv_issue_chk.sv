@@ -127,6 +127,11 @@ module rgv_issue_chk (
       alloc_valid_o && alloc_trap_o |->
       alloc_done_o && alloc_cause_o == RGV_CAUSE_ILLEGAL && alloc_unit_o == RGV_UNIT_NONE[2:0]);
 
+  // an illegal instruction reaches no unit and reserves no register
+  trap_dispatches_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o && alloc_trap_o |-> ds_valid_o == '0 && !sb_ds_valid_o);
+
   scoreboard_with_dispatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_ds_valid_o |-> ds_valid_o != '0);
 

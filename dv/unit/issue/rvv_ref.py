@@ -132,10 +132,11 @@ UNSIGNED_IMM = {"vsll", "vsrl", "vsra", "vnsrl", "vnsra", "vnclipu", "vnclip", "
 class Operand:
     """A register group used by an instruction: EEW in bits (0 for a mask) and register count."""
 
-    def __init__(self, base, eew, regs):
+    def __init__(self, base, eew, regs, fractional=False):
         self.base = base
         self.eew = eew
         self.regs = regs
+        self.fractional = fractional  # EMUL below 1, held in one register
 
     def set(self):
         return set(range(self.base, self.base + max(1, int(self.regs))))
@@ -206,7 +207,7 @@ def overlap_legal(dst, src):
         # narrower destination: only in the lowest-numbered part of the source
         return min(dst.set()) == min(src.set())
     # wider destination: source EMUL at least 1 and in the highest-numbered part of the destination
-    return src.regs >= 1 and max(src.set()) == max(dst.set())
+    return not src.fractional and max(src.set()) == max(dst.set())
 
 
 class Reference:
@@ -515,14 +516,11 @@ class Reference:
         if mop == 0b01:
             data = Operand(vd, sew, lmul)
             index_regs = eew * lmul / sew
-            if index_regs < 1:
-                return self._illegal(insn)
-            sources = [Operand(vs2, eew, index_regs)]
+            sources = [Operand(vs2, eew, max(1, index_regs), fractional=index_regs < 1)]
         else:
+            # EMUL below 1 takes one register
             data_regs = eew * lmul / sew
-            if data_regs < 1:
-                return self._illegal(insn)
-            data = Operand(vd, eew, data_regs)
+            data = Operand(vd, eew, max(1, data_regs), fractional=data_regs < 1)
             sources = []
         groups = {"vd": data.set(), "vs2": sources[0].set() if sources else set(), "vs1": set()}
         out.used = {"vd", "vs2"} if mop == 0b01 else {"vd"}
