@@ -307,7 +307,7 @@ def _overlaps(base_a, size_a, base_b, size_b):
     return base_a < base_b + size_b and base_b < base_a + size_a
 
 
-def _overlap_allowed(dst, dst_eew, dst_size, src, src_eew, src_size):
+def _overlap_allowed(dst, dst_eew, dst_size, src, src_eew, src_size, src_fractional=False):
     """Register group overlap rules of RVV 1.0 section 5.2 (sizes in registers, at least 1)."""
     if not _overlaps(dst, dst_size, src, src_size):
         return True
@@ -315,7 +315,8 @@ def _overlap_allowed(dst, dst_eew, dst_size, src, src_eew, src_size):
         return dst == src and dst_size == src_size
     if dst_eew < src_eew:
         return dst == src
-    return src + src_size == dst + dst_size
+    # a wider destination may overlap only the highest part, and only a source of EMUL 1 or more
+    return not src_fractional and src + src_size == dst + dst_size
 
 
 class RvvModel:
@@ -753,7 +754,8 @@ class RvvModel:
             index_size = max(1, int(index_emul))
             self._check_group(d.rs2, index_size)
             self._check_group(d.vd, data_size)
-            if not store and not _overlap_allowed(d.vd, data_eew, data_size, d.rs2, d.eew, index_size):
+            if not store and not _overlap_allowed(d.vd, data_eew, data_size, d.rs2, d.eew, index_size,
+                                                  src_fractional=index_emul < 1):
                 raise _Illegal()
         else:
             data_eew = d.eew

@@ -38,24 +38,6 @@ class NullMemory:
         pass
 
 
-def fractional_index_overlap(insn, vtype):
-    """An indexed load whose data group overlaps an index group of EMUL below 1 with a
-    narrower EEW. RVV 1.0 section 5.2 allows a narrower source in the top of a wider
-    destination only when the source EMUL is at least 1, so the interface makes the load
-    illegal. The reference model takes the index group as one whole register and lets
-    it pass; the sweep expects the trap for exactly these words and counts them."""
-    if insn & 0x7F != sweep_cases.OPC_LOAD_FP or (insn >> 26) & 3 != 1 or vtype >> 31:
-        return False
-    if insn >> 28 or (insn >> 12) & 7 not in (0, 5, 6):
-        return False
-    index_eew = {0: 8, 5: 16, 6: 32}[(insn >> 12) & 7]
-    sew, lmul = 8 << ((vtype >> 3) & 7), 1 << (vtype & 7)
-    if index_eew * lmul >= sew:
-        return False
-    vd, vs2 = (insn >> 7) & 31, (insn >> 20) & 31
-    return vd <= vs2 < vd + lmul
-
-
 class Entry:
     def __init__(self, index, unit, trap, sat, vtype, vl, vstart):
         self.index = index
@@ -91,7 +73,7 @@ class SweepBench:
         self.requeue = False
         self.driven = {}
         self.stats = {"alloc": 0, "illegal": 0, "unit": 0, "cfg": 0, "unbuilt": 0, "flushed": 0,
-                      "empty_body": 0, "model_deviation": 0}
+                      "empty_body": 0}
 
     def error(self, item, text):
         if len(self.errors) < MAX_ERRORS:
@@ -207,10 +189,6 @@ class SweepBench:
             for register in model.vregs:
                 register[:] = bytes(len(register))
         response = model.execute(insn, rs1, rs2)
-        deviation = not response.trap and fractional_index_overlap(insn, before[2])
-        if deviation:
-            self.stats["model_deviation"] += 1
-            model.vstart = before[0]
 
         trap = int(dut.alloc_trap_o.value)
         done = int(dut.alloc_done_o.value)
@@ -228,14 +206,7 @@ class SweepBench:
 
         unit = UNIT_NONE
         sat = False
-        if deviation:
-            expect("alloc_trap", trap, 1)
-            expect("alloc_cause", int(dut.alloc_cause_o.value), 2)
-            expect("alloc_data", data, insn)
-            expect("ds_valid", ds_valid, 0)
-            if GROUP_UNITS["lsu"] & self.built == 0:
-                expect("decode illegal", int(dut.u_dec.illegal_o.value), 1)
-        elif response.trap:
+        if response.trap:
             if response.cause != 2:
                 self.error(item, f"the model raised cause {response.cause}; the sweep allows no memory fault")
             self.stats["illegal"] += 1
