@@ -1,13 +1,14 @@
-// Vector register file: four lane slices, port arbiter, read stage, write ports and the post-reset clear.
+// Vector register file: four lane slices, port arbiter, read stage, write ports, replay, scrub and the post-reset clear.
 module rgv_vrf #(
     parameter integer NUNIT = 5,
-    parameter integer NRD   = 3,
-    parameter integer NWR   = 2,
-    parameter integer NEG   = 128,
+    parameter integer NRD = 3,
+    parameter integer NWR = 2,
+    parameter integer NEG = 128,
     parameter integer EGA_W = 7,
-    parameter integer EG_W  = 128,
+    parameter integer EG_W = 128,
     parameter integer ROB_W = 3,
-    parameter integer LANES = 4
+    parameter integer LANES = 4,
+    parameter integer WORD_W = 39
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -22,7 +23,6 @@ module rgv_vrf #(
     input  wire [    NUNIT*ROB_W-1:0] req_rob_i,
     input  wire [    NUNIT*NUNIT-1:0] req_prod_i,
     output wire [          NUNIT-1:0] gnt_o,
-    input  wire                       gnt_hold_i,
     input  wire [          ROB_W-1:0] rob_head_i,
     input  wire [            NEG-1:0] sb_ready_i,
 
@@ -35,24 +35,40 @@ module rgv_vrf #(
     output wire [     NWR*ROB_W-1:0] wp_rob_o,
     output wire                      clear_busy_o,
 
-    // radiation reports
-    output reg                      rd_err_single_o,
-    output reg                      rd_err_double_o,
-    output reg  [        EGA_W-1:0] rd_err_addr_o,
-    output reg  [$clog2(LANES)-1:0] rd_err_lane_o,
-    output wire                     rd_guard_fail_o
+    // replay and traps
+    output reg  [NUNIT-1:0] rp_kill_o,
+    output reg              rp_squash_o,
+    output wire [NUNIT-1:0] rp_wbkill_o,
+    output reg              err_valid_o,
+    output reg  [     31:0] err_tval_o,
+    output wire             vrf_idle_o,
+    input  wire             trap_hold_i,
+    input  wire             flush_i,
+    input  wire             sb_fault_i,
+
+    // undo log
+    output wire [             NWR-1:0] wr_valid_o,
+    output wire [       NWR*EGA_W-1:0] wr_addr_o,
+    output wire [       NWR*ROB_W-1:0] wr_rob_o,
+    output wire [NWR*LANES*WORD_W-1:0] wr_old_o,
+    input  wire                        ul_full_i,
+    input  wire [             NWR-1:0] ul_restore_i,
+    input  wire [       NWR*EGA_W-1:0] ul_restore_addr_i,
+    input  wire [NWR*LANES*WORD_W-1:0] ul_restore_old_i
 );
 
   `include "rgv_defines.vh"
 
   localparam integer LANE_W = RGV_LANE_W;
   localparam integer CHECK_W = RGV_ECC_W;
-  localparam integer WORD_W = RGV_WORD_W;
+  localparam integer OLD_W = LANES * WORD_W;  // raw words of one EG
   localparam integer UNIT_W = RGV_UNIT_W;
   localparam integer DEPTH = RGV_LAT_MAX;
   localparam integer NSRC = NRD + NWR;
   localparam integer NSLOT = NUNIT * NRD;
   localparam integer LANE_IDX_W = $clog2(LANES);
+  localparam integer TVAL_W = RGV_XLEN;
+  localparam integer TVAL_EG_LSB = 5;  // tval: EG address in bits 11:5, lane in bits 1:0
   localparam integer CLEAR_CYCLES = RGV_CLEAR_CYCLES;
   localparam integer CLEAR_W = $clog2(CLEAR_CYCLES);
   localparam integer CLEAR_LAST_COUNT = CLEAR_CYCLES - 1;
@@ -70,6 +86,9 @@ module rgv_vrf #(
   wire [NWR*ROB_W-1:0] due_rob;
   wire [NWR-1:0] next_valid;
   wire [NWR*EGA_W-1:0] next_addr;
+  wire res_busy;
+  reg [NUNIT-1:0] wbkill_q;
+  wire gnt_hold;
   reg clear_busy_q;
 
   rgv_vrf_arb #(
@@ -93,10 +112,16 @@ module rgv_vrf #(
       .req_rob_i    (req_rob_i),
       .req_prod_i   (req_prod_i),
       .gnt_o        (gnt_o),
-      .gnt_hold_i   (gnt_hold_i),
+      .gnt_hold_i   (gnt_hold),
       .clear_busy_i (clear_busy_q),
       .rob_head_i   (rob_head_i),
       .sb_ready_i   (sb_ready_i),
+      .ul_full_i    (ul_full_i),
+      .kill_i       (rp_kill_o),
+      .drain_i      (wbkill_q),
+      .squash_i     (rp_squash_o),
+      .flush_i      (flush_i),
+      .busy_o       (res_busy),
       .rd_valid_o   (rd_valid_rd),
       .rd_sel_o     (rd_sel_rd),
       .rd_addr_o    (rd_addr_rd),
@@ -127,16 +152,61 @@ module rgv_vrf #(
 
   assign clear_busy_o = clear_busy_q;
 
+  // SCRUB SCHEDULE
+  // The corrected EG goes to the lowest port with no write due. An
+  // instruction write to the EG before that rewrites it from the corrected
+  // old word, so the scrub is dropped: it would now write a stale value.
+  reg scrub_pending_q;
+  reg scrub_start_q;
+  reg [EGA_W-1:0] scrub_addr_q;
+  reg [EG_W-1:0] scrub_data_q;
+  reg [NWR-1:0] scrub_port;
+  reg scrub_drop;
+  reg scrub_taken;
+  integer scrub_index;
+
+  wire scrub_active = scrub_pending_q || scrub_start_q;
+
+  always @* begin
+    scrub_port  = {NWR{1'b0}};
+    scrub_drop  = 1'b0;
+    scrub_taken = 1'b0;
+    for (scrub_index = 0; scrub_index < NWR; scrub_index = scrub_index + 1) begin
+      if (due_valid[scrub_index] && due_addr[scrub_index*EGA_W+:EGA_W] == scrub_addr_q)
+        scrub_drop = 1'b1;
+    end
+    for (scrub_index = 0; scrub_index < NWR; scrub_index = scrub_index + 1) begin
+      if (scrub_active && !scrub_drop && !scrub_taken && !due_valid[scrub_index]) begin
+        scrub_port[scrub_index] = 1'b1;
+        scrub_taken = 1'b1;
+      end
+    end
+  end
+
+  wire scrub_done = scrub_drop || scrub_taken;
+
+  // GRANT HOLD
+  // No grant in the cycle of a kill, nor until the scrub write is made.
+  assign gnt_hold = trap_hold_i || flush_i || rp_squash_o || (scrub_active && !scrub_done);
+
   // WRITE-PORT SELECTS
   // Entry 1 of a port's reservations is written next cycle: its address
   // selects the old-word read now and becomes the registered write select.
   wire [NWR*NEG-1:0] old_sel_wb;
   reg [NWR*NEG-1:0] wr_sel_q;
+  wire [NWR*NEG-1:0] lane_sel_wb;
   wire [NWR-1:0] wp_valid_wb;
   wire [NWR*EGA_W-1:0] wp_addr_wb;
+  wire [NWR-1:0] wp_made_wb;  // a write of merged data lands in this cycle
+  wire [NWR*EGA_W-1:0] wp_made_addr;
   wire [NWR*EG_W-1:0] wp_merged;
   wire [NWR*LANES*WORD_W-1:0] wp_word;
+  wire [NWR*LANES*WORD_W-1:0] wp_store;
   wire [NWR*EG_W-1:0] wp_chain;
+  wire [NWR*LANES-1:0] wp_fail_lanes;
+  wire [NWR*LANES-1:0] wp_fail_raw;
+  wire [NWR-1:0] wp_fail;
+  wire [NWR-1:0] wp_drop;  // the writer's earlier write-back was suppressed
   wire [LANES*NWR*WORD_W-1:0] lane_old_word;
 
   genvar port;
@@ -147,12 +217,18 @@ module rgv_vrf #(
     for (port = 0; port < NWR; port = port + 1) begin : g_port
       localparam [NEG-1:0] CLEAR_FIRST = {{(NEG - 1) {1'b0}}, 1'b1} << port;
       wire [EGA_W-1:0] old_addr = next_addr[port*EGA_W+:EGA_W];
+      wire [EGA_W-1:0] restore_addr = ul_restore_addr_i[port*EGA_W+:EGA_W];
       wire [NWR-1:0] bypass_hit;
       wire [LANES*WORD_W-1:0] old_word;
 
-      for (address = 0; address < NEG; address = address + 1) begin : g_old_sel
+      for (address = 0; address < NEG; address = address + 1) begin : g_sel
         localparam [EGA_W-1:0] ADDRESS = address;
         assign old_sel_wb[port*NEG+address] = next_valid[port] && old_addr == ADDRESS;
+
+        // suppressed instruction write, scrub and undo-log restore
+        assign lane_sel_wb[port*NEG+address] = (wr_sel_q[port*NEG+address] && !wp_fail[port] && !wp_drop[port])
+            || (scrub_port[port] && scrub_addr_q == ADDRESS)
+            || (ul_restore_i[port] && restore_addr == ADDRESS);
       end
 
       always @(posedge clk_i or negedge rst_ni) begin
@@ -161,8 +237,18 @@ module rgv_vrf #(
         else wr_sel_q[port*NEG+:NEG] <= old_sel_wb[port*NEG+:NEG];
       end
 
+      assign wp_drop[port] = due_valid[port] && wbkill_q[due_unit[port*UNIT_W+:UNIT_W]];
+      assign wp_fail_lanes[port*LANES+:LANES] = wp_fail_raw[port*LANES+:LANES]
+          & {LANES{!wp_drop[port]}};
+      assign wp_fail[port] = |wp_fail_lanes[port*LANES+:LANES];
+      assign wp_made_wb[port] = (due_valid[port] && !wp_fail[port] && !wp_drop[port])
+          || scrub_port[port];
+      assign wp_made_addr[port*EGA_W+:EGA_W] = scrub_port[port] ? scrub_addr_q
+                                                                 : due_addr[port*EGA_W+:EGA_W];
+
       for (other = 0; other < NWR; other = other + 1) begin : g_bypass
-        assign bypass_hit[other] = due_valid[other] && due_addr[other*EGA_W+:EGA_W] == old_addr;
+        assign bypass_hit[other] = wp_made_wb[other]
+            && wp_made_addr[other*EGA_W+:EGA_W] == old_addr;
       end
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_old_lane
@@ -178,29 +264,73 @@ module rgv_vrf #(
           .UNIT_W (UNIT_W)
       ) u_wport (
           .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
           .old_en_i     (next_valid[port]),
           .old_word_i   (old_word),
           .bypass_hit_i (bypass_hit),
           .bypass_data_i(wp_merged),
+          .bypass_word_i(wp_word),
           .wr_valid_i   (due_valid[port]),
           .wr_unit_i    (due_unit[port*UNIT_W+:UNIT_W]),
           .wb_data_i    (wb_data_i),
           .wb_bmask_i   (wb_bmask_i),
           .clear_i      (clear_busy_q),
+          .scrub_i      (scrub_port[port]),
+          .scrub_data_i (scrub_data_q),
           .merged_o     (wp_merged[port*EG_W+:EG_W]),
           .word_o       (wp_word[port*LANES*WORD_W+:LANES*WORD_W]),
-          .chain_o      (wp_chain[port*EG_W+:EG_W])
+          .chain_o      (wp_chain[port*EG_W+:EG_W]),
+          .old_raw_o    (wr_old_o[port*OLD_W+:OLD_W]),
+          .fail_o       (wp_fail_raw[port*LANES+:LANES])
       );
 
+      // the undo log writes its raw words back unchanged
+      assign wp_store[port*LANES*WORD_W+:LANES*WORD_W] = ul_restore_i[port]
+          ? ul_restore_old_i[port*OLD_W+:OLD_W] : wp_word[port*LANES*WORD_W+:LANES*WORD_W];
     end
   endgenerate
 
-  // scoreboard report, also the test-access names
+  // Every reserved write is reported, also one suppressed for an
+  // uncorrectable old word. Its old words are still what the array holds, and
+  // keeping the mask out of these paths keeps the undo log's full flag and the
+  // scoreboard off the merge.
   assign wp_valid_wb = due_valid;
   assign wp_addr_wb = due_addr;
   assign wp_valid_o = wp_valid_wb;
   assign wp_rob_o = due_rob;
   assign wp_addr_o = wp_addr_wb;
+
+  assign wr_valid_o = due_valid;
+  assign wr_addr_o = due_addr;
+  assign wr_rob_o = due_rob;
+
+  // SUPPRESSED WRITE-BACKS
+  // The unit freezes its stop point at the first suppressed write-back. Its
+  // later writes, reserved before the kill and already past EX, would land
+  // beyond that point, and an accumulating instruction would apply them twice
+  // on the restart. In the next cycle its due write is therefore dropped as
+  // well and its other reservations are cancelled.
+  reg [NUNIT-1:0] wbkill;
+  integer wbkill_port;
+  integer wbkill_unit;
+
+  always @* begin
+    wbkill = {NUNIT{1'b0}};
+    for (wbkill_port = 0; wbkill_port < NWR; wbkill_port = wbkill_port + 1) begin
+      for (wbkill_unit = 0; wbkill_unit < NUNIT; wbkill_unit = wbkill_unit + 1) begin
+        if ((wp_fail[wbkill_port] || wp_drop[wbkill_port])
+            && due_unit[wbkill_port*UNIT_W+:UNIT_W] == wbkill_unit[UNIT_W-1:0])
+          wbkill[wbkill_unit] = 1'b1;
+      end
+    end
+  end
+
+  assign rp_wbkill_o = wbkill;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wbkill_q <= {NUNIT{1'b0}};
+    else wbkill_q <= wbkill & {NUNIT{!flush_i}};
+  end
 
   // LANE SLICES
   wire [LANES*NRD*WORD_W-1:0] lane_rd_word;
@@ -210,7 +340,7 @@ module rgv_vrf #(
       wire [NWR*WORD_W-1:0] wr_word;
 
       for (port = 0; port < NWR; port = port + 1) begin : g_wr_word
-        assign wr_word[port*WORD_W+:WORD_W] = wp_word[(port*LANES+lane)*WORD_W+:WORD_W];
+        assign wr_word[port*WORD_W+:WORD_W] = wp_store[(port*LANES+lane)*WORD_W+:WORD_W];
       end
 
       rgv_vrf_lane #(
@@ -224,7 +354,7 @@ module rgv_vrf #(
           .rd_word_o (lane_rd_word[lane*NRD*WORD_W+:NRD*WORD_W]),
           .old_sel_i (old_sel_wb),
           .old_word_o(lane_old_word[lane*NWR*WORD_W+:NWR*WORD_W]),
-          .wr_sel_i  (wr_sel_q),
+          .wr_sel_i  (lane_sel_wb),
           .wr_word_i (wr_word)
       );
     end
@@ -232,12 +362,16 @@ module rgv_vrf #(
 
   // READ STAGE
   // The raw word goes to the operands. The syndrome and corrected word are
-  // computed beside it and registered for the report and the scrub write.
+  // computed beside it and registered for the replay and the scrub write.
   wire [NRD*EG_W-1:0] rd_data_rd;
   wire [NRD*LANES-1:0] rd_single_rd;
   wire [NRD*LANES-1:0] rd_double_rd;
-  wire [NRD*LANES*CHECK_W-1:0] rd_syndrome_rd;
   wire [NRD*EG_W-1:0] rd_fixed_rd;
+
+  // only the flags are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NRD*LANES*CHECK_W-1:0] rd_syndrome_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar rd_port;
   generate
@@ -289,89 +423,170 @@ module rgv_vrf #(
 
   assign opd_o = opd_q;
 
-  // CHECK RESULTS
-  // The corrected words and syndromes are held for the scrub write, which is
-  // not built yet.
-  reg [NRD*LANES-1:0] rd_single_q;
-  reg [NRD*LANES-1:0] rd_double_q;
-  reg [NRD*EGA_W-1:0] rd_err_addr_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [NRD*LANES*CHECK_W-1:0] rd_syndrome_q;
-  reg [NRD*EG_W-1:0] rd_fixed_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [NRD*LANES-1:0] rd_lanes_valid;
-  integer valid_port;
+  // OWNER OF EACH READ PORT
+  // Taken from the registered operand sources, so the grant path carries no
+  // extra load for it.
+  reg [NRD*NUNIT-1:0] rd_owner_rd;  // bit p*NUNIT+u: unit u reads through port p
+  integer owner_port;
+  integer owner_unit;
+  integer owner_slot;
 
   always @* begin
-    for (valid_port = 0; valid_port < NRD; valid_port = valid_port + 1) begin
-      rd_lanes_valid[valid_port*LANES+:LANES] = {LANES{rd_valid_rd[valid_port]}};
+    rd_owner_rd = {NRD * NUNIT{1'b0}};
+    for (owner_port = 0; owner_port < NRD; owner_port = owner_port + 1) begin
+      for (owner_unit = 0; owner_unit < NUNIT; owner_unit = owner_unit + 1) begin
+        for (owner_slot = 0; owner_slot < NRD; owner_slot = owner_slot + 1) begin
+          if (opd_src_rd[(owner_unit*NRD+owner_slot)*NSRC+owner_port])
+            rd_owner_rd[owner_port*NUNIT+owner_unit] = 1'b1;
+        end
+      end
     end
   end
 
+  // READ CHECKS
+  // Reads squashed in this cycle are not judged: their micro-ops read again
+  // after the rewind. A failed guard vote is a checked read served from the
+  // array whose ready bit is clear.
+  wire rd_judged = !rp_squash_o && !flush_i;
+  reg [NRD-1:0] rd_single;
+  reg [NRD-1:0] rd_double;
+  reg [NRD-1:0] rd_vote_fail;
+  reg [NRD-1:0] rd_guard;
+  integer check_port;
+
+  always @* begin
+    for (check_port = 0; check_port < NRD; check_port = check_port + 1) begin
+      rd_single[check_port] = rd_judged && rd_valid_rd[check_port]
+          && (|rd_single_rd[check_port*LANES+:LANES]);
+      rd_double[check_port] = rd_judged && rd_valid_rd[check_port]
+          && (|rd_double_rd[check_port*LANES+:LANES]);
+      rd_vote_fail[check_port] = rd_valid_rd[check_port] && rd_chk_rd[check_port]
+          && (|(rd_sel_rd[check_port*NEG+:NEG] & ~sb_ready_i));
+      rd_guard[check_port] = rd_judged && rd_vote_fail[check_port];
+    end
+  end
+
+  // Any failed vote in RD, judged or not. Only the block checker reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rd_guard_rd = |rd_vote_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // EVENTS
+  // An uncorrectable word or a scoreboard fault kills every unit and outranks
+  // any single error found with it. The tval names the lowest failing read
+  // port and lane, then the lowest failing write port and lane.
+  reg [NUNIT-1:0] replay_units;
+  reg fatal;
+  reg uncorrectable;
+  reg [EGA_W-1:0] tval_addr;
+  reg [LANE_IDX_W-1:0] tval_lane;
+  reg tval_found;
+  reg [EGA_W-1:0] fixed_addr;
+  reg [EG_W-1:0] fixed_data;
+  reg fixed_found;
+  integer event_port;
+  integer event_lane;
+
+  always @* begin
+    replay_units = {NUNIT{1'b0}};
+    for (event_port = 0; event_port < NRD; event_port = event_port + 1) begin
+      if (rd_single[event_port] || rd_guard[event_port])
+        replay_units = replay_units | rd_owner_rd[event_port*NUNIT+:NUNIT];
+    end
+    uncorrectable = (|rd_double) || (|wp_fail);
+    fatal = uncorrectable || sb_fault_i;
+
+    tval_addr = {EGA_W{1'b0}};
+    tval_lane = {LANE_IDX_W{1'b0}};
+    tval_found = 1'b0;
+    for (event_port = 0; event_port < NRD; event_port = event_port + 1) begin
+      for (event_lane = 0; event_lane < LANES; event_lane = event_lane + 1) begin
+        if (!tval_found && rd_double[event_port] && rd_double_rd[event_port*LANES+event_lane]) begin
+          tval_found = 1'b1;
+          tval_addr  = rd_addr_rd[event_port*EGA_W+:EGA_W];
+          tval_lane  = event_lane[LANE_IDX_W-1:0];
+        end
+      end
+    end
+    for (event_port = 0; event_port < NWR; event_port = event_port + 1) begin
+      for (event_lane = 0; event_lane < LANES; event_lane = event_lane + 1) begin
+        if (!tval_found && wp_fail_lanes[event_port*LANES+event_lane]) begin
+          tval_found = 1'b1;
+          tval_addr  = due_addr[event_port*EGA_W+:EGA_W];
+          tval_lane  = event_lane[LANE_IDX_W-1:0];
+        end
+      end
+    end
+
+    fixed_addr  = {EGA_W{1'b0}};
+    fixed_data  = {EG_W{1'b0}};
+    fixed_found = 1'b0;
+    for (event_port = 0; event_port < NRD; event_port = event_port + 1) begin
+      if (!fixed_found && rd_single[event_port]) begin
+        fixed_found = 1'b1;
+        fixed_addr  = rd_addr_rd[event_port*EGA_W+:EGA_W];
+        fixed_data  = rd_fixed_rd[event_port*EG_W+:EG_W];
+      end
+    end
+  end
+
+  wire [TVAL_W-1:0] tval = {
+    {(TVAL_W - TVAL_EG_LSB - EGA_W) {1'b0}},
+    tval_addr,
+    {(TVAL_EG_LSB - LANE_IDX_W) {1'b0}},
+    tval_lane
+  };
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_single_q   <= {NRD * LANES{1'b0}};
-      rd_double_q   <= {NRD * LANES{1'b0}};
-      rd_err_addr_q <= {NRD * EGA_W{1'b0}};
+      rp_kill_o   <= {NUNIT{1'b0}};
+      rp_squash_o <= 1'b0;
+      err_valid_o <= 1'b0;
+      err_tval_o  <= {TVAL_W{1'b0}};
     end else begin
-      rd_single_q   <= rd_single_rd & rd_lanes_valid;
-      rd_double_q   <= rd_double_rd & rd_lanes_valid;
-      rd_err_addr_q <= rd_addr_rd;
+      rp_kill_o   <= fatal ? {NUNIT{1'b1}} : replay_units;
+      rp_squash_o <= fatal || (|replay_units);
+      err_valid_o <= uncorrectable;
+      if (uncorrectable) err_tval_o <= tval;
+    end
+  end
+
+  // SCRUB STATE
+  // The corrected EG is held until its write. No read is judged while a scrub
+  // is pending, since grants are held from the kill until the scrub cycle.
+  wire scrub_start_d = fixed_found && !fatal && !scrub_active;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_start_q   <= 1'b0;
+      scrub_pending_q <= 1'b0;
+      scrub_addr_q    <= {EGA_W{1'b0}};
+    end else begin
+      scrub_start_q   <= scrub_start_d && !flush_i;
+      scrub_pending_q <= scrub_active && !scrub_done && !flush_i;
+      if (scrub_start_d) scrub_addr_q <= fixed_addr;
     end
   end
 
   always @(posedge clk_i) begin
-    rd_syndrome_q <= rd_syndrome_rd;
-    rd_fixed_q <= rd_fixed_rd;
+    if (scrub_start_d) scrub_data_q <= fixed_data;
   end
 
-  // ERROR REPORT
-  // A double error outranks a single one. The lowest failing port gives the
-  // address and its lowest failing lane the lane.
-  reg report_found;
-  integer report_port;
-  integer report_lane;
+  // IDLE
+  // Micro-ops granted in the last two cycles are in RD or EX.
+  reg [NUNIT-1:0] gnt_rd_q;
+  reg [NUNIT-1:0] gnt_ex_q;
 
-  always @* begin
-    rd_err_single_o = |rd_single_q;
-    rd_err_double_o = |rd_double_q;
-    rd_err_addr_o = {EGA_W{1'b0}};
-    rd_err_lane_o = {LANE_IDX_W{1'b0}};
-    report_found = 1'b0;
-    for (report_port = 0; report_port < NRD; report_port = report_port + 1) begin
-      for (report_lane = 0; report_lane < LANES; report_lane = report_lane + 1) begin
-        if (!report_found && rd_double_q[report_port*LANES+report_lane]) begin
-          report_found  = 1'b1;
-          rd_err_addr_o = rd_err_addr_q[report_port*EGA_W+:EGA_W];
-          rd_err_lane_o = report_lane[LANE_IDX_W-1:0];
-        end
-      end
-    end
-    for (report_port = 0; report_port < NRD; report_port = report_port + 1) begin
-      for (report_lane = 0; report_lane < LANES; report_lane = report_lane + 1) begin
-        if (!report_found && rd_single_q[report_port*LANES+report_lane]) begin
-          report_found  = 1'b1;
-          rd_err_addr_o = rd_err_addr_q[report_port*EGA_W+:EGA_W];
-          rd_err_lane_o = report_lane[LANE_IDX_W-1:0];
-        end
-      end
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_rd_q <= {NUNIT{1'b0}};
+      gnt_ex_q <= {NUNIT{1'b0}};
+    end else begin
+      gnt_rd_q <= gnt_o;
+      gnt_ex_q <= gnt_rd_q;
     end
   end
 
-  // GUARD VOTE
-  // A checked read served from the array must still see its ready bit in RD.
-  reg guard_fail;
-  integer guard_port;
-
-  always @* begin
-    guard_fail = 1'b0;
-    for (guard_port = 0; guard_port < NRD; guard_port = guard_port + 1) begin
-      if (rd_valid_rd[guard_port] && rd_chk_rd[guard_port]
-          && (|(rd_sel_rd[guard_port*NEG+:NEG] & ~sb_ready_i)))
-        guard_fail = 1'b1;
-    end
-  end
-
-  assign rd_guard_fail_o = guard_fail;
+  assign vrf_idle_o = !res_busy && !scrub_active && !(|gnt_rd_q) && !(|gnt_ex_q);
 
 endmodule

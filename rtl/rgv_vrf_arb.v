@@ -26,6 +26,14 @@ module rgv_vrf_arb #(
     input  wire                       clear_busy_i,
     input  wire [          ROB_W-1:0] rob_head_i,
     input  wire [            NEG-1:0] sb_ready_i,
+    input  wire                       ul_full_i,
+
+    // replay and flush
+    input  wire [NUNIT-1:0] kill_i,
+    input  wire [NUNIT-1:0] drain_i,   // drop every later write of the unit
+    input  wire             squash_i,
+    input  wire             flush_i,
+    output wire             busy_o,    // a live reservation remains
 
     // read stage selects
     output wire [                NRD-1:0] rd_valid_o,
@@ -73,6 +81,37 @@ module rgv_vrf_arb #(
   reg [NWR*DEPTH*ROB_W-1:0] res_rob_q;
   reg [NEG-1:0] later_q;
 
+  // CANCELLED RESERVATIONS
+  // A killed micro-op was granted two cycles ago and a squashed one in the
+  // last cycle, so each sits at a fixed entry given by its unit's latency.
+  // Entry 0 is never cancelled, because every latency is at least three.
+  // A drained unit loses every later write.
+  reg [NWR*DEPTH-1:0] res_live;
+  reg cancel;
+  integer cancel_port;
+  integer cancel_entry;
+  integer cancel_unit;
+
+  always @* begin
+    for (cancel_port = 0; cancel_port < NWR; cancel_port = cancel_port + 1) begin
+      for (cancel_entry = 0; cancel_entry < DEPTH; cancel_entry = cancel_entry + 1) begin
+        cancel = flush_i && cancel_entry > 0;
+        for (cancel_unit = 0; cancel_unit < NUNIT; cancel_unit = cancel_unit + 1) begin
+          if (res_unit_q[(cancel_port*DEPTH+cancel_entry)*UNIT_W+:UNIT_W]
+              == cancel_unit[UNIT_W-1:0]) begin
+            if (kill_i[cancel_unit] && cancel_entry == unit_latency(cancel_unit) - 2) cancel = 1'b1;
+            if (drain_i[cancel_unit] && cancel_entry > 0) cancel = 1'b1;
+            if (squash_i && cancel_entry == unit_latency(cancel_unit) - 1) cancel = 1'b1;
+          end
+        end
+        res_live[cancel_port*DEPTH+cancel_entry] = res_valid_q[cancel_port*DEPTH+cancel_entry]
+            && !cancel;
+      end
+    end
+  end
+
+  assign busy_o = |res_live;
+
   // SLOT LOOKUPS
   // A read is served by a chain register when a port writes its EG in this
   // cycle, and stalls while a write to it is reserved for a later cycle. A
@@ -111,7 +150,10 @@ module rgv_vrf_arb #(
   end
 
   // UNIT SUMMARY
+  // While the undo log is short of entries, only the oldest instruction may
+  // reserve a write (log_blocked).
   wire grant_allowed = !gnt_hold_i && !clear_busy_i;
+  reg [NUNIT-1:0] log_blocked;
   reg [NUNIT-1:0] unit_ok;
   reg [NUNIT-1:0] unit_chain;
   reg [NUNIT*READS_W-1:0] unit_reads;
@@ -125,8 +167,10 @@ module rgv_vrf_arb #(
     unit_chain = {NUNIT{1'b0}};
     unit_reads = {NUNIT * READS_W{1'b0}};
     for (summary_unit = 0; summary_unit < NUNIT; summary_unit = summary_unit + 1) begin
+      log_blocked[summary_unit] = ul_full_i && req_wr_en_i[summary_unit]
+          && req_rob_i[summary_unit*ROB_W+:ROB_W] != rob_head_i;
       unit_ok[summary_unit] = grant_allowed && req_valid_i[summary_unit]
-          && (&slot_ok[summary_unit*NRD+:NRD]);
+          && !log_blocked[summary_unit] && (&slot_ok[summary_unit*NRD+:NRD]);
       unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
       reads_count = {{(READS_W - 1) {1'b0}}, 1'b1};
       for (summary_slot = 0; summary_slot < NRD; summary_slot = summary_slot + 1) begin
@@ -445,7 +489,7 @@ module rgv_vrf_arb #(
     new_entry   = 0;
     for (shift_port = 0; shift_port < NWR; shift_port = shift_port + 1) begin
       for (shift_entry = 0; shift_entry < DEPTH - 1; shift_entry = shift_entry + 1) begin
-        res_valid_d[shift_port*DEPTH+shift_entry] = res_valid_q[shift_port*DEPTH+shift_entry+1];
+        res_valid_d[shift_port*DEPTH+shift_entry] = res_live[shift_port*DEPTH+shift_entry+1];
         res_unit_d[(shift_port*DEPTH+shift_entry)*UNIT_W+:UNIT_W] =
             res_unit_q[(shift_port*DEPTH+shift_entry+1)*UNIT_W+:UNIT_W];
         res_addr_d[(shift_port*DEPTH+shift_entry)*EGA_W+:EGA_W] =
@@ -482,7 +526,7 @@ module rgv_vrf_arb #(
     for (later_address = 0; later_address < NEG; later_address = later_address + 1) begin
       for (later_port = 0; later_port < NWR; later_port = later_port + 1) begin
         for (later_entry = 2; later_entry < DEPTH; later_entry = later_entry + 1) begin
-          if (res_valid_q[later_port*DEPTH+later_entry]
+          if (res_live[later_port*DEPTH+later_entry]
               && res_addr_q[(later_port*DEPTH+later_entry)*EGA_W+:EGA_W]
                  == later_address[EGA_W-1:0])
             later_d[later_address] = 1'b1;
@@ -542,7 +586,7 @@ module rgv_vrf_arb #(
       assign due_unit_o[due_port*UNIT_W+:UNIT_W] = res_unit_q[due_port*DEPTH*UNIT_W+:UNIT_W];
       assign due_addr_o[due_port*EGA_W+:EGA_W] = res_addr_q[due_port*DEPTH*EGA_W+:EGA_W];
       assign due_rob_o[due_port*ROB_W+:ROB_W] = res_rob_q[due_port*DEPTH*ROB_W+:ROB_W];
-      assign next_valid_o[due_port] = res_valid_q[due_port*DEPTH+1];
+      assign next_valid_o[due_port] = res_live[due_port*DEPTH+1];
       assign next_addr_o[due_port*EGA_W+:EGA_W] = res_addr_q[(due_port*DEPTH+1)*EGA_W+:EGA_W];
     end
   endgenerate

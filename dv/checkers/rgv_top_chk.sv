@@ -102,6 +102,6 @@ bind rgv_top rgv_top_chk u_top_chk (
     .wp_valid      (wp_valid),
     .wp_addr       (wp_addr),
     .wp_rob        (wp_rob),
-    .rd_guard_fail (rd_guard_fail),
+    .rd_guard_fail (u_vrf.rd_guard_rd),
     .vrf_clear_busy(vrf_clear_busy)
 );

@@ -1,9 +1,11 @@
-// Bound checker for the register file: grants, read ports, write slots and the clear.
+// Bound checker for the register file: grants, read ports, write slots, replay, traps and the clear.
 module rgv_vrf_chk #(
     parameter int NUNIT = 5,
     parameter int NRD   = 3,
     parameter int NWR   = 2,
-    parameter int EGA_W = 7
+    parameter int NEG   = 128,
+    parameter int EGA_W = 7,
+    parameter int ROB_W = 3
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -11,11 +13,23 @@ module rgv_vrf_chk #(
     input logic [      NUNIT*NRD-1:0] req_rd_en_i,
     input logic [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i,
     input logic [          NUNIT-1:0] req_wr_en_i,
+    input logic [    NUNIT*ROB_W-1:0] req_rob_i,
     input logic [          NUNIT-1:0] gnt_o,
-    input logic                       gnt_hold_i,
+    input logic [          ROB_W-1:0] rob_head_i,
     input logic [            NWR-1:0] wp_valid_o,
     input logic [      NWR*EGA_W-1:0] wp_addr_o,
-    input logic                       clear_busy_o
+    input logic                       clear_busy_o,
+    input logic [          NUNIT-1:0] rp_kill_o,
+    input logic                       rp_squash_o,
+    input logic [          NUNIT-1:0] rp_wbkill_o,
+    input logic                       err_valid_o,
+    input logic                       vrf_idle_o,
+    input logic                       trap_hold_i,
+    input logic                       flush_i,
+    input logic [            NWR-1:0] wr_valid_o,
+    input logic                       ul_full_i,
+    input logic [            NWR-1:0] ul_restore_i,
+    input logic [        NWR*NEG-1:0] lane_sel_wb
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -56,24 +70,60 @@ module rgv_vrf_chk #(
   end
 
   // WRITES FALLING DUE, COUNTED FROM THE GRANTS
-  int due_q[DEPTH];
-  int due_d[DEPTH];
+  // Kept per unit, so a kill (granted two cycles ago) and a squash (granted
+  // last cycle) take the unit's writes out at the entry its latency gives. A
+  // unit whose write-back was suppressed loses all its later writes.
+  logic [NUNIT-1:0] wbkill_q;
+  int due_q[DEPTH][NUNIT];
+  int due_d[DEPTH][NUNIT];
+  int due_now;
+  int due_next[DEPTH];
   int wp_count;
 
   always_comb begin
-    for (int ahead = 0; ahead < DEPTH; ahead++)
-    due_d[ahead] = (ahead + 1 < DEPTH) ? due_q[ahead+1] : 0;
+    due_now = 0;
+    for (int unit = 0; unit < NUNIT; unit++) due_now += due_q[0][unit];
+    for (int ahead = 0; ahead < DEPTH; ahead++) begin
+      for (int unit = 0; unit < NUNIT; unit++) begin
+        int count;
+        count = (ahead + 1 < DEPTH) ? due_q[ahead+1][unit] : 0;
+        if (flush_i) count = 0;
+        if (rp_kill_o[unit] && ahead + 1 == unit_latency(unit) - 2) count = 0;
+        if (rp_squash_o && ahead + 1 == unit_latency(unit) - 1) count = 0;
+        if (wbkill_q[unit]) count = 0;
+        due_d[ahead][unit] = count;
+      end
+    end
     for (int unit = 0; unit < NUNIT; unit++) begin
-      if (gnt_o[unit] && req_wr_en_i[unit]) due_d[unit_latency(unit)-1]++;
+      if (gnt_o[unit] && req_wr_en_i[unit]) due_d[unit_latency(unit)-1][unit]++;
+    end
+    for (int ahead = 0; ahead < DEPTH; ahead++) begin
+      due_next[ahead] = 0;
+      for (int unit = 0; unit < NUNIT; unit++) due_next[ahead] += due_d[ahead][unit];
     end
     wp_count = $countones(wp_valid_o);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int ahead = 0; ahead < DEPTH; ahead++) due_q[ahead] <= 0;
+      for (int ahead = 0; ahead < DEPTH; ahead++) begin
+        for (int unit = 0; unit < NUNIT; unit++) due_q[ahead][unit] <= 0;
+      end
+      wbkill_q <= '0;
     end else begin
       due_q <= due_d;
+      wbkill_q <= flush_i ? '0 : rp_wbkill_o;
+    end
+  end
+
+  // GRANTS REFUSED BY A FULL UNDO LOG
+  logic log_violation;
+
+  always_comb begin
+    log_violation = 1'b0;
+    for (int unit = 0; unit < NUNIT; unit++) begin
+      if (gnt_o[unit] && req_wr_en_i[unit] && req_rob_i[unit*ROB_W+:ROB_W] != rob_head_i)
+        log_violation = 1'b1;
     end
   end
 
@@ -102,25 +152,48 @@ module rgv_vrf_chk #(
   else $error("grant during the clear");
 
   a_no_gnt_in_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_hold_i |-> gnt_o == '0)
-  else $error("grant during gnt_hold_i");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_hold_i || flush_i |-> gnt_o == '0)
+  else $error("grant during trap_hold_i or flush_i");
+
+  a_no_gnt_in_squash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_squash_o |-> gnt_o == '0)
+  else $error("grant in the cycle of a squash");
+
+  a_log_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ul_full_i |-> !log_violation)
+  else $error("write granted to an instruction other than the oldest while the undo log is full");
 
   // at most one write per port and cycle, so no two reservations share one
   for (genvar ahead = 0; ahead < DEPTH; ahead++) begin : g_slots
     a_write_slots :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) due_d[ahead] <= NWR)
-    else $error("%0d writes reserved for one cycle", due_d[ahead]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) due_next[ahead] <= NWR)
+    else $error("%0d writes reserved for one cycle", due_next[ahead]);
   end
 
-  // a port writes exactly when a granted write falls due
+  // a port writes exactly when a granted write that was not cancelled falls due
   a_wp_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_count == due_q[0])
-  else $error("%0d port writes, %0d due", wp_count, due_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_count == due_now)
+  else $error("%0d port writes, %0d due", wp_count, due_now);
 
   a_wp_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (&wp_valid_o) |-> wp_addr_o[0+:EGA_W] != wp_addr_o[EGA_W+:EGA_W])
   else $error("both ports write one EG");
+
+  a_lane_sel_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_sel_wb[0+:NEG] & lane_sel_wb[NEG+:NEG]) == '0)
+  else $error("both ports select one EG for a write");
+
+  for (genvar port = 0; port < NWR; port++) begin : g_port
+    a_lane_sel_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_sel_wb[port*NEG+:NEG]))
+    else $error("write port %0d selects several EGs", port);
+  end
+
+  a_wr_is_wp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o == wp_valid_o)
+  else $error("undo-log report %b differs from the port writes %b", wr_valid_o, wp_valid_o);
 
   a_no_wp_in_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_busy_o |-> wp_valid_o == '0)
@@ -135,6 +208,40 @@ module rgv_vrf_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_busy_o |=> !clear_busy_o)
   else $error("clear restarted without reset");
 
+  // REPLAY AND TRAP REPORTS
+  a_kill_squashes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_kill_o != '0 |-> rp_squash_o)
+  else $error("kill %b without a squash", rp_kill_o);
+
+  a_err_kills_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o |-> &rp_kill_o)
+  else $error("uncorrectable word reported with kill %b", rp_kill_o);
+
+  a_wbkill_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_wbkill_o != '0 |-> wp_valid_o != '0)
+  else $error("write-back suppressed with no write due");
+
+  // the first suppressed write-back is the uncorrectable word, the rest follow it
+  a_wbkill_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_wbkill_o != '0 && wbkill_q == '0 |=> err_valid_o)
+  else $error("suppressed write-back without an uncorrectable-word report");
+
+
+  a_flush_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> wp_valid_o == '0)
+  else $error("a write fell due after a flush");
+
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_idle_o |-> wp_valid_o == '0)
+  else $error("vrf_idle_o with a write due");
+
+  // the undo log writes back only while grants are held and nothing is reserved
+  a_restore_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ul_restore_i != '0 |-> trap_hold_i && vrf_idle_o)
+  else $error("undo-log restore while writes or micro-ops are in flight");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -143,7 +250,9 @@ bind rgv_vrf rgv_vrf_chk #(
     .NUNIT(NUNIT),
     .NRD  (NRD),
     .NWR  (NWR),
-    .EGA_W(EGA_W)
+    .NEG  (NEG),
+    .EGA_W(EGA_W),
+    .ROB_W(ROB_W)
 ) u_vrf_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -151,9 +260,21 @@ bind rgv_vrf rgv_vrf_chk #(
     .req_rd_en_i  (req_rd_en_i),
     .req_rd_addr_i(req_rd_addr_i),
     .req_wr_en_i  (req_wr_en_i),
+    .req_rob_i    (req_rob_i),
     .gnt_o        (gnt_o),
-    .gnt_hold_i   (gnt_hold_i),
+    .rob_head_i   (rob_head_i),
     .wp_valid_o   (wp_valid_o),
     .wp_addr_o    (wp_addr_o),
-    .clear_busy_o (clear_busy_o)
+    .clear_busy_o (clear_busy_o),
+    .rp_kill_o    (rp_kill_o),
+    .rp_squash_o  (rp_squash_o),
+    .rp_wbkill_o  (rp_wbkill_o),
+    .err_valid_o  (err_valid_o),
+    .vrf_idle_o   (vrf_idle_o),
+    .trap_hold_i  (trap_hold_i),
+    .flush_i      (flush_i),
+    .wr_valid_o   (wr_valid_o),
+    .ul_full_i    (ul_full_i),
+    .ul_restore_i (ul_restore_i),
+    .lane_sel_wb  (lane_sel_wb)
 );

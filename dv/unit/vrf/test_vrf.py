@@ -3,7 +3,8 @@ import os
 import cocotb
 
 from vrf_bench import Bench, bits_of, read_req, write_req
-from vrf_model import CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, NEG, NRD, NUNIT, Request
+from vrf_model import (ALL_UNITS, CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, LATENCY, NEG, NRD,
+                       NUNIT, Request, encode_eg)
 
 ALU0, ALU1, MUL, RDP, LSU = range(5)
 
@@ -32,7 +33,6 @@ async def write(bench, unit, addr, data, mask=EG_MASK, rob=0):
     """Grants one write of a unit now and plans its write-back data."""
     reqs = [IDLE] * NUNIT
     reqs[unit] = write_req(addr, rob=rob)
-    from vrf_model import LATENCY
     bench.wb_plan[(bench.t + LATENCY[unit], unit)] = (data, mask)
     gnt = await bench.cycle(reqs)
     assert gnt == 1 << unit
@@ -226,64 +226,305 @@ async def grant_hold(dut):
     await bench.idle(6)
 
 
+async def seed_values(bench, addrs):
+    """Writes a random full EG to each address and lets the writes land."""
+    values = {}
+    for addr in addrs:
+        values[addr] = bench.rng.getrandbits(EG_BITS)
+        await write(bench, ALU0, addr, values[addr])
+    await bench.idle(LATENCY[ALU0] + 1)
+    return values
+
+
 @cocotb.test()
-async def error_reports(dut):
-    """Flipped bits are reported in the cycle after RD. Operands stay raw, old words are corrected."""
+async def single_error_replay(dut):
+    """A correctable word kills its reader, squashes RD, cancels their writes and is scrubbed."""
     bench = await started(dut, 9)
-    rng = bench.rng
-    values = {addr: rng.getrandbits(EG_BITS) for addr in range(40, 46)}
-    for addr, value in values.items():
-        await write(bench, ALU0, addr, value)
-    await bench.idle(4)
-
+    values = await seed_values(bench, [40, 50])
     bench.flip(2, 40, [5])
-    bench.expect_err[bench.t + 2] = (1, 0, 40, 2)
-    gnt = await bench.cycle(only(alu0=read_req([40])))
-    assert gnt == 1
-    await bench.idle(2)
-    assert operand(dut, ALU0, 0) == values[40] ^ (1 << (64 + 5))
 
-    bench.flip(1, 41, [3, 7])
-    bench.flip(0, 41, [0])
-    bench.expect_err[bench.t + 2] = (1, 1, 41, 1)
-    await bench.cycle(only(alu0=read_req([41])))
-    await bench.idle(2)
+    # the multiply write is older and lives, the killed and squashed writes are cancelled
+    t0 = bench.t
+    gnt = await bench.cycle(only(alu0=read_req([40], rob=1, wr_addr=41), mul=write_req(45, rob=0)))
+    assert gnt == 0b00101
+    gnt = await bench.cycle(only(alu1=read_req([50], rob=2, wr_addr=51)))
+    assert gnt == 0b00010
+    gnt = await bench.cycle(only(rdp=read_req([52], rob=3)))
+    assert gnt == 0, "grant in the cycle of the kill"
+    kill_cycle = bench.t - 1
+    assert kill_cycle == t0 + 2
+    assert bench.last.kill == 1 << ALU0 and bench.last.squash and not bench.last.err
+    # nothing is due, so the scrub goes out in the kill cycle itself
+    assert bench.last.scrub == (0, 40)
+    await bench.idle(6)
+    landed = {addr for t, _, addr in bench.wp_log if t >= t0}
+    assert 41 not in landed and 51 not in landed and 45 in landed
+    assert [bench.read_word(lane, 40) for lane in range(LANES)] == encode_eg(values[40])
 
-    bench.flip(3, 42, [35])
-    bench.expect_err[bench.t + 2] = (1, 0, 42, 3)
-    await bench.cycle(only(alu0=read_req([42])))
-    await bench.idle(2)
-    assert operand(dut, ALU0, 0) == values[42]
-
-    bench.flip(1, 44, [38])
-    bench.flip(3, 44, [12])
-    bench.expect_err[bench.t + 2] = (1, 0, 44, 1)
-    await bench.cycle(only(alu0=read_req([43, 44])))
-    await bench.idle(2)
-
-    # the write port corrects the old word it merges into
-    bench.flip(2, 45, [9])
-    await write(bench, ALU0, 45, rng.getrandbits(EG_BITS), mask=(1 << 64) - 1)
-    await bench.idle(4)
-    assert bench.read_word(2, 45) == bench.model_word(2, 45)
+    # the operand that carried the error was raw
+    assert bench.model.mem[40] == values[40]
     bench.check_array()
 
 
 @cocotb.test()
-async def guard_vote(dut):
+async def scrub_waits_for_a_port(dut):
+    """With both ports busy the scrub waits, and grants are held until it is made."""
+    bench = await started(dut, 12)
+    values = await seed_values(bench, [40])
+    bench.flip(0, 40, [33])  # a check bit
+    gnt = await bench.cycle(only(mul=write_req(60, rob=0)))
+    assert gnt == 0b00100
+    gnt = await bench.cycle(only(alu1=write_req(61, rob=1), rdp=write_req(62, rob=2)))
+    assert gnt == 0b01010
+    # the reader; the load-store write granted with it is not killed and lands with the multiply
+    gnt = await bench.cycle(only(alu0=read_req([40], rob=3), lsu=write_req(63, rob=4)))
+    assert gnt == 0b10001
+    t_read = bench.t - 1
+    waiting = only(alu1=read_req([40], rob=5))
+    got = []
+    for _ in range(6):
+        got.append(await bench.cycle(waiting))
+    scrubs = [(t, exp.scrub) for t, exp in bench.log if exp.scrub is not None]
+    assert scrubs == [(t_read + 4, (0, 40))], scrubs
+    # granted at +1 and squashed, kill at +2, ports full at +2 and +3, scrub and grant at +4
+    assert got[:4] == [0b00010, 0, 0, 0b00010], got
+    await bench.idle(3)
+    assert operand(dut, ALU1, 0) == values[40]
+    bench.check_array()
+
+
+@cocotb.test()
+async def scrub_dropped_by_a_write(dut):
+    """An instruction write to the EG before the scrub makes the scrub unnecessary."""
+    bench = await started(dut, 13)
+    await seed_values(bench, [40])
+    bench.flip(3, 40, [17])
+    # both ports busy in the kill cycle, then a write of EG 40 granted beside its reader
+    gnt = await bench.cycle(only(rdp=write_req(70, rob=1), lsu=write_req(71, rob=2)))
+    assert gnt == 0b11000
+    bench.wb_plan[(bench.t + LATENCY[ALU1], ALU1)] = (0x1234, 0xFFFF)
+    gnt = await bench.cycle(only(alu0=read_req([40], rob=0), alu1=write_req(40, rob=3)))
+    assert gnt == 0b00011
+    await bench.idle(6)
+    assert any(exp.scrub_dropped for _, exp in bench.log)
+    assert not any(exp.scrub for _, exp in bench.log)
+    bench.check_array()
+
+
+@cocotb.test()
+async def guard_failure(dut):
+    """A checked read whose ready bit is clear in RD replays without a scrub; an unchecked one does not vote."""
     bench = await started(dut, 10)
-    gnt = await bench.cycle(only(alu0=read_req([50, 51], chk=(1, 0, 0))))
-    assert gnt == 1
     ready = [1] * NEG
+    gnt = await bench.cycle(only(alu0=read_req([50, 51], chk=(1, 0, 0), rob=0, wr_addr=52),
+                                 alu1=read_req([53], rob=1)))
+    assert gnt == 0b00011
     ready[50] = 0
-    await bench.cycle(ready=ready)
-    assert (bench.t - 1, 1) in bench.guard_log
-    # an unchecked read is not voted
+    await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), ready=ready)
+    await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), ready=ready)
+    exp = bench.last
+    assert exp.kill == 1 << ALU0 and exp.squash and exp.gnt == 0
+    gnt = await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), ready=ready)
+    assert gnt == 0b01000, "no scrub follows a failed vote, so grants resume"
+    await bench.idle(5, ready=ready)
+    assert not any(exp.scrub for _, exp in bench.log)
+    assert 52 not in {addr for _, _, addr in bench.wp_log}
+
     gnt = await bench.cycle(only(alu0=read_req([50, 51], chk=(0, 1, 0))))
     assert gnt == 1
-    await bench.cycle(ready=ready)
-    assert (bench.t - 1, 0) in bench.guard_log
+    await bench.idle(3, ready=ready)
+    assert bench.events("squash") == [t for t, exp in bench.log if exp.kill][:1]
+    assert len(bench.events("kill")) == 1
 
+
+@cocotb.test()
+async def double_error_in_rd(dut):
+    """An uncorrectable operand word kills every unit with its tval. It outranks a single error."""
+    bench = await started(dut, 14)
+    await seed_values(bench, [41, 42])
+    bench.flip(1, 41, [3, 7])
+    gnt = await bench.cycle(only(alu0=read_req([41], rob=0, wr_addr=43), mul=write_req(44, rob=1)))
+    assert gnt == 0b00101
+    await bench.idle(2)
+    exp = bench.last
+    assert exp.err and exp.kill == ALL_UNITS and exp.squash
+    assert exp.tval == (41 << 5) | 1
+    await bench.idle(5)
+    assert 44 not in {addr for t, _, addr in bench.wp_log if t > bench.t - 8}
+
+    # single and double in one cycle: the double wins and nothing is scrubbed
+    bench.flip(3, 42, [0])
+    gnt = await bench.cycle(only(alu0=read_req([42, 41], rob=2), alu1=read_req([41], rob=3)))
+    assert gnt == 0b00011
+    await bench.idle(2)
+    exp = bench.last
+    assert exp.err and exp.kill == ALL_UNITS and exp.tval == (41 << 5) | 1
+    await bench.idle(4)
+    assert not any(exp.scrub for _, exp in bench.log)
+
+    # a scoreboard fault kills every unit without a register-file report
+    gnt = await bench.cycle(only(alu0=read_req([50], rob=4, wr_addr=51)))
+    assert gnt == 1
+    await bench.cycle(sb_fault=1, hold=1)
+    await bench.cycle()
+    exp = bench.last
+    assert exp.kill == ALL_UNITS and exp.squash and not exp.err
+    await bench.idle(5)
+    assert 51 not in {addr for t, _, addr in bench.wp_log if t > bench.t - 8}
+    bench.check_array()
+
+
+@cocotb.test()
+async def double_error_in_old_word(dut):
+    """An uncorrectable old word suppresses a masked write and traps; a full write only logs it raw."""
+    bench = await started(dut, 15)
+    values = await seed_values(bench, [60, 61, 62])
+
+    # masked write over a bad lane, and the unit's next write already past EX
+    bench.flip(2, 60, [1, 30])
+    raw60 = list(bench.model.words[60])
+    raw63 = list(bench.model.words[63])
+    bench.wb_plan[(bench.t + LATENCY[MUL], MUL)] = (bench.rng.getrandbits(EG_BITS), 0xFF << 64)
+    gnt = await bench.cycle(only(mul=write_req(60, rob=5)))
+    assert gnt == 0b00100
+    gnt = await bench.cycle(only(mul=write_req(63, rob=5)))
+    assert gnt == 0b00100
+    await bench.idle(LATENCY[MUL] - 2)
+    await bench.cycle()
+    exp = bench.last
+    assert exp.wbkill == 1 << MUL and exp.due[0] == (MUL, 60, 5) and exp.old[0] == raw60
+    await bench.cycle()
+    exp = bench.last
+    assert exp.err and exp.kill == ALL_UNITS and exp.tval == (60 << 5) | 2
+    assert exp.wbkill == 1 << MUL and exp.due[0] == (MUL, 63, 5), "the next write was not dropped"
+    await bench.cycle()
+    assert not bench.last.err and not bench.last.wbkill
+    assert bench.model.words[60] == raw60, "the suppressed write changed the array"
+    assert bench.model.words[63] == raw63, "the dropped write changed the array"
+
+    # every bit written: logged raw, nothing raised
+    bench.flip(0, 61, [2, 9])
+    raw61 = list(bench.model.words[61])
+    data = bench.rng.getrandbits(EG_BITS)
+    await write(bench, ALU0, 61, data, mask=EG_MASK, rob=1)
+    await bench.idle(LATENCY[ALU0])
+    exp = bench.last
+    assert exp.due[0] == (ALU0, 61, 1) and exp.old[0] == raw61 and not exp.wbkill
+    await bench.idle(2)
+    assert not bench.last.err and bench.model.mem[61] == data
+
+    # the bad lane fully written but another lane merged: the write still needs its old word
+    bench.flip(3, 62, [4, 5])
+    raw62 = list(bench.model.words[62])
+    mask = (0xFFFFFFFF << 96) | 0xFFFF
+    await write(bench, ALU0, 62, data, mask=mask, rob=2)
+    await bench.idle(LATENCY[ALU0])
+    assert bench.last.wbkill == 1 << ALU0
+    await bench.cycle()
+    exp = bench.last
+    assert exp.err and exp.tval == (62 << 5) | 3
+    await bench.idle(2)
+    assert bench.model.words[62] == raw62
+    bench.check_array()
+
+
+@cocotb.test()
+async def undo_log_report(dut):
+    """Every instruction write reports its EG, writer and raw old words, the bypassed value included."""
+    bench = await started(dut, 16)
+    values = await seed_values(bench, [20])
+    bench.flip(1, 20, [11])
+    raw = list(bench.model.words[20])
+    d1, m1 = bench.rng.getrandbits(EG_BITS), bench.rng.getrandbits(EG_BITS)
+    await write(bench, ALU0, 20, d1, m1, rob=3)
+    await write(bench, ALU0, 20, 0, 0, rob=4)
+    await bench.idle(LATENCY[ALU0] - 1)
+    exp = bench.last
+    assert exp.due[0] == (ALU0, 20, 3) and exp.old[0] == raw
+    await bench.idle(1)
+    exp = bench.last
+    first = (d1 & m1) | (values[20] & ~m1)
+    assert exp.due[0] == (ALU0, 20, 4) and exp.old[0] == encode_eg(first)
+    await bench.idle(3)
+    bench.check_array()
+
+
+@cocotb.test()
+async def undo_log_restore(dut):
+    """Restored raw words go into the array unchanged, errors included, and a read then replays."""
+    bench = await started(dut, 17)
+    await seed_values(bench, [30, 31])
+    words30 = encode_eg(bench.rng.getrandbits(EG_BITS))
+    words31 = encode_eg(bench.rng.getrandbits(EG_BITS))
+    words31[2] ^= 1 << 20
+    await bench.cycle(hold=1)
+    await bench.cycle(hold=1, restore={0: (30, words30), 1: (31, words31)})
+    await bench.cycle(hold=1)
+    assert bench.model.words[30] == words30 and bench.model.words[31] == words31
+    bench.check_array()
+    gnt = await bench.cycle(only(alu0=read_req([31], rob=0)))
+    assert gnt == 1
+    await bench.idle(3)
+    assert any(exp.scrub == (0, 31) for _, exp in bench.log)
+    bench.check_array()
+
+
+@cocotb.test()
+async def undo_log_full(dut):
+    """While the log is short, only the oldest instruction and micro-ops without a write are granted."""
+    bench = await started(dut, 18)
+    gnt = await bench.cycle(only(alu0=write_req(10, rob=3), alu1=write_req(11, rob=2),
+                                 rdp=read_req([12], rob=4)), head=2, ul_full=1)
+    assert gnt == 0b01010
+    gnt = await bench.cycle(only(alu0=write_req(10, rob=3)), head=2, ul_full=1)
+    assert gnt == 0
+    gnt = await bench.cycle(only(alu0=write_req(10, rob=3)), head=2)
+    assert gnt == 0b00001
+    await bench.idle(5)
+
+
+@cocotb.test()
+async def hold_and_flush(dut):
+    """trap_hold_i stops grants while reservations drain. flush_i drops every reservation."""
+    bench = await started(dut, 19)
+    gnt = await bench.cycle(only(mul=write_req(5, rob=0), alu0=write_req(6, rob=1)))
+    assert gnt == 0b00101
+    for _ in range(LATENCY[MUL]):
+        gnt = await bench.cycle(only(alu1=read_req([7], rob=2)), hold=1)
+        assert gnt == 0
+    assert {5, 6} <= {addr for _, _, addr in bench.wp_log}
+
+    t0 = bench.t
+    gnt = await bench.cycle(only(mul=write_req(8, rob=3), alu0=write_req(9, rob=4)))
+    assert gnt == 0b00101
+    await bench.cycle(hold=1)
+    await bench.cycle(hold=1, flush=1)
+    assert not bench.last.idle
+    await bench.cycle(hold=1)
+    assert bench.last.idle
+    await bench.idle(4)
+    assert not {8, 9} & {addr for t, _, addr in bench.wp_log if t >= t0}
+
+
+@cocotb.test()
+async def idle_report(dut):
+    """vrf_idle_o falls with a grant and rises once nothing is reserved, in RD or in EX."""
+    bench = await started(dut, 20)
+    await bench.cycle()
+    assert bench.last.idle
+    gnt = await bench.cycle(only(alu0=read_req([3], rob=0)))
+    assert gnt == 1 and bench.last.idle
+    seen = []
+    for _ in range(3):
+        await bench.cycle()
+        seen.append(bench.last.idle)
+    assert seen == [0, 0, 1]
+    gnt = await bench.cycle(only(mul=write_req(4, rob=0)))
+    seen = []
+    for _ in range(6):
+        await bench.cycle()
+        seen.append(bench.last.idle)
+    assert seen == [0, 0, 0, 0, 0, 1]
 
 def random_request(rng, pool):
     def pick():
@@ -300,7 +541,6 @@ def random_request(rng, pool):
 
 def legal_writes(bench, reqs):
     """Drops write requests that would give one EG two writes in one cycle, which dispatch rules out."""
-    from vrf_model import LATENCY
     landing = {}
     for (cycle, _), entry in bench.model.writes.items():
         landing.setdefault(cycle, set()).add(entry[1])
@@ -336,3 +576,44 @@ async def random_traffic(dut):
     dut._log.info("%d grants, %d operands checked, %d port writes", grants, bench.opd_checks,
                   len(bench.wp_log))
     assert grants > 1000 and bench.opd_checks > 1000 and len(bench.wp_log) > 500
+
+
+@cocotb.test()
+async def random_upsets(dut):
+    """Random traffic with upsets, holds, flushes, scoreboard faults and a short undo log, all against the model."""
+    bench = await started(dut, int(os.environ.get("SEED", "11")) + 100)
+    rng = bench.rng
+    pool = rng.sample(range(NEG), 8)
+    repairs = {}  # cycle -> [(lane, addr, bits, word after the flip)]
+    grants = 0
+    for _ in range(3000):
+        # a double error is flipped back later unless a write has replaced the word
+        for lane, addr, bits, word in repairs.pop(bench.t, []):
+            if bench.model.words[addr][lane] == word:
+                bench.flip(lane, addr, bits)
+        draw = rng.random()
+        if draw < 0.02:
+            bench.flip(rng.randrange(LANES), rng.choice(pool), [rng.randrange(39)])
+        elif draw < 0.025:
+            lane, addr = rng.randrange(LANES), rng.choice(pool)
+            bits = rng.sample(range(39), 2)
+            bench.flip(lane, addr, bits)
+            repairs.setdefault(bench.t + rng.randrange(2, 12), []).append(
+                (lane, addr, bits, bench.model.words[addr][lane]))
+        reqs = [random_request(rng, pool) for _ in range(NUNIT)]
+        robs = rng.sample(range(8), NUNIT)
+        for unit, req in enumerate(reqs):
+            if req.valid:
+                req.rob = robs[unit]
+        legal_writes(bench, reqs)
+        ready = [int(rng.random() < 0.95) for _ in range(NEG)]
+        gnt = await bench.cycle(reqs, hold=int(rng.random() < 0.03), head=rng.randrange(8),
+                                ready=ready, flush=int(rng.random() < 0.005),
+                                sb_fault=int(rng.random() < 0.003),
+                                ul_full=int(rng.random() < 0.1))
+        grants += bin(gnt).count("1")
+    await bench.idle(8)
+    bench.check_array()
+    counts = {key: len(bench.events(key)) for key in ("kill", "err", "wbkill", "scrub")}
+    dut._log.info("%d grants, %d operands checked, events %s", grants, bench.opd_checks, counts)
+    assert grants > 1000 and counts["scrub"] > 5 and counts["err"] > 2

@@ -1,19 +1,17 @@
 """Drives rgv_vrf cycle by cycle and checks every output against the model."""
 
 import random
-from collections import defaultdict
 
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from secded_ref import encode
-from vrf_model import (CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LATENCY, NEG, NRD, NUNIT, NWR,
-                       VrfModel)
+from vrf_model import (CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, NEG, NRD, NUNIT, NWR,
+                       Inputs, Request, VrfModel)
 
 ADDR_BITS = 7
 ROB_BITS = 3
 WORD_BITS = 39
-LANES = 4
+OLD_BITS = LANES * WORD_BITS
 
 
 def bits_of(handle, low, width):
@@ -25,39 +23,46 @@ def bits_of(handle, low, width):
     return int(field, 2)
 
 
+def pack_words(words):
+    value = 0
+    for lane, word in enumerate(words):
+        value |= word << (lane * WORD_BITS)
+    return value
+
+
+def unpack_words(value):
+    return [(value >> (lane * WORD_BITS)) & ((1 << WORD_BITS) - 1) for lane in range(LANES)]
+
+
 class Bench:
     def __init__(self, dut, seed=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.model = VrfModel()
         self.t = 0
-        self.pending_opd = defaultdict(list)  # cycle -> [(unit, slot, value)]
-        self.pending_guard = defaultdict(list)  # cycle -> [addr]
         self.wb_plan = {}  # (cycle, unit) -> (data, mask)
-        self.expect_err = {}  # cycle -> (single, double, addr, lane)
         self.ready = [1] * NEG
         self.grants = []
-        self.wp_log = []
+        self.wp_log = []  # (cycle, port, addr) of every reported write
+        self.log = []  # Expected of every cycle, checked
         self.opd_checks = 0
-        self.raw_flip = {}  # addr -> flipped data bits stored in the array
-        self.stored_flip = {}  # (addr, lane) -> flipped bits of the stored word
-        self.guard_log = []
+        self.last = None
 
     async def reset(self):
         dut = self.dut
         clock = Clock(dut.clk_i, 10, unit="ns")
         clock.start()
         dut.rst_ni.value = 0
-        self._drive([IDLE] * NUNIT, 0, 0, self.ready, {})
+        self._drive(Inputs(), {})
         for _ in range(3):
             await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         self.t = 0
 
-    def _drive(self, reqs, hold, head, ready, wb):
+    def _drive(self, inp, wb):
         dut = self.dut
         valid = rd_en = rd_addr = rd_chk = wr_en = wr_addr = rob = prod = 0
-        for unit, req in enumerate(reqs):
+        for unit, req in enumerate(inp.reqs):
             valid |= req.valid << unit
             wr_en |= req.wr_en << unit
             wr_addr |= req.wr_addr << (unit * ADDR_BITS)
@@ -76,9 +81,20 @@ class Bench:
         dut.req_wr_addr_i.value = wr_addr
         dut.req_rob_i.value = rob
         dut.req_prod_i.value = prod
-        dut.gnt_hold_i.value = hold
-        dut.rob_head_i.value = head
-        dut.sb_ready_i.value = sum(bit << addr for addr, bit in enumerate(ready))
+        dut.trap_hold_i.value = inp.trap_hold
+        dut.flush_i.value = inp.flush
+        dut.sb_fault_i.value = inp.sb_fault
+        dut.ul_full_i.value = inp.ul_full
+        dut.rob_head_i.value = inp.head
+        dut.sb_ready_i.value = sum(bit << addr for addr, bit in enumerate(inp.ready))
+        restore = restore_addr = restore_old = 0
+        for port, (addr, words) in inp.restore.items():
+            restore |= 1 << port
+            restore_addr |= addr << (port * ADDR_BITS)
+            restore_old |= pack_words(words) << (port * OLD_BITS)
+        dut.ul_restore_i.value = restore
+        dut.ul_restore_addr_i.value = restore_addr
+        dut.ul_restore_old_i.value = restore_old
         data = mask = 0
         for unit in range(NUNIT):
             d, m = wb.get(unit, (self.rng.getrandbits(EG_BITS), self.rng.getrandbits(EG_BITS)))
@@ -101,94 +117,81 @@ class Bench:
             return mask
         return 0
 
-    async def cycle(self, reqs=None, hold=0, head=0, ready=None):
+    async def cycle(self, reqs=None, hold=0, head=0, ready=None, flush=0, sb_fault=0, ul_full=0,
+                    restore=None):
         """One clock cycle: drive, check this cycle's outputs, advance. Returns the grant vector."""
         dut = self.dut
         model = self.model
         t = self.t
-        reqs = reqs if reqs is not None else [IDLE] * NUNIT
         if ready is not None:
             self.ready = list(ready)
-        clear = t < CLEAR_CYCLES
+        inp = Inputs(reqs, trap_hold=hold, flush=flush, sb_fault=sb_fault, head=head,
+                     ready=self.ready, ul_full=ul_full, restore=restore)
 
         # write-back data of the units whose writes fall due now
         wb = {}
-        for entry in model.due(t):
+        for entry in model.begin(t, flush):
             if entry is not None:
                 unit = entry[0]
                 wb[unit] = self.wb_plan.get((t, unit),
                                             (self.rng.getrandbits(EG_BITS), self.random_mask()))
-        self._drive(reqs, hold, head, self.ready, wb)
+        self._drive(inp, wb)
         await Timer(1, unit="ns")
+        exp = model.step(t, inp, wb)
+        self.last = exp
+        self.log.append((t, exp))
 
-        # grants
-        grants, sources = model.arbitrate(t, reqs, hold, clear, head, self.ready)
-        expected_gnt = sum(1 << u for u in grants)
         got_gnt = int(dut.gnt_o.value)
-        assert got_gnt == expected_gnt, f"cycle {t}: gnt {got_gnt:05b}, expected {expected_gnt:05b}"
+        assert got_gnt == exp.gnt, f"cycle {t}: gnt {got_gnt:05b}, expected {exp.gnt:05b}"
+        assert int(dut.clear_busy_o.value) == exp.clear, f"cycle {t}: clear_busy_o"
 
-        # port writes reported to the scoreboard
-        due = model.due(t)
+        # port writes reported to the scoreboard and the undo log
         for port in range(NWR):
+            entry = exp.due[port]
             got_valid = (int(dut.wp_valid_o.value) >> port) & 1
-            assert got_valid == (due[port] is not None), f"cycle {t}: wp_valid[{port}] {got_valid}"
+            assert got_valid == (entry is not None), f"cycle {t}: wp_valid[{port}] {got_valid}"
             assert ((int(dut.wp_valid_wb.value) >> port) & 1) == got_valid
-            if due[port] is not None:
-                assert bits_of(dut.wp_addr_o, port * ADDR_BITS, ADDR_BITS) == due[port][1]
-                assert bits_of(dut.wp_addr_wb, port * ADDR_BITS, ADDR_BITS) == due[port][1]
-                assert bits_of(dut.wp_rob_o, port * ROB_BITS, ROB_BITS) == due[port][2]
-        done = model.write_back(t, wb)
-        self.wp_log.extend((t, port, addr) for port, addr, _ in done)
-        for _, addr, _ in done:
-            self.raw_flip.pop(addr, None)
-            for lane in range(LANES):
-                self.stored_flip.pop((addr, lane), None)
+            assert ((int(dut.wr_valid_o.value) >> port) & 1) == got_valid, f"cycle {t}: wr_valid"
+            if entry is None:
+                continue
+            _, addr, rob = entry
+            self.wp_log.append((t, port, addr))
+            assert bits_of(dut.wp_addr_o, port * ADDR_BITS, ADDR_BITS) == addr
+            assert bits_of(dut.wp_addr_wb, port * ADDR_BITS, ADDR_BITS) == addr
+            assert bits_of(dut.wp_rob_o, port * ROB_BITS, ROB_BITS) == rob
+            assert bits_of(dut.wr_addr_o, port * ADDR_BITS, ADDR_BITS) == addr
+            assert bits_of(dut.wr_rob_o, port * ROB_BITS, ROB_BITS) == rob
+            old = unpack_words(bits_of(dut.wr_old_o, port * OLD_BITS, OLD_BITS))
+            assert old == exp.old[port], (
+                f"cycle {t}: wr_old[{port}] {[hex(w) for w in old]}, "
+                f"expected {[hex(w) for w in exp.old[port]]}")
 
-        # clear
-        assert int(dut.clear_busy_o.value) == int(clear), f"cycle {t}: clear_busy_o"
+        # replay and trap reports
+        assert int(dut.rp_kill_o.value) == exp.kill, (
+            f"cycle {t}: rp_kill {int(dut.rp_kill_o.value):05b}, expected {exp.kill:05b}")
+        assert int(dut.rp_squash_o.value) == exp.squash, f"cycle {t}: rp_squash_o"
+        assert int(dut.rp_wbkill_o.value) == exp.wbkill, (
+            f"cycle {t}: rp_wbkill {int(dut.rp_wbkill_o.value):05b}, expected {exp.wbkill:05b}")
+        assert int(dut.err_valid_o.value) == exp.err, f"cycle {t}: err_valid_o"
+        if exp.err:
+            got = int(dut.err_tval_o.value)
+            assert got == exp.tval, f"cycle {t}: err_tval {got:#x}, expected {exp.tval:#x}"
+        assert int(dut.vrf_idle_o.value) == exp.idle, f"cycle {t}: vrf_idle_o"
 
         # operands of grants made two cycles ago
-        for unit, slot, value in self.pending_opd.pop(t, []):
+        for unit, slot, value in exp.operands:
             got = bits_of(dut.opd_o, (unit * NRD + slot) * EG_BITS, EG_BITS)
             assert got == value, f"cycle {t}: unit {unit} slot {slot} operand {got:#x}, expected {value:#x}"
             self.opd_checks += 1
 
-        # guard vote of reads made in this cycle
-        guard = any(not self.ready[addr] for addr in self.pending_guard.pop(t, []))
-        assert int(dut.rd_guard_fail_o.value) == int(guard), f"cycle {t}: rd_guard_fail_o"
-        self.guard_log.append((t, int(guard)))
-
-        # error reports
-        single, double, addr, lane = self.expect_err.pop(t, (0, 0, None, None))
-        assert int(dut.rd_err_single_o.value) == single, f"cycle {t}: rd_err_single_o"
-        assert int(dut.rd_err_double_o.value) == double, f"cycle {t}: rd_err_double_o"
-        if addr is not None:
-            assert int(dut.rd_err_addr_o.value) == addr, f"cycle {t}: rd_err_addr_o"
-            assert int(dut.rd_err_lane_o.value) == lane, f"cycle {t}: rd_err_lane_o"
-
-        # consequences of this cycle's grants
-        for unit in grants:
-            req = reqs[unit]
-            for slot in range(NRD):
-                if req.rd_en[slot]:
-                    addr = req.rd_addr[slot]
-                    value = model.mem[addr]
-                    if sources[unit][slot][0] == "array":
-                        # operands carry the raw word, errors included
-                        value ^= self.raw_flip.get(addr, 0)
-                        if req.rd_chk[slot]:
-                            self.pending_guard[t + 1].append(addr)
-                    self.pending_opd[t + 2].append((unit, slot, value))
-        model.reserve(t, reqs, grants)
-        self.grants.append((t, dict(grants)))
-
+        self.grants.append((t, dict(exp.grants)))
         self.t += 1
         await FallingEdge(dut.clk_i)
         return got_gnt
 
-    async def idle(self, cycles):
+    async def idle(self, cycles, **kwargs):
         for _ in range(cycles):
-            await self.cycle()
+            await self.cycle(**kwargs)
 
     async def finish_clear(self):
         while self.t < CLEAR_CYCLES:
@@ -201,39 +204,37 @@ class Bench:
         return int(self.word_handle(lane, addr).value)
 
     def flip(self, lane, addr, bits):
-        """Flips stored bits of one word, as an upset would."""
+        """Flips stored bits of one word, as an upset would, in the array and the model."""
         handle = self.word_handle(lane, addr)
         word = int(handle.value)
+        assert word == self.model.words[addr][lane], f"EG {addr} lane {lane} differs before a flip"
         for bit in bits:
             word ^= 1 << bit
-            if bit < 32:
-                self.raw_flip[addr] = self.raw_flip.get(addr, 0) ^ (1 << (32 * lane + bit))
-            self.stored_flip[(addr, lane)] = self.stored_flip.get((addr, lane), 0) ^ (1 << bit)
         handle.value = word
-
-    def model_word(self, lane, addr):
-        return encode((self.model.mem[addr] >> (32 * lane)) & 0xFFFFFFFF)
+        self.model.words[addr][lane] = word
 
     def check_array(self):
-        """Every stored word equals the encoded model contents."""
+        """Every stored word equals the model's raw word."""
         for addr in range(NEG):
             for lane in range(LANES):
-                expected = self.model_word(lane, addr) ^ self.stored_flip.get((addr, lane), 0)
+                expected = self.model.words[addr][lane]
                 got = self.read_word(lane, addr)
                 assert got == expected, f"EG {addr} lane {lane}: word {got:#x}, expected {expected:#x}"
 
+    def events(self, key):
+        """Cycles in which the model predicted a non-zero value of one Expected field."""
+        return [t for t, exp in self.log if getattr(exp, key)]
+
 
 def write_req(addr, rob=0, prod=0):
-    from vrf_model import Request
     return Request(valid=1, wr_en=1, wr_addr=addr, rob=rob, prod=prod)
 
 
 def read_req(addrs, chk=(0, 0, 0), rob=0, prod=0, wr_addr=None):
-    from vrf_model import Request
     en = [1 if slot < len(addrs) else 0 for slot in range(NRD)]
     addr = list(addrs) + [0] * (NRD - len(addrs))
     return Request(valid=1, rd_en=en, rd_addr=addr, rd_chk=chk, rob=rob, prod=prod,
                    wr_en=0 if wr_addr is None else 1, wr_addr=wr_addr or 0)
 
 
-__all__ = ["Bench", "write_req", "read_req", "LATENCY", "NUNIT"]
+__all__ = ["Bench", "write_req", "read_req", "IDLE", "NUNIT"]

@@ -1,14 +1,21 @@
-"""Cycle model of the register file's grant rules and contents, written from the microarchitecture notes."""
+"""Cycle model of the register file's grant rules, contents, replay, scrub and trap reports, written from the microarchitecture notes."""
+
+from secded_ref import decode, encode
 
 NUNIT = 5
 NRD = 3
 NWR = 2
 NEG = 128
+LANES = 4
+LANE_BITS = 32
+LANE_MASK = (1 << LANE_BITS) - 1
 EG_BITS = 128
 ROB_ENTRIES = 8
 CLEAR_CYCLES = 64
 LATENCY = [3, 3, 5, 3, 3]  # ALU 0, ALU 1, multiply, reduction and permute, load-store
 EG_MASK = (1 << EG_BITS) - 1
+ALL_UNITS = (1 << NUNIT) - 1
+TVAL_EG_SHIFT = 5
 
 
 class Request:
@@ -27,10 +34,76 @@ class Request:
 IDLE = Request()
 
 
+class Inputs:
+    """One cycle's inputs besides the write-back data."""
+
+    def __init__(self, reqs=None, trap_hold=0, flush=0, sb_fault=0, head=0, ready=None,
+                 ul_full=0, restore=None):
+        self.reqs = reqs if reqs is not None else [IDLE] * NUNIT
+        self.trap_hold = trap_hold
+        self.flush = flush
+        self.sb_fault = sb_fault
+        self.head = head
+        self.ready = ready if ready is not None else [1] * NEG
+        self.ul_full = ul_full
+        self.restore = restore or {}  # port -> (addr, [four raw words])
+
+
+class Expected:
+    """Outputs the model predicts for one cycle."""
+
+    def __init__(self):
+        self.gnt = 0
+        self.grants = {}
+        self.sources = {}
+        self.due = [None] * NWR  # (unit, addr, rob) per port
+        self.old = [None] * NWR  # four raw old words per port with a write due
+        self.wbkill = 0
+        self.kill = 0
+        self.squash = 0
+        self.err = 0
+        self.tval = 0
+        self.idle = 0
+        self.clear = 0
+        self.operands = []  # (unit, slot, value) registered at the end of the last RD
+        self.scrub = None  # (port, addr) of a scrub write made now
+        self.scrub_dropped = False
+        self.rd_events = []  # (unit, port, addr, single lanes, double lanes, guard) judged in RD
+
+
+def lanes_of(value):
+    return [(value >> (LANE_BITS * lane)) & LANE_MASK for lane in range(LANES)]
+
+
+def eg_of(lanes):
+    value = 0
+    for lane, data in enumerate(lanes):
+        value |= (data & LANE_MASK) << (LANE_BITS * lane)
+    return value
+
+
+def encode_eg(value):
+    return [encode(data) for data in lanes_of(value)]
+
+
 class VrfModel:
     def __init__(self):
-        self.mem = [0] * NEG
+        self.words = [[0] * LANES for _ in range(NEG)]  # raw stored words, check bits included
         self.writes = {}  # (cycle, port) -> (unit, addr, rob)
+        self.old = {}  # port -> raw words read for the write due next cycle
+        self.reads = []  # micro-ops in RD: (unit, slot, kind, port, addr, chk)
+        self.chain = [0] * NWR
+        self.operands = []
+        self.events = (0, 0, 0, 0)  # kill, squash, err, tval, registered for this cycle
+        self.scrub = None  # (addr, corrected EG) waiting for its write
+        self.history = [0, 0]  # grants one and two cycles ago
+        self.drain = 0  # units whose write-back was suppressed in the last cycle
+
+    # CONTENTS
+    @property
+    def mem(self):
+        """EG data as stored, errors included."""
+        return [eg_of(w & LANE_MASK for w in self.words[addr]) for addr in range(NEG)]
 
     def due(self, cycle):
         return [self.writes.get((cycle, port)) for port in range(NWR)]
@@ -38,8 +111,22 @@ class VrfModel:
     def _reserved_later(self, cycle, addr):
         return any(c > cycle and w[1] == addr for (c, _), w in self.writes.items())
 
-    def arbitrate(self, cycle, reqs, hold, clear, rob_head, ready):
-        """Returns ({unit: write port or None}, {unit: [source per slot]})."""
+    # RESERVATIONS CANCELLED AT THE START OF A CYCLE
+    def begin(self, t, flush):
+        """Drops the write slots of killed and squashed micro-ops, or all of them on a flush, and returns the writes due now."""
+        kill, squash, _, _ = self.events
+        for (cycle, port), (unit, _, _) in list(self.writes.items()):
+            if cycle <= t:
+                continue
+            granted = cycle - LATENCY[unit]
+            if (flush or ((kill >> unit) & 1 and granted == t - 2) or (squash and granted == t - 1)
+                    or (self.drain >> unit) & 1):
+                del self.writes[(cycle, port)]
+        return self.due(t)
+
+    # ARBITRATION
+    def arbitrate(self, cycle, reqs, hold, rob_head, ready, ul_full):
+        """Returns ({unit: write port or None}, {unit: [source per slot]}) with read ports assigned."""
         now = self.due(cycle)
         usable = {}
         sources = {}
@@ -57,13 +144,15 @@ class VrfModel:
                     ok = False
                 if hits:
                     chain = True
-                    src[slot] = ("chain", hits[0])
+                    src[slot] = ["chain", hits[0]]
                 else:
                     reads += 1
-                    src[slot] = ("array", addr)
+                    src[slot] = ["array", None]
                 # sb_ready_i includes the ready bits set by this cycle's write-backs
                 if req.rd_chk[slot] and not ready[addr]:
                     ok = False
+            if ul_full and req.wr_en and req.rob != rob_head:
+                ok = False
             catch_up = any((req.prod >> other) & 1 and reqs[other].valid
                            for other in range(NUNIT) if other != unit)
             age = (req.rob - rob_head) % ROB_ENTRIES
@@ -73,7 +162,7 @@ class VrfModel:
             sources[unit] = src
 
         grants = {}
-        if hold or clear:
+        if hold:
             return grants, sources
         used = 0
         claimed = set()
@@ -91,30 +180,157 @@ class VrfModel:
                     continue
                 port = free[0]
                 claimed.add((slot_cycle, port))
-            used += reads
+            for slot in range(NRD):
+                if sources[unit][slot] is not None and sources[unit][slot][0] == "array":
+                    sources[unit][slot][1] = used
+                    used += 1
             grants[unit] = port
         return grants, sources
 
-    def write_back(self, cycle, wb):
-        """Applies the writes due in this cycle. wb maps unit to (data, mask)."""
-        done = []
-        staged = {}
-        for port, entry in enumerate(self.due(cycle)):
+    # ONE CYCLE
+    def step(self, t, inp, wb):
+        """Runs cycle t after begin(). wb maps a unit to (data, mask). Returns Expected."""
+        out = Expected()
+        kill, squash, err, tval = self.events
+        out.kill, out.squash, out.err, out.tval = kill, squash, err, tval
+        out.clear = int(t < CLEAR_CYCLES)
+        due = self.due(t)
+        out.due = list(due)
+        scrub_active = self.scrub is not None
+        out.idle = int(not any(c >= t for c, _ in self.writes) and not scrub_active
+                       and not any(self.history))
+
+        # scrub write at the lowest port with nothing due, dropped once the EG is rewritten
+        scrub_done = False
+        if scrub_active:
+            addr, _ = self.scrub
+            if any(entry is not None and entry[1] == addr for entry in due):
+                scrub_done = True
+                out.scrub_dropped = True
+            else:
+                free = [p for p in range(NWR) if due[p] is None]
+                if free:
+                    out.scrub = (free[0], addr)
+                    scrub_done = True
+
+        # grants
+        hold = (inp.trap_hold or inp.flush or squash or (scrub_active and not scrub_done)
+                or out.clear)
+        grants, sources = self.arbitrate(t, inp.reqs, hold, inp.head, inp.ready, inp.ul_full)
+        out.grants = grants
+        out.sources = sources
+        out.gnt = sum(1 << u for u in grants)
+
+        # read stage of last cycle's grants, before this cycle's writes land
+        judged = not squash and not inp.flush
+        out.operands = self.operands
+        operands = []
+        port_results = {}
+        for unit, slot, kind, port, addr, chk in self.reads:
+            if kind == "chain":
+                operands.append((unit, slot, self.chain[port]))
+                continue
+            words = self.words[addr]
+            operands.append((unit, slot, eg_of(w & LANE_MASK for w in words)))
+            results = [decode(w) for w in words]
+            single = [lane for lane in range(LANES) if results[lane][1]]
+            double = [lane for lane in range(LANES) if results[lane][2]]
+            fixed = eg_of(r[3] for r in results)
+            guard = bool(chk and not inp.ready[addr])
+            port_results[port] = (unit, addr, single, double, guard, fixed)
+        self.operands = operands
+
+        # writes of this cycle
+        landing = {}
+        chain = list(self.chain)
+        fails = []
+        for port, entry in enumerate(due):
             if entry is None:
                 continue
-            unit, addr, rob = entry
+            unit, addr, _ = entry
             data, mask = wb[unit]
-            assert addr not in staged, "two ports write one EG in one cycle"
-            staged[addr] = ((data & mask) | (self.mem[addr] & ~mask)) & EG_MASK
-            done.append((port, addr, rob))
-        for addr, value in staged.items():
-            self.mem[addr] = value
-        for port in range(NWR):
-            self.writes.pop((cycle, port), None)
-        return done
+            old = self.old[port]
+            out.old[port] = list(old)
+            results = [decode(w) for w in old]
+            fixed = eg_of(r[3] for r in results)
+            merged = ((data & mask) | (fixed & ~mask)) & EG_MASK
+            chain[port] = merged
+            # a write with every bit enabled needs no old word
+            fail = [lane for lane in range(LANES) if results[lane][2] and mask != EG_MASK]
+            if (self.drain >> unit) & 1:
+                # a later write of a unit whose write-back was just suppressed
+                out.wbkill |= 1 << unit
+            elif fail:
+                out.wbkill |= 1 << unit
+                fails.append((port, addr, fail[0]))
+            else:
+                assert addr not in landing, f"cycle {t}: two writes of EG {addr}"
+                landing[addr] = encode_eg(merged)
+        if out.scrub is not None:
+            port, addr = out.scrub
+            data = self.scrub[1]
+            assert addr not in landing, f"cycle {t}: scrub meets a write of EG {addr}"
+            landing[addr] = encode_eg(data)
+            chain[port] = data
+        for port, (addr, words) in inp.restore.items():
+            assert addr not in landing, f"cycle {t}: restore meets a write of EG {addr}"
+            landing[addr] = list(words)
+        for addr, words in landing.items():
+            self.words[addr] = list(words)
+        self.chain = chain
 
-    def reserve(self, cycle, reqs, grants):
+        # old words for the writes due next cycle, after this cycle's writes
+        self.old = {}
+        for port, entry in enumerate(self.due(t + 1)):
+            if entry is not None:
+                self.old[port] = list(self.words[entry[1]])
+
+        # events reported next cycle
+        replay = 0
+        double_ports = []
+        fixed_pick = None
+        for port in sorted(port_results):
+            unit, addr, single, double, guard, fixed = port_results[port]
+            if not judged:
+                continue
+            out.rd_events.append((unit, port, addr, single, double, guard))
+            if single or guard:
+                replay |= 1 << unit
+            if double:
+                double_ports.append((addr, double[0]))
+            if single and fixed_pick is None:
+                fixed_pick = (addr, fixed)
+        uncorrectable = bool(double_ports or fails)
+        fatal = uncorrectable or bool(inp.sb_fault)
+        next_kill = ALL_UNITS if fatal else replay
+        next_squash = int(fatal or replay != 0)
+        next_tval = tval
+        if double_ports:
+            next_tval = (double_ports[0][0] << TVAL_EG_SHIFT) | double_ports[0][1]
+        elif fails:
+            next_tval = (fails[0][1] << TVAL_EG_SHIFT) | fails[0][2]
+        self.events = (next_kill, next_squash, int(uncorrectable), next_tval)
+
+        if scrub_active and scrub_done:
+            self.scrub = None
+        if inp.flush:
+            self.scrub = None
+        elif fixed_pick is not None and not fatal and not scrub_active:
+            self.scrub = fixed_pick
+
+        # reservations and reads of this cycle's grants
+        reads = []
         for unit, port in grants.items():
+            req = inp.reqs[unit]
             if port is not None:
-                req = reqs[unit]
-                self.writes[(cycle + LATENCY[unit], port)] = (unit, req.wr_addr, req.rob)
+                self.writes[(t + LATENCY[unit], port)] = (unit, req.wr_addr, req.rob)
+            for slot in range(NRD):
+                if req.rd_en[slot]:
+                    kind, which = sources[unit][slot]
+                    reads.append((unit, slot, kind, which, req.rd_addr[slot], req.rd_chk[slot]))
+        self.reads = reads
+        for port in range(NWR):
+            self.writes.pop((t, port), None)
+        self.history = [out.gnt, self.history[0]]
+        self.drain = 0 if inp.flush else out.wbkill
+        return out
