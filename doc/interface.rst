@@ -282,7 +282,7 @@ The results of a sequence of accepted instructions are those of executing them o
 Memory accesses
 ~~~~~~~~~~~~~~~
 
-Unit-stride accesses use aligned 16-byte beats, with ``AxSIZE`` 4 and ``WSTRB`` set for the bytes of active elements. Strided and indexed accesses use one transaction per active element, with ``AxSIZE`` equal to the element width. An element whose address is not a multiple of its width raises an address-misaligned trap (cause 4 or 6) before any access for it is issued.
+Unit-stride accesses use aligned 16-byte beats, with ``AxSIZE`` 4 and ``WSTRB`` set for the bytes of active elements. Their base may have any alignment, and an element may then span two beats. Strided and indexed accesses use one transaction per active element, with ``AxSIZE`` equal to the element width. A strided or indexed element whose address is not a multiple of its width raises an address-misaligned trap (cause 4 or 6) before any access for it is issued.
 
 Reset
 -----

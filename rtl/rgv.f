@@ -19,6 +19,10 @@ rgv_mul_dp.v
 rgv_mul.v
 rgv_rdp_dp.v
 rgv_rdp.v
+rgv_lsu_agen.v
+rgv_lsu_ld.v
+rgv_lsu_st.v
+rgv_lsu.v
 rgv_undo.v
 rgv_cmt.v
 rgv_top.v

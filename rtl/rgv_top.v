@@ -22,8 +22,6 @@ module rgv_top (
     output wire        busy_o,
 
     // AXI4 manager
-    // The load-store unit is not built yet, so the response inputs are unread.
-    /* verilator lint_off UNUSEDSIGNAL */
     output wire [  3:0] m_axi_awid,
     output wire [ 31:0] m_axi_awaddr,
     output wire [  7:0] m_axi_awlen,
@@ -53,7 +51,6 @@ module rgv_top (
     input  wire         m_axi_rlast,
     input  wire         m_axi_rvalid,
     output wire         m_axi_rready
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "rgv_defines.vh"
@@ -72,9 +69,6 @@ module rgv_top (
   wire [           RGV_REG_W-1:0] ds_vs1;
   wire [           RGV_REG_W-1:0] ds_vs2;
   wire [            RGV_XLEN-1:0] ds_scalar;
-  // The load-store unit, not built yet, is the only reader of ds_rs2,
-  // ds_mop, ds_eew and its operand slots.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [            RGV_XLEN-1:0] ds_rs2;
   wire [                     1:0] ds_sew;
   wire [                     1:0] ds_lmul;
@@ -467,51 +461,84 @@ module rgv_top (
       .stop_vstart_o(stop_vstart[RGV_UNIT_RDP*RGV_VSTART_W+:RGV_VSTART_W])
   );
 
-  // LOAD-STORE UNIT NOT YET BUILT
-  // Load and store instructions trap as illegal in the issue unit, so this
-  // request and completion slot stays idle.
-  assign ex_busy[RGV_UNIT_LSU] = 1'b1;
-  assign gr_req[RGV_UNIT_LSU] = 1'b0;
-  assign gr_rd_en[RGV_UNIT_LSU*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
-  assign gr_rd_addr[RGV_UNIT_LSU*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W] = {RGV_NRD * RGV_EGA_W{1'b0}};
-  assign gr_rd_chk[RGV_UNIT_LSU*RGV_NRD+:RGV_NRD] = {RGV_NRD{1'b0}};
-  assign gr_wr_en[RGV_UNIT_LSU] = 1'b0;
-  assign gr_wr_addr[RGV_UNIT_LSU*RGV_EGA_W+:RGV_EGA_W] = {RGV_EGA_W{1'b0}};
-  assign gr_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-  assign gr_prod[RGV_UNIT_LSU*NU+:NU] = {NU{1'b0}};
-  assign wb_data[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
-  assign wb_bmask[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W] = {RGV_EG_W{1'b0}};
+  // LOAD-STORE
+  rgv_lsu u_lsu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ds_valid_i   (ds_valid[RGV_UNIT_LSU]),
+      .ex_busy_o    (ex_busy[RGV_UNIT_LSU]),
+      .ds_op_i      (ds_op),
+      .ds_masked_i  (ds_masked),
+      .ds_vd_i      (ds_vd),
+      .ds_vs2_i     (ds_vs2),
+      .ds_scalar_i  (ds_scalar),
+      .ds_rs2_i     (ds_rs2),
+      .ds_sew_i     (ds_sew),
+      .ds_lmul_i    (ds_lmul),
+      .ds_vl_i      (ds_vl),
+      .ds_vstart_i  (ds_vstart),
+      .ds_rob_i     (ds_rob),
+      .ds_chk_i     (ds_chk),
+      .ds_prod_i    (ds_prod),
+      .ds_mop_i     (ds_mop),
+      .ds_eew_i     (ds_eew),
+      .gr_req_o     (gr_req[RGV_UNIT_LSU]),
+      .gr_rd_en_o   (gr_rd_en[RGV_UNIT_LSU*RGV_NRD+:RGV_NRD]),
+      .gr_rd_addr_o (gr_rd_addr[RGV_UNIT_LSU*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
+      .gr_rd_chk_o  (gr_rd_chk[RGV_UNIT_LSU*RGV_NRD+:RGV_NRD]),
+      .gr_wr_en_o   (gr_wr_en[RGV_UNIT_LSU]),
+      .gr_wr_addr_o (gr_wr_addr[RGV_UNIT_LSU*RGV_EGA_W+:RGV_EGA_W]),
+      .gr_rob_o     (gr_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W]),
+      .gr_prod_o    (gr_prod[RGV_UNIT_LSU*NU+:NU]),
+      .gr_gnt_i     (gr_gnt[RGV_UNIT_LSU]),
+      .ex_opd_i     (ex_opd[RGV_UNIT_LSU*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
+      .wb_data_o    (wb_data[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W]),
+      .wb_bmask_o   (wb_bmask[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W]),
+      .cpl_valid_o  (cpl_valid[RGV_UNIT_LSU]),
+      .cpl_rob_o    (cpl_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W]),
+      .cpl_data_o   (cpl_data[RGV_UNIT_LSU*RGV_XLEN+:RGV_XLEN]),
+      .cpl_trap_o   (cpl_trap),
+      .cpl_cause_o  (cpl_cause),
+      .cpl_vstart_o (cpl_vstart),
+      .rob_head_i   (rob_head),
+      .rp_kill_i    (rp_kill[RGV_UNIT_LSU]),
+      .rp_squash_i  (rp_squash),
+      .flush_i      (flush),
+      .stop_valid_o (stop_valid[RGV_UNIT_LSU]),
+      .stop_rob_o   (stop_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W]),
+      .stop_vstart_o(stop_vstart[RGV_UNIT_LSU*RGV_VSTART_W+:RGV_VSTART_W]),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
   assign sat_valid[RGV_UNIT_LSU] = 1'b0;
   assign sat_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-  assign cpl_valid[RGV_UNIT_LSU] = 1'b0;
-  assign cpl_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-  assign cpl_data[RGV_UNIT_LSU*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
-  assign cpl_trap = 1'b0;
-  assign cpl_cause = {RGV_CAUSE_W{1'b0}};
-  assign cpl_vstart = {RGV_VSTART_W{1'b0}};
-  assign stop_valid[RGV_UNIT_LSU] = 1'b0;
-  assign stop_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W] = {RGV_ROB_W{1'b0}};
-  assign stop_vstart[RGV_UNIT_LSU*RGV_VSTART_W+:RGV_VSTART_W] = {RGV_VSTART_W{1'b0}};
-
-  // AXI PORT, IDLE UNTIL THE LOAD-STORE UNIT IS BUILT
-  assign m_axi_awid = 4'd0;
-  assign m_axi_awaddr = 32'd0;
-  assign m_axi_awlen = 8'd0;
-  assign m_axi_awsize = 3'd0;
-  assign m_axi_awburst = 2'd1;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = 128'd0;
-  assign m_axi_wstrb = 16'd0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = 4'd0;
-  assign m_axi_araddr = 32'd0;
-  assign m_axi_arlen = 8'd0;
-  assign m_axi_arsize = 3'd0;
-  assign m_axi_arburst = 2'd1;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
 
   // COMMIT
   rgv_cmt u_cmt (

@@ -4,5 +4,6 @@ rgv_sb_chk.sv
 rgv_alu_chk.sv
 rgv_mul_chk.sv
 rgv_rdp_chk.sv
+rgv_lsu_chk.sv
 rgv_cmt_chk.sv
 rgv_top_chk.sv

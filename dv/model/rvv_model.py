@@ -783,7 +783,8 @@ class RvvModel:
             else:
                 address = rs1 + self.element(d.rs2, index, d.eew, source)
             address &= 0xFFFFFFFF
-            if address % width:
+            # unit-stride accesses move whole beats, so only strided and indexed elements must be aligned
+            if d.name != "unit" and address % width:
                 raise _Trap(CAUSE_STORE_MISALIGNED if store else CAUSE_LOAD_MISALIGNED, address, index)
             if any((address + byte) & 0xFFFFFFFF in self.fault_addresses for byte in range(width)):
                 raise _Trap(CAUSE_STORE_FAULT if store else CAUSE_LOAD_FAULT, address, index)

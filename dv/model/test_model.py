@@ -559,8 +559,12 @@ def test_misaligned_element_traps_at_its_index(model):
     model.vregs[0][0] = 0b0001
     model.vstart = 0
     assert_ok(model, vmem(True, 1, 10, 16, mop=2, rs2=11, vm=0), rs1=0x1000, rs2=3)
-    response = model.execute(vmem(True, 2, 10, 32), 0x1002, 0)
+    response = model.execute(vmem(True, 2, 10, 32, mop=2, rs2=4), 0x1002, 4)
     assert (response.cause, response.data, response.vstart) == (6, 0x1002, 0)
+    # a unit-stride access at an unaligned base moves whole beats and does not trap
+    fill(model, 2, 32, [0x11223344, 0x55667788, 0x99AABBCC, 0xDDEEFF00])
+    assert_ok(model, vmem(True, 2, 10, 32), rs1=0x2002)
+    assert model.mem.read(0x2002, 16) == bytes.fromhex("4433221188776655ccbbaa9900ffeedd")
 
 
 def test_store_access_fault_is_precise_and_restartable(model):

@@ -17,7 +17,7 @@ from tb.vrf_access import REGS, VLENB, VrfAccess, diff_regs
 
 # Instruction groups that the design executes. The memory group is carried out by the
 # testbench until the load-store unit is in; programs that need any other group are skipped.
-EXECUTED_GROUPS = frozenset({"alu", "mul", "rdp", "cfg"})
+EXECUTED_GROUPS = frozenset({"alu", "mul", "rdp", "lsu", "cfg"})
 SCAFFOLDED_GROUPS = frozenset({"lsu"})
 
 CSR_RESET_VALUES = {0x008: 0, 0x009: 0, 0x00A: 0, 0x00F: 0, 0xC20: 0, 0xC21: 0x80000000, 0xC22: 64}
