@@ -14,6 +14,9 @@ module rgv_top_chk #(
     input logic [           31:0] issue_rs1_i,
     input logic [           31:0] issue_rs2_i,
     input logic [            2:0] issue_tag_i,
+    input logic                   resp_valid_o,
+    input logic                   resp_ready_i,
+    input logic                   resp_trap_o,
     input logic                   alloc_valid,
     input logic [      ROB_W-1:0] rob_tail,
     input logic [        NWR-1:0] wp_valid,
@@ -35,10 +38,19 @@ module rgv_top_chk #(
   assert property (@(posedge clk_i) !rst_ni |-> !issue_ready_o)
   else $error("issue_ready_o high in reset");
 
-  // the scalar core's side: an offered instruction stays until it is taken
+  // the scalar core's side: an offered instruction stays until it is taken,
+  // except that it may be withdrawn once a trap response has been taken
+  logic trap_taken_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) trap_taken_q <= 1'b0;
+    else if (resp_valid_o && resp_ready_i && resp_trap_o) trap_taken_q <= 1'b1;
+    else if (issue_valid_i && issue_ready_o) trap_taken_q <= 1'b0;
+  end
+
   a_issue_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_i && !issue_ready_o |=> issue_valid_i
+      issue_valid_i && !issue_ready_o && !trap_taken_q
+      && !(resp_valid_o && resp_ready_i && resp_trap_o) |=> issue_valid_i
       && $stable({issue_insn_i, issue_rs1_i, issue_rs2_i, issue_tag_i}))
   else $error("instruction withdrawn or changed before it was accepted");
 
@@ -97,6 +109,9 @@ bind rgv_top rgv_top_chk u_top_chk (
     .issue_rs1_i   (issue_rs1_i),
     .issue_rs2_i   (issue_rs2_i),
     .issue_tag_i   (issue_tag_i),
+    .resp_valid_o  (resp_valid_o),
+    .resp_ready_i  (resp_ready_i),
+    .resp_trap_o   (resp_trap_o),
     .alloc_valid   (alloc_valid),
     .rob_tail      (rob_tail),
     .wp_valid      (wp_valid),

@@ -120,7 +120,7 @@ async def trap_discards_younger(dut):
     await harness.run_ops([set_vtype(32, 1)])
     await harness.drain()
 
-    # responses are held back so that the younger instructions are accepted before the trap is taken
+    # responses are held back so that younger instructions meet the trap in flight
     env.resp_ready_hold = 0
     illegal = Op(encode_opv(0b010000, 0, 16, 24, 0, 8), text="vadc.vvm v8, v16, v24, v0")
     trap = harness.issue_op(illegal)
@@ -130,10 +130,17 @@ async def trap_discards_younger(dut):
                env.submit(alu("vadd", "v", 24, 24, 24).insn, tag=7)]
     for _ in range(60):
         await env.cycles(1)
-        if all(item.accept_cycle >= 0 for item in younger):
+        if int(dut.resp_valid_o.value) and int(dut.resp_trap_o.value):
             break
-    assert all(item.accept_cycle >= 0 for item in younger), \
-        "the younger instructions were not accepted while the trap response waited"
+    assert int(dut.resp_valid_o.value) and int(dut.resp_trap_o.value), "no trap response offered"
+
+    # While the trap response waits the issue port is closed, so the scalar core can
+    # withdraw what was not accepted. Accepted younger instructions must get no
+    # response (the environment fails on one), and the final register check shows
+    # that none of them left an effect.
+    accepted = [item for item in younger if item.accept_cycle >= 0]
+    assert accepted, "no younger instruction was accepted before the trap, so nothing was discarded"
+    env.withdraw()
     env.resp_ready_hold = None
     await trap.done.wait()
     await harness.finish()
