@@ -119,3 +119,5 @@ clean:
 synth:
 	$(TOOLS_DIR)synth-block $(TOP) $(RTL_F) 2500 $(BUILD)/synth syn/rgv_top.sdc syn/stages.tcl
 	grep -A2 "^== stage" $(BUILD)/synth/$(TOP).log
+	@flops=$$(awk '/^module rgv_sb_copy/,/^endmodule/' $(BUILD)/synth/$(TOP).v | grep -cE '^ +DFF'); \
+	echo "scoreboard flops $$flops, expected 864"; test "$$flops" -eq 864
