@@ -6,6 +6,7 @@ SHELL := /bin/bash
 BUILD ?= build
 RTL_DIR ?= rtl
 SEED ?= 1
+JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 include tools/tools.mk
@@ -109,7 +110,7 @@ test-top-random-init: cases
 MUTANT_TABLE := dv/mutants/mutants.tsv
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

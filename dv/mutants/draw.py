@@ -31,6 +31,30 @@ OPERATORS = [
     ("drop-invert", r"~(?!\^)", ""),
 ]
 
+# unit test that each file's mutants run against first
+TESTS = [
+    ("rgv_secded_", "test-unit-secded"),
+    ("rgv_vrf", "test-unit-vrf"),
+    ("rgv_sb", "test-unit-sb"),
+    ("rgv_cmt", "test-unit-cmt"),
+    ("rgv_undo", "test-unit-cmt"),
+    ("rgv_alu", "test-unit-alu"),
+    ("rgv_stop", "test-unit-alu"),
+    ("rgv_mul", "test-unit-mul"),
+    ("rgv_rdp", "test-unit-rdp"),
+    ("rgv_lsu", "test-unit-lsu"),
+    ("rgv_i", "test-unit-issue"),
+]
+
+
+def test_for(path):
+    name = pathlib.Path(path).name
+    for prefix, target in TESTS:
+        if name.startswith(prefix):
+            return target
+    raise ValueError(f"no unit test for {path}")
+
+
 SKIP = re.compile(r"^\s*(//|localparam|parameter|input|output|wire\s|reg\s|module|endmodule|`|\)|\(|genvar|end\b|begin\b|else\s*$|default|$)")
 
 
@@ -97,7 +121,7 @@ def main():
                 continue
             rows.append({
                 "id": f"M{next_id:02d}", "kind": pool_name, "file": file_name, "line": line,
-                "operator": operator, "old": old.strip(), "new": new.strip(), "test": "",
+                "operator": operator, "old": old.strip(), "new": new.strip(), "test": test_for(file_name),
             })
             taken.add((file_name, line))
             next_id += 1

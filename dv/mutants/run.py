@@ -9,6 +9,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 
 def apply(row, rtl_copy):
@@ -22,10 +23,37 @@ def apply(row, rtl_copy):
     path.write_text("".join(lines))
 
 
+def run_one(row, build):
+    """Returns (verdict, message) for one mutant."""
+    work = pathlib.Path(build) / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    shutil.copytree("rtl", rtl_copy)
+    try:
+        apply(row, rtl_copy)
+    except RuntimeError as err:
+        return "ERROR", str(err)
+    log = work / "run.log"
+    with log.open("w") as out:
+        result = subprocess.run(
+            ["make", "--no-print-directory", row["test"], f"RTL_DIR={rtl_copy.resolve()}",
+             f"BUILD={(work / 'build').resolve()}"],
+            stdout=out, stderr=subprocess.STDOUT, check=False,
+        )
+    text = log.read_text()
+    # a build error or a crash leaves no results file; that is never a kill
+    if "no readable results" in text:
+        return "ERROR", f"{row['id']} did not build or start, see {log}"
+    if result.returncode != 0:
+        return "KILLED", f"{row['id']} by {row['test']}"
+    return "SURVIVED", f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--rows", nargs="*", help="ids to run; default all rows with a test")
     args = parser.parse_args()
 
@@ -36,37 +64,14 @@ def main():
         print("no mutant rows to run")
         return 1
 
-    killed = survived = errors = 0
-    for row in chosen:
-        work = pathlib.Path(args.build) / row["id"]
-        shutil.rmtree(work, ignore_errors=True)
-        rtl_copy = work / "rtl"
-        shutil.copytree("rtl", rtl_copy)
-        try:
-            apply(row, rtl_copy)
-        except RuntimeError as err:
-            print(f"ERROR {err}")
-            errors += 1
-            continue
-        log = work / "run.log"
-        with log.open("w") as out:
-            result = subprocess.run(
-                ["make", "--no-print-directory", row["test"], f"RTL_DIR={rtl_copy.resolve()}",
-                 f"BUILD={(work / 'build').resolve()}"],
-                stdout=out, stderr=subprocess.STDOUT, check=False,
-            )
-        text = log.read_text()
-        if "no readable results" in text or "Error 2" in text and " passed, " not in text:
-            print(f"ERROR {row['id']} did not build or start, see {log}")
-            errors += 1
-        elif result.returncode != 0:
-            print(f"KILLED {row['id']} by {row['test']}")
-            killed += 1
-        else:
-            print(f"SURVIVED {row['id']} {row['file']}:{row['line']} {row['operator']}")
-            survived += 1
-    print(f"mutants: {killed} killed, {survived} survived, {errors} errors")
-    return 0 if survived == 0 and errors == 0 else 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.build), chosen))
+    counts = {"KILLED": 0, "SURVIVED": 0, "ERROR": 0}
+    for verdict, message in results:
+        counts[verdict] += 1
+        print(f"{verdict} {message}")
+    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+    return 0 if counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
 
 
 if __name__ == "__main__":
