@@ -314,7 +314,7 @@ The RD stage finds a correctable error in a word read from the array in cycle c,
 - no grant is made;
 - each unit rewinds its sequencer to its oldest killed or squashed micro-op. A unit that lost no micro-op does not rewind, and micro-ops further along finish normally, so no EG is written twice and an accumulating instruction (``vmacc``) never adds a product twice.
 
-The corrected EG is then written back through a write port at the first cycle in which a port has no reservation, and grants are held until that scrub write has been made. A micro-op granted in the scrub cycle reads the corrected EG from the port's chain register. Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) update what they collect only in EX and only from micro-ops that were not killed, so they resume at the faulting source EG and the cost does not depend on where the upset was.
+The corrected EG is then written back through a write port at the first cycle in which a port has no reservation, and grants are held until that scrub write has been made. If an instruction write to the same EG falls due first, the scrub is dropped, because that write already merges into the corrected old word. A micro-op granted in the scrub cycle reads the corrected EG from the port's chain register. Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) update what they collect only in EX and only from micro-ops that were not killed, so they resume at the faulting source EG and the cost does not depend on where the upset was.
 
 A unit keeps the sequencer state of the micro-ops in its RD and EX stages so that it can rewind to either. It takes a new instruction only once the last micro-op of the previous one has left EX, so the micro-op it rewinds to always belongs to the instruction it holds.
 
@@ -335,6 +335,8 @@ Four events raise a trap: an uncorrectable operand word found in RD (cause 24), 
 
 The trap response is offered within 8 cycles of detection. An oldest store with writes outstanding is the one exception: the 8 cycles count from its last write response.
 
+A write suppressed for an uncorrectable old word leaves its EG unchanged. In the next cycle the register file also drops the same unit's due write and cancels the unit's other reservations, so an instruction never writes beyond its stop point. The suppressed writes are still reported on ``wp_valid`` and ``wr_valid`` with their raw old words, so the scoreboard and the undo log see them as they see any other write.
+
 A memory fault is reported with the load-store unit's completion of its instruction and marks the ROB entry. When that entry becomes the oldest, steps 3 to 5 run with the fault's cause, tval and vstart, because the load-store unit has already written exactly the elements below the faulting one.
 
 Undo log
@@ -342,7 +344,11 @@ Undo log
 
 The undo log holds up to 32 EGs that instructions other than the oldest uncommitted one have overwritten. Each entry holds the EG address, the writer's ROB index and the four raw 39-bit words read by the write port before the write, so the log is protected by the same check code as the register file. A word that is uncorrectable but only needed by the log (a write with every bit enabled) is logged raw and raises nothing.
 
-Entries are pushed in write order and freed when their writer becomes the oldest instruction. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle waits until the tail reaches it. Write grants of instructions other than the oldest are held while fewer free entries remain than writes could be in flight (two ports of five slots each). The oldest instruction never needs the log, so the log cannot deadlock the block.
+Entries are pushed in write order and freed when their writer becomes the oldest instruction. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle still takes room until the tail reaches it. The log reports its occupancy as a registered count of the entries from the tail to the head, freed ones included (``ul_used``).
+
+The arbiter grants log space as credits. It keeps a registered count of the reserved writes whose ROB index is not the oldest, built from its next-state reservations. At the start of each cycle the credits are 32 minus the occupancy and that count, saturated at the number of units, so they are known before the requests arrive. In the grant chain every granted write of an instruction other than the oldest takes one credit, in the same way as a granted array read takes a read port. The log therefore never holds more than 32 entries. A reservation that a kill or squash cancels is still counted for one cycle, which can only withhold a credit.
+
+The oldest instruction needs no credit, so the log cannot deadlock the block.
 
 Interfaces
 ~~~~~~~~~~
@@ -375,7 +381,7 @@ The register file generates the kill and squash signals for every internal error
    * - ``vrf_idle``
      - 1
      - register file, commit
-     - no write slot is reserved and no micro-op is in RD or EX
+     - no write slot is reserved, no micro-op is in RD or EX and no scrub write is pending
    * - ``trap_hold``
      - 1
      - commit, register file
@@ -408,10 +414,10 @@ The register file generates the kill and squash signals for every internal error
      - 2, 2 x 7, 2 x 3, 2 x 156
      - register file, undo log
      - every instruction write: the EG, the writer, and the four raw 39-bit words it overwrote. The log keeps those of writers other than the oldest
-   * - ``ul_full``
-     - 1
+   * - ``ul_used``
+     - 6
      - undo log, register file
-     - fewer free entries than writes that can be in flight: no write grant to a unit whose instruction is not the oldest
+     - undo-log entries in use (0 to 32), freed entries below the tail included. Registered. The arbiter takes its credits from it
    * - ``ul_restore``, ``ul_restore_addr``, ``ul_restore_old``
      - 2, 2 x 7, 2 x 156
      - undo log, register file

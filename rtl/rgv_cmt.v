@@ -52,7 +52,7 @@ module rgv_cmt (
     wr_addr_i,
     wr_rob_i,
     wr_old_i,
-    ul_full_o,
+    ul_used_o,
     ul_restore_o,
     ul_restore_addr_o,
     ul_restore_old_o,
@@ -68,6 +68,7 @@ module rgv_cmt (
   localparam integer NWR = RGV_NWR;
   localparam integer VTYPE_W = 9;  // vill and vtype bits 7:0
   localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
+  localparam integer UL_USED_W = 6;  // undo-log occupancy, 0 to 32 entries
   localparam [NU-1:0] SCALAR_UNITS = 1 << RGV_UNIT_RDP;  // units whose completion carries data
   localparam [NU-1:0] FAULT_UNITS = 1 << RGV_UNIT_LSU;  // units whose completion can carry a fault
   localparam [RGV_XLEN-1:0] CTRL_TVAL = {RGV_XLEN{1'b0}};
@@ -136,7 +137,7 @@ module rgv_cmt (
   input wire [NWR*RGV_EGA_W-1:0] wr_addr_i;
   input wire [NWR*IDX_W-1:0] wr_rob_i;
   input wire [NWR*OLD_W-1:0] wr_old_i;
-  output wire ul_full_o;
+  output wire [UL_USED_W-1:0] ul_used_o;
   output wire [NWR-1:0] ul_restore_o;
   output wire [NWR*RGV_EGA_W-1:0] ul_restore_addr_o;
   output wire [NWR*OLD_W-1:0] ul_restore_old_o;
@@ -437,7 +438,7 @@ module rgv_cmt (
       .wr_addr_i      (wr_addr_i),
       .wr_rob_i       (wr_rob_i),
       .wr_old_i       (wr_old_i),
-      .full_o         (ul_full_o),
+      .used_o         (ul_used_o),
       .restore_start_i(restore_start),
       .restore_last_o (ul_last),
       .restore_o      (ul_restore_o),

@@ -173,7 +173,7 @@ module rgv_top (
   wire [   RGV_NWR*RGV_EGA_W-1:0] wr_addr;
   wire [   RGV_NWR*RGV_ROB_W-1:0] wr_rob;
   wire [       RGV_NWR*OLD_W-1:0] wr_old;
-  wire                            ul_full;
+  wire [                     5:0] ul_used;  // undo-log entries in use
   wire [             RGV_NWR-1:0] ul_restore;
   wire [   RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
   wire [       RGV_NWR*OLD_W-1:0] ul_restore_old;
@@ -280,7 +280,7 @@ module rgv_top (
       .wr_addr_o        (wr_addr),
       .wr_rob_o         (wr_rob),
       .wr_old_o         (wr_old),
-      .ul_full_i        (ul_full),
+      .ul_used_i        (ul_used),
       .ul_restore_i     (ul_restore),
       .ul_restore_addr_i(ul_restore_addr),
       .ul_restore_old_i (ul_restore_old)
@@ -594,7 +594,7 @@ module rgv_top (
       .wr_addr_i        (wr_addr),
       .wr_rob_i         (wr_rob),
       .wr_old_i         (wr_old),
-      .ul_full_o        (ul_full),
+      .ul_used_o        (ul_used),
       .ul_restore_o     (ul_restore),
       .ul_restore_addr_o(ul_restore_addr),
       .ul_restore_old_o (ul_restore_old),

@@ -7,7 +7,7 @@ module rgv_undo (
     wr_addr_i,
     wr_rob_i,
     wr_old_i,
-    full_o,
+    used_o,
     restore_start_i,
     restore_last_o,
     restore_o,
@@ -24,7 +24,6 @@ module rgv_undo (
   localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
   localparam integer EGA_W = RGV_EGA_W;
   localparam integer ROB_W = RGV_ROB_W;
-  localparam integer IN_FLIGHT = NWR * RGV_LAT_MAX;  // write slots that can be reserved
   localparam [PTR_W-1:0] ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [PTR_W-1:0] TWO = {{(PTR_W - 2) {1'b0}}, 2'd2};
 
@@ -35,7 +34,7 @@ module rgv_undo (
   input wire [NWR*EGA_W-1:0] wr_addr_i;
   input wire [NWR*ROB_W-1:0] wr_rob_i;
   input wire [NWR*OLD_W-1:0] wr_old_i;
-  output wire full_o;
+  output wire [PTR_W-1:0] used_o;
   input wire restore_start_i;
   output wire restore_last_o;
   output wire [NWR-1:0] restore_o;
@@ -50,8 +49,7 @@ module rgv_undo (
   reg [PTR_W-1:0] ul_oldest_q;  // oldest entry not yet reclaimed
   reg [PTR_W-1:0] ul_read_q;  // restore position, one above the next entry restored
   reg ul_busy_q;
-
-  wire [PTR_W-1:0] ul_used = ul_push_q - ul_oldest_q;
+  reg [PTR_W-1:0] ul_used_q;  // entries from the oldest to the push pointer, freed ones included
 
   // PUSHES
   // The oldest instruction is restarted from its own writes, so only younger
@@ -64,18 +62,11 @@ module rgv_undo (
   wire [IDX_W-1:0] ul_slot1 = ul_push_q[IDX_W-1:0] + {{(IDX_W - 1) {1'b0}}, ul_push[0]};
   wire [PTR_W-1:0] ul_push_count = {{(PTR_W - 1) {1'b0}}, ul_push[0]} + {{(PTR_W - 1) {1'b0}}, ul_push[1]};
 
-  // FULL FLAG
-  // Counted after this cycle's pushes, against every write slot that can still
-  // be reserved.
-  wire [PTR_W:0] ul_free = DEPTH[PTR_W:0] - {1'b0, ul_used};
-  wire [PTR_W:0] ul_free_after = ul_free - {1'b0, ul_push_count};
-  assign full_o = (ul_free_after < IN_FLIGHT[PTR_W:0]);
-
   // RECLAIM AT THE OLD END
   wire [IDX_W-1:0] ul_old0 = ul_oldest_q[IDX_W-1:0];
   wire [IDX_W-1:0] ul_old1 = ul_old0 + {{(IDX_W - 1) {1'b0}}, 1'b1};
-  wire ul_reclaim0 = !ul_busy_q && (ul_used != {PTR_W{1'b0}}) && !ul_valid_q[ul_old0];
-  wire ul_reclaim1 = ul_reclaim0 && (ul_used >= TWO) && !ul_valid_q[ul_old1];
+  wire ul_reclaim0 = !ul_busy_q && (ul_used_q != {PTR_W{1'b0}}) && !ul_valid_q[ul_old0];
+  wire ul_reclaim1 = ul_reclaim0 && (ul_used_q >= TWO) && !ul_valid_q[ul_old1];
 
   // RESTORE, NEWEST FIRST
   wire [PTR_W-1:0] ul_left = ul_read_q - ul_oldest_q;
@@ -138,21 +129,27 @@ module rgv_undo (
   endgenerate
 
   // POINTERS
+  wire [PTR_W-1:0] ul_reclaim_count = {{(PTR_W - 1) {1'b0}}, ul_reclaim0} +
+                                      {{(PTR_W - 1) {1'b0}}, ul_reclaim1};
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ul_push_q   <= {PTR_W{1'b0}};
       ul_oldest_q <= {PTR_W{1'b0}};
       ul_read_q   <= {PTR_W{1'b0}};
       ul_busy_q   <= 1'b0;
+      ul_used_q   <= {PTR_W{1'b0}};
     end else if (restore_last_o) begin
       ul_push_q   <= {PTR_W{1'b0}};
       ul_oldest_q <= {PTR_W{1'b0}};
       ul_read_q   <= {PTR_W{1'b0}};
       ul_busy_q   <= 1'b0;
+      ul_used_q   <= {PTR_W{1'b0}};
     end else if (ul_busy_q) begin
       ul_read_q <= ul_read_q - TWO;
     end else begin
       ul_push_q <= ul_push_q + ul_push_count;
+      ul_used_q <= ul_used_q + ul_push_count - ul_reclaim_count;
       if (ul_reclaim1) begin
         ul_oldest_q <= ul_oldest_q + TWO;
       end else if (ul_reclaim0) begin
@@ -164,5 +161,9 @@ module rgv_undo (
       end
     end
   end
+
+  // Occupancy goes out straight from its register, so the arbiter's credit
+  // count starts at a flop.
+  assign used_o = ul_used_q;
 
 endmodule

@@ -8,7 +8,9 @@ module rgv_vrf #(
     parameter integer EG_W = 128,
     parameter integer ROB_W = 3,
     parameter integer LANES = 4,
-    parameter integer WORD_W = 39
+    parameter integer WORD_W = 39,
+    parameter integer LOG_DEPTH = 32,
+    parameter integer LOG_W = 6
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -51,7 +53,7 @@ module rgv_vrf #(
     output wire [       NWR*EGA_W-1:0] wr_addr_o,
     output wire [       NWR*ROB_W-1:0] wr_rob_o,
     output wire [NWR*LANES*WORD_W-1:0] wr_old_o,
-    input  wire                        ul_full_i,
+    input  wire [           LOG_W-1:0] ul_used_i,
     input  wire [             NWR-1:0] ul_restore_i,
     input  wire [       NWR*EGA_W-1:0] ul_restore_addr_i,
     input  wire [NWR*LANES*WORD_W-1:0] ul_restore_old_i
@@ -99,7 +101,9 @@ module rgv_vrf #(
       .EGA_W (EGA_W),
       .ROB_W (ROB_W),
       .UNIT_W(UNIT_W),
-      .DEPTH (DEPTH)
+      .DEPTH (DEPTH),
+      .LOG_DEPTH(LOG_DEPTH),
+      .LOG_W(LOG_W)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -116,7 +120,7 @@ module rgv_vrf #(
       .clear_busy_i (clear_busy_q),
       .rob_head_i   (rob_head_i),
       .sb_ready_i   (sb_ready_i),
-      .ul_full_i    (ul_full_i),
+      .ul_used_i    (ul_used_i),
       .kill_i       (rp_kill_o),
       .drain_i      (wbkill_q),
       .squash_i     (rp_squash_o),
@@ -292,7 +296,7 @@ module rgv_vrf #(
 
   // Every reserved write is reported, also one suppressed for an
   // uncorrectable old word. Its old words are still what the array holds, and
-  // keeping the mask out of these paths keeps the undo log's full flag and the
+  // keeping the mask out of these paths keeps the undo log's occupancy and the
   // scoreboard off the merge.
   assign wp_valid_wb = due_valid;
   assign wp_addr_wb = due_addr;

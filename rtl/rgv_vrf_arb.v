@@ -7,7 +7,9 @@ module rgv_vrf_arb #(
     parameter integer EGA_W  = 7,
     parameter integer ROB_W  = 3,
     parameter integer UNIT_W = 3,
-    parameter integer DEPTH  = 5
+    parameter integer DEPTH  = 5,
+    parameter integer LOG_DEPTH = 32,
+    parameter integer LOG_W = 6
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -26,7 +28,7 @@ module rgv_vrf_arb #(
     input  wire                       clear_busy_i,
     input  wire [          ROB_W-1:0] rob_head_i,
     input  wire [            NEG-1:0] sb_ready_i,
-    input  wire                       ul_full_i,
+    input  wire [          LOG_W-1:0] ul_used_i,      // undo-log entries in use, registered
 
     // replay and flush
     input  wire [NUNIT-1:0] kill_i,
@@ -59,6 +61,9 @@ module rgv_vrf_arb #(
   localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
   localparam integer RANK_W = NUNIT + 1;  // thermometer, bit k: at least k units ahead
+  localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
+  localparam integer RESV_W = $clog2(NWR * DEPTH + 1);
+  localparam integer TAKEN_W = LOG_W + 1;
 
   function automatic integer unit_latency;
     input integer unit;
@@ -149,11 +154,29 @@ module rgv_vrf_arb #(
     end
   end
 
+  // UNDO-LOG CREDITS
+  // Every write of an instruction other than the oldest takes an undo-log
+  // entry when it lands. The entries in use and the reservations still to
+  // land are both registered, so the credits left for this cycle's grants are
+  // known before the requests settle.
+  reg [RESV_W-1:0] log_resv_q;  // reserved writes of instructions other than the oldest
+  reg [CREDIT_W-1:0] log_credits;
+  reg [TAKEN_W-1:0] log_limit;
+  integer credit_bit;
+
+  wire [TAKEN_W-1:0] log_taken = {1'b0, ul_used_i} + {{(TAKEN_W - RESV_W) {1'b0}}, log_resv_q};
+
+  always @* begin
+    log_credits[0] = 1'b1;
+    for (credit_bit = 1; credit_bit < CREDIT_W; credit_bit = credit_bit + 1) begin
+      log_limit = LOG_DEPTH[TAKEN_W-1:0] - credit_bit[TAKEN_W-1:0];
+      log_credits[credit_bit] = log_taken <= log_limit;
+    end
+  end
+
   // UNIT SUMMARY
-  // While the undo log is short of entries, only the oldest instruction may
-  // reserve a write (log_blocked).
   wire grant_allowed = !gnt_hold_i && !clear_busy_i;
-  reg [NUNIT-1:0] log_blocked;
+  reg [NUNIT-1:0] log_write;  // the micro-op writes for an instruction other than the oldest
   reg [NUNIT-1:0] unit_ok;
   reg [NUNIT-1:0] unit_chain;
   reg [NUNIT*READS_W-1:0] unit_reads;
@@ -167,10 +190,10 @@ module rgv_vrf_arb #(
     unit_chain = {NUNIT{1'b0}};
     unit_reads = {NUNIT * READS_W{1'b0}};
     for (summary_unit = 0; summary_unit < NUNIT; summary_unit = summary_unit + 1) begin
-      log_blocked[summary_unit] = ul_full_i && req_wr_en_i[summary_unit]
+      log_write[summary_unit] = req_wr_en_i[summary_unit]
           && req_rob_i[summary_unit*ROB_W+:ROB_W] != rob_head_i;
       unit_ok[summary_unit] = grant_allowed && req_valid_i[summary_unit]
-          && !log_blocked[summary_unit] && (&slot_ok[summary_unit*NRD+:NRD]);
+          && (&slot_ok[summary_unit*NRD+:NRD]);
       unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
       reads_count = {{(READS_W - 1) {1'b0}}, 1'b1};
       for (summary_slot = 0; summary_slot < NRD; summary_slot = summary_slot + 1) begin
@@ -295,18 +318,24 @@ module rgv_vrf_arb #(
 
   // GRANTS IN RANK ORDER
   // A micro-op that does not fit takes nothing and lower ranks may still be
-  // granted. Read ports and write ports used so far are thermometer counts.
+  // granted. Read ports and write ports used so far, and the log credits
+  // left, are thermometer counts. The oldest instruction needs no credit, so
+  // the log can never stop it.
   reg [NUNIT-1:0] rank_gnt;
   reg [NUNIT*READS_W-1:0] rank_base;  // array reads granted to higher ranks
   reg [NUNIT*NLAT*WRITES_W-1:0] rank_writes;  // writes granted to higher ranks, by latency
   reg [READS_W-1:0] reads_used;
   reg [READS_W-1:0] reads_sum;
   reg [NLAT*WRITES_W-1:0] writes_used;
+  reg [CREDIT_W-1:0] credits_left;
+  reg [CREDIT_W-1:0] credits_taken;  // one bit for each credit this cycle's grants took
   reg [READS_W-1:0] pick_reads;
   reg [NLAT-1:0] pick_write;
+  reg pick_log;
   reg pick_ok;
   reg reads_fit;
   reg writes_fit;
+  reg log_fit;
   integer chain_rank;
   integer chain_unit;
   integer chain_lat;
@@ -319,13 +348,16 @@ module rgv_vrf_arb #(
     rank_writes = {NUNIT * NLAT * WRITES_W{1'b0}};
     reads_used = {{(READS_W - 1) {1'b0}}, 1'b1};
     writes_used = {NLAT{{(WRITES_W - 1) {1'b0}}, 1'b1}};
+    credits_left = log_credits;
     for (chain_rank = 0; chain_rank < NUNIT; chain_rank = chain_rank + 1) begin
       pick_ok = 1'b0;
+      pick_log = 1'b0;
       pick_reads = {READS_W{1'b0}};
       pick_write = {NLAT{1'b0}};
       for (chain_unit = 0; chain_unit < NUNIT; chain_unit = chain_unit + 1) begin
         if (at_rank[chain_rank*NUNIT+chain_unit]) begin
           pick_ok = pick_ok || unit_ok[chain_unit];
+          pick_log = pick_log || log_write[chain_unit];
           pick_reads = pick_reads | unit_reads[chain_unit*READS_W+:READS_W];
           pick_write[unit_latency(chain_unit)] = pick_write[unit_latency(chain_unit)] ||
               req_wr_en_i[chain_unit];
@@ -342,7 +374,8 @@ module rgv_vrf_arb #(
             && !(|(free_count[chain_lat*WRITES_W+1+:NWR] & ~writes_used[chain_lat*WRITES_W+1+:NWR])))
           writes_fit = 1'b0;
       end
-      rank_gnt[chain_rank] = pick_ok && reads_fit && writes_fit;
+      log_fit = !pick_log || credits_left[1];
+      rank_gnt[chain_rank] = pick_ok && reads_fit && writes_fit && log_fit;
       rank_base[chain_rank*READS_W+:READS_W] = reads_used;
       rank_writes[chain_rank*NLAT*WRITES_W+:NLAT*WRITES_W] = writes_used;
 
@@ -362,7 +395,11 @@ module rgv_vrf_arb #(
           };
         end
       end
+      if (rank_gnt[chain_rank] && pick_log) begin
+        credits_left = {1'b0, credits_left[CREDIT_W-1:1]} | {{(CREDIT_W - 1) {1'b0}}, 1'b1};
+      end
     end
+    credits_taken = log_credits & ~credits_left;
   end
 
   // GRANTS AND PORTS BY UNIT
@@ -540,6 +577,32 @@ module rgv_vrf_arb #(
     end
   end
 
+  // RESERVATIONS FOR THE LOG IN THE NEXT CYCLE
+  // The shifted entries are judged by their ROB index against this cycle's
+  // head. New grants are counted by the credits they took, which keeps the
+  // grant out of the comparators. A reservation cancelled in the next cycle
+  // is still counted for one cycle, which only withholds a credit.
+  reg [RESV_W-1:0] log_resv_shifted;
+  reg [RESV_W-1:0] log_resv_d;
+  integer resv_port;
+  integer resv_entry;
+  integer resv_bit;
+
+  always @* begin
+    log_resv_shifted = {RESV_W{1'b0}};
+    for (resv_port = 0; resv_port < NWR; resv_port = resv_port + 1) begin
+      for (resv_entry = 1; resv_entry < DEPTH; resv_entry = resv_entry + 1) begin
+        if (res_live[resv_port*DEPTH+resv_entry]
+            && res_rob_q[(resv_port*DEPTH+resv_entry)*ROB_W+:ROB_W] != rob_head_i)
+          log_resv_shifted = log_resv_shifted + 1'b1;
+      end
+    end
+    log_resv_d = log_resv_shifted;
+    for (resv_bit = 1; resv_bit < CREDIT_W; resv_bit = resv_bit + 1) begin
+      if (credits_taken[resv_bit]) log_resv_d = log_resv_d + 1'b1;
+    end
+  end
+
   // STATE
   reg [NRD-1:0] rd_valid_q;
   reg [NRD*NEG-1:0] rd_sel_q;
@@ -554,6 +617,7 @@ module rgv_vrf_arb #(
       res_addr_q <= {NWR * DEPTH * EGA_W{1'b0}};
       res_rob_q <= {NWR * DEPTH * ROB_W{1'b0}};
       later_q <= {NEG{1'b0}};
+      log_resv_q <= {RESV_W{1'b0}};
       rd_valid_q <= {NRD{1'b0}};
       rd_sel_q <= {NRD * NEG{1'b0}};
       rd_addr_q <= {NRD * EGA_W{1'b0}};
@@ -565,6 +629,7 @@ module rgv_vrf_arb #(
       res_addr_q <= res_addr_d;
       res_rob_q <= res_rob_d;
       later_q <= later_d;
+      log_resv_q <= log_resv_d;
       rd_valid_q <= rd_valid_d;
       rd_sel_q <= rd_sel_d;
       rd_addr_q <= rd_addr_d;

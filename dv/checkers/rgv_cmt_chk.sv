@@ -192,11 +192,11 @@ module rgv_undo_chk #(
     input logic [PTR_W-1:0] ul_push_q,
     input logic [PTR_W-1:0] ul_oldest_q,
     input logic             ul_busy_q,
-    input logic             full_o
+    input logic [PTR_W-1:0] used_o
 );
 
   logic [PTR_W-1:0] used;
-  logic [PTR_W:0] after;
+  logic [  PTR_W:0] after;
   assign used  = ul_push_q - ul_oldest_q;
   assign after = {1'b0, used} + (PTR_W + 1)'(ul_push[0]) + (PTR_W + 1)'(ul_push[1]);
 
@@ -217,10 +217,10 @@ module rgv_undo_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ul_busy_q |-> ul_push == '0)
   else $error("undo log push during its write-back");
 
-  a_full_threshold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      full_o == (after > (PTR_W + 1)'(DEPTH - 10)))
-  else $error("undo log full flag disagrees with fewer than 10 free entries");
+  // the register file's credits start from this count, freed holes included
+  a_used_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_o == used)
+  else $error("undo log reports %0d entries in use, its pointers span %0d", used_o, used);
 
   a_clear_after_restore :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -285,5 +285,5 @@ bind rgv_undo rgv_undo_chk #(
     .ul_push_q  (ul_push_q),
     .ul_oldest_q(ul_oldest_q),
     .ul_busy_q  (ul_busy_q),
-    .full_o     (full_o)
+    .used_o     (used_o)
 );

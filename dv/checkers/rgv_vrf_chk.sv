@@ -1,11 +1,13 @@
 // Bound checker for the register file: grants, read ports, write slots, replay, traps and the clear.
 module rgv_vrf_chk #(
     parameter int NUNIT = 5,
-    parameter int NRD   = 3,
-    parameter int NWR   = 2,
-    parameter int NEG   = 128,
+    parameter int NRD = 3,
+    parameter int NWR = 2,
+    parameter int NEG = 128,
     parameter int EGA_W = 7,
-    parameter int ROB_W = 3
+    parameter int ROB_W = 3,
+    parameter int LOG_DEPTH = 32,
+    parameter int LOG_W = 6
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -27,7 +29,7 @@ module rgv_vrf_chk #(
     input logic                       trap_hold_i,
     input logic                       flush_i,
     input logic [            NWR-1:0] wr_valid_o,
-    input logic                       ul_full_i,
+    input logic [          LOG_W-1:0] ul_used_i,
     input logic [            NWR-1:0] ul_restore_i,
     input logic [        NWR*NEG-1:0] lane_sel_wb
 );
@@ -76,6 +78,8 @@ module rgv_vrf_chk #(
   logic [NUNIT-1:0] wbkill_q;
   int due_q[DEPTH][NUNIT];
   int due_d[DEPTH][NUNIT];
+  logic [ROB_W-1:0] rob_q[DEPTH][NUNIT];
+  logic [ROB_W-1:0] rob_d[DEPTH][NUNIT];
   int due_now;
   int due_next[DEPTH];
   int wp_count;
@@ -92,10 +96,14 @@ module rgv_vrf_chk #(
         if (rp_squash_o && ahead + 1 == unit_latency(unit) - 1) count = 0;
         if (wbkill_q[unit]) count = 0;
         due_d[ahead][unit] = count;
+        rob_d[ahead][unit] = (ahead + 1 < DEPTH) ? rob_q[ahead+1][unit] : '0;
       end
     end
     for (int unit = 0; unit < NUNIT; unit++) begin
-      if (gnt_o[unit] && req_wr_en_i[unit]) due_d[unit_latency(unit)-1][unit]++;
+      if (gnt_o[unit] && req_wr_en_i[unit]) begin
+        due_d[unit_latency(unit)-1][unit]++;
+        rob_d[unit_latency(unit)-1][unit] = req_rob_i[unit*ROB_W+:ROB_W];
+      end
     end
     for (int ahead = 0; ahead < DEPTH; ahead++) begin
       due_next[ahead] = 0;
@@ -109,22 +117,43 @@ module rgv_vrf_chk #(
       for (int ahead = 0; ahead < DEPTH; ahead++) begin
         for (int unit = 0; unit < NUNIT; unit++) due_q[ahead][unit] <= 0;
       end
+      for (int ahead = 0; ahead < DEPTH; ahead++) begin
+        for (int unit = 0; unit < NUNIT; unit++) rob_q[ahead][unit] <= '0;
+      end
       wbkill_q <= '0;
     end else begin
       due_q <= due_d;
+      rob_q <= rob_d;
       wbkill_q <= flush_i ? '0 : rp_wbkill_o;
     end
   end
 
-  // GRANTS REFUSED BY A FULL UNDO LOG
-  logic log_violation;
+  // UNDO-LOG ENTRIES CLAIMED
+  // Every write of an instruction other than the oldest lands in the undo
+  // log. Reserved ones are counted from the next state against this cycle's
+  // head, and a grant may only take an entry that neither the log nor a
+  // reservation holds.
+  int log_grants;
+  int log_resv_d;
+  int log_resv_q;
 
   always_comb begin
-    log_violation = 1'b0;
+    log_grants = 0;
     for (int unit = 0; unit < NUNIT; unit++) begin
       if (gnt_o[unit] && req_wr_en_i[unit] && req_rob_i[unit*ROB_W+:ROB_W] != rob_head_i)
-        log_violation = 1'b1;
+        log_grants++;
     end
+    log_resv_d = 0;
+    for (int ahead = 0; ahead < DEPTH; ahead++) begin
+      for (int unit = 0; unit < NUNIT; unit++) begin
+        if (due_d[ahead][unit] != 0 && rob_d[ahead][unit] != rob_head_i) log_resv_d++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) log_resv_q <= 0;
+    else log_resv_q <= log_resv_d;
   end
 
   // CLEAR LENGTH
@@ -159,9 +188,16 @@ module rgv_vrf_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rp_squash_o |-> gnt_o == '0)
   else $error("grant in the cycle of a squash");
 
-  a_log_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ul_full_i |-> !log_violation)
-  else $error("write granted to an instruction other than the oldest while the undo log is full");
+  a_log_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_grants != 0 |-> int'(ul_used_i) + log_resv_q + log_grants <= LOG_DEPTH)
+  else
+    $error(
+        "%0d log writes granted with %0d entries in use and %0d reserved",
+        log_grants,
+        ul_used_i,
+        log_resv_q
+    );
 
   // at most one write per port and cycle, so no two reservations share one
   for (genvar ahead = 0; ahead < DEPTH; ahead++) begin : g_slots
@@ -248,11 +284,13 @@ endmodule
 
 bind rgv_vrf rgv_vrf_chk #(
     .NUNIT(NUNIT),
-    .NRD  (NRD),
-    .NWR  (NWR),
-    .NEG  (NEG),
+    .NRD(NRD),
+    .NWR(NWR),
+    .NEG(NEG),
     .EGA_W(EGA_W),
-    .ROB_W(ROB_W)
+    .ROB_W(ROB_W),
+    .LOG_DEPTH(LOG_DEPTH),
+    .LOG_W(LOG_W)
 ) u_vrf_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -274,7 +312,7 @@ bind rgv_vrf rgv_vrf_chk #(
     .trap_hold_i  (trap_hold_i),
     .flush_i      (flush_i),
     .wr_valid_o   (wr_valid_o),
-    .ul_full_i    (ul_full_i),
+    .ul_used_i    (ul_used_i),
     .ul_restore_i (ul_restore_i),
     .lane_sel_wb  (lane_sel_wb)
 );

@@ -386,7 +386,7 @@ async def test_foreign_completion_ignored(dut):
 
 # TRAP SEQUENCE WITH STAND-IN UNITS AND REGISTER FILE
 
-from trap_env import CAUSE_CTRL, CAUSE_VRF, ELEMS_PER_EG, UNIT_LSU, TrapEnv  # noqa: E402
+from trap_env import CAUSE_CTRL, CAUSE_VRF, ELEMS_PER_EG, UNIT_LSU, TrapEnv, UL_DEPTH  # noqa: E402
 
 
 async def trap_env(dut, name, **knobs):
@@ -559,28 +559,28 @@ async def test_memory_fault(dut):
 
 @cocotb.test()
 async def test_undo_log_full(dut):
-    """The full flag rises when fewer than 10 entries would remain, grants of younger writers
-    wait on it, and a trap at the stuck oldest instruction writes the whole log back."""
+    """Younger writers fill the log to its depth behind a stalled oldest instruction, a grant
+    that finds no entry waits for it, and a trap there writes the whole log back."""
     env = await trap_env(dut, "full", grant_rate=0.9)
     env.frozen = {0}
-    env.plan = [{"unit": 0, "egs": 2}, {"unit": 2, "egs": 8}, {"unit": 1, "egs": 8}, {"unit": 3, "egs": 8}]
-    await env.run(60)
-    assert env.full_seen > 10, "the undo log never reported full"
-    assert env.max_used >= 22, f"the log held only {env.max_used} entries"
+    env.plan = [{"unit": 0, "egs": 2}, {"unit": 2, "egs": 16}, {"unit": 1, "egs": 16}, {"unit": 3, "egs": 16}]
+    await env.run(80)
+    assert env.max_used == UL_DEPTH, f"the log held only {env.max_used} entries"
+    assert env.refused > 10, f"only {env.refused} grants waited for an undo-log entry"
     # the younger writers completed what fitted; release the oldest
     env.frozen = set()
     env.plan = [{"unit": 2, "egs": 8}, {"unit": 1, "egs": 8}, {"unit": 3, "egs": 8}]
     await env.settle(limit=800)
     # fill again behind a stuck oldest instruction and trap there
     env.frozen = {0}
-    env.plan = [{"unit": 0, "egs": 4}, {"unit": 2, "egs": 8}, {"unit": 1, "egs": 8}, {"unit": 3, "egs": 8}]
-    await env.run(60)
+    env.plan = [{"unit": 0, "egs": 4}, {"unit": 2, "egs": 16}, {"unit": 1, "egs": 16}, {"unit": 3, "egs": 16}]
+    await env.run(80)
     head = env.rob[0]
     env.inject = (CAUSE_VRF, 0x55)
     await env.step()
     await env.settle()
     check_error_trap(env, head, CAUSE_VRF, 0x55)
     env.check_all()
-    dut._log.info(f"log held up to {env.max_used} entries, full in {env.full_seen} of {env.full_checked} "
-                  f"cycles, {len(env.restored)} EGs written back")
-    assert len(env.restored) >= 20
+    dut._log.info(f"log held up to {env.max_used} entries, {env.refused} grants waited, occupancy checked in "
+                  f"{env.used_checked} cycles, {len(env.restored)} EGs written back")
+    assert len(env.restored) >= 30

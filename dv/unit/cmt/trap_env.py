@@ -2,8 +2,9 @@
 
 The stand-ins follow the signal contract of the radiation interfaces: units write their
 destination EGs in order through two write ports at their own latency, get no grant while
-trap_hold_o is high, and report how far they got with stop_valid/stop_vstart. A grant for an
-instruction other than the oldest waits while ul_full_o is high. Every write shows the raw
+trap_hold_o is high, and report how far they got with stop_valid/stop_vstart. A write granted
+to an instruction other than the oldest takes an undo-log credit: the entries in use
+(ul_used_o) and such writes already reserved must leave an entry free. Every write shows the raw
 old value on wr_old, and the undo log's write-back goes into the same register file, whose
 final content is compared with the program-order result of the surviving instructions."""
 
@@ -18,7 +19,6 @@ NEG = 128
 OLD_BITS = 156
 ELEMS_PER_EG = 4
 UL_DEPTH = 32
-UL_IN_FLIGHT = 10
 CAUSE_VRF = 24
 CAUSE_CTRL = 25
 
@@ -85,8 +85,8 @@ class TrapEnv:
         self.logged = []  # every logged write, in push order
         self.buffer = []  # undo log model: live and freed entries not yet reclaimed
         self.restored = []  # (cycle, port, address, old)
-        self.full_seen = 0
-        self.full_checked = 0
+        self.refused = 0  # grants withheld for want of an undo-log entry
+        self.used_checked = 0
         self.max_used = 0
         self.epoch = 0  # traps ended so far
 
@@ -261,7 +261,7 @@ class TrapEnv:
         await ReadOnly()
         self.check_same_cycle(due, head)
         hold = int(dut.trap_hold_o.value)
-        full = int(dut.ul_full_o.value)
+        used = dut.ul_used_o.value.to_unsigned()
         fire = int(dut.resp_valid_o.value) and int(dut.resp_ready_i.value)
         response = None
         if fire:
@@ -290,17 +290,23 @@ class TrapEnv:
             ports = {}
             for entry in self.pipe:
                 ports[entry[0]] = ports.get(entry[0], 0) + 1
+            # writes in the pipe land in the log unless their writer is the oldest by then
+            reserved = sum(1 for _, insn, _ in self.pipe if insn is not head)
+            credits = UL_DEPTH - used - reserved
             for u in range(4):
                 insn = self.units[u]
                 if insn is None or u in self.frozen or insn.granted == len(insn.targets):
-                    continue
-                if insn is not head and full:
                     continue
                 if rng.random() >= self.grant_rate:
                     continue
                 at = self.cycle + LATENCY[u]
                 if ports.get(at, 0) >= 2:
                     continue
+                if insn is not head:
+                    if credits <= 0:
+                        self.refused += 1
+                        continue
+                    credits -= 1
                 ports[at] = ports.get(at, 0) + 1
                 grants.append((at, insn, insn.targets[insn.granted]))
                 insn.granted += 1
@@ -371,14 +377,11 @@ class TrapEnv:
     def check_same_cycle(self, due, head):
         dut = self.dut
         where = f"cycle {self.cycle}"
-        # full flag against the model, outside a trap
+        # occupancy against the model, outside a trap: live and freed entries not yet reclaimed
         if not int(dut.cmt_restore_o.value) and self.trapping is None:
-            log_head = head
-            pushes = sum(1 for _, insn, _ in due if insn is not log_head)
-            want = (UL_DEPTH - len(self.buffer) - pushes) < UL_IN_FLIGHT
-            assert int(dut.ul_full_o.value) == int(want), f"{where}: ul_full_o, {len(self.buffer)} entries held"
-            self.full_checked += 1
-            self.full_seen += want
+            used = dut.ul_used_o.value.to_unsigned()
+            assert used == len(self.buffer), f"{where}: ul_used_o {used}, {len(self.buffer)} entries held"
+            self.used_checked += 1
         assert int(dut.rob_empty_o.value) == int(not self.rob), f"{where}: rob_empty_o"
 
     # RUNNING

@@ -470,17 +470,43 @@ async def undo_log_restore(dut):
 
 
 @cocotb.test()
-async def undo_log_full(dut):
-    """While the log is short, only the oldest instruction and micro-ops without a write are granted."""
+async def undo_log_credits(dut):
+    """Writes of instructions other than the oldest take one undo-log credit each, counted
+    against the entries in use and the writes already reserved; the oldest needs none."""
     bench = await started(dut, 18)
-    gnt = await bench.cycle(only(alu0=write_req(10, rob=3), alu1=write_req(11, rob=2),
-                                 rdp=read_req([12], rob=4)), head=2, ul_full=1)
-    assert gnt == 0b01010
-    gnt = await bench.cycle(only(alu0=write_req(10, rob=3)), head=2, ul_full=1)
+    # one entry left: the older of two younger writers takes it, the oldest and a read go too
+    gnt = await bench.cycle(only(mul=write_req(9, rob=2), alu0=write_req(10, rob=3),
+                                 alu1=write_req(11, rob=4), rdp=read_req([12], rob=5)),
+                            head=2, ul_used=31)
+    assert gnt == 0b01101
+    # two entries left, one of them reserved by the last write of rob 3
+    gnt = await bench.cycle(only(alu1=write_req(11, rob=4), lsu=write_req(13, rob=5)),
+                            head=2, ul_used=30)
+    assert gnt == 0b00010
+    # both left entries are reserved now
+    gnt = await bench.cycle(only(alu1=write_req(14, rob=4), mul=write_req(15, rob=2)),
+                            head=2, ul_used=30)
+    assert gnt == 0b00100
+    # the reserved writes land one by one and enter the log's count instead
+    gnt = await bench.cycle(only(alu1=write_req(14, rob=4)), head=2, ul_used=30)
     assert gnt == 0
-    gnt = await bench.cycle(only(alu0=write_req(10, rob=3)), head=2)
+    gnt = await bench.cycle(only(alu1=write_req(14, rob=4)), head=2, ul_used=31)
+    assert gnt == 0
+    # the log freed an entry and nothing is reserved for it any more
+    gnt = await bench.cycle(only(alu1=write_req(14, rob=4)), head=2, ul_used=31)
+    assert gnt == 0b00010
+    # an overfull count (outside the design's range) grants no logged write at all
+    gnt = await bench.cycle(only(alu1=write_req(17, rob=4), alu0=read_req([18], rob=5)),
+                            head=2, ul_used=40)
     assert gnt == 0b00001
-    await bench.idle(5)
+    await bench.idle(6, head=2)
+    # with room, two younger writers share the two ports of their latency
+    gnt = await bench.cycle(only(alu0=write_req(19, rob=5), alu1=write_req(20, rob=4),
+                                 mul=write_req(21, rob=6)), head=2, ul_used=0)
+    assert gnt == 0b00111
+    await bench.idle(6, head=2)
+    assert bench.model.log_refused == 6
+    bench.check_array()
 
 
 @cocotb.test()
@@ -586,7 +612,11 @@ async def random_upsets(dut):
     pool = rng.sample(range(NEG), 8)
     repairs = {}  # cycle -> [(lane, addr, bits, word after the flip)]
     grants = 0
+    log_used = 0
     for _ in range(3000):
+        # the undo log's occupancy drifts, and spends long stretches near its depth
+        if rng.random() < 0.2:
+            log_used = rng.choice([rng.randrange(33), rng.randrange(24, 33)])
         # a double error is flipped back later unless a write has replaced the word
         for lane, addr, bits, word in repairs.pop(bench.t, []):
             if bench.model.words[addr][lane] == word:
@@ -610,10 +640,12 @@ async def random_upsets(dut):
         gnt = await bench.cycle(reqs, hold=int(rng.random() < 0.03), head=rng.randrange(8),
                                 ready=ready, flush=int(rng.random() < 0.005),
                                 sb_fault=int(rng.random() < 0.003),
-                                ul_full=int(rng.random() < 0.1))
+                                ul_used=log_used)
         grants += bin(gnt).count("1")
     await bench.idle(8)
     bench.check_array()
     counts = {key: len(bench.events(key)) for key in ("kill", "err", "wbkill", "scrub")}
+    counts["log_refused"] = bench.model.log_refused
     dut._log.info("%d grants, %d operands checked, events %s", grants, bench.opd_checks, counts)
     assert grants > 1000 and counts["scrub"] > 5 and counts["err"] > 2
+    assert counts["log_refused"] > 50

@@ -84,7 +84,7 @@ class Bench:
         dut.trap_hold_i.value = inp.trap_hold
         dut.flush_i.value = inp.flush
         dut.sb_fault_i.value = inp.sb_fault
-        dut.ul_full_i.value = inp.ul_full
+        dut.ul_used_i.value = inp.ul_used
         dut.rob_head_i.value = inp.head
         dut.sb_ready_i.value = sum(bit << addr for addr, bit in enumerate(inp.ready))
         restore = restore_addr = restore_old = 0
@@ -117,7 +117,7 @@ class Bench:
             return mask
         return 0
 
-    async def cycle(self, reqs=None, hold=0, head=0, ready=None, flush=0, sb_fault=0, ul_full=0,
+    async def cycle(self, reqs=None, hold=0, head=0, ready=None, flush=0, sb_fault=0, ul_used=0,
                     restore=None):
         """One clock cycle: drive, check this cycle's outputs, advance. Returns the grant vector."""
         dut = self.dut
@@ -126,7 +126,7 @@ class Bench:
         if ready is not None:
             self.ready = list(ready)
         inp = Inputs(reqs, trap_hold=hold, flush=flush, sb_fault=sb_fault, head=head,
-                     ready=self.ready, ul_full=ul_full, restore=restore)
+                     ready=self.ready, ul_used=ul_used, restore=restore)
 
         # write-back data of the units whose writes fall due now
         wb = {}

@@ -16,6 +16,7 @@ LATENCY = [3, 3, 5, 3, 3]  # ALU 0, ALU 1, multiply, reduction and permute, load
 EG_MASK = (1 << EG_BITS) - 1
 ALL_UNITS = (1 << NUNIT) - 1
 TVAL_EG_SHIFT = 5
+LOG_DEPTH = 32  # undo-log entries
 
 
 class Request:
@@ -38,14 +39,14 @@ class Inputs:
     """One cycle's inputs besides the write-back data."""
 
     def __init__(self, reqs=None, trap_hold=0, flush=0, sb_fault=0, head=0, ready=None,
-                 ul_full=0, restore=None):
+                 ul_used=0, restore=None):
         self.reqs = reqs if reqs is not None else [IDLE] * NUNIT
         self.trap_hold = trap_hold
         self.flush = flush
         self.sb_fault = sb_fault
         self.head = head
         self.ready = ready if ready is not None else [1] * NEG
-        self.ul_full = ul_full
+        self.ul_used = ul_used  # undo-log entries in use, freed ones included
         self.restore = restore or {}  # port -> (addr, [four raw words])
 
 
@@ -98,6 +99,8 @@ class VrfModel:
         self.scrub = None  # (addr, corrected EG) waiting for its write
         self.history = [0, 0]  # grants one and two cycles ago
         self.drain = 0  # units whose write-back was suppressed in the last cycle
+        self.log_reserved = 0  # writes for instructions other than the oldest, counted last cycle
+        self.log_refused = 0  # micro-ops that fitted but found no log credit
 
     # CONTENTS
     @property
@@ -125,7 +128,7 @@ class VrfModel:
         return self.due(t)
 
     # ARBITRATION
-    def arbitrate(self, cycle, reqs, hold, rob_head, ready, ul_full):
+    def arbitrate(self, cycle, reqs, hold, rob_head, ready, ul_used):
         """Returns ({unit: write port or None}, {unit: [source per slot]}) with read ports assigned."""
         now = self.due(cycle)
         usable = {}
@@ -151,8 +154,6 @@ class VrfModel:
                 # sb_ready_i includes the ready bits set by this cycle's write-backs
                 if req.rd_chk[slot] and not ready[addr]:
                     ok = False
-            if ul_full and req.wr_en and req.rob != rob_head:
-                ok = False
             catch_up = any((req.prod >> other) & 1 and reqs[other].valid
                            for other in range(NUNIT) if other != unit)
             age = (req.rob - rob_head) % ROB_ENTRIES
@@ -166,10 +167,16 @@ class VrfModel:
             return grants, sources
         used = 0
         claimed = set()
+        # every write of an instruction other than the oldest will take a log entry
+        credits = max(0, min(NUNIT, LOG_DEPTH - ul_used - self.log_reserved))
         for unit in sorted(range(NUNIT), key=lambda u: usable[u][0]):
             _, ok, reads = usable[unit]
             req = reqs[unit]
             if not ok or used + reads > NRD:
+                continue
+            logged = bool(req.wr_en and req.rob != rob_head)
+            if logged and credits == 0:
+                self.log_refused += 1
                 continue
             port = None
             if req.wr_en:
@@ -185,6 +192,7 @@ class VrfModel:
                     sources[unit][slot][1] = used
                     used += 1
             grants[unit] = port
+            credits -= logged
         return grants, sources
 
     # ONE CYCLE
@@ -216,7 +224,7 @@ class VrfModel:
         # grants
         hold = (inp.trap_hold or inp.flush or squash or (scrub_active and not scrub_done)
                 or out.clear)
-        grants, sources = self.arbitrate(t, inp.reqs, hold, inp.head, inp.ready, inp.ul_full)
+        grants, sources = self.arbitrate(t, inp.reqs, hold, inp.head, inp.ready, inp.ul_used)
         out.grants = grants
         out.sources = sources
         out.gnt = sum(1 << u for u in grants)
@@ -331,6 +339,8 @@ class VrfModel:
         self.reads = reads
         for port in range(NWR):
             self.writes.pop((t, port), None)
+        # judged against this cycle's head, including slots a kill or squash cancels next cycle
+        self.log_reserved = sum(1 for _, _, rob in self.writes.values() if rob != inp.head)
         self.history = [out.gnt, self.history[0]]
         self.drain = 0 if inp.flush else out.wbkill
         return out
