@@ -103,17 +103,8 @@ module rgv_lsu (
   localparam [2:0] S_FAULT = 3'd5;
   localparam [2:0] S_CPL = 3'd6;
 
-  localparam [1:0] K_WRITE = 2'd0;
-  localparam [1:0] K_MASK = 2'd1;
-  localparam [1:0] K_INDEX = 2'd2;
-  localparam [1:0] K_DATA = 2'd3;
-
-  localparam [PTR_W-1:0] LDBUF_EGS = 6'd8;
-  localparam [PTR_W-1:0] STBUF_EGS = 6'd8;
-  localparam [PTR_W:0] IXBUF_EGS = 7'd4;
-
-  // vl never exceeds VLMAX, so the group size is not needed, and no micro-op reads vs1.
-  wire unused_inputs = &{1'b0, ds_lmul_i, ex_opd_i[RGV_SLOT_VS1*RGV_EG_W+:RGV_EG_W]};
+  // vl never exceeds VLMAX, so the group size is not needed.
+  wire unused_inputs = &{1'b0, ds_lmul_i};
 
   // DISPATCH DECODE
   wire ds_store = (ds_op_i == RGV_LSU_STORE);
@@ -161,19 +152,16 @@ module rgv_lsu (
   reg trap_q;
   reg [31:0] tval_q;
 
-  // SEQUENCER POINTERS
-  reg [PTR_W-1:0] w_issue_q;
-  reg [PTR_W-1:0] w_free_q;
-  reg [2:0] mk_issue_q;
-  reg [2:0] mk_done_q;
-  reg [PTR_W-1:0] ix_issue_q;
-  reg [PTR_W-1:0] ix_done_q;
-  reg [PTR_W-1:0] st_issue_q;
-  reg [PTR_W-1:0] st_done_q;
+  // SEQUENCER OUTPUTS
+  wire [MASK_W-1:0] mask_q;
+  wire [MASK_W-1:0] index_q;
+  wire [2:0] mk_done_q;
+  wire [PTR_W-1:0] ix_done_q;
+  wire [PTR_W-1:0] st_done_q;
+  wire [PTR_W-1:0] w_free_q;
+  wire seq_quiet;
+  wire data_quiet;
 
-  // OPERAND BUFFERS
-  reg [MASK_W-1:0] mask_q;
-  reg [MASK_W-1:0] index_q;
 
   wire busy = (state_q != S_IDLE);
   wire ds_take = ds_valid_i && !busy;
@@ -201,7 +189,9 @@ module rgv_lsu (
   wire oldest = (rob_q == rob_head_i);
   wire st_err_now;
   wire st_err_seen;
-  wire                ag_run = (state_q == S_RUN) &&
+  // Nothing is taken in the flush cycle, because the channel would hold it as a live
+  // transaction of the next instruction.
+  wire                ag_run = (state_q == S_RUN) && !flush_i &&
                                (store_q ? (oldest && !st_err_now && !st_err_seen) : !st_owed);
   wire ag_take = ag_run && ag_valid && (store_q ? st_free : ld_free);
   wire ag_stop = flush_i || (state_q == S_CPL);
@@ -384,196 +374,84 @@ module rgv_lsu (
                                 (ag_pos_eg[PTR_W-1:0] < first_eg_q) ? first_eg_q : ag_pos_eg[PTR_W-1:0];
   wire data_block = (state_q == S_DRAIN) || (state_q == S_RETRY);
 
-  // MICRO-OP SOURCES
-  wire want_write = working && !store_q && (w_issue_q < wend_q) && ($signed(
-      {2'b00, w_issue_q}
-  ) < $signed(
-      done_eg
-  )) && (w_issue_q < w_free_q + LDBUF_EGS);
-  wire fetching = working && (state_q != S_FAULT);
-  wire want_mask = fetching && masked_q && (mk_issue_q < mk_end_q);
-  wire want_index = fetching && indexed_q && (ix_issue_q < ix_end_q) &&
-                    ({1'b0, ix_issue_q} < {1'b0, ag_pos_index} + IXBUF_EGS);
-  wire want_data = fetching && store_q && !data_block && (st_issue_q < dend_q) &&
-                   (st_issue_q < data_floor + STBUF_EGS);
+  // MICRO-OP SEQUENCER
+  wire retry_go;
+  wire [PTR_W-1:0] retry_floor;
 
-  reg hold_q;
-  reg [1:0] hold_kind_q;
-  reg [1:0] kind;
-  always @* begin
-    if (hold_q) kind = hold_kind_q;
-    else if (want_write) kind = K_WRITE;
-    else if (want_mask) kind = K_MASK;
-    else if (want_index) kind = K_INDEX;
-    else kind = K_DATA;
-  end
-  wire                 req = hold_q || want_write || want_mask || want_index || want_data;
-
-  // REQUEST
-  wire [RGV_EGA_W-1:0] vd_base = {vd_q, 2'b00};
-  wire [RGV_EGA_W-1:0] write_addr = vd_base + {2'b00, w_issue_q[4:0]};
-  wire [RGV_EGA_W-1:0] mask_addr = {5'd0, mk_issue_q[1:0]};
-  wire [RGV_EGA_W-1:0] index_addr = {vs2_q, 2'b00} + {2'b00, ix_issue_q[4:0]};
-  wire [RGV_EGA_W-1:0] data_addr = vd_base + {2'b00, st_issue_q[4:0]};
-
-  reg  [          2:0] req_rd_en;
-  reg  [          2:0] req_rd_chk;
-  reg  [RGV_EGA_W-1:0] req_addr0;
-  reg  [RGV_EGA_W-1:0] req_addr2;
-  always @* begin
-    req_rd_en  = 3'b000;
-    req_rd_chk = 3'b000;
-    req_addr0  = {RGV_EGA_W{1'b0}};
-    req_addr2  = {RGV_EGA_W{1'b0}};
-    case (kind)
-      K_MASK: begin
-        req_rd_en  = 3'b001;
-        req_rd_chk = {2'b00, chk_q[RGV_CHK_V0]};
-        req_addr0  = mask_addr;
-      end
-      K_INDEX: begin
-        req_rd_en  = 3'b001;
-        req_rd_chk = {2'b00, chk_q[RGV_CHK_VS2]};
-        req_addr0  = index_addr;
-      end
-      K_DATA: begin
-        req_rd_en  = 3'b100;
-        req_rd_chk = {chk_q[RGV_CHK_VD], 2'b00};
-        req_addr2  = data_addr;
-      end
-      default: ;
-    endcase
-  end
-
-  assign gr_req_o = req;
-  assign gr_rd_en_o = req ? req_rd_en : 3'b000;
-  assign gr_rd_addr_o = {req_addr2, {RGV_EGA_W{1'b0}}, req_addr0};
-  assign gr_rd_chk_o = req ? req_rd_chk : 3'b000;
-  assign gr_wr_en_o = req && (kind == K_WRITE);
-  assign gr_wr_addr_o = (kind == K_WRITE) ? write_addr : {RGV_EGA_W{1'b0}};
-  assign gr_rob_o = rob_q;
-  assign gr_prod_o = prod_q;
+  rgv_lsu_seq u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (ds_take),
+      .start_eg_i   (ds_jstart[9:4]),
+      .start_mask_i ({1'b0, ds_vstart_i[8:7]}),
+      .start_index_i(ds_istart[9:4]),
+      .store_i      (store_q),
+      .masked_i     (masked_q),
+      .indexed_i    (indexed_q),
+      .vd_i         (vd_q),
+      .vs2_i        (vs2_q),
+      .eew_i        (deew_q),
+      .jstart_i     (jstart_q),
+      .jlim_i       (jlim_q),
+      .wend_i       (wend_q),
+      .dend_i       (dend_q),
+      .mask_end_i   (mk_end_q),
+      .index_end_i  (ix_end_q),
+      .chk_i        (chk_q),
+      .rob_i        (rob_q),
+      .prod_i       (prod_q),
+      .working_i    (working),
+      .fetching_i   (working && (state_q != S_FAULT)),
+      .data_block_i (data_block),
+      .done_eg_i    (done_eg),
+      .data_floor_i (data_floor),
+      .pos_index_i  (ag_pos_index),
+      .rewind_i     (retry_go && store_q),
+      .rewind_eg_i  (retry_floor),
+      .gr_req_o     (gr_req_o),
+      .gr_rd_en_o   (gr_rd_en_o),
+      .gr_rd_addr_o (gr_rd_addr_o),
+      .gr_rd_chk_o  (gr_rd_chk_o),
+      .gr_wr_en_o   (gr_wr_en_o),
+      .gr_wr_addr_o (gr_wr_addr_o),
+      .gr_rob_o     (gr_rob_o),
+      .gr_prod_o    (gr_prod_o),
+      .gr_gnt_i     (gr_gnt_i),
+      .rp_kill_i    (rp_kill_i),
+      .rp_squash_i  (rp_squash_i),
+      .flush_i      (flush_i),
+      .ex_opd_i     (ex_opd_i),
+      .mask_o       (mask_q),
+      .mask_done_o  (mk_done_q),
+      .index_o      (index_q),
+      .index_done_o (ix_done_q),
+      .data_done_o  (st_done_q),
+      .fill_o       (st_fill),
+      .fill_slot_o  (st_fill_slot),
+      .load_slot_o  (ld_slot),
+      .load_data_i  (ld_data),
+      .wb_data_o    (wb_data_o),
+      .wb_bmask_o   (wb_bmask_o),
+      .write_free_o (w_free_q),
+      .quiet_o      (seq_quiet),
+      .data_quiet_o (data_quiet)
+  );
   assign ex_busy_o = busy;
-
-  // READ AND EXECUTE STAGES
-  reg          rd_valid_q;
-  reg  [  1:0] rd_kind_q;
-  reg  [  4:0] rd_ptr_q;
-  reg          ex_valid_q;
-  reg  [  1:0] ex_kind_q;
-  reg  [  4:0] ex_ptr_q;
-  reg  [127:0] ex_bmask_q;
-
-  // A lost micro-op in RD or EX rewinds every source to its oldest micro-op that has not
-  // taken effect, and the younger micro-op in RD goes with it.
-  wire         loss = (rd_valid_q && rp_squash_i) || (ex_valid_q && rp_kill_i);
-  wire         grant = req && gr_gnt_i && !loss && !flush_i;
-  wire         ex_go = ex_valid_q && !rp_kill_i && !flush_i;
-  wire         go_write = ex_go && (ex_kind_q == K_WRITE);
-  wire         go_mask = ex_go && (ex_kind_q == K_MASK);
-  wire         go_index = ex_go && (ex_kind_q == K_INDEX);
-  wire         go_data = ex_go && (ex_kind_q == K_DATA);
-
-  reg  [  4:0] grant_ptr;
-  always @* begin
-    case (kind)
-      K_WRITE: grant_ptr = w_issue_q[4:0];
-      K_MASK:  grant_ptr = {3'd0, mk_issue_q[1:0]};
-      K_INDEX: grant_ptr = ix_issue_q[4:0];
-      default: grant_ptr = st_issue_q[4:0];
-    endcase
-  end
-
-  // write-back byte mask of a load group: active elements below the limit
-  wire        [   JW_W-1:0] rd_j0 = {3'd0, rd_ptr_q, 4'd0};
-  wire signed [   JW_W-1:0] rd_d0 = $signed(jstart_q) - $signed(rd_j0);
-  wire signed [   JW_W-1:0] rd_d1 = $signed(jlim_q) - $signed(rd_j0);
-  wire        [   JW_W-1:0] rd_e0 = rd_j0 >> deew_q;
-  wire        [MASK_W+15:0] mask_pad = {16'd0, mask_q};
-  wire        [MASK_W+15:0] mask_sh = mask_pad >> {rd_e0[8:2], 2'b00};
-  wire        [       15:0] rd_slice = mask_sh[15:0];
-  reg         [      127:0] rd_bmask;
-  reg         [        3:0] rd_rel;
-  integer                   b;
-  always @* begin
-    rd_rel = 4'd0;
-    for (b = 0; b < RGV_EG_BYTES; b = b + 1) begin
-      rd_rel = b[3:0] >> deew_q;
-      rd_bmask[b*8+:8] = {8{($signed(b[JW_W-1:0]) >= rd_d0) && ($signed(b[JW_W-1:0]) < rd_d1) &&
-                            (!masked_q || rd_slice[rd_rel])}};
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_kind_q <= K_WRITE;
-      rd_valid_q <= 1'b0;
-      rd_kind_q <= K_WRITE;
-      rd_ptr_q <= 5'd0;
-      ex_valid_q <= 1'b0;
-      ex_kind_q <= K_WRITE;
-      ex_ptr_q <= 5'd0;
-      ex_bmask_q <= 128'd0;
-    end else begin
-      hold_q <= req && !gr_gnt_i && !loss && !flush_i;
-      hold_kind_q <= kind;
-      rd_valid_q <= grant;
-      if (grant) begin
-        rd_kind_q <= kind;
-        rd_ptr_q  <= grant_ptr;
-      end
-      ex_valid_q <= rd_valid_q && !loss && !flush_i;
-      if (rd_valid_q) begin
-        ex_kind_q  <= rd_kind_q;
-        ex_ptr_q   <= rd_ptr_q;
-        ex_bmask_q <= rd_bmask;
-      end
-    end
-  end
-
-  // BUFFER UPDATES IN EX
-  assign ld_slot = ex_ptr_q[2:0];
-  assign st_fill = go_data;
-  assign st_fill_slot = ex_ptr_q[2:0];
-
-  always @(posedge clk_i) begin
-    if (go_mask)
-      mask_q[ex_ptr_q[1:0]*RGV_EG_W+:RGV_EG_W] <= ex_opd_i[RGV_SLOT_VS2*RGV_EG_W+:RGV_EG_W];
-    if (go_index)
-      index_q[ex_ptr_q[1:0]*RGV_EG_W+:RGV_EG_W] <= ex_opd_i[RGV_SLOT_VS2*RGV_EG_W+:RGV_EG_W];
-  end
-
-  // WRITE-BACK
-  reg [127:0] wb_data_q;
-  reg [127:0] wb_bmask_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wb_bmask_q <= 128'd0;
-    else wb_bmask_q <= go_write ? ex_bmask_q : 128'd0;
-  end
-  always @(posedge clk_i) begin
-    if (go_write) wb_data_q <= ld_data & ex_bmask_q;
-  end
-  assign wb_data_o  = wb_data_q;
-  assign wb_bmask_o = wb_bmask_q;
 
   // FAULT RESOLUTION
   wire run_like = (state_q == S_RUN) || (state_q == S_MISWAIT);
   wire take_err = run_like && rsp_err;
-  wire data_quiet = !(rd_valid_q && (rd_kind_q == K_DATA)) && !(ex_valid_q && (ex_kind_q == K_DATA)) &&
-                    !(hold_q && (hold_kind_q == K_DATA));
-  wire retry_go = (state_q == S_RETRY) && (!store_q || data_quiet);
+  assign retry_go = (state_q == S_RETRY) && (!store_q || data_quiet);
   assign ag_retry = retry_go;
 
   wire [PEG_W-1:0] fault_eg = fault_jw_q[JW_W-1:4];
-  wire [PTR_W-1:0] retry_floor = fault_eg[PEG_W-1] ? first_eg_q :
+  assign retry_floor = fault_eg[PEG_W-1] ? first_eg_q :
                                  (fault_eg[PTR_W-1:0] < first_eg_q) ? first_eg_q : fault_eg[PTR_W-1:0];
   wire [JW_W-1:0] fault_j = {2'd0, fault_elem_q} << deew_q;
   wire [JW_W-1:0] fault_jlast = fault_j - 12'd1;
   wire [PTR_W-1:0] fault_wend = (fault_j == jstart_q) ? first_eg_q : (fault_jlast[9:4] + 6'd1);
   wire [31:0] elem_addr = base_q + ({22'd0, fault_elem_q} << deew_q);
   wire load_done = (w_free_q >= wend_q);
-  wire seq_quiet = !req && !rd_valid_q && !ex_valid_q;
   wire finished = ag_done && path_empty && seq_quiet && (store_q || load_done);
 
   // SEQUENCER STATE
@@ -609,14 +487,6 @@ module rgv_lsu (
       fault_single_q <= 1'b0;
       trap_q <= 1'b0;
       tval_q <= 32'd0;
-      w_issue_q <= {PTR_W{1'b0}};
-      w_free_q <= {PTR_W{1'b0}};
-      mk_issue_q <= 3'd0;
-      mk_done_q <= 3'd0;
-      ix_issue_q <= {PTR_W{1'b0}};
-      ix_done_q <= {PTR_W{1'b0}};
-      st_issue_q <= {PTR_W{1'b0}};
-      st_done_q <= {PTR_W{1'b0}};
     end else if (flush_i) begin
       state_q <= S_IDLE;
       start_q <= 1'b0;
@@ -645,35 +515,8 @@ module rgv_lsu (
       mk_end_q <= {1'b0, ds_vl_last[8:7]} + 3'd1;
       ix_end_q <= ds_ilast[9:4] + 6'd1;
       trap_q <= 1'b0;
-      w_issue_q <= ds_jstart[9:4];
-      w_free_q <= ds_jstart[9:4];
-      mk_issue_q <= {1'b0, ds_vstart_i[8:7]};
-      mk_done_q <= {1'b0, ds_vstart_i[8:7]};
-      ix_issue_q <= ds_istart[9:4];
-      ix_done_q <= ds_istart[9:4];
-      st_issue_q <= ds_jstart[9:4];
-      st_done_q <= ds_jstart[9:4];
     end else begin
       start_q <= 1'b0;
-
-      // pointers: issue on grant, done when the micro-op leaves EX
-      if (go_write) w_free_q <= w_free_q + 6'd1;
-      if (go_mask) mk_done_q <= mk_done_q + 3'd1;
-      if (go_index) ix_done_q <= ix_done_q + 6'd1;
-      if (go_data) st_done_q <= st_done_q + 6'd1;
-      if (loss) begin
-        w_issue_q  <= w_free_q + {5'd0, go_write};
-        mk_issue_q <= mk_done_q + {2'd0, go_mask};
-        ix_issue_q <= ix_done_q + {5'd0, go_index};
-        st_issue_q <= st_done_q + {5'd0, go_data};
-      end else if (grant) begin
-        case (kind)
-          K_WRITE: w_issue_q <= w_issue_q + 6'd1;
-          K_MASK:  mk_issue_q <= mk_issue_q + 3'd1;
-          K_INDEX: ix_issue_q <= ix_issue_q + 6'd1;
-          default: st_issue_q <= st_issue_q + 6'd1;
-        endcase
-      end
 
       case (state_q)
         S_RUN, S_MISWAIT: begin
@@ -711,13 +554,7 @@ module rgv_lsu (
           end
         end
         S_RETRY: begin
-          if (retry_go) begin
-            state_q <= S_RUN;
-            if (store_q) begin
-              st_issue_q <= retry_floor;
-              st_done_q  <= retry_floor;
-            end
-          end
+          if (retry_go) state_q <= S_RUN;
         end
         S_FAULT: begin
           // a load first writes the groups below the faulting element
@@ -769,11 +606,10 @@ module rgv_lsu (
   assign stop_valid_o = working && (!store_q || st_empty);
   assign stop_rob_o = rob_q;
 
-  // Byte offsets stay below 512, groups below 32 and buffer slots below 8, so the
+  // Byte offsets stay below 512 and groups below 32, so the
   // remaining bits of these values are never needed.
   wire unused_bits = &{
     1'b0,
-    chk_q[RGV_CHK_VS1],
     ds_jlast[JW_W-1:10],
     ds_jlast[3:0],
     ds_istart[JW_W-1:10],
@@ -782,10 +618,6 @@ module rgv_lsu (
     ds_ilast[3:0],
     ds_vl_last[EL_W-1],
     ds_vl_last[6:0],
-    ex_ptr_q[4:3],
-    rd_e0[JW_W-1:9],
-    rd_e0[1:0],
-    mask_sh[MASK_W+15:16],
     fault_jlast[JW_W-1:10],
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],

@@ -105,7 +105,7 @@ module rgv_lsu_ld (
   wire pop = r_hs && (drop_q == 0);
   wire push = ar_hs && !ar_stale_q;
   wire [CNT_W-1:0] count_next = count_q + {3'd0, push} - {3'd0, pop};
-  wire ar_pending = ar_valid_q && !ar_hs && !ar_stale_q;
+  wire ar_pending = m_axi_arvalid && !ar_hs && !ar_stale_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,7 +130,9 @@ module rgv_lsu_ld (
         ar_valid_q <= 1'b0;
         ar_stale_q <= 1'b0;
       end else if (flush_i && ar_valid_q) begin
-        ar_stale_q <= 1'b1;
+        // A read held back by the outstanding limit is not yet on the bus and is dropped.
+        ar_valid_q <= m_axi_arvalid;
+        ar_stale_q <= m_axi_arvalid;
       end
 
       if (flush_i) begin

@@ -15,7 +15,7 @@ module rgv_lsu_st (
 
     // control
     input wire flush_i,
-    input wire cancel_i, // withdraw a write that is not yet on the bus
+    input wire cancel_i, // withdraw a write that is not yet on the bus (flush does too)
 
     // store buffer fill
     input wire         fill_i,
@@ -125,7 +125,7 @@ module rgv_lsu_st (
   wire aw_done = !aw_valid_q || aw_hs;
   wire w_done = !w_valid_q || w_hs;
   assign free_o = aw_done && w_done;
-  wire withdraw = cancel_i && aw_valid_q && !m_axi_awvalid;
+  wire withdraw = (cancel_i || flush_i) && aw_valid_q && !m_axi_awvalid;
 
   assign m_axi_awid = 4'd0;
   assign m_axi_awaddr = aw_rec_q[31:0];
@@ -151,7 +151,7 @@ module rgv_lsu_st (
   wire push = aw_hs && !aw_stale_q;
   wire [CNT_W-1:0] count_next = count_q + {3'd0, push} - {3'd0, pop};
   assign err_now_o = pop && m_axi_bresp[1];
-  wire aw_pending = aw_valid_q && !aw_hs && !aw_stale_q;
+  wire aw_pending = m_axi_awvalid && !aw_hs && !aw_stale_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

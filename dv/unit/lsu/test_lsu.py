@@ -135,6 +135,7 @@ class Bench:
         self.replay_prob = 0.0
         self.rob_head = 0
         self.mem_ram = None
+        self.flush_now = False
 
     def error(self, text):
         if len(self.failures) < 20:
@@ -274,6 +275,22 @@ class Bench:
                            int(dut.cpl_vstart_o.value))
                 acc.stop_valid_at_cpl = int(dut.stop_valid_o.value)
                 self.current = None
+
+        # flush: the current instruction is discarded with its micro-ops in RD and EX
+        dut.flush_i.value = 0
+        if self.flush_now:
+            self.flush_now = False
+            dut.flush_i.value = 1
+            for age in (1, 2):
+                if self.grants.get(c - age) is not None:
+                    self.grants[c - age].lost = True
+            if self.current is not None:
+                self.current.flushed = True
+            self.current = None
+            dut.gr_gnt_i.value = 0
+            dut.ds_valid_i.value = 0
+            self.idle_bus()
+            return
 
         # replay: kill EX, squash RD, no grant
         replay = self.replay_prob and rng.random() < self.replay_prob
@@ -744,4 +761,73 @@ async def test_reset_outstanding(dut):
     program = every_mode(rng)
     rng.shuffle(program)
     await run_program(bench, program[:12])
+    bench.finish()
+
+
+async def run_until_flush(bench, acc, settle):
+    """Starts one access and flushes it once reads or writes are outstanding; returns the counts."""
+    dut = bench.dut
+    acc.rob, acc.chk, acc.prod, acc.head_delay = 0, 0, 0, 0
+    acc.written, acc.seen_mask, acc.cpl_cycle, acc.cpl = [], set(), None, None
+    acc.dispatch_cycle = None
+    queue = [acc]
+    for _ in range(400):
+        bench.step(queue)
+        await FallingEdge(dut.clk_i)
+        bench.cycle += 1
+        if acc.cpl_cycle is not None:
+            break
+        if bench.rd_out + bench.wr_out >= settle:
+            break
+    owed = (bench.rd_out, bench.wr_out)
+    bench.flush_now = True
+    bench.step([])
+    await FallingEdge(dut.clk_i)
+    bench.cycle += 1
+    # a write already offered stays on the bus until accepted, and its answer is still owed
+    while int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value):
+        bench.step([])
+        await FallingEdge(dut.clk_i)
+        bench.cycle += 1
+    return owed
+
+
+@cocotb.test()
+async def test_flush_owed(dut):
+    """A flush with reads or writes still owed: the answers are dropped and the next access is exact."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.mem_ram.pauses(rng, 0.4, 12, channels=("r", "b"))
+    flushed = 0
+    for round_ in range(8):
+        store = round_ % 2 == 1
+        init, mem = random_state(rng)
+        bench.vrf = list(init)
+        bench.mem_ram.ram.write(0, bytes(mem))
+        first = random_access(rng, store, rng.choice((MOP_UNIT, MOP_STRIDED)), 2, 2, 3, vl=128,
+                              masked=False, base=0x4000 + 4 * rng.randrange(0x200), stride=4)
+        owed = await run_until_flush(bench, first, rng.randint(2, MAX_OUT))
+        if first.cpl_cycle is None and sum(owed):
+            flushed += 1
+        dut._log.info(f"flush with {owed[0]} reads and {owed[1]} writes owed "
+                      f"(completed: {first.cpl_cycle is not None}): {first}")
+        # the next accesses stay clear of the flushed one, whose writes may still land
+        program = []
+        for _ in range(3):
+            mop = rng.choice((MOP_UNIT, MOP_STRIDED, MOP_INDEXED))
+            acc = random_access(rng, rng.random() < 0.5, mop, rng.randrange(3), 2, 1,
+                                base=0x7000 + rng.randrange(0x800))
+            if mop == MOP_INDEXED:
+                index_values(rng, acc, bench.vrf)
+            program.append(acc)
+        await bench.run(program, init=bench.vrf)
+        if bench.rd_out or bench.wr_out:
+            bench.error(f"{bench.rd_out} reads and {bench.wr_out} writes still outstanding after round "
+                        f"{round_}")
+        if bench.failures:
+            break
+    if flushed < 6:
+        bench.error(f"only {flushed} of 8 flushes hit an access with answers owed")
     bench.finish()
