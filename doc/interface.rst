@@ -84,7 +84,7 @@ Ports
      - 
      - AXI4 manager: 4-bit ID, 32-bit address, 128-bit data
 
-An instruction is accepted in a cycle in which ``issue_valid_i`` and ``issue_ready_o`` are both high at the rising edge. A response is taken in a cycle in which ``resp_valid_o`` and ``resp_ready_i`` are both high. The usual valid/ready rules hold on both: once ``issue_valid_i`` is raised, the instruction and its operands stay stable until accepted, and once ``resp_valid_o`` is raised, the response stays stable until taken. ``issue_ready_o`` may depend on nothing but the block's own state, so the scalar core can wait for it before raising ``issue_valid_i``. ``resp_valid_o`` never depends on ``resp_ready_i``. The one exception to the stability rule: after it has taken a trap response, the scalar core may withdraw an instruction that it offered and that was not accepted, because that instruction is younger than the trap.
+An instruction is accepted in a cycle in which ``issue_valid_i`` and ``issue_ready_o`` are both high at the rising edge. A response is taken in a cycle in which ``resp_valid_o`` and ``resp_ready_i`` are both high. The usual valid/ready rules hold on both: once ``issue_valid_i`` is raised, the instruction and its operands stay stable until accepted, and once ``resp_valid_o`` is raised, the response stays stable until taken. ``issue_ready_o`` may depend on nothing but the block's own state, so the scalar core can wait for it before raising ``issue_valid_i``. ``resp_valid_o`` never depends on ``resp_ready_i``. The one exception to the stability rule: once a trap response is offered, the scalar core may withdraw an instruction that it offered and that was not accepted, because that instruction is younger than the trap.
 
 The AXI4 manager uses the signal names of the AXI4 specification with the prefix ``m_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``. Every transaction is a single beat (``AxLEN`` 0, ``AxBURST`` INCR) with ID 0. Up to 8 reads and 8 writes are outstanding. ``SLVERR`` and ``DECERR`` both mark an access fault.
 
@@ -311,7 +311,7 @@ Tests reach internal state through the following hierarchical names below the in
    * - ``u_vrf.g_lane[L].u_lane.g_word[A].word_q``
      - register-file word of lane L (0 to 3) at element group address A (0 to 127): bits 31:0 data, bits 38:32 check bits
    * - ``u_vrf.wp_valid_wb``
-     - bit p is set in a cycle in which write port p writes an instruction's result into the register file (the post-reset clear is not shown)
+     - bit p is set in a cycle in which an instruction's write falls due on write port p. This includes a write suppressed for an uncorrectable old word, which leaves the element group unchanged. The post-reset clear, scrub writes and undo-log write-back are not shown
    * - ``u_vrf.wp_addr_wb``
      - element group address written by write port p, bits 7p+6 to 7p
    * - ``u_vrf.rp_squash_o``

@@ -39,18 +39,18 @@ module rgv_top_chk #(
   else $error("issue_ready_o high in reset");
 
   // the scalar core's side: an offered instruction stays until it is taken,
-  // except that it may be withdrawn once a trap response has been taken
-  logic trap_taken_q;
+  // except that it may be withdrawn once a trap response has been offered
+  logic trap_seen_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) trap_taken_q <= 1'b0;
-    else if (resp_valid_o && resp_ready_i && resp_trap_o) trap_taken_q <= 1'b1;
-    else if (issue_valid_i && issue_ready_o) trap_taken_q <= 1'b0;
+    if (!rst_ni) trap_seen_q <= 1'b0;
+    else if (resp_valid_o && resp_trap_o) trap_seen_q <= 1'b1;
+    else if (issue_valid_i && issue_ready_o) trap_seen_q <= 1'b0;
   end
 
   a_issue_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_i && !issue_ready_o && !trap_taken_q
-      && !(resp_valid_o && resp_ready_i && resp_trap_o) |=> issue_valid_i
+      issue_valid_i && !issue_ready_o && !trap_seen_q
+      && !(resp_valid_o && resp_trap_o) |=> issue_valid_i
       && $stable({issue_insn_i, issue_rs1_i, issue_rs2_i, issue_tag_i}))
   else $error("instruction withdrawn or changed before it was accepted");
 
