@@ -265,7 +265,7 @@ Besides the common unit ports, the unit takes ``ds_rs2`` (the stride), ``ds_mop`
 Loads
 ~~~~~
 
-- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. A read waits while an older store has not yet sent all its writes, and while its bytes fall inside the address range spanned by unacknowledged writes.
+- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. The unit holds one memory instruction at a time, and a store completes only when its last write response has arrived, so a read never meets an older store's unsent or unacknowledged writes. A load behind a store therefore waits for the store's write responses.
 - Returned data is collected per destination EG in a load buffer. Each EG is written once, by a write-only micro-op, when all of its active elements have arrived. Masked-off, prestart and tail elements keep their old value.
 - Indexed loads read their index EGs (vs2, at the index EEW) through read micro-ops into an index buffer before the addresses that need them are formed.
 - A mask-buffer load micro-op comes before the first element that needs each v0 EG, as in the other units.

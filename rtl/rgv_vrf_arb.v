@@ -266,6 +266,8 @@ module rgv_vrf_arb #(
 
   always @* begin
     at_rank = {NUNIT * NUNIT{1'b0}};
+    rank_count = {RANK_W{1'b0}};
+    unit_behind = 1'b0;
     for (rank_unit = 0; rank_unit < NUNIT; rank_unit = rank_unit + 1) begin
       rank_count = {{(RANK_W - 1) {1'b0}}, 1'b1};
       for (rank_other = 0; rank_other < NUNIT; rank_other = rank_other + 1) begin
