@@ -273,14 +273,13 @@ module rgv_alu #(
   reg                  ex_write_q;
   reg                  ex_last_q;
   reg  [RGV_ROB_W-1:0] ex_rob_q;
-  reg  [          5:0] ex_op_q;
+  reg                  ex_widen_q;
+  reg                  ex_narrow_q;
+  reg                  ex_cmp_q;
   reg  [          1:0] ex_sew_q;
-  reg                  ex_vv_q;
-  reg                  ex_wide_vs2_q;
   reg                  ex_half_q;
-  reg  [          1:0] ex_vxrm_q;
   reg                  ex_masked_q;
-  reg  [ RGV_XLEN-1:0] ex_scalar_q;
+  reg                  ex_mask_elems_q;  // mask bits gate the write
   reg  [   QUAD_W-1:0] ex_pos_q;
   reg  [  ELEMS_W-1:0] ex_body_q;
   reg  [    END_W-1:0] ex_end_q;
@@ -462,6 +461,11 @@ module rgv_alu #(
   end
 
   // EXECUTE STAGE
+  wire rd_widen = (rd_op_q == RGV_ALU_WADDU) || (rd_op_q == RGV_ALU_WADD) ||
+                  (rd_op_q == RGV_ALU_WSUBU) || (rd_op_q == RGV_ALU_WSUB);
+  wire rd_narrow = (rd_op_q == RGV_ALU_NSRL) || (rd_op_q == RGV_ALU_NSRA) ||
+                   (rd_op_q == RGV_ALU_NCLIPU) || (rd_op_q == RGV_ALU_NCLIP);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_valid_q <= 1'b0;
@@ -469,14 +473,13 @@ module rgv_alu #(
       ex_write_q <= 1'b0;
       ex_last_q <= 1'b0;
       ex_rob_q <= {RGV_ROB_W{1'b0}};
-      ex_op_q <= 6'd0;
+      ex_widen_q <= 1'b0;
+      ex_narrow_q <= 1'b0;
+      ex_cmp_q <= 1'b0;
       ex_sew_q <= RGV_SEW_8;
-      ex_vv_q <= 1'b0;
-      ex_wide_vs2_q <= 1'b0;
       ex_half_q <= 1'b0;
-      ex_vxrm_q <= RGV_VXRM_RNU;
       ex_masked_q <= 1'b0;
-      ex_scalar_q <= {RGV_XLEN{1'b0}};
+      ex_mask_elems_q <= 1'b0;
       ex_pos_q <= {QUAD_W{1'b0}};
       ex_body_q <= {ELEMS_W{1'b0}};
       ex_end_q <= {END_W{1'b0}};
@@ -491,14 +494,13 @@ module rgv_alu #(
         ex_write_q <= rd_write_q;
         ex_last_q <= rd_last_q;
         ex_rob_q <= rd_rob_q;
-        ex_op_q <= rd_op_q;
+        ex_widen_q <= rd_widen;
+        ex_narrow_q <= rd_narrow;
+        ex_cmp_q <= rd_op_q[5];
         ex_sew_q <= rd_sew_q;
-        ex_vv_q <= rd_vv_q;
-        ex_wide_vs2_q <= rd_wide_vs2_q;
         ex_half_q <= rd_half_q;
-        ex_vxrm_q <= rd_vxrm_q;
         ex_masked_q <= rd_masked_q;
-        ex_scalar_q <= rd_scalar_q;
+        ex_mask_elems_q <= rd_masked_q && (rd_op_q != RGV_ALU_MERGE);
         ex_pos_q <= rd_pos_q;
         ex_body_q <= rd_body_q;
         ex_end_q <= rd_end_q;
@@ -514,19 +516,16 @@ module rgv_alu #(
   wire [RGV_EG_W-1:0] ex_vs1 = ex_opd_i[RGV_SLOT_VS1*RGV_EG_W+:RGV_EG_W];
   wire [RGV_EG_W-1:0] unused_opd = ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W];
 
-  wire ex_widen = (ex_op_q == RGV_ALU_WADDU) || (ex_op_q == RGV_ALU_WADD) ||
-                  (ex_op_q == RGV_ALU_WSUBU) || (ex_op_q == RGV_ALU_WSUB);
-  wire ex_narrow = (ex_op_q == RGV_ALU_NSRL) || (ex_op_q == RGV_ALU_NSRA) ||
-                   (ex_op_q == RGV_ALU_NCLIPU) || (ex_op_q == RGV_ALU_NCLIP);
-  wire ex_cmp = ex_op_q[5];
+  wire ex_widen = ex_widen_q;
+  wire ex_narrow = ex_narrow_q;
+  wire ex_cmp = ex_cmp_q;
   wire ex_compute = ex_live && !ex_mload_q;
 
   // MASK BUFFER
   reg [RGV_EG_W-1:0] mask_buf_q;
   wire [RGV_EG_W+ELEMS_W-1:0] mask_pad = {{ELEMS_W{1'b0}}, mask_buf_q};
   wire [ELEMS_W-1:0] mask_slice = mask_pad[{1'b0, ex_pos_q, 2'b00}+:ELEMS_W];
-  wire [ELEMS_W-1:0] ex_active = ex_body_q &
-      ((ex_masked_q && (ex_op_q != RGV_ALU_MERGE)) ? mask_slice : {ELEMS_W{1'b1}});
+  wire [ELEMS_W-1:0] ex_active = ex_body_q & (ex_mask_elems_q ? mask_slice : {ELEMS_W{1'b1}});
 
   always @(posedge clk_i) begin
     if (ex_live && ex_mload_q) mask_buf_q <= ex_vs2;
@@ -539,20 +538,23 @@ module rgv_alu #(
   wire [ ELEMS_W-1:0] dp_sat;
 
   rgv_alu_dp u_dp (
-      .op_i      (ex_op_q),
-      .sew_i     (ex_sew_q),
-      .vv_i      (ex_vv_q),
-      .wide_vs2_i(ex_wide_vs2_q),
-      .half_i    (ex_half_q),
-      .vxrm_i    (ex_vxrm_q),
-      .sel_i     (ex_masked_q ? mask_slice : {ELEMS_W{1'b1}}),
-      .vs2_i     (ex_vs2),
-      .vs1_i     (ex_vs1),
-      .scalar_i  (ex_scalar_q),
-      .res_o     (dp_res),
-      .narrow_o  (dp_narrow),
-      .cmp_o     (dp_cmp),
-      .sat_o     (dp_sat)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_load_i    (rd_valid_q),
+      .rd_op_i      (rd_op_q),
+      .rd_sew_i     (rd_sew_q),
+      .rd_vv_i      (rd_vv_q),
+      .rd_wide_vs2_i(rd_wide_vs2_q),
+      .rd_half_i    (rd_half_q),
+      .rd_vxrm_i    (rd_vxrm_q),
+      .rd_scalar_i  (rd_scalar_q),
+      .sel_i        (ex_masked_q ? mask_slice : {ELEMS_W{1'b1}}),
+      .vs2_i        (ex_vs2),
+      .vs1_i        (ex_vs1),
+      .res_o        (dp_res),
+      .narrow_o     (dp_narrow),
+      .cmp_o        (dp_cmp),
+      .sat_o        (dp_sat)
   );
 
   wire ex_sat = |(dp_sat & ex_active);
@@ -572,31 +574,31 @@ module rgv_alu #(
   end
 
   // COMPARE COLLECTION
+  // The windows hold everything but the compare result, so a result bit passes one
+  // AND-OR level into the collected mask.
   reg [RGV_EG_W-1:0] cmp_data_q;
   reg [RGV_EG_W-1:0] cmp_en_q;
-  reg [RGV_EG_W-1:0] cmp_bits;
+  reg [RGV_EG_W-1:0] window_8;
+  reg [RGV_EG_W-1:0] window_16;
+  reg [RGV_EG_W-1:0] window_32;
   reg [RGV_EG_W-1:0] cmp_window;
+  reg [RGV_EG_W-1:0] cmp_hit;
   integer i;
   always @* begin
     for (i = 0; i < RGV_EG_W; i = i + 1) begin
-      case (ex_sew_q)
-        RGV_SEW_8: begin
-          cmp_bits[i]   = dp_cmp[i%16] & ex_active[i%16];
-          cmp_window[i] = ex_active[i%16] && (i / 16 == {29'd0, ex_pos_q[4:2]});
-        end
-        RGV_SEW_16: begin
-          cmp_bits[i]   = dp_cmp[i%8] & ex_active[i%8];
-          cmp_window[i] = ex_active[i%8] && (i / 8 == {28'd0, ex_pos_q[4:1]});
-        end
-        default: begin
-          cmp_bits[i]   = dp_cmp[i%4] & ex_active[i%4];
-          cmp_window[i] = ex_active[i%4] && (i / 4 == {27'd0, ex_pos_q});
-        end
-      endcase
+      window_8[i] = (ex_sew_q == RGV_SEW_8) && ex_active[i%16] &&
+          (i / 16 == {29'd0, ex_pos_q[4:2]});
+      window_16[i] = (ex_sew_q == RGV_SEW_16) && ex_active[i%8] &&
+          (i / 8 == {28'd0, ex_pos_q[4:1]});
+      window_32[i] = (ex_sew_q != RGV_SEW_8) && (ex_sew_q != RGV_SEW_16) && ex_active[i%4] &&
+          (i / 4 == {27'd0, ex_pos_q});
+      cmp_window[i] = window_8[i] | window_16[i] | window_32[i];
+      cmp_hit[i] = (window_8[i] & dp_cmp[i%16]) | (window_16[i] & dp_cmp[2*(i%8)+1]) |
+          (window_32[i] & dp_cmp[4*(i%4)+3]);
     end
   end
 
-  wire [RGV_EG_W-1:0] cmp_data_next = cmp_data_q | (cmp_bits & cmp_window);
+  wire [RGV_EG_W-1:0] cmp_data_next = cmp_data_q | cmp_hit;
   wire [RGV_EG_W-1:0] cmp_en_next = cmp_en_q | cmp_window;
 
   always @(posedge clk_i or negedge rst_ni) begin

@@ -1,18 +1,25 @@
-// ALU execute datapath for one 128-bit element group.
+// ALU execute datapath for one 128-bit element group, with its controls decoded in RD.
 module rgv_alu_dp (
-    input  wire [  5:0] op_i,
-    input  wire [  1:0] sew_i,
-    input  wire         vv_i,        // second operand is vs1, else the scalar
-    input  wire         wide_vs2_i,
-    input  wire         half_i,      // narrow source half (widening), result half (narrowing)
-    input  wire [  1:0] vxrm_i,
-    input  wire [ 15:0] sel_i,       // per element: merge takes the second operand
+    input wire clk_i,
+    input wire rst_ni,
+
+    // read stage
+    input wire        rd_load_i,      // the micro-op in RD moves to EX
+    input wire [ 5:0] rd_op_i,
+    input wire [ 1:0] rd_sew_i,
+    input wire        rd_vv_i,        // second operand is vs1, else the scalar
+    input wire        rd_wide_vs2_i,
+    input wire        rd_half_i,      // narrow source half (widening), result half (narrowing)
+    input wire [ 1:0] rd_vxrm_i,
+    input wire [31:0] rd_scalar_i,
+
+    // execute stage
+    input  wire [ 15:0] sel_i,     // per element: merge takes the second operand
     input  wire [127:0] vs2_i,
     input  wire [127:0] vs1_i,
-    input  wire [ 31:0] scalar_i,
-    output reg  [127:0] res_o,
+    output wire [127:0] res_o,
     output reg  [ 63:0] narrow_o,
-    output wire [ 15:0] cmp_o,
+    output wire [ 15:0] cmp_o,     // per byte, valid at element top bytes
     output wire [ 15:0] sat_o
 );
 
@@ -22,225 +29,397 @@ module rgv_alu_dp (
   localparam integer HALF_W = 64;
 
   // ELEMENT GEOMETRY HELPERS
-  // Flags sit at the top byte (or the first byte) of each element.
-  function automatic [EG_BYTES-1:0] spread_top(input [EG_BYTES-1:0] flag, input [1:0] esew);
+  // Flags sit at the top byte of each element.
+  function automatic [EG_BYTES-1:0] spread_top(input [EG_BYTES-1:0] flag, input s8, input s16,
+                                               input s32);
     integer k;
     begin
       for (k = 0; k < EG_BYTES; k = k + 1) begin
-        case (esew)
-          RGV_SEW_8:  spread_top[k] = flag[k];
-          RGV_SEW_16: spread_top[k] = flag[k|1];
-          default:    spread_top[k] = flag[k|3];
-        endcase
+        spread_top[k] = (s8 & flag[k]) | (s16 & flag[k|1]) | (s32 & flag[k|3]);
       end
     end
   endfunction
 
-  function automatic [EG_BYTES-1:0] gather_top(input [EG_BYTES-1:0] flag, input [1:0] esew);
+  function automatic [EG_BYTES-1:0] gather_top(input [EG_BYTES-1:0] flag, input s8, input s16,
+                                               input s32);
     integer j;
     begin
       gather_top = {EG_BYTES{1'b0}};
       for (j = 0; j < EG_BYTES; j = j + 1) begin
-        case (esew)
-          RGV_SEW_8:  gather_top[j] = flag[j];
-          RGV_SEW_16: if (j < 8) gather_top[j] = flag[2*j+1];
-          default:    if (j < 4) gather_top[j] = flag[4*j+3];
-        endcase
+        gather_top[j] = s8 & flag[j];
+        if (j < 8) gather_top[j] = gather_top[j] | (s16 & flag[2*j+1]);
+        if (j < 4) gather_top[j] = gather_top[j] | (s32 & flag[4*j+3]);
       end
     end
   endfunction
 
-  function automatic [EG_BYTES-1:0] expand_elem(input [EG_BYTES-1:0] flag, input [1:0] esew);
+  function automatic [EG_BYTES-1:0] expand_elem(input [EG_BYTES-1:0] flag, input s8, input s16,
+                                                input s32);
     integer k;
     begin
       for (k = 0; k < EG_BYTES; k = k + 1) begin
-        case (esew)
-          RGV_SEW_8:  expand_elem[k] = flag[k];
-          RGV_SEW_16: expand_elem[k] = flag[k/2];
-          default:    expand_elem[k] = flag[k/4];
-        endcase
+        expand_elem[k] = (s8 & flag[k]) | (s16 & flag[k/2]) | (s32 & flag[k/4]);
       end
     end
   endfunction
 
-  function automatic [127:0] extend_half(input [HALF_W-1:0] half, input [1:0] sew, input sgn);
+  // s8 extends bytes to halfwords, s16 halfwords to words; both low gives zero
+  function automatic [127:0] extend_half(input [HALF_W-1:0] half, input s8, input s16, input sgn);
     integer j;
     begin
-      extend_half = 128'd0;
-      if (sew == RGV_SEW_8) begin
-        for (j = 0; j < 8; j = j + 1) begin
-          extend_half[16*j+:16] = {{8{sgn & half[8*j+7]}}, half[8*j+:8]};
-        end
-      end else begin
-        for (j = 0; j < 4; j = j + 1) begin
-          extend_half[32*j+:32] = {{16{sgn & half[16*j+15]}}, half[16*j+:16]};
-        end
+      for (j = 0; j < 8; j = j + 1) begin
+        extend_half[16*j+:16] = {{8{s8 & sgn & half[8*j+7]}}, {8{s8}} & half[8*j+:8]};
+      end
+      for (j = 0; j < 4; j = j + 1) begin
+        extend_half[32*j+:32] = extend_half[32*j+:32] |
+            {{16{s16 & sgn & half[16*j+15]}}, {16{s16}} & half[16*j+:16]};
       end
     end
   endfunction
 
   // guard bit, sticky bits below it, and lsb of the kept part
-  function automatic round_up(input [1:0] vxrm, input guard, input sticky, input lsb);
+  function automatic round_up(input [3:0] mode, input guard, input sticky, input lsb);
     begin
-      case (vxrm)
-        RGV_VXRM_RNU: round_up = guard;
-        RGV_VXRM_RNE: round_up = guard & (sticky | lsb);
-        RGV_VXRM_RDN: round_up = 1'b0;
-        default:      round_up = ~lsb & (guard | sticky);
-      endcase
+      round_up = (mode[RGV_VXRM_RNU] & guard) | (mode[RGV_VXRM_RNE] & guard & (sticky | lsb)) |
+          (mode[RGV_VXRM_ROD] & ~lsb & (guard | sticky));
     end
   endfunction
 
-  // OPERATION CLASSES
-  wire op_widen = (op_i == RGV_ALU_WADDU) || (op_i == RGV_ALU_WADD) ||
-                  (op_i == RGV_ALU_WSUBU) || (op_i == RGV_ALU_WSUB);
-  wire op_narrow = (op_i == RGV_ALU_NSRL) || (op_i == RGV_ALU_NSRA) ||
-                   (op_i == RGV_ALU_NCLIPU) || (op_i == RGV_ALU_NCLIP);
-  wire op_clip = (op_i == RGV_ALU_NCLIPU) || (op_i == RGV_ALU_NCLIP);
-  wire op_avg = (op_i == RGV_ALU_AADDU) || (op_i == RGV_ALU_AADD) ||
-                (op_i == RGV_ALU_ASUBU) || (op_i == RGV_ALU_ASUB);
-  wire op_cmp = op_i[5];
-  wire op_minmax = (op_i == RGV_ALU_MINU) || (op_i == RGV_ALU_MIN) ||
-                   (op_i == RGV_ALU_MAXU) || (op_i == RGV_ALU_MAX);
-  wire op_swap = (op_i == RGV_ALU_RSUB);
-  wire op_sub = (op_i == RGV_ALU_SUB) || op_swap || (op_i == RGV_ALU_SSUBU) ||
-                (op_i == RGV_ALU_SSUB) || (op_i == RGV_ALU_ASUBU) || (op_i == RGV_ALU_ASUB) ||
-                (op_i == RGV_ALU_WSUBU) || (op_i == RGV_ALU_WSUB) || op_minmax || op_cmp;
-  wire op_signed = (op_i == RGV_ALU_SADD) || (op_i == RGV_ALU_SSUB) || (op_i == RGV_ALU_AADD) ||
-                   (op_i == RGV_ALU_ASUB) || (op_i == RGV_ALU_MIN) || (op_i == RGV_ALU_MAX) ||
-                   (op_i == RGV_ALU_MSLT) || (op_i == RGV_ALU_MSLE) || (op_i == RGV_ALU_MSGT);
-  wire op_wide_signed = (op_i == RGV_ALU_WADD) || (op_i == RGV_ALU_WSUB);
-  wire op_arith_shift = (op_i == RGV_ALU_SRA) || (op_i == RGV_ALU_NSRA) || (op_i == RGV_ALU_NCLIP);
-  wire op_left_shift = (op_i == RGV_ALU_SLL);
+  // DECODE
+  wire rd_widen = (rd_op_i == RGV_ALU_WADDU) || (rd_op_i == RGV_ALU_WADD) ||
+                  (rd_op_i == RGV_ALU_WSUBU) || (rd_op_i == RGV_ALU_WSUB);
+  wire rd_narrow = (rd_op_i == RGV_ALU_NSRL) || (rd_op_i == RGV_ALU_NSRA) ||
+                   (rd_op_i == RGV_ALU_NCLIPU) || (rd_op_i == RGV_ALU_NCLIP);
+  wire rd_cmp = rd_op_i[5];
+  wire rd_minmax = (rd_op_i == RGV_ALU_MINU) || (rd_op_i == RGV_ALU_MIN) ||
+                   (rd_op_i == RGV_ALU_MAXU) || (rd_op_i == RGV_ALU_MAX);
+  wire rd_swap = (rd_op_i == RGV_ALU_RSUB);
+  wire rd_sub = (rd_op_i == RGV_ALU_SUB) || rd_swap || (rd_op_i == RGV_ALU_SSUBU) ||
+                (rd_op_i == RGV_ALU_SSUB) || (rd_op_i == RGV_ALU_ASUBU) ||
+                (rd_op_i == RGV_ALU_ASUB) || (rd_op_i == RGV_ALU_WSUBU) ||
+                (rd_op_i == RGV_ALU_WSUB) || rd_minmax || rd_cmp;
+  wire rd_signed = (rd_op_i == RGV_ALU_SADD) || (rd_op_i == RGV_ALU_SSUB) ||
+                   (rd_op_i == RGV_ALU_AADD) || (rd_op_i == RGV_ALU_ASUB) ||
+                   (rd_op_i == RGV_ALU_MIN) || (rd_op_i == RGV_ALU_MAX) ||
+                   (rd_op_i == RGV_ALU_MSLT) || (rd_op_i == RGV_ALU_MSLE) ||
+                   (rd_op_i == RGV_ALU_MSGT);
+  wire rd_wide_signed = (rd_op_i == RGV_ALU_WADD) || (rd_op_i == RGV_ALU_WSUB);
+  wire rd_sat = (rd_op_i == RGV_ALU_SADDU) || (rd_op_i == RGV_ALU_SADD) ||
+                (rd_op_i == RGV_ALU_SSUBU) || (rd_op_i == RGV_ALU_SSUB);
+  wire rd_avg = (rd_op_i == RGV_ALU_AADDU) || (rd_op_i == RGV_ALU_AADD) ||
+                (rd_op_i == RGV_ALU_ASUBU) || (rd_op_i == RGV_ALU_ASUB);
+  wire rd_shift = (rd_op_i == RGV_ALU_SLL) || (rd_op_i == RGV_ALU_SRL) || (rd_op_i == RGV_ALU_SRA);
+  wire rd_sum = !(rd_shift || rd_minmax || rd_sat || rd_avg || (rd_op_i == RGV_ALU_AND) ||
+                  (rd_op_i == RGV_ALU_OR) || (rd_op_i == RGV_ALU_XOR) ||
+                  (rd_op_i == RGV_ALU_MERGE));
+  wire rd_ext_x = rd_widen && !rd_wide_vs2_i;
+  wire rd_ext_y = rd_widen || rd_narrow;
+  wire rd_sew8 = (rd_sew_i == RGV_SEW_8);
+  wire [1:0] rd_esew = rd_ext_y ? rd_sew_i + 2'd1 : rd_sew_i;
+  wire rd_less_le = (rd_op_i == RGV_ALU_MSLEU) || (rd_op_i == RGV_ALU_MSLE);
+  wire rd_less_lt = (rd_op_i == RGV_ALU_MSLTU) || (rd_op_i == RGV_ALU_MSLT);
 
-  wire [1:0] esew = (op_widen || op_narrow) ? sew_i + 2'd1 : sew_i;
+  // EXECUTE CONTROLS
+  reg [1:0] esew_q;
+  reg es8_q;  // element width one-hot, after widening or narrowing
+  reg es16_q;
+  reg es32_q;
+  reg x_vs2_q;  // operand x sources
+  reg x_lo8_q;
+  reg x_hi8_q;
+  reg x_lo16_q;
+  reg x_hi16_q;
+  reg y_vs1_q;  // operand y sources
+  reg y_lo8_q;
+  reg y_hi8_q;
+  reg y_lo16_q;
+  reg y_hi16_q;
+  reg ext_signed_q;
+  reg inv_x_q;
+  reg inv_y_q;
+  reg sub_q;
+  reg signed_q;
+  reg shift_left_q;
+  reg shift_arith_q;
+  reg [3:0] vxrm_q;  // one-hot rounding mode
+  reg res_and_q;  // result select, one-hot
+  reg res_or_q;
+  reg res_xor_q;
+  reg res_shift_q;
+  reg res_min_q;
+  reg res_max_q;
+  reg res_merge_q;
+  reg res_sum_q;
+  reg res_sat_q;
+  reg res_avg_q;
+  reg sat_cout_q;  // saturation condition
+  reg sat_borrow_q;
+  reg sat_ovf_q;
+  reg sat_max_q;  // saturation value
+  reg sat_signed_q;
+  reg cmp_eq_q;  // compare select
+  reg cmp_ne_q;
+  reg cmp_lt_q;
+  reg cmp_le_q;
+  reg cmp_gt_q;
+  reg narrow_q;
+  reg clip_q;
+  reg clipu_q;
+  reg clips_q;
+  reg dst8_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      esew_q <= RGV_SEW_8;
+      es8_q <= 1'b1;
+      es16_q <= 1'b0;
+      es32_q <= 1'b0;
+      x_vs2_q <= 1'b1;
+      x_lo8_q <= 1'b0;
+      x_hi8_q <= 1'b0;
+      x_lo16_q <= 1'b0;
+      x_hi16_q <= 1'b0;
+      y_vs1_q <= 1'b1;
+      y_lo8_q <= 1'b0;
+      y_hi8_q <= 1'b0;
+      y_lo16_q <= 1'b0;
+      y_hi16_q <= 1'b0;
+      ext_signed_q <= 1'b0;
+      inv_x_q <= 1'b0;
+      inv_y_q <= 1'b0;
+      sub_q <= 1'b0;
+      signed_q <= 1'b0;
+      shift_left_q <= 1'b0;
+      shift_arith_q <= 1'b0;
+      vxrm_q <= 4'b0001;
+      res_and_q <= 1'b0;
+      res_or_q <= 1'b0;
+      res_xor_q <= 1'b0;
+      res_shift_q <= 1'b0;
+      res_min_q <= 1'b0;
+      res_max_q <= 1'b0;
+      res_merge_q <= 1'b0;
+      res_sum_q <= 1'b1;
+      res_sat_q <= 1'b0;
+      res_avg_q <= 1'b0;
+      sat_cout_q <= 1'b0;
+      sat_borrow_q <= 1'b0;
+      sat_ovf_q <= 1'b0;
+      sat_max_q <= 1'b0;
+      sat_signed_q <= 1'b0;
+      cmp_eq_q <= 1'b0;
+      cmp_ne_q <= 1'b0;
+      cmp_lt_q <= 1'b0;
+      cmp_le_q <= 1'b0;
+      cmp_gt_q <= 1'b0;
+      narrow_q <= 1'b0;
+      clip_q <= 1'b0;
+      clipu_q <= 1'b0;
+      clips_q <= 1'b0;
+      dst8_q <= 1'b1;
+    end else if (rd_load_i) begin
+      esew_q <= rd_esew;
+      es8_q <= (rd_esew == RGV_SEW_8);
+      es16_q <= (rd_esew == RGV_SEW_16);
+      es32_q <= (rd_esew != RGV_SEW_8) && (rd_esew != RGV_SEW_16);
+      x_vs2_q <= !rd_ext_x;
+      x_lo8_q <= rd_ext_x && !rd_half_i && rd_sew8;
+      x_hi8_q <= rd_ext_x && rd_half_i && rd_sew8;
+      x_lo16_q <= rd_ext_x && !rd_half_i && !rd_sew8;
+      x_hi16_q <= rd_ext_x && rd_half_i && !rd_sew8;
+      y_vs1_q <= rd_vv_i && !rd_ext_y;
+      y_lo8_q <= rd_vv_i && rd_ext_y && !rd_half_i && rd_sew8;
+      y_hi8_q <= rd_vv_i && rd_ext_y && rd_half_i && rd_sew8;
+      y_lo16_q <= rd_vv_i && rd_ext_y && !rd_half_i && !rd_sew8;
+      y_hi16_q <= rd_vv_i && rd_ext_y && rd_half_i && !rd_sew8;
+      ext_signed_q <= rd_wide_signed;
+      inv_x_q <= rd_swap;
+      inv_y_q <= rd_sub && !rd_swap;
+      sub_q <= rd_sub;
+      signed_q <= rd_signed;
+      shift_left_q <= (rd_op_i == RGV_ALU_SLL);
+      shift_arith_q <= (rd_op_i == RGV_ALU_SRA) || (rd_op_i == RGV_ALU_NSRA) ||
+          (rd_op_i == RGV_ALU_NCLIP);
+      vxrm_q <= 4'b0001 << rd_vxrm_i;
+      res_and_q <= (rd_op_i == RGV_ALU_AND);
+      res_or_q <= (rd_op_i == RGV_ALU_OR);
+      res_xor_q <= (rd_op_i == RGV_ALU_XOR);
+      res_shift_q <= rd_shift;
+      res_min_q <= (rd_op_i == RGV_ALU_MINU) || (rd_op_i == RGV_ALU_MIN);
+      res_max_q <= (rd_op_i == RGV_ALU_MAXU) || (rd_op_i == RGV_ALU_MAX);
+      res_merge_q <= (rd_op_i == RGV_ALU_MERGE);
+      res_sum_q <= rd_sum;
+      res_sat_q <= rd_sat;
+      res_avg_q <= rd_avg;
+      sat_cout_q <= (rd_op_i == RGV_ALU_SADDU);
+      sat_borrow_q <= (rd_op_i == RGV_ALU_SSUBU);
+      sat_ovf_q <= (rd_op_i == RGV_ALU_SADD) || (rd_op_i == RGV_ALU_SSUB);
+      sat_max_q <= (rd_op_i == RGV_ALU_SADDU);
+      sat_signed_q <= (rd_op_i != RGV_ALU_SADDU) && (rd_op_i != RGV_ALU_SSUBU);
+      cmp_eq_q <= (rd_op_i == RGV_ALU_MSEQ);
+      cmp_ne_q <= (rd_op_i == RGV_ALU_MSNE);
+      cmp_lt_q <= rd_less_lt;
+      cmp_le_q <= rd_less_le;
+      cmp_gt_q <= rd_cmp && !rd_less_lt && !rd_less_le && (rd_op_i != RGV_ALU_MSEQ) &&
+          (rd_op_i != RGV_ALU_MSNE);
+      narrow_q <= rd_narrow;
+      clip_q <= (rd_op_i == RGV_ALU_NCLIPU) || (rd_op_i == RGV_ALU_NCLIP);
+      clipu_q <= (rd_op_i == RGV_ALU_NCLIPU);
+      clips_q <= (rd_op_i == RGV_ALU_NCLIP);
+      dst8_q <= rd_sew8;
+    end
+  end
+
+  // BYTE POSITIONS
+  reg [EG_BYTES-1:0] top_byte;
+  reg [EG_BYTES-1:0] first_byte;
+  integer k;
+  always @* begin
+    for (k = 0; k < EG_BYTES; k = k + 1) begin
+      top_byte[k]   = es8_q | (es16_q & (k % 2 == 1)) | (es32_q & (k % 4 == 3));
+      first_byte[k] = es8_q | (es16_q & (k % 2 == 0)) | (es32_q & (k % 4 == 0));
+    end
+  end
 
   // OPERANDS
-  reg [127:0] scalar_eg;
+  // Every source is selected by its own one-hot control, so the operand bits pass one
+  // AND-OR level on their way to the adder.
+  // The scalar operand is replicated and extended in RD, so it leaves a register.
+  reg [127:0] rd_scalar_eg;
   always @* begin
-    case (sew_i)
-      RGV_SEW_8:  scalar_eg = {16{scalar_i[7:0]}};
-      RGV_SEW_16: scalar_eg = {8{scalar_i[15:0]}};
-      default:    scalar_eg = {4{scalar_i}};
+    case (rd_sew_i)
+      RGV_SEW_8:  rd_scalar_eg = {16{rd_scalar_i[7:0]}};
+      RGV_SEW_16: rd_scalar_eg = {8{rd_scalar_i[15:0]}};
+      default:    rd_scalar_eg = {4{rd_scalar_i}};
     endcase
   end
 
-  wire [127:0] src1 = vv_i ? vs1_i : scalar_eg;
-  wire [HALF_W-1:0] src1_half = half_i ? src1[127:64] : src1[63:0];
-  wire [HALF_W-1:0] src2_half = half_i ? vs2_i[127:64] : vs2_i[63:0];
+  wire [127:0] rd_scalar_opd = ({128{!rd_vv_i && !rd_ext_y}} & rd_scalar_eg) | extend_half(
+      rd_scalar_eg[HALF_W-1:0],
+      !rd_vv_i && rd_ext_y && rd_sew8,
+      !rd_vv_i && rd_ext_y && !rd_sew8,
+      rd_wide_signed
+  );
 
-  wire [127:0] opd_x = (op_widen && !wide_vs2_i) ? extend_half(
-      src2_half, sew_i, op_wide_signed
-  ) : vs2_i;
-  wire [127:0] opd_y = (op_widen || op_narrow) ? extend_half(
-      src1_half, sew_i, op_wide_signed
-  ) : src1;
+  reg [127:0] scalar_opd_q;
+  always @(posedge clk_i) begin
+    if (rd_load_i) scalar_opd_q <= rd_scalar_opd;
+  end
+
+  wire [127:0] opd_x = ({128{x_vs2_q}} & vs2_i) | extend_half(
+      vs2_i[HALF_W-1:0], x_lo8_q, x_lo16_q, ext_signed_q
+  ) | extend_half(
+      vs2_i[127:HALF_W], x_hi8_q, x_hi16_q, ext_signed_q
+  );
+  wire [127:0] opd_y = ({128{y_vs1_q}} & vs1_i) | extend_half(
+      vs1_i[HALF_W-1:0], y_lo8_q, y_lo16_q, ext_signed_q
+  ) | extend_half(
+      vs1_i[127:HALF_W], y_hi8_q, y_hi16_q, ext_signed_q
+  ) | scalar_opd_q;
 
   // MAIN ADDER
-  wire [127:0] add_a = op_swap ? opd_y : opd_x;
-  wire [127:0] add_b_raw = op_swap ? opd_x : opd_y;
-  wire [127:0] add_b = op_sub ? ~add_b_raw : add_b_raw;
+  // Reverse subtract inverts x instead of swapping the operands.
+  wire [127:0] add_a = opd_x ^ {128{inv_x_q}};
+  wire [127:0] add_b = opd_y ^ {128{inv_y_q}};
   wire [127:0] add_sum;
   wire [15:0] add_cout;
 
   rgv_alu_add u_add (
       .a_i   (add_a),
       .b_i   (add_b),
-      .cin_i ({EG_BYTES{op_sub}}),
-      .esew_i(esew),
+      .cin_i ({EG_BYTES{sub_q}}),
+      .esew_i(esew_q),
       .sum_o (add_sum),
       .cout_o(add_cout)
   );
 
   // per-byte flags, meaningful at element top bytes
   reg [EG_BYTES-1:0] sign_a;
-  reg [EG_BYTES-1:0] sign_b;
-  reg [EG_BYTES-1:0] extra_bit;  // bit SEW of the exact sum
+  reg [EG_BYTES-1:0] ext_a;  // bit SEW of each operand, extended
+  reg [EG_BYTES-1:0] ext_b;
+  reg [EG_BYTES-1:0] less;  // bit SEW of the exact sum
   reg [EG_BYTES-1:0] overflow;
   reg [EG_BYTES-1:0] byte_eq;
   reg [EG_BYTES-1:0] elem_eq;
-  integer k;
   always @* begin
     for (k = 0; k < EG_BYTES; k = k + 1) begin
       sign_a[k] = add_a[8*k+7];
-      sign_b[k] = add_b[8*k+7];
-      extra_bit[k] = op_signed ? (sign_a[k] ^ sign_b[k] ^ add_cout[k]) : (op_sub ^ add_cout[k]);
-      overflow[k] = (sign_a[k] == sign_b[k]) && (add_sum[8*k+7] != sign_a[k]);
+      ext_a[k] = signed_q & add_a[8*k+7];
+      ext_b[k] = signed_q ? add_b[8*k+7] : sub_q;
+      less[k] = ext_a[k] ^ ext_b[k] ^ add_cout[k];
+      overflow[k] = (add_a[8*k+7] == add_b[8*k+7]) && (add_sum[8*k+7] != add_a[8*k+7]);
       byte_eq[k] = (opd_x[8*k+:8] == opd_y[8*k+:8]);
     end
     for (k = 0; k < EG_BYTES; k = k + 1) begin
-      case (esew)
-        RGV_SEW_8:  elem_eq[k] = byte_eq[k];
-        RGV_SEW_16: elem_eq[k] = byte_eq[k|1] & byte_eq[k&14];
-        default:    elem_eq[k] = &byte_eq[(k&12)+:4];
-      endcase
+      elem_eq[k] = (es8_q & byte_eq[k]) | (es16_q & byte_eq[k|1] & byte_eq[k&14]) |
+          (es32_q & (&byte_eq[(k&12)+:4]));
     end
   end
-
-  wire [EG_BYTES-1:0] less = extra_bit;
 
   // SATURATING ADD AND SUBTRACT
-  reg  [EG_BYTES-1:0] sat_byte;
-  always @* begin
-    case (op_i)
-      RGV_ALU_SADDU: sat_byte = add_cout;
-      RGV_ALU_SSUBU: sat_byte = ~add_cout;
-      RGV_ALU_SADD, RGV_ALU_SSUB: sat_byte = overflow;
-      default: sat_byte = {EG_BYTES{1'b0}};
-    endcase
-  end
-
-  wire [EG_BYTES-1:0] sat_spread = spread_top(sat_byte, esew);
-  wire [EG_BYTES-1:0] sign_spread = spread_top(sign_a, esew);
-  wire [EG_BYTES-1:0] less_spread = spread_top(less, esew);
-  reg  [EG_BYTES-1:0] top_byte;
-  reg  [EG_BYTES-1:0] first_byte;
-  always @* begin
-    for (k = 0; k < EG_BYTES; k = k + 1) begin
-      case (esew)
-        RGV_SEW_8: begin
-          top_byte[k]   = 1'b1;
-          first_byte[k] = 1'b1;
-        end
-        RGV_SEW_16: begin
-          top_byte[k]   = (k % 2 == 1);
-          first_byte[k] = (k % 2 == 0);
-        end
-        default: begin
-          top_byte[k]   = (k % 4 == 3);
-          first_byte[k] = (k % 4 == 0);
-        end
-      endcase
-    end
-  end
+  wire [EG_BYTES-1:0] sat_byte = ({EG_BYTES{sat_cout_q}} & add_cout) |
+      ({EG_BYTES{sat_borrow_q}} & ~add_cout) | ({EG_BYTES{sat_ovf_q}} & overflow);
+  wire [EG_BYTES-1:0] sat_spread = spread_top(sat_byte, es8_q, es16_q, es32_q);
+  wire [EG_BYTES-1:0] sign_spread = spread_top(sign_a, es8_q, es16_q, es32_q);
+  wire [EG_BYTES-1:0] less_spread = spread_top(less, es8_q, es16_q, es32_q);
 
   reg [127:0] sat_value;
   always @* begin
     for (k = 0; k < EG_BYTES; k = k + 1) begin
-      case (op_i)
-        RGV_ALU_SADDU: sat_value[8*k+:8] = 8'hff;
-        RGV_ALU_SSUBU: sat_value[8*k+:8] = 8'h00;
-        default: begin
-          if (top_byte[k]) sat_value[8*k+:8] = {sign_spread[k], {7{~sign_spread[k]}}};
-          else sat_value[8*k+:8] = {8{~sign_spread[k]}};
-        end
-      endcase
+      if (!sat_signed_q) sat_value[8*k+:8] = {8{sat_max_q}};
+      else if (top_byte[k]) sat_value[8*k+:8] = {sign_spread[k], {7{~sign_spread[k]}}};
+      else sat_value[8*k+:8] = {8{~sign_spread[k]}};
     end
   end
 
-  // AVERAGING: halve the exact sum, then round through the increment adder
-  reg [127:0] avg_base;
+  // AVERAGING
+  // The halved sum is rebuilt from a half-adder row of the operands, so the rounding
+  // bit enters a second adder as its carry-in instead of an increment after the first.
+  wire [127:0] half_sum = add_a ^ add_b;
+  wire [127:0] half_carry = add_a & add_b;
+  reg [127:0] avg_a;
+  reg [127:0] avg_b;
   reg [EG_BYTES-1:0] avg_round;
+  reg low_carry;
+  reg low_sum;
+  reg next_sum;
   always @* begin
     for (k = 0; k < EG_BYTES; k = k + 1) begin
-      if (k == EG_BYTES - 1) avg_base[8*k+:8] = {extra_bit[k], add_sum[8*k+1+:7]};
-      else if (top_byte[k]) avg_base[8*k+:8] = {extra_bit[k], add_sum[8*k+1+:7]};
-      else avg_base[8*k+:8] = {add_sum[8*k+8], add_sum[8*k+1+:7]};
-      avg_round[k] = round_up(vxrm_i, add_sum[8*k], 1'b0, add_sum[8*k+1]);
+      avg_a[8*k+:7] = half_sum[8*k+1+:7];
+      if (top_byte[k] || k == EG_BYTES - 1) avg_a[8*k+7] = ext_a[k] ^ ext_b[k];
+      else avg_a[8*k+7] = half_sum[8*k+8];
+      avg_b[8*k+1+:7] = half_carry[8*k+1+:7];
+      low_carry = (add_a[8*k] & add_b[8*k]) | (half_sum[8*k] & sub_q);
+      avg_b[8*k] = first_byte[k] ? low_carry : half_carry[8*k];
+      low_sum = half_sum[8*k] ^ sub_q;
+      next_sum = half_sum[8*k+1] ^ low_carry;
+      avg_round[k] = first_byte[k] & round_up(vxrm_q, low_sum, 1'b0, next_sum);
     end
   end
 
+  wire [127:0] avg_sum;
+  wire [ 15:0] unused_avg_cout;
+
+  rgv_alu_add u_avg (
+      .a_i   (avg_a),
+      .b_i   (avg_b),
+      .cin_i (avg_round),
+      .esew_i(esew_q),
+      .sum_o (avg_sum),
+      .cout_o(unused_avg_cout)
+  );
+
   // SHIFTER
+  // One right shifter per width serves all three shifts: a left shift runs on the
+  // bit-reversed operand. This keeps the fan-out of each shift amount bit low.
+  function automatic [31:0] reverse(input [31:0] value, input integer width);
+    integer j;
+    begin
+      reverse = 32'd0;
+      for (j = 0; j < width; j = j + 1) reverse[j] = value[width-1-j];
+    end
+  endfunction
+
   reg [127:0] shift_8;
   reg [127:0] shift_16;
   reg [127:0] shift_32;
@@ -249,62 +428,64 @@ module rgv_alu_dp (
   reg [15:0] below_16;
   reg [31:0] guard_32;
   reg [31:0] below_32;
+  reg [7:0] in_8;
+  reg [15:0] in_16;
+  reg [31:0] in_32;
+  reg [31:0] out_32;
+  reg [63:0] filled;
+  reg fill;
   integer e;
   always @* begin
     nar_round = 16'd0;
     for (e = 0; e < 16; e = e + 1) begin
-      if (op_left_shift) shift_8[8*e+:8] = opd_x[8*e+:8] << opd_y[8*e+:3];
-      else if (op_arith_shift) shift_8[8*e+:8] = $signed(opd_x[8*e+:8]) >>> opd_y[8*e+:3];
-      else shift_8[8*e+:8] = opd_x[8*e+:8] >> opd_y[8*e+:3];
+      out_32 = reverse({24'd0, opd_x[8*e+:8]}, 8);
+      in_8   = shift_left_q ? out_32[7:0] : opd_x[8*e+:8];
+      fill   = shift_arith_q & opd_x[8*e+7];
+      out_32 = {{24{fill}}, in_8} >> opd_y[8*e+:3];
+      if (shift_left_q) out_32 = reverse(out_32, 8);
+      shift_8[8*e+:8] = out_32[7:0];
     end
     for (e = 0; e < 8; e = e + 1) begin
-      if (op_left_shift) shift_16[16*e+:16] = opd_x[16*e+:16] << opd_y[16*e+:4];
-      else if (op_arith_shift) shift_16[16*e+:16] = $signed(opd_x[16*e+:16]) >>> opd_y[16*e+:4];
-      else shift_16[16*e+:16] = opd_x[16*e+:16] >> opd_y[16*e+:4];
+      out_32 = reverse({16'd0, opd_x[16*e+:16]}, 16);
+      in_16  = shift_left_q ? out_32[15:0] : opd_x[16*e+:16];
+      fill   = shift_arith_q & opd_x[16*e+15];
+      out_32 = {{16{fill}}, in_16} >> opd_y[16*e+:4];
+      if (shift_left_q) out_32 = reverse(out_32, 16);
+      shift_16[16*e+:16] = out_32[15:0];
       below_16 = ~(16'hffff << opd_y[16*e+:4]);
       guard_16 = below_16 ^ (below_16 >> 1);
-      if (esew == RGV_SEW_16)
-        nar_round[2*e] = op_clip & round_up(
-          vxrm_i,
-          |(opd_x[16*e+:16] & guard_16),
-          |(opd_x[16*e+:16] & (below_16 >> 1)),
-          shift_16[16*e]
-        );
+      nar_round[2*e] = es16_q & clip_q &
+          round_up(vxrm_q, |(opd_x[16*e+:16] & guard_16), |(opd_x[16*e+:16] & (below_16 >> 1)),
+                   shift_16[16*e]);
     end
     for (e = 0; e < 4; e = e + 1) begin
-      if (op_left_shift) shift_32[32*e+:32] = opd_x[32*e+:32] << opd_y[32*e+:5];
-      else if (op_arith_shift) shift_32[32*e+:32] = $signed(opd_x[32*e+:32]) >>> opd_y[32*e+:5];
-      else shift_32[32*e+:32] = opd_x[32*e+:32] >> opd_y[32*e+:5];
+      in_32 = shift_left_q ? reverse(opd_x[32*e+:32], 32) : opd_x[32*e+:32];
+      fill = shift_arith_q & opd_x[32*e+31];
+      filled = {{32{fill}}, in_32} >> opd_y[32*e+:5];
+      shift_32[32*e+:32] = shift_left_q ? reverse(filled[31:0], 32) : filled[31:0];
       below_32 = ~(32'hffffffff << opd_y[32*e+:5]);
       guard_32 = below_32 ^ (below_32 >> 1);
-      if (esew == RGV_SEW_32)
-        nar_round[4*e] = op_clip & round_up(
-          vxrm_i,
-          |(opd_x[32*e+:32] & guard_32),
-          |(opd_x[32*e+:32] & (below_32 >> 1)),
-          shift_32[32*e]
-        );
+      nar_round[4*e] = nar_round[4*e] |
+          (es32_q & clip_q & round_up(vxrm_q, |(opd_x[32*e+:32] & guard_32),
+                                      |(opd_x[32*e+:32] & (below_32 >> 1)), shift_32[32*e]));
     end
   end
 
-  reg [127:0] shift_res;
-  always @* begin
-    case (esew)
-      RGV_SEW_8:  shift_res = shift_8;
-      RGV_SEW_16: shift_res = shift_16;
-      default:    shift_res = shift_32;
-    endcase
-  end
+  // the fill half of the last wide shift is shifted out
+  wire unused_fill = &{1'b0, filled[63:32]};
 
-  // INCREMENT ADDER, SHARED BY AVERAGING AND NARROWING CLIP
+  wire [127:0] shift_res = ({128{es8_q}} & shift_8) | ({128{es16_q}} & shift_16) |
+      ({128{es32_q}} & shift_32);
+
+  // ROUNDING INCREMENT OF THE NARROWING CLIP
   wire [127:0] inc_sum;
-  wire [ 15:0] unused_inc_cout;
+  wire [15:0] unused_inc_cout;
 
   rgv_alu_add u_inc (
-      .a_i   (op_avg ? avg_base : shift_res),
+      .a_i   (shift_res),
       .b_i   (128'd0),
-      .cin_i ((op_avg ? avg_round : nar_round) & first_byte),
-      .esew_i(esew),
+      .cin_i (nar_round),
+      .esew_i(esew_q),
       .sum_o (inc_sum),
       .cout_o(unused_inc_cout)
   );
@@ -316,64 +497,63 @@ module rgv_alu_dp (
     narrow_o = {HALF_W{1'b0}};
     clip_sat = 16'd0;
     fits = 1'b1;
-    if (sew_i == RGV_SEW_8) begin
+    if (dst8_q) begin
       for (e = 0; e < 8; e = e + 1) begin
-        if (op_i == RGV_ALU_NCLIPU) fits = (inc_sum[16*e+8+:8] == 8'd0);
-        else if (op_i == RGV_ALU_NCLIP)
-          fits = (inc_sum[16*e+7+:9] == 9'd0) || (&inc_sum[16*e+7+:9]);
-        else fits = 1'b1;
+        fits = !(clipu_q && (inc_sum[16*e+8+:8] != 8'd0)) &&
+            !(clips_q && (inc_sum[16*e+7+:9] != 9'd0) && !(&inc_sum[16*e+7+:9]));
         clip_sat[e] = ~fits;
         if (fits) narrow_o[8*e+:8] = inc_sum[16*e+:8];
-        else if (op_i == RGV_ALU_NCLIPU) narrow_o[8*e+:8] = 8'hff;
+        else if (clipu_q) narrow_o[8*e+:8] = 8'hff;
         else narrow_o[8*e+:8] = inc_sum[16*e+15] ? 8'h80 : 8'h7f;
       end
     end else begin
       for (e = 0; e < 4; e = e + 1) begin
-        if (op_i == RGV_ALU_NCLIPU) fits = (inc_sum[32*e+16+:16] == 16'd0);
-        else if (op_i == RGV_ALU_NCLIP)
-          fits = (inc_sum[32*e+15+:17] == 17'd0) || (&inc_sum[32*e+15+:17]);
-        else fits = 1'b1;
+        fits = !(clipu_q && (inc_sum[32*e+16+:16] != 16'd0)) &&
+            !(clips_q && (inc_sum[32*e+15+:17] != 17'd0) && !(&inc_sum[32*e+15+:17]));
         clip_sat[e] = ~fits;
         if (fits) narrow_o[16*e+:16] = inc_sum[32*e+:16];
-        else if (op_i == RGV_ALU_NCLIPU) narrow_o[16*e+:16] = 16'hffff;
+        else if (clipu_q) narrow_o[16*e+:16] = 16'hffff;
         else narrow_o[16*e+:16] = inc_sum[32*e+31] ? 16'h8000 : 16'h7fff;
       end
     end
   end
 
   // COMPARES
-  reg [EG_BYTES-1:0] cmp_byte;
-  always @* begin
-    case (op_i)
-      RGV_ALU_MSEQ: cmp_byte = elem_eq;
-      RGV_ALU_MSNE: cmp_byte = ~elem_eq;
-      RGV_ALU_MSLTU, RGV_ALU_MSLT: cmp_byte = less;
-      RGV_ALU_MSLEU, RGV_ALU_MSLE: cmp_byte = less | elem_eq;
-      default: cmp_byte = ~(less | elem_eq);
-    endcase
-  end
+  wire [EG_BYTES-1:0] cmp_byte = ({EG_BYTES{cmp_eq_q}} & elem_eq) |
+      ({EG_BYTES{cmp_ne_q}} & ~elem_eq) | ({EG_BYTES{cmp_lt_q}} & less) |
+      ({EG_BYTES{cmp_le_q}} & (less | elem_eq)) | ({EG_BYTES{cmp_gt_q}} & ~(less | elem_eq));
 
-  assign cmp_o = gather_top(cmp_byte, esew);
-  assign sat_o = op_narrow ? clip_sat : gather_top(sat_byte, esew);
+  assign cmp_o = cmp_byte;
+  assign sat_o = narrow_q ? clip_sat : gather_top(sat_byte, es8_q, es16_q, es32_q);
 
   // RESULT SELECT
-  wire [EG_BYTES-1:0] merge_spread = expand_elem(sel_i, esew);
+  // Results known before the adder finishes are merged first, and the adder's
+  // results join at the last level under their late per-byte selects.
+  wire [EG_BYTES-1:0] merge_spread = expand_elem(sel_i, es8_q, es16_q, es32_q);
+  reg [127:0] early_res;
+  reg [127:0] late_res;
+  reg [EG_BYTES-1:0] take_sum;
+  reg [EG_BYTES-1:0] take_sat;
+  reg [EG_BYTES-1:0] take_x;
+  reg [EG_BYTES-1:0] take_y;
   always @* begin
     for (k = 0; k < EG_BYTES; k = k + 1) begin
-      case (op_i)
-        RGV_ALU_AND: res_o[8*k+:8] = opd_x[8*k+:8] & opd_y[8*k+:8];
-        RGV_ALU_OR: res_o[8*k+:8] = opd_x[8*k+:8] | opd_y[8*k+:8];
-        RGV_ALU_XOR: res_o[8*k+:8] = opd_x[8*k+:8] ^ opd_y[8*k+:8];
-        RGV_ALU_SLL, RGV_ALU_SRL, RGV_ALU_SRA: res_o[8*k+:8] = shift_res[8*k+:8];
-        RGV_ALU_MINU, RGV_ALU_MIN: res_o[8*k+:8] = less_spread[k] ? opd_x[8*k+:8] : opd_y[8*k+:8];
-        RGV_ALU_MAXU, RGV_ALU_MAX: res_o[8*k+:8] = less_spread[k] ? opd_y[8*k+:8] : opd_x[8*k+:8];
-        RGV_ALU_MERGE: res_o[8*k+:8] = merge_spread[k] ? opd_y[8*k+:8] : opd_x[8*k+:8];
-        RGV_ALU_SADDU, RGV_ALU_SADD, RGV_ALU_SSUBU, RGV_ALU_SSUB:
-        res_o[8*k+:8] = sat_spread[k] ? sat_value[8*k+:8] : add_sum[8*k+:8];
-        RGV_ALU_AADDU, RGV_ALU_AADD, RGV_ALU_ASUBU, RGV_ALU_ASUB: res_o[8*k+:8] = inc_sum[8*k+:8];
-        default: res_o[8*k+:8] = add_sum[8*k+:8];
-      endcase
+      early_res[8*k+:8] = ({8{res_and_q}} & opd_x[8*k+:8] & opd_y[8*k+:8]) |
+          ({8{res_or_q}} & (opd_x[8*k+:8] | opd_y[8*k+:8])) |
+          ({8{res_xor_q}} & (opd_x[8*k+:8] ^ opd_y[8*k+:8])) |
+          ({8{res_shift_q}} & shift_res[8*k+:8]) |
+          ({8{res_merge_q & merge_spread[k]}} & opd_y[8*k+:8]) |
+          ({8{res_merge_q & ~merge_spread[k]}} & opd_x[8*k+:8]);
+      take_sum[k] = res_sum_q | (res_sat_q & ~sat_spread[k]);
+      take_sat[k] = res_sat_q & sat_spread[k];
+      take_x[k] = (res_min_q & less_spread[k]) | (res_max_q & ~less_spread[k]);
+      take_y[k] = (res_min_q & ~less_spread[k]) | (res_max_q & less_spread[k]);
+      late_res[8*k+:8] = ({8{take_sum[k]}} & add_sum[8*k+:8]) |
+          ({8{take_sat[k]}} & sat_value[8*k+:8]) | ({8{res_avg_q}} & avg_sum[8*k+:8]) |
+          ({8{take_x[k]}} & opd_x[8*k+:8]) | ({8{take_y[k]}} & opd_y[8*k+:8]);
     end
   end
+
+  assign res_o = early_res | late_res;
 
 endmodule
