@@ -174,8 +174,5 @@ localparam [11:0] RGV_CSR_VL = 12'hC20;
 localparam [11:0] RGV_CSR_VTYPE = 12'hC21;
 localparam [11:0] RGV_CSR_VLENB = 12'hC22;
 
-// Units whose instructions execute; the others are decoded and raise an
-// illegal-instruction trap until the unit is built.
-localparam [4:0] RGV_UNITS_BUILT = 5'b11111;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -222,14 +222,9 @@ module rgv_issue (
   );
 
   // ILLEGAL INSTRUCTIONS
-  // Instructions of units not yet built decode fully and trap here.
   wire ds_alu = (ds_unit == UNIT_ALU0);
-  wire unit_built = ds_alu ? (RGV_UNITS_BUILT[RGV_UNIT_ALU0] || RGV_UNITS_BUILT[RGV_UNIT_ALU1]) :
-                    ((unit_onehot(
-      ds_unit
-  ) & RGV_UNITS_BUILT) != {NU{1'b0}});
   wire ds_vector = !ds_pre_illegal && !ds_vset && !ds_csr;
-  wire ds_illegal = ds_pre_illegal || (ds_vector && (dec_illegal || !unit_built));
+  wire ds_illegal = ds_pre_illegal || (ds_vector && dec_illegal);
 
   // IN-FLIGHT TABLE
   wire [RGV_ROB_DEPTH-1:0] fly_valid;
@@ -307,7 +302,7 @@ module rgv_issue (
   // UNIT SELECTION
   // An ALU instruction follows an older in-flight writer of its destination to that
   // ALU, since write-backs stay in order only within one unit.
-  wire [NU-1:0] unit_free = ~ex_busy_i & RGV_UNITS_BUILT;
+  wire [NU-1:0] unit_free = ~ex_busy_i;
   wire alu0_pick = waw_units[RGV_UNIT_ALU0] ? unit_free[RGV_UNIT_ALU0] :
                    (!waw_units[RGV_UNIT_ALU1] && unit_free[RGV_UNIT_ALU0]);
   wire alu1_pick = waw_units[RGV_UNIT_ALU1] ? unit_free[RGV_UNIT_ALU1] :

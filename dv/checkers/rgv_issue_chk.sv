@@ -94,9 +94,6 @@ module rgv_issue_chk (
   dispatch_to_idle_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ds_valid_o & ex_busy_i) == '0);
 
-  dispatch_to_built_unit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ds_valid_o & ~RGV_UNITS_BUILT) == '0);
-
   dispatch_allocates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ds_valid_o != '0 |-> alloc_valid_o && !alloc_done_o && ds_valid_o[alloc_unit_o]);

@@ -213,7 +213,6 @@ class IssueEnv:
         self.hold = hold
         self.offer_rate = offer_rate
         self.clear_left = clear_cycles
-        self.built = consts["RGV_UNITS_BUILT"]
         self.ref = rvv_ref.Reference(consts)
         self.errors = []
         self.cycle = 0
@@ -305,9 +304,7 @@ class IssueEnv:
 
         busy = 0
         for u in range(NU):
-            if not (self.built >> u) & 1:
-                busy |= 1 << u
-            elif self.unit_busy[u] > 0:
+            if self.unit_busy[u] > 0:
                 busy |= 1 << u
             elif self.force_busy is not None:
                 busy |= ((self.force_busy >> u) & 1) << u

@@ -214,7 +214,6 @@ class Reference:
     def __init__(self, consts):
         self.c = consts
         self.state = State()
-        self.built = consts["RGV_UNITS_BUILT"]
 
     # decode and check one instruction against the current state, and update the state
     def step(self, insn, rs1, rs2):
@@ -230,10 +229,6 @@ class Reference:
             out = self._memory(insn, rs1, rs2)
         else:
             out = self._illegal(insn)
-        if out.kind == "unit":
-            unit_bits = (0b11 if out.unit == "ALU" else 1 << UNIT_INDEX[out.unit])
-            if (self.built & unit_bits) == 0:
-                out = self._illegal(insn)
         if out.kind == "illegal":
             out.data = insn
         if out.kind in ("unit", "vset"):

@@ -60,7 +60,6 @@ class SweepBench:
     def __init__(self, dut):
         self.dut = dut
         self.model = RvvModel(mem=NullMemory())
-        self.built = CONSTS["RGV_UNITS_BUILT"]
         self.errors = []
         self.cycle = 0
         self.to_send = deque()
@@ -72,7 +71,7 @@ class SweepBench:
         self.restore_left = 0
         self.requeue = False
         self.driven = {}
-        self.stats = {"alloc": 0, "illegal": 0, "unit": 0, "cfg": 0, "unbuilt": 0, "flushed": 0,
+        self.stats = {"alloc": 0, "illegal": 0, "unit": 0, "cfg": 0, "flushed": 0,
                       "empty_body": 0}
 
     def error(self, item, text):
@@ -220,15 +219,6 @@ class SweepBench:
             expect("alloc_done", done, 1)
             expect("ds_valid", ds_valid, 0)
             expect("alloc_data", data, response.data & 0xFFFF_FFFF)
-        elif GROUP_UNITS[group] & self.built == 0:
-            # The unit is not built, so the issue unit traps its instructions. The
-            # dispatch-stage decode must still find the instruction legal.
-            self.stats["unbuilt"] += 1
-            expect("alloc_trap", trap, 1)
-            expect("ds_valid", ds_valid, 0)
-            expect("predecode illegal", int(dut.u_iq.ds_illegal_o.value), 0)
-            expect("decode illegal", int(dut.u_dec.illegal_o.value), 0)
-            model.vstart = before[0]
         else:
             self.stats["unit"] += 1
             expect("alloc_trap", trap, 0)
