@@ -18,7 +18,7 @@ PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw synth clean
+	cases mutants mutants-draw synth test-verilator clean
 
 all: ci
 ci: lint test elab
@@ -39,7 +39,7 @@ elab:
 	$(call elab_check,$(TOP),$(RTL_F))
 
 # TESTS
-test: test-model test-unit test-top
+test: test-model test-unit test-top test-verilator
 
 cases:
 	$(PYTHON) -m dv.model.build_cases --build $(CASES_BUILD)
@@ -105,6 +105,13 @@ test-top-radiation: cases
 test-top-random-init: cases
 	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
 	$(call cocotb_run,$(BUILD)/top/random_init,$(TOP),test_top_smoke,$(PYPATH),$(RTL_F) $(CHECKERS_F),$(call SIM_RANDOM_INIT,$(SEED),$(TOP)))
+
+# the same testbench on Verilator, which later measures line and branch coverage
+test-verilator: cases
+	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) PYTHONPATH=$(PYPATH) $(PYTHON) dv/tb/verilator_run.py --top $(TOP) \
+	  --build $(BUILD)/verilator --list $(RTL_F) --list $(CHECKERS_F) --pythonpath $(PYPATH) \
+	  test_top_smoke test_top_review
+	$(PYTHON) dv/tb/judge_results.py $(BUILD)/verilator/results.xml $(BUILD)/verilator
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
