@@ -31,6 +31,9 @@ OPERATORS = [
     ("drop-invert", r"~(?!\^)", ""),
 ]
 
+HEADER = ("# Deliberate test bugs. Each row is one fault that dv/mutants/run.py applies to a copy "
+          "of the RTL, never to the product, and runs against its test.\n")
+
 # unit test that each file's mutants run against first
 TESTS = [
     ("rgv_secded_", "test-unit-secded"),
@@ -102,7 +105,7 @@ def main():
     rows = []
     if table.exists():
         with table.open() as handle:
-            rows = list(csv.DictReader(handle, delimiter="\t"))
+            rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
@@ -131,6 +134,7 @@ def main():
             return 1
 
     with table.open("w", newline="") as handle:
+        handle.write(HEADER)
         writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()), delimiter="\t")
         writer.writeheader()
         writer.writerows(rows)

@@ -58,7 +58,7 @@ def main():
     args = parser.parse_args()
 
     with open(args.table) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
     chosen = [r for r in rows if r["test"] and (not args.rows or r["id"] in args.rows)]
     if not chosen:
         print("no mutant rows to run")
