@@ -1,6 +1,7 @@
 import random
 from collections import Counter, deque
 from dataclasses import dataclass, field
+from functools import cached_property
 
 import cocotb
 from cocotb.triggers import Event, RisingEdge
@@ -45,25 +46,33 @@ class Element:
     address: int
     width: int
     data: bytes = None             # stores: the bytes to be written
-    ok: bool = False               # a transaction holding it ended with OKAY
     error: bool = False            # a transaction holding it ended with an error
     accessed: bool = False
     retried: bool = False          # unit-stride: fetched alone after an error on its beat
+    whole_ok: bool = False         # an element transaction ended with OKAY
+    ok_beats: set = field(default_factory=set)
 
     @property
-    def beat(self):
-        return self.address & ~(BEAT_BYTES - 1)
-
-    @property
-    def misaligned(self):
-        return self.address % self.width != 0
+    def ok(self):
+        return self.whole_ok or self.ok_beats >= set(self.beats)
 
     def byte_addresses(self):
         return [(self.address + k) & 0xFFFFFFFF for k in range(self.width)]
 
-    def strobe(self):
-        lane = self.address % BEAT_BYTES
-        return ((1 << self.width) - 1) << lane
+    @cached_property
+    def beats(self):
+        return tuple(sorted({address & ~(BEAT_BYTES - 1) for address in self.byte_addresses()}))
+
+    def bytes_in(self, beat):
+        """(lane, k) for every byte k of the element that lies in the beat."""
+        return [(address - beat, k) for k, address in enumerate(self.byte_addresses())
+                if address & ~(BEAT_BYTES - 1) == beat]
+
+    def strobe_in(self, beat):
+        strobe = 0
+        for lane, _ in self.bytes_in(beat):
+            strobe |= 1 << lane
+        return strobe
 
 
 @dataclass
@@ -77,7 +86,7 @@ class Plan:
     stride_x0: bool = False        # strided with rs2 = x0: fewer accesses are allowed
 
     def beat_elements(self, beat):
-        return [e for e in self.elements if e.beat == beat]
+        return [e for e in self.elements if beat in e.beats]
 
 
 def access_plan(model, insn, rs1, rs2, text=""):
@@ -387,7 +396,8 @@ class AxiMonitor:
             return f"address not aligned to the {plan.width}-byte element"
         candidates = [e for e in plan.elements if e.address == txn.address]
         if plan.mode == "unit":
-            candidates = [e for e in candidates if e.beat in record.error_beats and not e.retried]
+            candidates = [e for e in candidates
+                          if not e.retried and any(beat in record.error_beats for beat in e.beats)]
             if not candidates:
                 return "an element transaction of a unit-stride access without an error on its beat"
         elif not plan.stride_x0:
@@ -395,9 +405,10 @@ class AxiMonitor:
         if not candidates:
             return "no active element left at this address"
         if txn.write:
-            fitting = [e for e in candidates if self._write_fits(txn, [e]) is None]
+            beat = txn.address & ~(BEAT_BYTES - 1)
+            fitting = [e for e in candidates if self._write_fits(txn, [e], beat) is None]
             if not fitting:
-                return self._write_fits(txn, [candidates[0]])
+                return self._write_fits(txn, [candidates[0]], beat)
             candidates = fitting
         element = candidates[0]
         element.accessed = True
@@ -411,8 +422,6 @@ class AxiMonitor:
         plan = record.plan
         if txn.address % BEAT_BYTES:
             return "a unit-stride beat must be 16-byte aligned"
-        if any(e.misaligned for e in plan.elements):
-            return "the access is misaligned and must trap without a transaction"
         if txn.address in record.beats_issued:
             return "beat already issued"
         elements = plan.beat_elements(txn.address)
@@ -420,7 +429,7 @@ class AxiMonitor:
         if not elements and not (txn.address < high and low < txn.address + BEAT_BYTES):
             return "beat holds no element of the instruction"
         if txn.write:
-            reason = self._write_fits(txn, elements)
+            reason = self._write_fits(txn, elements, txn.address)
             if reason is not None:
                 return reason
         record.beats_issued.add(txn.address)
@@ -433,18 +442,20 @@ class AxiMonitor:
         return None
 
     @staticmethod
-    def _write_fits(txn, elements):
+    def _write_fits(txn, elements, beat):
+        """Strobes and data of the beat against the bytes of the elements that lie in it."""
         strobe = 0
         for element in elements:
-            strobe |= element.strobe()
+            strobe |= element.strobe_in(beat)
         if txn.strobe != strobe:
             return f"wstrb {txn.strobe:#06x}, the active elements need {strobe:#06x}"
         for element in elements:
-            lane = element.address % BEAT_BYTES
-            seen = txn.data[lane:lane + element.width]
-            if seen != element.data:
-                return (f"element {element.index} at {element.address:#010x} written as {seen.hex()}, "
-                        f"expected {element.data.hex()}")
+            pairs = element.bytes_in(beat)
+            seen = bytes(txn.data[lane] for lane, _ in pairs)
+            want = bytes(element.data[k] for _, k in pairs)
+            if seen != want:
+                return (f"element {element.index} at {element.address:#010x} written as {seen.hex()} "
+                        f"in beat {beat:#010x}, expected {want.hex()}")
         return None
 
     def _complete(self, txn, resp):
@@ -453,20 +464,31 @@ class AxiMonitor:
         if record is None:
             return
         for element in txn.elements:
-            if resp == 0:
-                element.ok = True
-            elif txn.beat is None:
-                element.error = True
+            if txn.beat is None:
+                if resp == 0:
+                    element.whole_ok = True
+                else:
+                    element.error = True
+            elif resp == 0:
+                element.ok_beats.add(txn.beat)
         if resp != 0 and txn.beat is not None:
             record.error_beats.add(txn.beat)
-        if txn.write and (resp == 0 or txn.beat is None):
+        if txn.write and txn.beat is None:
             for element in txn.elements:
                 record.unacked.subtract(element.byte_addresses())
+        elif txn.write and resp == 0:
+            for element in txn.elements:
+                record.unacked.subtract([address for address in element.byte_addresses()
+                                         if address & ~(BEAT_BYTES - 1) == txn.beat])
 
     # RESPONSES
 
     def _check_offered(self, cycle):
         if not int(self.dut.resp_valid_o.value):
+            return
+        # A response taken at this edge belongs to the instruction that the harness has just
+        # removed from its queue, so the head is already the next one. _judge checks the taken one.
+        if int(self.dut.resp_ready_i.value):
             return
         head = self.head()
         trap = int(self.dut.resp_trap_o.value)

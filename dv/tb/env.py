@@ -167,13 +167,25 @@ class Env:
         self._response_event.clear()
         await self._response_event.wait()
 
-    async def wait_idle(self):
-        """Waits until every offered instruction was accepted and answered and busy_o is low."""
+    async def wait_idle(self, ready_limit=CLEAR_CYCLES + 40):
+        """Waits until every offered instruction was accepted and answered, busy_o is low and the
+        issue port is ready again."""
+        not_ready = 0
         while True:
             await RisingEdge(self.dut.clk_i)
-            if (not self.pending and self.offered is None and self.outstanding == 0
-                    and int(self.dut.busy_o.value) == 0 and int(self.dut.resp_valid_o.value) == 0):
+            if (self.pending or self.offered is not None or self.outstanding
+                    or int(self.dut.busy_o.value) or int(self.dut.resp_valid_o.value)):
+                not_ready = 0
+                continue
+
+            # After a trap response busy_o is low while the undo log is still written back, and the
+            # register file reads as unrestored until issue_ready_o rises again.
+            if _int(self.dut.issue_ready_o, "issue_ready_o"):
                 return
+            not_ready += 1
+            if not_ready > ready_limit:
+                raise WatchdogError(f"cycle {self.cycle}: issue_ready_o low for {ready_limit} cycles "
+                                    f"with every instruction answered")
 
     # CLOCKED LOOP
 

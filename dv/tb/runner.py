@@ -83,16 +83,16 @@ class Harness:
 
     async def reset(self, wait_ready=True):
         """Resets block and model together; every queued or accepted instruction is dropped."""
+        # rst_ni falls only after the next edge, and the block still runs at that edge, so the
+        # instructions in flight are dropped once the reset has been applied
+        await self.env.reset(wait_ready=False)
         for pending in self.expected:
             pending.done.set()
         self.expected.clear()
-        if self.axi is None:
-            await self.env.reset(wait_ready=wait_ready)
-        else:
-            await self.env.reset(wait_ready=False)
+        if self.axi is not None:
             self.axi.after_reset()
-            if wait_ready:
-                await self.env.wait_ready()
+        if wait_ready:
+            await self.env.wait_ready()
         self.model.reset()
 
     def randomize_vrf(self):

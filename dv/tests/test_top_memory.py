@@ -396,19 +396,24 @@ async def load_compute_store_loop(dut, overlap):
 # RESET IN TRAFFIC
 
 @cocotb.test()
-async def reset_with_transactions_outstanding(dut):
+@cocotb.parametrize(channel=("write", "read"))
+async def reset_with_transactions_outstanding(dut, channel):
     harness = await memory_harness(dut, seed_from_environment() * 5 + 6, 25, 0.0)
     monitor = harness.axi.monitor
     await harness.run_ops([set_vtype(32, 8)])
-    harness.issue_op(memory_op(True, "unit", 32, 8, WINDOW + 0x8000))
-    harness.issue_op(memory_op(False, "unit", 32, 16, WINDOW + 0xA000))
-    harness.issue_op(memory_op(False, "unit", 32, 24, WINDOW + 0xC000))
+
+    # the load-store unit holds one instruction, so reads and writes are never outstanding together
+    if channel == "write":
+        harness.issue_op(memory_op(True, "unit", 32, 8, WINDOW + 0x8000))
+    else:
+        harness.issue_op(memory_op(False, "unit", 32, 16, WINDOW + 0xA000))
+        harness.issue_op(memory_op(False, "unit", 32, 24, WINDOW + 0xC000))
     for _ in range(3000):
         await RisingEdge(dut.clk_i)
-        if monitor.reads and monitor.aw_count > monitor.b_count:
+        if (monitor.reads if channel == "read" else monitor.aw_count > monitor.b_count):
             break
     else:
-        raise MismatchError("reads and writes were never outstanding together")
+        raise MismatchError(f"no {channel} was ever outstanding")
     harness.log.info(f"reset at cycle {harness.env.cycle} with {len(monitor.reads)} reads and "
                      f"{monitor.aw_count - monitor.b_count} writes outstanding")
 
