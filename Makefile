@@ -21,7 +21,7 @@ CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 	cases mutants mutants-draw synth test-verilator clean
 
 all: ci
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -88,11 +88,11 @@ test-unit-lsu:
 	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review mulrdp config radiation
+TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
-test-top-%:
+test-top-%: cases
 	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
 	$(call cocotb_run,$(BUILD)/top/$*,$(TOP),test_top_$*,$(PYPATH),$(RTL_F) $(CHECKERS_F),)
 

@@ -41,7 +41,7 @@ First review
    * - vstart was cleared at completion but read at dispatch, so a younger ``vadd`` skipped elements after a restarted load.
      - wrong data
      - Each instruction captures vstart at dispatch and the dispatch copy is zeroed. CSR accesses to vstart wait for older instructions.
-     - ``test_top_review.vstart_then_add``; the restart of a masked strided load in ``test_top_memory``
+     - ``test_top_review.vstart_then_add``; ``test_top_memory.strided_load_fault_restart`` (restart of a masked strided load)
    * - A two-copy scoreboard upset was rewritten as the new majority after one cycle, so a consumer read an unwritten EG or waited forever.
      - broken invariant, hang
      - Two copies failing parity latch cause 25, all grants stop and the trap is taken at the oldest instruction.
@@ -49,19 +49,19 @@ First review
    * - A unit-stride access fault was charged to the whole 16-byte beat, so a handler looped on a good address.
      - imprecise trap
      - The beat's active elements are retried one transaction each.
-     - ``dv/unit/lsu`` (``test_faults``), ``test_top_memory`` (masked vle8 and vse8, error on inactive elements only and on the third active element)
+     - ``dv/unit/lsu`` (``test_faults``), ``test_top_memory.unit_stride_masked_beat_faults`` (masked vle8 and vse8, error on inactive elements only and on the third active element)
    * - A double-bit error in store data while earlier writes were unacknowledged gave either an imprecise trap or an unbounded latency.
      - imprecise trap, missed figure
      - Unacknowledged writes are counted, the trap waits for them, an earlier access fault wins, and the store's 8 cycles count from its last response.
-     - not yet written at the top level (see the known issues)
+     - not written yet (see the known issues)
    * - ``vmul`` v8, ``vmacc`` v8, ``vadd v0,v8`` at LMUL 8: one ready bit per EG could not track two writers of v8, so the add read the ``vmul`` result.
      - wrong data
      - A writer tag per register, updates only for the tagged writer, the in-pipeline write check, and same-unit WAW.
      - ``test_top_mulrdp.mul_macc_add`` (LMUL 1 and 8), ``test_top_mulrdp.vmacc_chain`` (throughput), ``test_top_review.same_destination_twice``
    * - Stores could read only once oldest, and the next iteration's load waited for every write response.
      - lost throughput
-     - Stores read their data chained into an 8-EG store buffer and send once oldest. A load waits only for overlapping unacknowledged writes.
-     - ``test_top_memory`` (add-to-store chain, load-compute-store on disjoint and overlapping buffers)
+     - Stores read their data chained into an 8-EG store buffer and send once oldest. The second half of the fix, a load that waits only for overlapping unacknowledged writes, is not built: the load-store unit holds one instruction at a time, so a load behind a store waits for its write responses (see the known issues).
+     - ``test_top_memory.add_to_store_chain``, ``test_top_memory.load_compute_store_loop`` (disjoint and overlapping buffers)
 
 Second review
 -------------

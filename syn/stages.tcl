@@ -17,6 +17,6 @@ stage_report "multiply (EX1 to EX3)" u_mul.*
 stage_report "reduction and permute" u_rdp.*
 stage_report "load-store" u_lsu.*
 stage_report "write-back (WB)" u_vrf.g_lane*
-stage_report "write ports" u_vrf.g_wport*
+stage_report "write ports" u_vrf.g_port*
 stage_report "scoreboard" u_sb.*
 stage_report "commit" u_cmt.*

@@ -125,6 +125,7 @@ def main():
             rows.append({
                 "id": f"M{next_id:02d}", "kind": pool_name, "file": file_name, "line": line,
                 "operator": operator, "old": old.strip(), "new": new.strip(), "test": test_for(file_name),
+                "status": "new",
             })
             taken.add((file_name, line))
             next_id += 1

@@ -66,12 +66,21 @@ def main():
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, args.build), chosen))
+    # A row whose status is "open" is a known survivor, listed in the README's known
+    # issues, and a "killed" row must stay killed. Either one changing fails the run so
+    # that the table is kept true; a "new" row fails unless it is killed.
     counts = {"KILLED": 0, "SURVIVED": 0, "ERROR": 0}
-    for verdict, message in results:
+    stale = []
+    for row, (verdict, message) in zip(chosen, results):
         counts[verdict] += 1
         print(f"{verdict} {message}")
+        expected = "SURVIVED" if row.get("status") == "open" else "KILLED"
+        if verdict != expected:
+            stale.append(f"{row['id']} is {verdict.lower()}, the table expects {expected.lower()}")
     print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
-    return 0 if counts["SURVIVED"] == 0 and counts["ERROR"] == 0 else 1
+    for line in stale:
+        print(f"MISMATCH {line}")
+    return 1 if stale else 0
 
 
 if __name__ == "__main__":

@@ -234,8 +234,11 @@ async def test_ready_from_state(dut):
     items = [(vsetvli(1, 1, vtype_bits(0, 0)), 20, 0)]
     env = IssueEnv(dut, CONSTS, random.Random(SEED), ListStimulus(items), busy_noise=0.0, offer_rate=1.0,
                    clear_cycles=3)
-    while not env.idle():
+    for _ in range(2000):
+        if env.idle():
+            break
         await env.step()
+    assert env.idle(), "the vset did not drain within 2000 cycles"
     for value in (0, 1):
         await FallingEdge(dut.clk_i)
         dut.cmt_trap_i.value = value
