@@ -15,31 +15,31 @@ Units
      - Modules
      - Job
    * - issue and configuration
-     - ``rgv_issue``
+     - ``rgv_issue``, ``rgv_iq``, ``rgv_issue_pre``, ``rgv_issue_dec``
      - 8-entry queue with predecode, decode and dispatch, vector CSRs, vset, illegal instructions, RAW/WAR/WAW checks
    * - register file
-     - ``rgv_vrf``, ``rgv_vrf_lane``, ``rgv_vrf_arb``, ``rgv_secded_enc``, ``rgv_secded_dec``
+     - ``rgv_vrf``, ``rgv_vrf_lane``, ``rgv_vrf_wport``, ``rgv_vrf_arb``, ``rgv_secded_enc``, ``rgv_secded_dec``
      - 4 lane slices of 128 words of 39 bits, 3 operand read ports and 2 read-modify-write ports, RD stage, chain registers, port arbiter, post-reset clear
    * - scoreboard
      - ``rgv_sb``, ``rgv_sb_copy``
      - writer tag and per-EG ready bits per register, three voted copies with parity
    * - ALU
-     - ``rgv_alu`` (two instances)
+     - ``rgv_alu`` (two instances), ``rgv_alu_dp``, ``rgv_alu_add``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
-     - ``rgv_mul``
+     - ``rgv_mul``, ``rgv_mul_dp``
      - multiply, multiply-high, widening multiply, multiply-accumulate, vsmul
    * - reduction and permute
-     - ``rgv_rdp``
+     - ``rgv_rdp``, ``rgv_rdp_dp``
      - reductions, slides, ``vmv.x.s``, ``vmv.s.x``
    * - load-store
-     - ``rgv_lsu``
+     - ``rgv_lsu``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``
      - AXI4 manager, all addressing modes
    * - commit
-     - ``rgv_cmt``
-     - reorder buffer, in-order commit, responses, vxsat, traps
+     - ``rgv_cmt``, ``rgv_undo``
+     - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. Unit indices are 0 to 4 in that order.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
 
 Pipeline
 --------

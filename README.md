@@ -89,7 +89,7 @@ Two attempts were made: the arbiter was restructured (registered write-pending v
 ## Known issues
 
 - Timing is not met at 400 MHz after two attempts (see Synthesis). The worst path is the dispatch cycle: decode of the queue entry, the hazard checks, the unit's first micro-op request and the arbiter's grant in one cycle, -946 ps (best -829 ps). The ALU alone misses by 149 ps on paths from its operand inputs. Closing it needs the decoded instruction and the first micro-op's request fields registered before the dispatch cycle and a registered age order in the arbiter.
-- A load behind a store waits for the store's write responses, because the load-store unit holds one instruction at a time. The plan's overlap of a load with an older store's unacknowledged writes is not built. Measured unit-stride throughput at the top level is 0.76 beats per cycle for loads and 0.80 for stores (`make test-top-memory`), below one beat per cycle, and the store in a vadd-to-vse chain sends its first data 34 cycles after the add's first write-back, because it sends only once oldest.
+- A load behind a store waits for the store's write responses, because the load-store unit holds one instruction at a time. The overlap of a load with an older store's unacknowledged writes, which would let the next load of a strip-mined loop start early, is not built. Measured unit-stride throughput at the top level is 0.76 beats per cycle for loads and 0.80 for stores (`make test-top-memory`), below one beat per cycle, and the store in a vadd-to-vse chain sends its first data 34 cycles after the add's first write-back, because it sends only once oldest.
 - The retry of an access-fault beat that holds a unit-stride element spanning two beats is not specified. The unit retries the element with its own width at its unaligned address, which can read bytes outside it and charge an error to a neighbour. No test covers it. After a beat error that resolves to no faulting element, the unit reads beats again that were already on the bus, and no test reaches that case.
 - Design-review finding 10 (a double-bit error in store data while earlier writes are unacknowledged, with and without an access fault on beat 2) has no test yet, and no radiation test deposits upsets on store data or index reads.
 - Ten of the 30 mutants survive (`make mutants`, listed as `open` in `dv/mutants/mutants.tsv`). M01, M02, M03, M05, M07, M19, M23, M29 and M30 change the reset value or the default assignment of a register or variable that is written before it is read. No equivalence proof has been run for them, so they count as survivors. M09 weakens the cancel of queued writes after a write error in the load-store unit, and no test has a write error while later writes wait to be sent.
