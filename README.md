@@ -64,7 +64,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Issue to first write-back, ALU, queue empty | 4 cycles | 4 cycles | `make test-top-targets` |
 | Issue to first write-back, multiply, queue empty | 6 cycles | 6 cycles | `make test-top-targets` |
 | Second of two dependent vadd.vv (SEW 32, LMUL 8) completes after the first | at most 5 cycles | 3 cycles | `make test-top-targets` |
-| Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 7 (chained pair) | `make test-top-radiation` |
+| Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 5 (chained pair) | `make test-top-radiation` |
 | Double-bit upset, detection to trap response, worst over the seeds | at most 8 cycles | 4 cycles | `make test-top-radiation` |
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
 | Unit-stride throughput, RAM answering at once (no separate target) | one beat per cycle | 0.76 loads, 0.80 stores | `make test-top-memory` |
