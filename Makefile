@@ -94,17 +94,14 @@ test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
 test-top-%: cases
 	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
-	$(call cocotb_run,$(BUILD)/top/$*,$(TOP),test_top_$*,$(PYPATH),$(RTL_F) $(CHECKERS_F),)
+	$(call cocotb_run,$(BUILD)/top/$*,$(TOP),test_top_$(or $(TOP_MODULE),$*),$(PYPATH),$(RTL_F) $(CHECKERS_F),$(TOP_OPTIONS))
 
 # deposits of upsets break the checkers' no-upset invariants on purpose
-test-top-radiation: cases
-	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
-	$(call cocotb_run,$(BUILD)/top/radiation,$(TOP),test_top_radiation,$(PYPATH),$(RTL_F) $(CHECKERS_F),+rgv_upsets)
+test-top-radiation: TOP_OPTIONS = +rgv_upsets
 
 # the smoke test again with every flop starting from a random value
-test-top-random-init: cases
-	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
-	$(call cocotb_run,$(BUILD)/top/random_init,$(TOP),test_top_smoke,$(PYPATH),$(RTL_F) $(CHECKERS_F),$(call SIM_RANDOM_INIT,$(SEED),$(TOP)))
+test-top-random-init: TOP_MODULE = smoke
+test-top-random-init: TOP_OPTIONS = $(call SIM_RANDOM_INIT,$(SEED),$(TOP))
 
 # the same testbench on Verilator, which later measures line and branch coverage
 test-verilator: cases
