@@ -22,6 +22,8 @@ localparam integer RGV_WORD_W = 39;  // 32 data + 7 check bits
 localparam integer RGV_VL_W = 10;  // 0 to 512
 localparam integer RGV_VSTART_W = 9;
 localparam integer RGV_XLEN = 32;
+localparam integer RGV_INSN_W = 32;
+localparam integer RGV_RAW_EG_W = RGV_LANES * RGV_WORD_W;  // one EG with its check bits
 
 // QUEUE AND REORDER BUFFER
 localparam integer RGV_IQ_DEPTH = 8;
@@ -29,10 +31,16 @@ localparam integer RGV_ROB_DEPTH = 8;
 localparam integer RGV_ROB_W = 3;
 localparam integer RGV_TAG_W = 3;
 
+// UNDO LOG
+localparam integer RGV_UL_DEPTH = 32;
+localparam integer RGV_UL_W = 6;  // occupancy, 0 to 32
+
 // REGISTER FILE PORTS
 localparam integer RGV_NRD = 3;  // operand read ports
 localparam integer RGV_NWR = 2;  // read-modify-write ports
 localparam integer RGV_CLEAR_CYCLES = 64;
+localparam integer RGV_RD_ADDRS_W = RGV_NRD * RGV_EGA_W;  // EG addresses of the operand slots
+localparam integer RGV_OPNDS_W = RGV_NRD * RGV_EG_W;  // operand slots of a micro-op
 
 // EXECUTION UNITS
 localparam integer RGV_NUNIT = 5;
@@ -57,12 +65,17 @@ localparam integer RGV_SLOT_VS1 = 1;
 localparam integer RGV_SLOT_VD = 2;
 
 // operand groups in ds_chk
+localparam integer RGV_CHK_W = 4;
 localparam integer RGV_CHK_VS2 = 0;
 localparam integer RGV_CHK_VS1 = 1;
 localparam integer RGV_CHK_VD = 2;
 localparam integer RGV_CHK_V0 = 3;
 
 // VTYPE FIELDS
+localparam integer RGV_VTYPE_W = 9;  // vill and vtype bits 7:0
+localparam integer RGV_SEW_W = 2;
+localparam integer RGV_LMUL_W = 2;
+localparam integer RGV_VXRM_W = 2;
 localparam [1:0] RGV_SEW_8 = 2'd0;
 localparam [1:0] RGV_SEW_16 = 2'd1;
 localparam [1:0] RGV_SEW_32 = 2'd2;
@@ -78,6 +91,7 @@ localparam [1:0] RGV_VXRM_RDN = 2'd2;
 localparam [1:0] RGV_VXRM_ROD = 2'd3;
 
 // OPERAND FORMS
+localparam integer RGV_OPND_W = 2;
 localparam [1:0] RGV_OPND_VV = 2'd0;
 localparam [1:0] RGV_OPND_VX = 2'd1;
 localparam [1:0] RGV_OPND_VI = 2'd2;
@@ -151,6 +165,8 @@ localparam [5:0] RGV_RDP_MVSX = 6'd10;
 // LOAD-STORE OPERATIONS
 localparam [5:0] RGV_LSU_LOAD = 6'd0;
 localparam [5:0] RGV_LSU_STORE = 6'd1;
+localparam integer RGV_MOP_W = 2;
+localparam integer RGV_EEW_W = 2;
 localparam [1:0] RGV_MOP_UNIT = 2'd0;
 localparam [1:0] RGV_MOP_INDEXED = 2'd1;
 localparam [1:0] RGV_MOP_STRIDED = 2'd2;
@@ -166,6 +182,7 @@ localparam [4:0] RGV_CAUSE_VRF_UNCORRECTABLE = 5'd24;
 localparam [4:0] RGV_CAUSE_CTRL_UNCORRECTABLE = 5'd25;
 
 // CSR NUMBERS
+localparam integer RGV_CSR_NUM_W = 12;
 localparam [11:0] RGV_CSR_VSTART = 12'h008;
 localparam [11:0] RGV_CSR_VXSAT = 12'h009;
 localparam [11:0] RGV_CSR_VXRM = 12'h00A;
