@@ -3,18 +3,14 @@ against the RVV element model in rvv_model."""
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, Timer
 
 import rvv_model as model
+from tb import unit_bench as unit
+from tb.unit_bench import CHK_V0, CHK_VS1, CHK_VS2, EG_MASK, LMUL_CODE, SEW_CODE
 
-EG = 16  # bytes per element group
-MASK128 = (1 << 128) - 1
 WATCHDOG = 200  # cycles without progress before the test fails
 OPND = {"vv": 0, "vx": 1, "vi": 2}
-SEW_CODE = {8: 0, 16: 1, 32: 2}
-LMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
-CHK_VS2, CHK_VS1, CHK_VD, CHK_V0 = 0, 1, 2, 3
 
 
 def expected_uops(ins):
@@ -98,7 +94,7 @@ class Bench:
         self.vrf = model.Vrf()
         self.ref = model.Vrf()
         self.pending_ops = {}  # cycle -> captured operand slots
-        self.reservations = {}  # cycle -> (addr, rob)
+        self.reservations = unit.Reservations()  # owner is the ROB index
         self.inflight = {}  # rob -> record
         self.done = []
         self.deferred = 0
@@ -120,39 +116,16 @@ class Bench:
         self.ref = model.Vrf(data)
 
     async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-        for name in ("ds_valid_i", "ds_op_i", "ds_masked_i", "ds_opnd_i", "ds_wide_vs2_i", "ds_vd_i",
-                     "ds_vs1_i", "ds_vs2_i", "ds_scalar_i", "ds_sew_i", "ds_lmul_i", "ds_vl_i",
-                     "ds_vstart_i", "ds_vxrm_i", "ds_rob_i", "ds_chk_i", "ds_prod_i", "gr_gnt_i",
-                     "ex_opd_i", "rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i"):
-            getattr(dut, name).value = 0
-        dut.rst_ni.value = 0
-        for _ in range(3):
-            await RisingEdge(dut.clk_i)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        self.checker_failures = int(dut.u_alu_chk.failures.value)
+        self.checker_failures = await unit.reset(self.dut, lambda: unit.zero_inputs(self.dut))
 
     def drive_dispatch(self, ins, rob):
-        dut = self.dut
-        dut.ds_valid_i.value = 1
-        dut.ds_op_i.value = model.OPCODE[ins["op"]]
-        dut.ds_masked_i.value = int(ins["masked"])
-        dut.ds_opnd_i.value = OPND[ins["opnd"]]
-        dut.ds_wide_vs2_i.value = int(ins["wide_vs2"])
-        dut.ds_vd_i.value = ins["vd"]
-        dut.ds_vs1_i.value = ins["vs1"]
-        dut.ds_vs2_i.value = ins["vs2"]
-        dut.ds_scalar_i.value = ins["scalar"]
-        dut.ds_sew_i.value = SEW_CODE[ins["sew"]]
-        dut.ds_lmul_i.value = LMUL_CODE[ins["lmul"]]
-        dut.ds_vl_i.value = ins["vl"]
-        dut.ds_vstart_i.value = ins["vstart"]
-        dut.ds_vxrm_i.value = ins["vxrm"]
-        dut.ds_rob_i.value = rob
-        dut.ds_chk_i.value = ins["chk"]
-        dut.ds_prod_i.value = ins["prod"]
+        unit.drive_dispatch(self.dut, {
+            "op": model.OPCODE[ins["op"]], "masked": int(ins["masked"]), "opnd": OPND[ins["opnd"]],
+            "wide_vs2": int(ins["wide_vs2"]), "vd": ins["vd"], "vs1": ins["vs1"], "vs2": ins["vs2"],
+            "scalar": ins["scalar"], "sew": SEW_CODE[ins["sew"]], "lmul": LMUL_CODE[ins["lmul"]],
+            "vl": ins["vl"], "vstart": ins["vstart"], "vxrm": ins["vxrm"], "rob": rob, "chk": ins["chk"],
+            "prod": ins["prod"],
+        })
 
     def observe(self):
         """Write-back, saturation and completion outputs of this cycle."""
@@ -160,7 +133,7 @@ class Bench:
         now = self.cycle
         self.check_stop()
         bmask = int(dut.wb_bmask_o.value)
-        reservation = self.reservations.pop(now, None)
+        reservation = self.reservations.take(now)
         if reservation is None:
             if bmask:
                 self.error(f"cycle {now}: write-back mask without a write grant")
@@ -174,10 +147,10 @@ class Bench:
             if int(dut.rp_wbkill_i.value):
                 # the register file suppresses the write, so the EG keeps its old value
                 record["suppressed"] = addr
-                data, bmask = old, MASK128
+                data, bmask = old, EG_MASK
             else:
                 record["written"].add(addr)
-            self.vrf.put_eg(addr, (old & ~bmask & MASK128) | (data & bmask))
+            self.vrf.put_eg(addr, unit.merge(old, data, bmask))
             record["writes"] += 1
             record["last_write"] = now
             if record["first_write"] is None:
@@ -201,7 +174,7 @@ class Bench:
             text = record["text"]
             if record["uops"]:
                 self.error(f"{text}: completed with {len(record['uops'])} micro-ops not granted")
-            if any(r == rob for _, r in self.reservations.values()):
+            if rob in self.reservations.owners():
                 self.error(f"{text}: completed before its last write-back")
             if record["writes"] != record["expected_writes"]:
                 self.error(f"{text}: {record['writes']} writes, expected {record['expected_writes']}")
@@ -237,7 +210,7 @@ class Bench:
         else:
             first = next((addr for addr in dests if addr not in record["written"]), None)
         want = ins["vstart"] if first is None else max(ins["vstart"], stop_element(ins, first))
-        got = (valid, int(dut.stop_rob_o.value), int(dut.stop_vstart_o.value))
+        got = unit.stop_point(dut)
         if got != (1, record["rob"], want):
             self.error(f"cycle {self.cycle}: {record['text']}: stop point {got}, expected (1, {record['rob']}, {want})")
         record["stop_seen"] = want
@@ -249,26 +222,18 @@ class Bench:
         ex = self.granted.get(now - 2)
         rd = self.granted.get(now - 1)
         planned = ex is not None and ex["index"] in self.kill_plan.get(ex["record"]["rob"], set())
-        roll = self.rng.random()
+        kill = unit.rewind_choice(self.rng, planned, self.kill, self.squash, forced=now in self.force_kill)
+        if kill is None:
+            return False
         if planned:
             self.kill_plan[ex["record"]["rob"]].discard(ex["index"])
-            kill = True
-        elif now in self.force_kill:
-            kill = True
-        elif roll < self.kill:
-            kill = True
-        elif roll < self.kill + self.squash:
-            kill = False
-        else:
-            return False
-        dut.rp_kill_i.value = int(kill)
-        dut.rp_squash_i.value = 1
+        unit.drive_rewind(dut, kill)
         dut.gr_gnt_i.value = 0
         self.kills += 1
         lost = [entry for entry in ((ex if kill else None), rd) if entry is not None]
         for entry in lost:
             self.granted.pop(entry["cycle"])
-            self.reservations.pop(entry["cycle"] + 3, None)
+            self.reservations.take(entry["cycle"] + 3)
         if lost:
             record = lost[0]["record"]
             if any(entry["record"] is not record for entry in lost):
@@ -293,15 +258,10 @@ class Bench:
         if not int(dut.gr_req_o.value):
             dut.gr_gnt_i.value = 0
             return False
-        rd_en = int(dut.gr_rd_en_o.value)
-        rd_addr = int(dut.gr_rd_addr_o.value)
-        rd_chk = int(dut.gr_rd_chk_o.value)
-        wr_en = int(dut.gr_wr_en_o.value)
-        wr_addr = int(dut.gr_wr_addr_o.value)
-        rob = int(dut.gr_rob_o.value)
-        reads = {s: ((rd_addr >> (7 * s)) & 0x7F, (rd_chk >> s) & 1) for s in range(3) if (rd_en >> s) & 1}
-        later = {addr for cycle, (addr, _) in self.reservations.items() if cycle > now}
-        hazard = any(addr in later for addr, _ in reads.values())
+        request = unit.read_request(dut)
+        wr_en, wr_addr, rob = request.wr_en, request.wr_addr, request.rob
+        reads = {s: (request.rd_addr[s], request.rd_chk[s]) for s in range(unit.SLOTS) if request.rd_en[s]}
+        hazard = self.reservations.blocks([addr for addr, _ in reads.values()], now)
         if hazard or self.rng.random() < self.stall:
             dut.gr_gnt_i.value = 0
             return False
@@ -318,21 +278,21 @@ class Bench:
         if reads != want_reads or got_write != want_write:
             self.error(f"cycle {now}: {record['text']} micro-op reads {reads} write {got_write}, "
                        f"expected reads {want_reads} write {want_write}")
-        if int(dut.gr_prod_o.value) != record["ins"]["prod"]:
+        if request.prod != record["ins"]["prod"]:
             self.error(f"cycle {now}: gr_prod_o differs from ds_prod_i")
-        slots = [self.rng.getrandbits(128) for _ in range(3)]
+        slots = [self.rng.getrandbits(unit.EG_BITS) for _ in range(unit.SLOTS)]
         for slot, (addr, _) in reads.items():
             slots[slot] = self.vrf.eg(addr)
-        self.pending_ops[now + 2] = slots
+        self.pending_ops[now + unit.OPERAND_DELAY] = slots
         if wr_en:
-            self.reservations[now + 3] = (wr_addr, rob)
+            self.reservations.reserve(now + 3, wr_addr, rob)
         return True
 
     def drive_operands(self):
         slots = self.pending_ops.pop(self.cycle, None)
         if slots is None:
-            slots = [self.rng.getrandbits(128) for _ in range(3)]
-        self.dut.ex_opd_i.value = slots[0] | (slots[1] << 128) | (slots[2] << 256)
+            slots = [self.rng.getrandbits(unit.EG_BITS) for _ in range(unit.SLOTS)]
+        unit.drive_operands(self.dut, slots)
 
     hook = None  # called every cycle after the grant; True ends the run at once
 
@@ -356,7 +316,7 @@ class Bench:
         dut.flush_i.value = 1
         self.inflight.clear()
         self.granted.clear()
-        self.reservations = {c: r for c, r in self.reservations.items() if c <= self.cycle}
+        self.reservations.drop_after(self.cycle)
         await self.next_cycle()
         dut.flush_i.value = 0
         self.observe()
@@ -423,7 +383,7 @@ class Bench:
                 if self.vrf.eg(addr) != self.ref.eg(addr):
                     self.error(f"final register file differs at EG {addr}")
                     break
-        failures = int(dut.u_alu_chk.failures.value) - self.checker_failures
+        failures = unit.checker_failures(dut) - self.checker_failures
         if failures:
             self.error(f"the bound checker reported {failures} failed properties")
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"

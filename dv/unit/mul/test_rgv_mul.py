@@ -3,16 +3,13 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, Timer
 
-# CONSTANTS OF THE DISPATCH BUS AND REGISTER FILE
+from tb import unit_bench as unit
+from tb.unit_bench import CHK_V0, CHK_VD, CHK_VS1, CHK_VS2, EG_BYTES, LMUL_CODE, NEG, NREG, SEW_CODE
+
 VLEN_BYTES = 64
-EG_BYTES = 16
-NREG = 32
-NEG = 128
 LAT = 5
-EG_MASK = (1 << 128) - 1
 
 MUL, MULH, MULHU, MULHSU, WMUL, WMULU, WMULSU, MACC, NMSAC, SMUL = range(10)
 OP_NAMES = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vwmul", "vwmulu", "vwmulsu", "vmacc", "vnmsac", "vsmul"]
@@ -21,9 +18,6 @@ ACCUMULATE = (MACC, NMSAC)
 ALL_OPS = list(range(10))
 
 OPND_VV, OPND_VX = 0, 1
-SEW_CODE = {8: 0, 16: 1, 32: 2}
-LMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
-CHK_VS2, CHK_VS1, CHK_VD, CHK_V0 = 0, 1, 2, 3
 RNU, RNE, RDN, ROD = 0, 1, 2, 3
 
 
@@ -235,7 +229,7 @@ class MulBench:
         self.array = VRegs()
         self.model = VRegs()
         self.cycle = 0
-        self.reservations = []  # (write cycle, EG address)
+        self.reservations = unit.Reservations()
         self.grants = {}  # grant cycle -> micro-op record
         self.reads = {}  # grant cycle -> operand values
         self.outstanding = []
@@ -253,60 +247,23 @@ class MulBench:
         return int(getattr(self.dut, name).value)
 
     async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-        dut.rst_ni.value = 0
-        self.drive_idle_dispatch()
-        dut.gr_gnt_i.value = 0
-        dut.ex_opd_i.value = 0
-        for name in ("rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i"):
-            getattr(dut, name).value = 0
-        for _ in range(3):
-            await RisingEdge(dut.clk_i)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        self.checker_failures = int(dut.u_mul_chk.failures.value)
+        def idle():
+            self.drive_idle_dispatch()
+            self.dut.gr_gnt_i.value = 0
+            self.dut.ex_opd_i.value = 0
+            unit.zero_rewind(self.dut)
+
+        self.checker_failures = await unit.reset(self.dut, idle)
 
     def drive_idle_dispatch(self):
-        dut = self.dut
-        rng = self.rng
-        dut.ds_valid_i.value = 0
-        dut.ds_op_i.value = rng.getrandbits(6)
-        dut.ds_masked_i.value = rng.getrandbits(1)
-        dut.ds_opnd_i.value = rng.getrandbits(2)
-        dut.ds_wide_vs2_i.value = rng.getrandbits(1)
-        dut.ds_vd_i.value = rng.getrandbits(5)
-        dut.ds_vs1_i.value = rng.getrandbits(5)
-        dut.ds_vs2_i.value = rng.getrandbits(5)
-        dut.ds_scalar_i.value = rng.getrandbits(32)
-        dut.ds_sew_i.value = rng.getrandbits(2)
-        dut.ds_lmul_i.value = rng.getrandbits(2)
-        dut.ds_vl_i.value = rng.getrandbits(10)
-        dut.ds_vstart_i.value = rng.getrandbits(9)
-        dut.ds_vxrm_i.value = rng.getrandbits(2)
-        dut.ds_rob_i.value = rng.getrandbits(3)
-        dut.ds_chk_i.value = rng.getrandbits(4)
-        dut.ds_prod_i.value = rng.getrandbits(5)
+        self.dut.ds_valid_i.value = 0
+        unit.drive_random_dispatch(self.dut, self.rng)
 
     def drive_dispatch(self, ins):
-        dut = self.dut
-        dut.ds_valid_i.value = 1
-        dut.ds_op_i.value = ins["op"]
-        dut.ds_masked_i.value = int(ins["masked"])
-        dut.ds_opnd_i.value = ins["opnd"]
-        dut.ds_wide_vs2_i.value = ins["wide_vs2"]
-        dut.ds_vd_i.value = ins["vd"]
-        dut.ds_vs1_i.value = ins["vs1"]
-        dut.ds_vs2_i.value = ins["vs2"]
-        dut.ds_scalar_i.value = ins["scalar"]
-        dut.ds_sew_i.value = SEW_CODE[ins["sew"]]
-        dut.ds_lmul_i.value = LMUL_CODE[ins["lmul"]]
-        dut.ds_vl_i.value = ins["vl"]
-        dut.ds_vstart_i.value = ins["vstart"]
-        dut.ds_vxrm_i.value = ins["vxrm"]
-        dut.ds_rob_i.value = ins["rob"]
-        dut.ds_chk_i.value = ins["chk"]
-        dut.ds_prod_i.value = ins["prod"]
+        fields = {name: ins[name] for name in ("op", "opnd", "wide_vs2", "vd", "vs1", "vs2", "scalar", "vl",
+                                                 "vstart", "vxrm", "rob", "chk", "prod")}
+        fields.update(masked=int(ins["masked"]), sew=SEW_CODE[ins["sew"]], lmul=LMUL_CODE[ins["lmul"]])
+        unit.drive_dispatch(self.dut, fields)
 
     def name(self, ins):
         form = "vv" if ins["opnd"] == OPND_VV else "vx"
@@ -345,7 +302,7 @@ class MulBench:
                     break
         assert self.val("gr_req_o") == 0
         assert self.val("ex_busy_o") == 0
-        failures = int(dut.u_mul_chk.failures.value) - self.checker_failures
+        failures = unit.checker_failures(dut) - self.checker_failures
         assert failures == 0, f"the bound checker reported {failures} failed properties"
 
     def dispatch(self, ins, n):
@@ -390,8 +347,8 @@ class MulBench:
         if record["entry"]["first_wb"] is None:
             record["entry"]["first_wb"] = n
         old = self.array.eg(record["wr_addr"])
-        self.array.set_eg(record["wr_addr"], (old & ~bmask & EG_MASK) | (data & bmask))
-        self.reservations = [r for r in self.reservations if r[0] > n]
+        self.array.set_eg(record["wr_addr"], unit.merge(old, data, bmask))
+        self.reservations.drop_before(n)
         if sat_valid:
             assert self.val("sat_rob_o") == record["rob"], f"cycle {n}: saturation report names the wrong ROB entry"
             record["entry"]["sat_seen"] = True
@@ -430,7 +387,7 @@ class MulBench:
         dests = [u["wr_addr"] for u in entry["uops"] if u["wr_en"]]
         first = next((a for a in dests if a not in entry["written"]), None)
         want = ins["vstart"] if first is None else max(ins["vstart"], (first - 4 * ins["vd"]) * (128 // deew))
-        got = (valid, self.val("stop_rob_o"), self.val("stop_vstart_o"))
+        got = unit.stop_point(self.dut)
         assert got == (1, ins["rob"], want), f"cycle {n}: {self.name(ins)}: stop point {got}, expected (1, {ins['rob']}, {want})"
 
     def inject(self, n):
@@ -439,18 +396,12 @@ class MulBench:
         ex = self.grants.get(n - 2)
         rd = self.grants.get(n - 1)
         planned = ex is not None and (ex["entry"]["ins"]["rob"], ex["index"]) in self.kill_plan
-        roll = self.rng.random()
+        kill = unit.rewind_choice(self.rng, planned, self.kill, self.squash)
+        if kill is None:
+            return False
         if planned:
             self.kill_plan.discard((ex["entry"]["ins"]["rob"], ex["index"]))
-            kill = True
-        elif roll < self.kill:
-            kill = True
-        elif roll < self.kill + self.squash:
-            kill = False
-        else:
-            return False
-        dut.rp_kill_i.value = int(kill)
-        dut.rp_squash_i.value = 1
+        unit.drive_rewind(dut, kill)
         dut.gr_gnt_i.value = 0
         self.kills += 1
         self.prev_req = None
@@ -460,7 +411,7 @@ class MulBench:
             del self.grants[cycle]
             self.reads.pop(cycle, None)
             if record["wr_en"]:
-                self.reservations.remove((cycle + LAT, record["wr_addr"]))
+                self.reservations.take(cycle + LAT)
             record["entry"]["granted"] -= 1
             record["entry"]["lost"] += 1
             self.lost += 1
@@ -487,7 +438,7 @@ class MulBench:
         self.current = None
         self.prev_req = None
         self.grants = {}
-        self.reservations = []
+        self.reservations = unit.Reservations()
         await FallingEdge(dut.clk_i)
         self.cycle += 1
         dut.flush_i.value = 0
@@ -497,12 +448,12 @@ class MulBench:
         self.model = self.array.copy()
 
     def drive_operands(self, n):
-        values = self.reads.pop(n - 2, None)
-        word = 0
-        for slot in range(3):
-            value = values[slot] if values is not None and values[slot] is not None else self.rng.getrandbits(128)
-            word |= value << (128 * slot)
-        self.dut.ex_opd_i.value = word
+        values = self.reads.pop(n - unit.OPERAND_DELAY, None)
+        slots = []
+        for slot in range(unit.SLOTS):
+            value = values[slot] if values is not None and values[slot] is not None else self.rng.getrandbits(unit.EG_BITS)
+            slots.append(value)
+        unit.drive_operands(self.dut, slots)
 
     def grant(self, n):
         dut = self.dut
@@ -514,15 +465,12 @@ class MulBench:
             assert self.prev_req is None, f"cycle {n}: request dropped before its grant"
             dut.gr_gnt_i.value = 0
             return
-        fields = {
-            "rd_en": self.val("gr_rd_en_o"),
-            "addr": [(self.val("gr_rd_addr_o") >> (7 * s)) & 0x7F for s in range(3)],
-            "chk": self.val("gr_rd_chk_o"),
-            "wr_en": self.val("gr_wr_en_o"),
-            "wr_addr": self.val("gr_wr_addr_o"),
-            "rob": self.val("gr_rob_o"),
-            "prod": self.val("gr_prod_o"),
-        }
+        request = unit.read_request(dut)
+        fields = request._asdict()
+        fields["rd_en"] = self.val("gr_rd_en_o")
+        fields["addr"] = fields.pop("rd_addr")
+        fields["chk"] = self.val("gr_rd_chk_o")
+        del fields["rd_chk"]
         if self.prev_req is not None:
             assert fields == self.prev_req, f"cycle {n}: request changed before its grant"
         entry = self.current
@@ -540,10 +488,7 @@ class MulBench:
             assert fields["wr_addr"] == want["wr_addr"], f"{label}: writes EG {fields['wr_addr']}, expected {want['wr_addr']}"
         assert fields["rob"] == ins["rob"] and fields["prod"] == ins["prod"], f"{label}: wrong ROB index or producers"
         # in-pipeline rule: no read of an EG with a granted write still ahead
-        ready = all(
-            not ((fields["rd_en"] >> s) & 1) or not any(c > n and a == fields["addr"][s] for c, a in self.reservations)
-            for s in range(3)
-        )
+        ready = not self.reservations.blocks([request.rd_addr[s] for s in range(unit.SLOTS) if request.rd_en[s]], n)
         if ready and self.rng.random() < self.grant_rate:
             dut.gr_gnt_i.value = 1
             record = dict(fields)
@@ -554,7 +499,7 @@ class MulBench:
             entry["grant_cycles"].append(n)
             self.uop_grant_cycles.append(n)
             if fields["wr_en"]:
-                self.reservations.append((n + LAT, fields["wr_addr"]))
+                self.reservations.reserve(n + LAT, fields["wr_addr"])
             self.prev_req = None
         else:
             dut.gr_gnt_i.value = 0

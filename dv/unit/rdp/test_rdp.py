@@ -8,16 +8,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from tb import unit_bench as unit
+from tb.unit_bench import CHK_V0, CHK_VS1, CHK_VS2, EG_BITS, EG_MASK, EGS_PER_REG, NEG, NREG
+
 VLEN = 512
-EG_BITS = 128
-EGS_PER_REG = 4
-NEG = 128
-NREG = 32
-EG_MASK = (1 << EG_BITS) - 1
 XLEN_MASK = 0xFFFF_FFFF
 WATCHDOG_CYCLES = 20000
-
-CHK_VS2, CHK_VS1, CHK_VD, CHK_V0 = 0, 1, 2, 3
 
 
 def _read_codes():
@@ -255,8 +251,7 @@ class Bench:
         dut.rst_ni.value = 0
         dut.ds_valid_i.value = 0
         dut.gr_gnt_i.value = 0
-        for name in ("rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i"):
-            getattr(dut, name).value = 0
+        unit.zero_rewind(dut)
         self.idle_bus()
         dut.ex_opd_i.value = 0
         for _ in range(3):
@@ -265,45 +260,18 @@ class Bench:
         await FallingEdge(dut.clk_i)
 
     def idle_bus(self):
-        """Random values on the dispatch fields while nothing is dispatched."""
-        dut = self.dut
-        rng = self.rng
-        dut.ds_op_i.value = rng.getrandbits(6)
-        dut.ds_masked_i.value = rng.getrandbits(1)
-        dut.ds_opnd_i.value = rng.getrandbits(2)
-        dut.ds_wide_vs2_i.value = rng.getrandbits(1)
-        dut.ds_vd_i.value = rng.getrandbits(5)
-        dut.ds_vs1_i.value = rng.getrandbits(5)
-        dut.ds_vs2_i.value = rng.getrandbits(5)
-        dut.ds_scalar_i.value = rng.getrandbits(32)
-        dut.ds_sew_i.value = rng.getrandbits(2)
-        dut.ds_lmul_i.value = rng.getrandbits(2)
-        dut.ds_vl_i.value = rng.getrandbits(10)
-        dut.ds_vstart_i.value = rng.getrandbits(9)
-        dut.ds_vxrm_i.value = rng.getrandbits(2)
-        dut.ds_rob_i.value = rng.getrandbits(3)
-        dut.ds_chk_i.value = rng.getrandbits(4)
-        dut.ds_prod_i.value = rng.getrandbits(5)
+        unit.drive_random_dispatch(self.dut, self.rng)
 
     def drive_dispatch(self, ins):
-        dut = self.dut
-        dut.ds_valid_i.value = 1
-        dut.ds_op_i.value = ins.op
-        dut.ds_masked_i.value = int(ins.masked)
-        dut.ds_opnd_i.value = self.rng.choice((1, 2))
-        dut.ds_wide_vs2_i.value = 0
-        dut.ds_vd_i.value = ins.vd
-        dut.ds_vs1_i.value = ins.vs1
-        dut.ds_vs2_i.value = ins.vs2
-        dut.ds_scalar_i.value = ins.scalar
-        dut.ds_sew_i.value = ins.sew
-        dut.ds_lmul_i.value = ins.lmul
-        dut.ds_vl_i.value = ins.vl
-        dut.ds_vstart_i.value = ins.vstart
-        dut.ds_vxrm_i.value = self.rng.getrandbits(2)
-        dut.ds_rob_i.value = ins.rob
-        dut.ds_chk_i.value = ins.chk
-        dut.ds_prod_i.value = ins.prod
+        # the operand form and rounding mode mean nothing to this unit, so they are random
+        opnd = self.rng.choice((1, 2))
+        vxrm = self.rng.getrandbits(2)
+        unit.drive_dispatch(self.dut, {
+            "op": ins.op, "masked": int(ins.masked), "opnd": opnd, "wide_vs2": 0, "vd": ins.vd,
+            "vs1": ins.vs1, "vs2": ins.vs2, "scalar": ins.scalar, "sew": ins.sew, "lmul": ins.lmul,
+            "vl": ins.vl, "vstart": ins.vstart, "vxrm": vxrm, "rob": ins.rob, "chk": ins.chk,
+            "prod": ins.prod,
+        })
 
     async def run(self, program, gnt_prob=0.7, gap_prob=0.3, init=None):
         """Runs a list of instructions and checks the register file and every micro-op."""
@@ -347,15 +315,6 @@ class Bench:
     def grants_pending(self):
         return any(c >= self.cycle - 3 for c in self.grants)
 
-    def read_request(self):
-        dut = self.dut
-        rd_en = int(dut.gr_rd_en_o.value)
-        addr = int(dut.gr_rd_addr_o.value)
-        chk = int(dut.gr_rd_chk_o.value)
-        return ([(rd_en >> s) & 1 for s in range(3)], [(addr >> (7 * s)) & 0x7F for s in range(3)],
-                [(chk >> s) & 1 for s in range(3)], int(dut.gr_wr_en_o.value),
-                int(dut.gr_wr_addr_o.value), int(dut.gr_rob_o.value), int(dut.gr_prod_o.value))
-
     def step(self, queue, gnt_prob, gap_prob):
         """One cycle, at the falling edge: every output comes from a flop."""
         dut = self.dut
@@ -375,7 +334,7 @@ class Bench:
                 self.error(f"cycle {c}: EG {grant.wr_addr} written twice: {grant.ins}")
             grant.ins.written.append(grant.wr_addr)
             old = self.vrf[grant.wr_addr]
-            self.vrf[grant.wr_addr] = (old & ~bmask & EG_MASK) | (data & bmask)
+            self.vrf[grant.wr_addr] = unit.merge(old, data, bmask)
 
         # register-file read of the micro-op granted last cycle
         grant = self.grants.get(c - 1)
@@ -384,9 +343,9 @@ class Bench:
                               for s in range(3)]
 
         # operands of the micro-op granted two cycles ago
-        grant = self.grants.get(c - 2)
-        operands = grant.operands if grant is not None else [rng.getrandbits(EG_BITS) for _ in range(3)]
-        dut.ex_opd_i.value = operands[0] | (operands[1] << EG_BITS) | (operands[2] << (2 * EG_BITS))
+        grant = self.grants.get(c - unit.OPERAND_DELAY)
+        operands = grant.operands if grant is not None else [rng.getrandbits(EG_BITS) for _ in range(unit.SLOTS)]
+        unit.drive_operands(dut, operands)
 
         # completion
         if int(dut.cpl_valid_o.value):
@@ -420,7 +379,7 @@ class Bench:
         if self.inject():
             dut.gr_gnt_i.value = 0
         elif int(dut.gr_req_o.value):
-            rd_en, rd_addr, rd_chk, wr_en, wr_addr, rob, prod = self.read_request()
+            rd_en, rd_addr, rd_chk, wr_en, wr_addr, rob, prod = unit.read_request(dut)
             ins = self.by_rob.get(rob)
             if ins is None or ins.cpl_cycle is not None:
                 self.error(f"cycle {c}: request for ROB {rob}, which has no outstanding instruction")
@@ -473,7 +432,7 @@ class Bench:
         else:
             first = next((a for a in expected_writes(ins) if a not in ins.written), None)
             want = ins.vstart if first is None else max(ins.vstart, (first - ins.vd * EGS_PER_REG) * per_eg(ins.sew))
-        got = (valid, int(dut.stop_rob_o.value), int(dut.stop_vstart_o.value))
+        got = unit.stop_point(dut)
         if got != (1, ins.rob, want):
             self.error(f"cycle {c}: stop point {got}, expected (1, {ins.rob}, {want}): {ins}")
 
@@ -484,18 +443,12 @@ class Bench:
         ex = self.grants.get(c - 2)
         rd = self.grants.get(c - 1)
         planned = ex is not None and (id(ex.ins), ex.index) in self.kill_plan
-        roll = self.rng.random()
+        kill = unit.rewind_choice(self.rng, planned, self.kill, self.squash)
+        if kill is None:
+            return False
         if planned:
             self.kill_plan.discard((id(ex.ins), ex.index))
-            kill = True
-        elif roll < self.kill:
-            kill = True
-        elif roll < self.kill + self.squash:
-            kill = False
-        else:
-            return False
-        dut.rp_kill_i.value = int(kill)
-        dut.rp_squash_i.value = 1
+        unit.drive_rewind(dut, kill)
         self.kills += 1
         for grant in ((ex if kill else None), rd):
             if grant is None:
@@ -624,7 +577,7 @@ class Bench:
                 self.error(f"ex_busy not high for exactly one cycle: {name}")
 
     def finish(self):
-        failures = int(self.dut.u_rdp_chk.failures.value)
+        failures = unit.checker_failures(self.dut)
         if failures:
             self.error(f"{failures} checker assertion failures")
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
