@@ -66,9 +66,9 @@ module rgv_cmt (
   localparam integer PTR_W = RGV_ROB_W + 1;  // index and wrap bit
   localparam integer NU = RGV_NUNIT;
   localparam integer NWR = RGV_NWR;
-  localparam integer VTYPE_W = 9;  // vill and vtype bits 7:0
+  localparam integer VTYPE_W = RGV_VTYPE_W;
   localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
-  localparam integer UL_USED_W = 6;  // undo-log occupancy, 0 to 32 entries
+  localparam integer UL_USED_W = RGV_UL_W;
   localparam [NU-1:0] SCALAR_UNITS = 1 << RGV_UNIT_RDP;  // units whose completion carries data
   localparam [NU-1:0] FAULT_UNITS = 1 << RGV_UNIT_LSU;  // units whose completion can carry a fault
   localparam [RGV_XLEN-1:0] CTRL_TVAL = {RGV_XLEN{1'b0}};

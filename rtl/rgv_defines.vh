@@ -17,6 +17,9 @@ localparam integer RGV_EGS_W = 2;
 localparam integer RGV_NEG = 128;  // element groups in the file
 localparam integer RGV_EGA_W = 7;  // {register, element group}
 localparam integer RGV_GROUP_EGS = 32;  // element groups in an LMUL 8 group
+localparam integer RGV_GEG_W = 5;  // element group within an LMUL 8 group
+localparam integer RGV_EIDX_W = 4;  // element within an element group at SEW 8
+localparam integer RGV_ECNT_W = 5;  // element count or byte shift in an element group, 0 to 16
 localparam integer RGV_ECC_W = 7;
 localparam integer RGV_WORD_W = 39;  // 32 data + 7 check bits
 localparam integer RGV_VL_W = 10;  // 0 to 512
@@ -161,6 +164,7 @@ localparam [5:0] RGV_RDP_SLIDEUP = 6'd7;
 localparam [5:0] RGV_RDP_SLIDEDOWN = 6'd8;
 localparam [5:0] RGV_RDP_MVXS = 6'd9;
 localparam [5:0] RGV_RDP_MVSX = 6'd10;
+localparam integer RGV_RDP_FN_W = 3;  // reduction function bits: signed, max, sum
 
 // LOAD-STORE OPERATIONS
 localparam [5:0] RGV_LSU_LOAD = 6'd0;
@@ -170,6 +174,14 @@ localparam integer RGV_EEW_W = 2;
 localparam [1:0] RGV_MOP_UNIT = 2'd0;
 localparam [1:0] RGV_MOP_INDEXED = 2'd1;
 localparam [1:0] RGV_MOP_STRIDED = 2'd2;
+
+// AXI4 MANAGER
+localparam integer RGV_AXI_ID_W = 4;
+localparam integer RGV_AXI_ADDR_W = 32;
+localparam integer RGV_AXI_LEN_W = 8;
+localparam integer RGV_AXI_SIZE_W = 3;
+localparam integer RGV_AXI_BURST_W = 2;
+localparam integer RGV_AXI_RESP_W = 2;
 
 // TRAP CAUSES
 localparam integer RGV_CAUSE_W = 5;

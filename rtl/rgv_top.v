@@ -80,7 +80,6 @@ module rgv_top (
   wire [                  NU-1:0] ds_prod;
   wire [                     1:0] ds_mop;
   wire [                     1:0] ds_eew;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ROB ALLOCATION
   wire                            alloc_valid;
@@ -138,7 +137,7 @@ module rgv_top (
   wire [        NU*RGV_ROB_W-1:0] cpl_rob;
   wire [         NU*RGV_XLEN-1:0] cpl_data;
 
-  // The load-store unit, not built yet, is the only source of a completion fault.
+  // The load-store unit is the only source of a completion fault.
   wire                            cpl_trap;
   wire [         RGV_CAUSE_W-1:0] cpl_cause;
   wire [        RGV_VSTART_W-1:0] cpl_vstart;

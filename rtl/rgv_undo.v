@@ -17,9 +17,9 @@ module rgv_undo (
 
   `include "rgv_defines.vh"
 
-  localparam integer DEPTH = 32;
-  localparam integer IDX_W = 5;
-  localparam integer PTR_W = IDX_W + 1;  // index and wrap bit
+  localparam integer DEPTH = RGV_UL_DEPTH;
+  localparam integer PTR_W = RGV_UL_W;  // index and wrap bit
+  localparam integer IDX_W = PTR_W - 1;
   localparam integer NWR = RGV_NWR;
   localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
   localparam integer EGA_W = RGV_EGA_W;

@@ -7,54 +7,46 @@ module rgv_vrf_arb #(
     parameter integer EGA_W  = 7,
     parameter integer ROB_W  = 3,
     parameter integer UNIT_W = 3,
-    parameter integer DEPTH  = 5,
-    parameter integer LOG_DEPTH = 32,
-    parameter integer LOG_W = 6
+    parameter integer DEPTH  = 5
 ) (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // requests
-    input  wire [          NUNIT-1:0] req_valid_i,
-    input  wire [      NUNIT*NRD-1:0] req_rd_en_i,
-    input  wire [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i,
-    input  wire [      NUNIT*NRD-1:0] req_rd_chk_i,
-    input  wire [          NUNIT-1:0] req_wr_en_i,
-    input  wire [    NUNIT*EGA_W-1:0] req_wr_addr_i,
-    input  wire [    NUNIT*ROB_W-1:0] req_rob_i,
-    input  wire [    NUNIT*NUNIT-1:0] req_prod_i,
-    output reg  [          NUNIT-1:0] gnt_o,
-    input  wire                       gnt_hold_i,
-    input  wire                       clear_busy_i,
-    input  wire [          ROB_W-1:0] rob_head_i,
-    input  wire [            NEG-1:0] sb_ready_i,
-    input  wire [          LOG_W-1:0] ul_used_i,      // undo-log entries in use, registered
-
-    // replay and flush
-    input  wire [NUNIT-1:0] kill_i,
-    input  wire [NUNIT-1:0] drain_i,   // drop every later write of the unit
-    input  wire             squash_i,
-    input  wire             flush_i,
-    output wire             busy_o,    // a live reservation remains
-
-    // read stage selects
-    output wire [                NRD-1:0] rd_valid_o,
-    output wire [            NRD*NEG-1:0] rd_sel_o,
-    output wire [          NRD*EGA_W-1:0] rd_addr_o,
-    output wire [                NRD-1:0] rd_chk_o,
-    output wire [NUNIT*NRD*(NRD+NWR)-1:0] opd_src_o,   // one-hot: array ports, then chain registers
-
-    // reservations falling due in this cycle and in the next
-    output wire [       NWR-1:0] due_valid_o,
-    output wire [NWR*UNIT_W-1:0] due_unit_o,
-    output wire [ NWR*EGA_W-1:0] due_addr_o,
-    output wire [ NWR*ROB_W-1:0] due_rob_o,
-    output wire [       NWR-1:0] next_valid_o,
-    output wire [ NWR*EGA_W-1:0] next_addr_o
+    clk_i,
+    rst_ni,
+    req_valid_i,
+    req_rd_en_i,
+    req_rd_addr_i,
+    req_rd_chk_i,
+    req_wr_en_i,
+    req_wr_addr_i,
+    req_rob_i,
+    req_prod_i,
+    gnt_o,
+    gnt_hold_i,
+    clear_busy_i,
+    rob_head_i,
+    sb_ready_i,
+    ul_used_i,
+    kill_i,
+    drain_i,
+    squash_i,
+    flush_i,
+    busy_o,
+    rd_valid_o,
+    rd_sel_o,
+    rd_addr_o,
+    rd_chk_o,
+    opd_src_o,
+    due_valid_o,
+    due_unit_o,
+    due_addr_o,
+    due_rob_o,
+    next_valid_o,
+    next_addr_o
 );
 
   `include "rgv_defines.vh"
 
+  localparam integer LOG_DEPTH = RGV_UL_DEPTH;  // undo-log entries
+  localparam integer LOG_W = RGV_UL_W;
   localparam integer NSRC = NRD + NWR;
   localparam integer NSLOT = NUNIT * NRD;
   localparam integer NLAT = DEPTH + 1;
@@ -64,6 +56,47 @@ module rgv_vrf_arb #(
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer RESV_W = $clog2(NWR * DEPTH + 1);
   localparam integer TAKEN_W = LOG_W + 1;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // requests
+  input wire [NUNIT-1:0] req_valid_i;
+  input wire [NUNIT*NRD-1:0] req_rd_en_i;
+  input wire [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i;
+  input wire [NUNIT*NRD-1:0] req_rd_chk_i;
+  input wire [NUNIT-1:0] req_wr_en_i;
+  input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
+  input wire [NUNIT*ROB_W-1:0] req_rob_i;
+  input wire [NUNIT*NUNIT-1:0] req_prod_i;
+  output reg [NUNIT-1:0] gnt_o;
+  input wire gnt_hold_i;
+  input wire clear_busy_i;
+  input wire [ROB_W-1:0] rob_head_i;
+  input wire [NEG-1:0] sb_ready_i;
+  input wire [LOG_W-1:0] ul_used_i;  // undo-log entries in use, registered
+
+  // replay and flush
+  input wire [NUNIT-1:0] kill_i;
+  input wire [NUNIT-1:0] drain_i;  // drop every later write of the unit
+  input wire squash_i;
+  input wire flush_i;
+  output wire busy_o;  // a live reservation remains
+
+  // read stage selects
+  output wire [NRD-1:0] rd_valid_o;
+  output wire [NRD*NEG-1:0] rd_sel_o;
+  output wire [NRD*EGA_W-1:0] rd_addr_o;
+  output wire [NRD-1:0] rd_chk_o;
+  output wire [NUNIT*NRD*(NRD+NWR)-1:0] opd_src_o;  // one-hot: array ports, then chain registers
+
+  // reservations falling due in this cycle and in the next
+  output wire [NWR-1:0] due_valid_o;
+  output wire [NWR*UNIT_W-1:0] due_unit_o;
+  output wire [NWR*EGA_W-1:0] due_addr_o;
+  output wire [NWR*ROB_W-1:0] due_rob_o;
+  output wire [NWR-1:0] next_valid_o;
+  output wire [NWR*EGA_W-1:0] next_addr_o;
 
   function automatic integer unit_latency;
     input integer unit;
@@ -473,7 +506,7 @@ module rgv_vrf_arb #(
         end
         for (assign_port = 0; assign_port < NRD; assign_port = assign_port + 1) begin
           slot_onehot[assign_port] = gnt_o[assign_unit] && slot_array[assign_unit*NRD+assign_slot]
-              && slot_port[assign_port] && !slot_port[assign_port+1];
+          && slot_port[assign_port] && !slot_port[assign_port+1];
           if (slot_onehot[assign_port]) begin
             rd_valid_d[assign_port] = 1'b1;
             rd_addr_d[assign_port*EGA_W+:EGA_W] =
