@@ -1,55 +1,48 @@
 // Issue queue: handshake, 8-entry queue of predecoded instructions and dispatch-stage register.
 module rgv_iq (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // issue port
-    input  wire        issue_valid_i,
-    output wire        issue_ready_o,
-    input  wire [31:0] issue_insn_i,
-    input  wire [31:0] issue_rs1_i,
-    input  wire [31:0] issue_rs2_i,
-    input  wire [ 2:0] issue_tag_i,
-
-    // control
-    input wire vrf_clear_busy_i,
-    input wire hold_i,
-    input wire flush_i,
-    input wire ds_fire_i,
-
-    // dispatch-stage register
-    output wire        ds_valid_o,
-    output wire [31:0] ds_insn_o,
-    output wire [31:0] ds_scalar_o,
-    output wire [31:0] ds_rs2_o,
-    output wire [ 2:0] ds_tag_o,
-    output wire        ds_illegal_o,
-    output wire [ 2:0] ds_unit_o,
-    output wire [ 5:0] ds_op_o,
-    output wire [ 1:0] ds_opnd_o,
-    output wire        ds_vset_o,
-    output wire        ds_csr_o,
-    output wire        ds_uses_vs1_o,
-    output wire        ds_uses_vs2_o,
-    output wire        ds_reads_vd_o,
-    output wire        ds_writes_vd_o,
-    output wire        ds_wide_d_o,
-    output wire        ds_wide_vs2_o,
-    output wire        ds_mask_d_o,
-    output wire        ds_single_d_o,
-    output wire        ds_single_vs1_o,
-    output wire        ds_single_vs2_o,
-    output wire        ds_red_o,
-    output wire        ds_slideup_o,
-    output wire        ds_mem_o,
-    output wire [ 1:0] ds_mop_o,
-    output wire [ 1:0] ds_eew_o,
-    output wire        ds_csr_sync_o,
-    output wire        ds_csr_write_o,
-    output wire        ds_vset_keep_o,
-    output wire        ds_vset_max_o,
-
-    output wire iq_busy_o
+    clk_i,
+    rst_ni,
+    issue_valid_i,
+    issue_ready_o,
+    issue_insn_i,
+    issue_rs1_i,
+    issue_rs2_i,
+    issue_tag_i,
+    vrf_clear_busy_i,
+    hold_i,
+    flush_i,
+    ds_fire_i,
+    ds_valid_o,
+    ds_insn_o,
+    ds_scalar_o,
+    ds_rs2_o,
+    ds_tag_o,
+    ds_illegal_o,
+    ds_unit_o,
+    ds_op_o,
+    ds_opnd_o,
+    ds_vset_o,
+    ds_csr_o,
+    ds_uses_vs1_o,
+    ds_uses_vs2_o,
+    ds_reads_vd_o,
+    ds_writes_vd_o,
+    ds_wide_d_o,
+    ds_wide_vs2_o,
+    ds_mask_d_o,
+    ds_single_d_o,
+    ds_single_vs1_o,
+    ds_single_vs2_o,
+    ds_red_o,
+    ds_slideup_o,
+    ds_mem_o,
+    ds_mop_o,
+    ds_eew_o,
+    ds_csr_sync_o,
+    ds_csr_write_o,
+    ds_vset_keep_o,
+    ds_vset_max_o,
+    iq_busy_o
 );
 
   `include "rgv_defines.vh"
@@ -57,6 +50,57 @@ module rgv_iq (
   localparam integer ENTRY_W = 32 + 32 + 32 + 3 + 1 + 3 + 6 + 2 + 2 + 13 + 2 + 2 + 4;
   localparam integer PTR_W = 3;
   localparam integer COUNT_W = 4;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // issue port
+  input wire issue_valid_i;
+  output wire issue_ready_o;
+  input wire [RGV_INSN_W-1:0] issue_insn_i;
+  input wire [RGV_XLEN-1:0] issue_rs1_i;
+  input wire [RGV_XLEN-1:0] issue_rs2_i;
+  input wire [RGV_TAG_W-1:0] issue_tag_i;
+
+  // control
+  input wire vrf_clear_busy_i;
+  input wire hold_i;
+  input wire flush_i;
+  input wire ds_fire_i;
+
+  // dispatch-stage register
+  output wire ds_valid_o;
+  output wire [RGV_INSN_W-1:0] ds_insn_o;
+  output wire [RGV_XLEN-1:0] ds_scalar_o;
+  output wire [RGV_XLEN-1:0] ds_rs2_o;
+  output wire [RGV_TAG_W-1:0] ds_tag_o;
+  output wire ds_illegal_o;
+  output wire [RGV_UNIT_W-1:0] ds_unit_o;
+  output wire [RGV_OP_W-1:0] ds_op_o;
+  output wire [RGV_OPND_W-1:0] ds_opnd_o;
+  output wire ds_vset_o;
+  output wire ds_csr_o;
+  output wire ds_uses_vs1_o;
+  output wire ds_uses_vs2_o;
+  output wire ds_reads_vd_o;
+  output wire ds_writes_vd_o;
+  output wire ds_wide_d_o;
+  output wire ds_wide_vs2_o;
+  output wire ds_mask_d_o;
+  output wire ds_single_d_o;
+  output wire ds_single_vs1_o;
+  output wire ds_single_vs2_o;
+  output wire ds_red_o;
+  output wire ds_slideup_o;
+  output wire ds_mem_o;
+  output wire [RGV_MOP_W-1:0] ds_mop_o;
+  output wire [RGV_EEW_W-1:0] ds_eew_o;
+  output wire ds_csr_sync_o;
+  output wire ds_csr_write_o;
+  output wire ds_vset_keep_o;
+  output wire ds_vset_max_o;
+
+  output wire iq_busy_o;
 
   // PREDECODE
   wire iq_illegal;

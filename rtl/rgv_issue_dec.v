@@ -1,45 +1,75 @@
 // Dispatch-stage decode: register-group legality under the current vtype, register masks and scoreboard clear mask.
 module rgv_issue_dec (
-    // predecoded instruction
-    input wire       masked_i,
-    input wire [4:0] vd_i,
-    input wire [4:0] vs1_i,
-    input wire [4:0] vs2_i,
-    input wire       uses_vs1_i,
-    input wire       uses_vs2_i,
-    input wire       reads_vd_i,
-    input wire       writes_vd_i,
-    input wire       wide_d_i,
-    input wire       wide_vs2_i,
-    input wire       mask_d_i,
-    input wire       single_d_i,
-    input wire       single_vs1_i,
-    input wire       single_vs2_i,
-    input wire       red_i,
-    input wire       slideup_i,
-    input wire       mem_i,
-    input wire [1:0] mop_i,
-    input wire [1:0] eew_i,
-
-    // vector state
-    input wire       vill_i,
-    input wire [1:0] sew_i,
-    input wire [1:0] lmul_i,
-    input wire [9:0] vl_i,
-    input wire [8:0] vstart_i,
-
-    // results
-    output wire         illegal_o,
-    output wire [ 31:0] dst_regs_o,
-    output wire [ 31:0] src_regs_o,
-    output wire [  3:0] chk_o,
-    output wire [127:0] clr_o
+    masked_i,
+    vd_i,
+    vs1_i,
+    vs2_i,
+    uses_vs1_i,
+    uses_vs2_i,
+    reads_vd_i,
+    writes_vd_i,
+    wide_d_i,
+    wide_vs2_i,
+    mask_d_i,
+    single_d_i,
+    single_vs1_i,
+    single_vs2_i,
+    red_i,
+    slideup_i,
+    mem_i,
+    mop_i,
+    eew_i,
+    vill_i,
+    sew_i,
+    lmul_i,
+    vl_i,
+    vstart_i,
+    illegal_o,
+    dst_regs_o,
+    src_regs_o,
+    chk_o,
+    clr_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EMUL_W = 3;
   localparam integer EGA_SUM_W = RGV_EGA_W + 2;  // base plus offset, no wrap
+
+  // predecoded instruction
+  input wire masked_i;
+  input wire [RGV_REG_W-1:0] vd_i;
+  input wire [RGV_REG_W-1:0] vs1_i;
+  input wire [RGV_REG_W-1:0] vs2_i;
+  input wire uses_vs1_i;
+  input wire uses_vs2_i;
+  input wire reads_vd_i;
+  input wire writes_vd_i;
+  input wire wide_d_i;
+  input wire wide_vs2_i;
+  input wire mask_d_i;
+  input wire single_d_i;
+  input wire single_vs1_i;
+  input wire single_vs2_i;
+  input wire red_i;
+  input wire slideup_i;
+  input wire mem_i;
+  input wire [RGV_MOP_W-1:0] mop_i;
+  input wire [RGV_EEW_W-1:0] eew_i;
+
+  // vector state
+  input wire vill_i;
+  input wire [RGV_SEW_W-1:0] sew_i;
+  input wire [RGV_LMUL_W-1:0] lmul_i;
+  input wire [RGV_VL_W-1:0] vl_i;
+  input wire [RGV_VSTART_W-1:0] vstart_i;
+
+  // results
+  output wire illegal_o;
+  output wire [RGV_NREG-1:0] dst_regs_o;
+  output wire [RGV_NREG-1:0] src_regs_o;
+  output wire [RGV_CHK_W-1:0] chk_o;
+  output wire [RGV_NEG-1:0] clr_o;
 
   // register group of 2^emul registers starting at base
   function [RGV_NREG-1:0] group_mask;

@@ -1,56 +1,48 @@
 // Raglan-VPU multiply unit: sequencer, pipeline control, mask buffer and write-back registers.
 module rgv_mul (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // dispatch
-    input  wire        ds_valid_i,
-    output wire        ex_busy_o,
-    input  wire [ 5:0] ds_op_i,
-    input  wire        ds_masked_i,
-    input  wire [ 1:0] ds_opnd_i,
-    input  wire        ds_wide_vs2_i,
-    input  wire [ 4:0] ds_vd_i,
-    input  wire [ 4:0] ds_vs1_i,
-    input  wire [ 4:0] ds_vs2_i,
-    input  wire [31:0] ds_scalar_i,
-    input  wire [ 1:0] ds_sew_i,
-    input  wire [ 1:0] ds_lmul_i,
-    input  wire [ 9:0] ds_vl_i,
-    input  wire [ 8:0] ds_vstart_i,
-    input  wire [ 1:0] ds_vxrm_i,
-    input  wire [ 2:0] ds_rob_i,
-    input  wire [ 3:0] ds_chk_i,
-    input  wire [ 4:0] ds_prod_i,
-
-    // micro-op request
-    output wire        gr_req_o,
-    output wire [ 2:0] gr_rd_en_o,
-    output wire [20:0] gr_rd_addr_o,
-    output wire [ 2:0] gr_rd_chk_o,
-    output wire        gr_wr_en_o,
-    output wire [ 6:0] gr_wr_addr_o,
-    output wire [ 2:0] gr_rob_o,
-    output wire [ 4:0] gr_prod_o,
-    input  wire        gr_gnt_i,
-
-    // operands and write-back
-    input  wire [383:0] ex_opd_i,
-    output wire [127:0] wb_data_o,
-    output wire [127:0] wb_bmask_o,
-    output wire         sat_valid_o,
-    output wire [  2:0] sat_rob_o,
-    output wire         cpl_valid_o,
-    output wire [  2:0] cpl_rob_o,
-
-    // replay, trap and flush
-    input  wire       rp_kill_i,
-    input  wire       rp_squash_i,
-    input  wire       rp_wbkill_i,
-    input  wire       flush_i,
-    output wire       stop_valid_o,
-    output wire [2:0] stop_rob_o,
-    output wire [8:0] stop_vstart_o
+    clk_i,
+    rst_ni,
+    ds_valid_i,
+    ex_busy_o,
+    ds_op_i,
+    ds_masked_i,
+    ds_opnd_i,
+    ds_wide_vs2_i,
+    ds_vd_i,
+    ds_vs1_i,
+    ds_vs2_i,
+    ds_scalar_i,
+    ds_sew_i,
+    ds_lmul_i,
+    ds_vl_i,
+    ds_vstart_i,
+    ds_vxrm_i,
+    ds_rob_i,
+    ds_chk_i,
+    ds_prod_i,
+    gr_req_o,
+    gr_rd_en_o,
+    gr_rd_addr_o,
+    gr_rd_chk_o,
+    gr_wr_en_o,
+    gr_wr_addr_o,
+    gr_rob_o,
+    gr_prod_o,
+    gr_gnt_i,
+    ex_opd_i,
+    wb_data_o,
+    wb_bmask_o,
+    sat_valid_o,
+    sat_rob_o,
+    cpl_valid_o,
+    cpl_rob_o,
+    rp_kill_i,
+    rp_squash_i,
+    rp_wbkill_i,
+    flush_i,
+    stop_valid_o,
+    stop_rob_o,
+    stop_vstart_o
 );
 
   `include "rgv_defines.vh"
@@ -68,6 +60,58 @@ module rgv_mul (
   localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
   localparam integer MEG_W = 2;  // element group of v0
   localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // dispatch
+  input wire ds_valid_i;
+  output wire ex_busy_o;
+  input wire [RGV_OP_W-1:0] ds_op_i;
+  input wire ds_masked_i;
+  input wire [RGV_OPND_W-1:0] ds_opnd_i;
+  input wire ds_wide_vs2_i;
+  input wire [RGV_REG_W-1:0] ds_vd_i;
+  input wire [RGV_REG_W-1:0] ds_vs1_i;
+  input wire [RGV_REG_W-1:0] ds_vs2_i;
+  input wire [RGV_XLEN-1:0] ds_scalar_i;
+  input wire [RGV_SEW_W-1:0] ds_sew_i;
+  input wire [RGV_LMUL_W-1:0] ds_lmul_i;
+  input wire [RGV_VL_W-1:0] ds_vl_i;
+  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
+  input wire [RGV_VXRM_W-1:0] ds_vxrm_i;
+  input wire [RGV_ROB_W-1:0] ds_rob_i;
+  input wire [RGV_CHK_W-1:0] ds_chk_i;
+  input wire [RGV_NUNIT-1:0] ds_prod_i;
+
+  // micro-op request
+  output wire gr_req_o;
+  output wire [RGV_NRD-1:0] gr_rd_en_o;
+  output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
+  output wire [RGV_NRD-1:0] gr_rd_chk_o;
+  output wire gr_wr_en_o;
+  output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
+  output wire [RGV_ROB_W-1:0] gr_rob_o;
+  output wire [RGV_NUNIT-1:0] gr_prod_o;
+  input wire gr_gnt_i;
+
+  // operands and write-back
+  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
+  output wire [RGV_EG_W-1:0] wb_data_o;
+  output wire [RGV_EG_W-1:0] wb_bmask_o;
+  output wire sat_valid_o;
+  output wire [RGV_ROB_W-1:0] sat_rob_o;
+  output wire cpl_valid_o;
+  output wire [RGV_ROB_W-1:0] cpl_rob_o;
+
+  // replay, trap and flush
+  input wire rp_kill_i;
+  input wire rp_squash_i;
+  input wire rp_wbkill_i;
+  input wire flush_i;
+  output wire stop_valid_o;
+  output wire [RGV_ROB_W-1:0] stop_rob_o;
+  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
   // The multiply unit has no .wv form and finds its element groups from vl, not LMUL.
   /* verilator lint_off UNUSEDSIGNAL */

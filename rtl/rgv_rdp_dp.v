@@ -1,33 +1,29 @@
 // Reduction and permute datapath: element selection, slide shifter and reduction tree.
 module rgv_rdp_dp (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // execute stage
-    input  wire         ex_red_i,
-    input  wire [  2:0] ex_fn_i,
-    input  wire [  1:0] ex_sew_i,
-    input  wire         ex_widen_i,
-    input  wire [  4:0] ex_eg_i,
-    input  wire [  3:0] ex_lb_i,
-    input  wire [  4:0] ex_ub_i,
-    input  wire         ex_masked_i,
-    input  wire [  4:0] ex_shift_i,
-    input  wire         ex_zero_lo_i,
-    input  wire         ex_zero_hi_i,
-    input  wire [127:0] ex_mask_i,
-    input  wire [127:0] ex_lo_i,
-    input  wire [127:0] ex_hi_i,
-    output wire [127:0] ex_slide_data_o,
-    output wire [127:0] ex_slide_bmask_o,
-    output wire [ 31:0] ex_vs1_o,
-    output wire [ 31:0] ex_elem_o,
-
-    // reduction tree
-    input  wire [31:0] acc_i,
-    output wire        tree_head_o,
-    output wire        acc_en_o,
-    output wire [31:0] acc_o
+    clk_i,
+    rst_ni,
+    ex_red_i,
+    ex_fn_i,
+    ex_sew_i,
+    ex_widen_i,
+    ex_eg_i,
+    ex_lb_i,
+    ex_ub_i,
+    ex_masked_i,
+    ex_shift_i,
+    ex_zero_lo_i,
+    ex_zero_hi_i,
+    ex_mask_i,
+    ex_lo_i,
+    ex_hi_i,
+    ex_slide_data_o,
+    ex_slide_bmask_o,
+    ex_vs1_o,
+    ex_elem_o,
+    acc_i,
+    tree_head_o,
+    acc_en_o,
+    acc_o
 );
 
   `include "rgv_defines.vh"
@@ -46,9 +42,38 @@ module rgv_rdp_dp (
   localparam integer FN_MAX = 1;
   localparam integer FN_SUM = 2;
 
+  input wire clk_i;
+  input wire rst_ni;
+
+  // execute stage
+  input wire ex_red_i;
+  input wire [RGV_RDP_FN_W-1:0] ex_fn_i;
+  input wire [RGV_SEW_W-1:0] ex_sew_i;
+  input wire ex_widen_i;
+  input wire [RGV_GEG_W-1:0] ex_eg_i;
+  input wire [RGV_EIDX_W-1:0] ex_lb_i;
+  input wire [RGV_ECNT_W-1:0] ex_ub_i;
+  input wire ex_masked_i;
+  input wire [RGV_ECNT_W-1:0] ex_shift_i;
+  input wire ex_zero_lo_i;
+  input wire ex_zero_hi_i;
+  input wire [RGV_EG_W-1:0] ex_mask_i;
+  input wire [RGV_EG_W-1:0] ex_lo_i;
+  input wire [RGV_EG_W-1:0] ex_hi_i;
+  output wire [RGV_EG_W-1:0] ex_slide_data_o;
+  output wire [RGV_EG_W-1:0] ex_slide_bmask_o;
+  output wire [RGV_ELEN-1:0] ex_vs1_o;
+  output wire [RGV_ELEN-1:0] ex_elem_o;
+
+  // reduction tree
+  input wire [RGV_ELEN-1:0] acc_i;
+  output wire tree_head_o;
+  output wire acc_en_o;
+  output wire [RGV_ELEN-1:0] acc_o;
+
   // FUNCTIONS
   function [HALF_W-1:0] red_half;
-    input [2:0] fn;
+    input [RGV_RDP_FN_W-1:0] fn;
     input [HALF_W-1:0] a;
     input [HALF_W-1:0] b;
     reg less;
@@ -61,7 +86,7 @@ module rgv_rdp_dp (
   endfunction
 
   function [LANE_W-1:0] red_word;
-    input [2:0] fn;
+    input [RGV_RDP_FN_W-1:0] fn;
     input [LANE_W-1:0] a;
     input [LANE_W-1:0] b;
     reg less;

@@ -1,56 +1,50 @@
 // Raglan-VPU top level: issue, register file, scoreboard, execution units and commit.
 module rgv_top (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // issue port
-    input  wire        issue_valid_i,
-    output wire        issue_ready_o,
-    input  wire [31:0] issue_insn_i,
-    input  wire [31:0] issue_rs1_i,
-    input  wire [31:0] issue_rs2_i,
-    input  wire [ 2:0] issue_tag_i,
-
-    // response port
-    output wire        resp_valid_o,
-    input  wire        resp_ready_i,
-    output wire [ 2:0] resp_tag_o,
-    output wire        resp_trap_o,
-    output wire [31:0] resp_data_o,
-    output wire [ 4:0] resp_cause_o,
-    output wire [ 8:0] resp_vstart_o,
-    output wire        busy_o,
-
-    // AXI4 manager
-    output wire [  3:0] m_axi_awid,
-    output wire [ 31:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [127:0] m_axi_wdata,
-    output wire [ 15:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    output wire [  3:0] m_axi_arid,
-    output wire [ 31:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [127:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready
+    clk_i,
+    rst_ni,
+    issue_valid_i,
+    issue_ready_o,
+    issue_insn_i,
+    issue_rs1_i,
+    issue_rs2_i,
+    issue_tag_i,
+    resp_valid_o,
+    resp_ready_i,
+    resp_tag_o,
+    resp_trap_o,
+    resp_data_o,
+    resp_cause_o,
+    resp_vstart_o,
+    busy_o,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready
 );
 
   `include "rgv_defines.vh"
@@ -58,28 +52,80 @@ module rgv_top (
   localparam integer NU = RGV_NUNIT;
   localparam integer OLD_W = RGV_LANES * RGV_WORD_W;  // raw old words of one EG
 
+  input wire clk_i;
+  input wire rst_ni;
+
+  // issue port
+  input wire issue_valid_i;
+  output wire issue_ready_o;
+  input wire [RGV_INSN_W-1:0] issue_insn_i;
+  input wire [RGV_XLEN-1:0] issue_rs1_i;
+  input wire [RGV_XLEN-1:0] issue_rs2_i;
+  input wire [RGV_TAG_W-1:0] issue_tag_i;
+
+  // response port
+  output wire resp_valid_o;
+  input wire resp_ready_i;
+  output wire [RGV_TAG_W-1:0] resp_tag_o;
+  output wire resp_trap_o;
+  output wire [RGV_XLEN-1:0] resp_data_o;
+  output wire [RGV_CAUSE_W-1:0] resp_cause_o;
+  output wire [RGV_VSTART_W-1:0] resp_vstart_o;
+  output wire busy_o;
+
+  // AXI4 manager
+  output wire [RGV_AXI_ID_W-1:0] m_axi_awid;
+  output wire [RGV_AXI_ADDR_W-1:0] m_axi_awaddr;
+  output wire [RGV_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [RGV_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [RGV_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [RGV_EG_W-1:0] m_axi_wdata;
+  output wire [RGV_EG_BYTES-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [RGV_AXI_ID_W-1:0] m_axi_bid;
+  input wire [RGV_AXI_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  output wire [RGV_AXI_ID_W-1:0] m_axi_arid;
+  output wire [RGV_AXI_ADDR_W-1:0] m_axi_araddr;
+  output wire [RGV_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [RGV_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [RGV_AXI_BURST_W-1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [RGV_AXI_ID_W-1:0] m_axi_rid;
+  input wire [RGV_EG_W-1:0] m_axi_rdata;
+  input wire [RGV_AXI_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
   // DISPATCH BUS
   wire [                  NU-1:0] ds_valid;
   wire [                  NU-1:0] ex_busy;
   wire [            RGV_OP_W-1:0] ds_op;
   wire                            ds_masked;
-  wire [                     1:0] ds_opnd;
+  wire [          RGV_OPND_W-1:0] ds_opnd;
   wire                            ds_wide_vs2;
   wire [           RGV_REG_W-1:0] ds_vd;
   wire [           RGV_REG_W-1:0] ds_vs1;
   wire [           RGV_REG_W-1:0] ds_vs2;
   wire [            RGV_XLEN-1:0] ds_scalar;
   wire [            RGV_XLEN-1:0] ds_rs2;
-  wire [                     1:0] ds_sew;
-  wire [                     1:0] ds_lmul;
+  wire [           RGV_SEW_W-1:0] ds_sew;
+  wire [          RGV_LMUL_W-1:0] ds_lmul;
   wire [            RGV_VL_W-1:0] ds_vl;
   wire [        RGV_VSTART_W-1:0] ds_vstart;
-  wire [                     1:0] ds_vxrm;
+  wire [          RGV_VXRM_W-1:0] ds_vxrm;
   wire [           RGV_ROB_W-1:0] ds_rob;
-  wire [                     3:0] ds_chk;
+  wire [           RGV_CHK_W-1:0] ds_chk;
   wire [                  NU-1:0] ds_prod;
-  wire [                     1:0] ds_mop;
-  wire [                     1:0] ds_eew;
+  wire [           RGV_MOP_W-1:0] ds_mop;
+  wire [           RGV_EEW_W-1:0] ds_eew;
 
   // ROB ALLOCATION
   wire                            alloc_valid;
@@ -90,7 +136,7 @@ module rgv_top (
   wire [         RGV_CAUSE_W-1:0] alloc_cause;
   wire [            RGV_XLEN-1:0] alloc_data;
   wire [        RGV_VSTART_W-1:0] alloc_vstart;
-  wire [                     8:0] alloc_vtype;
+  wire [         RGV_VTYPE_W-1:0] alloc_vtype;
   wire [            RGV_VL_W-1:0] alloc_vl;
   wire [           RGV_ROB_W-1:0] rob_tail;
   wire [           RGV_ROB_W-1:0] rob_head;
@@ -147,7 +193,7 @@ module rgv_top (
   wire                            cmt_vxsat;
   wire                            cmt_trap;
   wire [        RGV_VSTART_W-1:0] cmt_trap_vstart;
-  wire [                     8:0] cmt_trap_vtype;
+  wire [         RGV_VTYPE_W-1:0] cmt_trap_vtype;
   wire [            RGV_VL_W-1:0] cmt_trap_vl;
   wire                            cmt_restore;
   wire                            cmt_err;
@@ -172,7 +218,7 @@ module rgv_top (
   wire [   RGV_NWR*RGV_EGA_W-1:0] wr_addr;
   wire [   RGV_NWR*RGV_ROB_W-1:0] wr_rob;
   wire [       RGV_NWR*OLD_W-1:0] wr_old;
-  wire [                     5:0] ul_used;  // undo-log entries in use
+  wire [            RGV_UL_W-1:0] ul_used;  // undo-log entries in use
   wire [             RGV_NWR-1:0] ul_restore;
   wire [   RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
   wire [       RGV_NWR*OLD_W-1:0] ul_restore_old;
