@@ -14,10 +14,13 @@ rgv_sb.v
 rgv_stop.v
 rgv_alu_add.v
 rgv_alu_dp.v
+rgv_alu_pipe.v
 rgv_alu.v
 rgv_mul_dp.v
+rgv_mul_pipe.v
 rgv_mul.v
 rgv_rdp_dp.v
+rgv_rdp_pipe.v
 rgv_rdp.v
 rgv_lsu_agen.v
 rgv_lsu_ld.v

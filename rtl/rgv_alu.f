@@ -1,5 +1,6 @@
 +incdir+.
 rgv_alu_add.v
 rgv_alu_dp.v
+rgv_alu_pipe.v
 rgv_stop.v
 rgv_alu.v

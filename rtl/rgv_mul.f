@@ -1,4 +1,5 @@
 +incdir+.
 rgv_mul_dp.v
+rgv_mul_pipe.v
 rgv_stop.v
 rgv_mul.v
