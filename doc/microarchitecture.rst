@@ -24,13 +24,13 @@ Units
      - ``rgv_sb``, ``rgv_sb_copy``
      - writer tag and per-EG ready bits per register, three voted copies with parity
    * - ALU
-     - ``rgv_alu`` (two instances), ``rgv_alu_dp``, ``rgv_alu_add``
+     - ``rgv_alu`` (two instances), ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
-     - ``rgv_mul``, ``rgv_mul_dp``
+     - ``rgv_mul``, ``rgv_mul_pipe``, ``rgv_mul_dp``
      - multiply, multiply-high, widening multiply, multiply-accumulate, vsmul
    * - reduction and permute
-     - ``rgv_rdp``, ``rgv_rdp_dp``
+     - ``rgv_rdp``, ``rgv_rdp_pipe``, ``rgv_rdp_dp``
      - reductions, slides, ``vmv.x.s``, ``vmv.s.x``
    * - load-store
      - ``rgv_lsu``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``
@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. In the ALU, multiply and reduction units the top module holds the sequencer and the request, and a ``_pipe`` module holds the read, execute and write-back stages. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
 
 Pipeline
 --------
