@@ -1,36 +1,83 @@
-// Block-level invariants across the register file, scoreboard and commit.
+// Block-level invariants, kept from dispatch, write reports, completion and responses.
 /* verilator lint_off SYNCASYNCNET */
-module rgv_top_chk #(
-    parameter int NWR = 2,
-    parameter int NEG = 128,
-    parameter int EGA_W = 7,
-    parameter int ROB_W = 3
-) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   issue_valid_i,
-    input logic                   issue_ready_o,
-    input logic [           31:0] issue_insn_i,
-    input logic [           31:0] issue_rs1_i,
-    input logic [           31:0] issue_rs2_i,
-    input logic [            2:0] issue_tag_i,
-    input logic                   resp_valid_o,
-    input logic                   resp_trap_o,
-    input logic                   alloc_valid,
-    input logic [      ROB_W-1:0] rob_tail,
-    input logic [        NWR-1:0] wp_valid,
-    input logic [  NWR*EGA_W-1:0] wp_addr,
-    input logic [  NWR*ROB_W-1:0] wp_rob,
-    input logic                   rd_guard_fail,
-    input logic                   vrf_clear_busy
+module rgv_top_chk (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // issue and response ports
+    input logic        issue_valid_i,
+    input logic        issue_ready_o,
+    input logic [31:0] issue_insn_i,
+    input logic [31:0] issue_rs1_i,
+    input logic [31:0] issue_rs2_i,
+    input logic [ 2:0] issue_tag_i,
+    input logic        resp_valid_o,
+    input logic        resp_ready_i,
+    input logic        resp_trap_o,
+    input logic [ 4:0] resp_cause_o,
+    input logic [ 8:0] resp_vstart_o,
+
+    // dispatch bus and ROB allocation
+    input logic [4:0] ds_valid,
+    input logic [5:0] ds_op,
+    input logic [4:0] ds_vd,
+    input logic [31:0] ds_scalar,
+    input logic [1:0] ds_sew,
+    input logic [9:0] ds_vl,
+    input logic [8:0] ds_vstart,
+    input logic [2:0] ds_rob,
+    input logic [1:0] ds_mop,
+    input logic [1:0] ds_eew,
+    input logic       alloc_valid,
+    input logic [2:0] rob_tail,
+
+    // micro-op grants
+    input logic [ 4:0] gr_gnt,
+    input logic [14:0] gr_rd_en,
+    input logic [104:0] gr_rd_addr,
+    input logic [14:0] gr_rob,
+
+    // write reports, completion and traps
+    input logic [ 1:0] wp_valid,
+    input logic [13:0] wp_addr,
+    input logic [ 5:0] wp_rob,
+    input logic [ 4:0] rp_wbkill,
+    input logic [ 4:0] cpl_valid,
+    input logic [14:0] cpl_rob,
+    input logic        flush,
+    input logic        cmt_restore,
+    input logic        vrf_clear_busy
 );
 
-  localparam int ROB_DEPTH = 1 << ROB_W;
+  `include "rgv_defines.vh"
 
-  // Tests that deposit upsets on purpose turn off the checks that an upset
-  // is expected to break.
-  bit upsets;
-  initial upsets = $test$plusargs("rgv_upsets");
+  localparam int NU = RGV_NUNIT;
+  localparam int NRD = RGV_NRD;
+  localparam int NWR = RGV_NWR;
+  localparam int NEG = RGV_NEG;
+  localparam int EGA_W = RGV_EGA_W;
+  localparam int ROB_W = RGV_ROB_W;
+  localparam int ROB_DEPTH = RGV_ROB_DEPTH;
+  localparam int RAW_EG_W = RGV_RAW_EG_W;
+  localparam int ORDER_DEPTH = 16;  // allocated entries awaiting their response
+
+  typedef enum logic [1:0] {
+    DEST_NONE,
+    DEST_BODY,
+    DEST_ELEM0
+  } dest_kind_e;
+
+  // A deposit of the same bit into two scoreboard copies can make the vote
+  // report a ready bit that no write set. The radiation test sets this flag
+  // through the checker's handle in the cycle of such a deposit, and the
+  // trap with cause 25 clears it.
+  bit sb_double_upset;
+
+  int unsigned cycle;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
 
   // ISSUE HANDSHAKE
   a_issue_ready_in_reset :
@@ -57,45 +104,457 @@ module rgv_top_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_clear_busy |-> !issue_ready_o)
   else $error("issue_ready_o high during the register-file clear");
 
-  // WRITE ONCE
-  // Every destination element group is written at most once by the instruction
-  // that holds a ROB entry, from its allocation to the next one of that entry.
-  logic [NEG-1:0] written_q[ROB_DEPTH];
-  logic           write_twice;
+  // DESTINATION OF A DISPATCHED INSTRUCTION
+  // Every EG of the destination group that holds a body element is written
+  // once. Element 0 is the only body element of a reduction and of vmv.s.x.
+  function automatic dest_kind_e dest_kind(input int unit, input logic [5:0] op);
+    case (unit)
+      RGV_UNIT_ALU0, RGV_UNIT_ALU1, RGV_UNIT_MUL: dest_kind = DEST_BODY;
+      RGV_UNIT_RDP: begin
+        if (op == RGV_RDP_SLIDEUP || op == RGV_RDP_SLIDEDOWN) dest_kind = DEST_BODY;
+        else if (op == RGV_RDP_MVXS) dest_kind = DEST_NONE;
+        else dest_kind = DEST_ELEM0;
+      end
+      default: dest_kind = (op == RGV_LSU_LOAD) ? DEST_BODY : DEST_NONE;
+    endcase
+  endfunction
+
+  // First element written. vslideup leaves the elements below its offset
+  // unchanged, as it does those below vstart.
+  function automatic int first_element(input int unit, input logic [5:0] op,
+                                       input logic [8:0] vstart, input logic [31:0] scalar);
+    first_element = int'(vstart);
+    if (unit == RGV_UNIT_RDP && op == RGV_RDP_SLIDEUP && scalar > 32'(vstart)) begin
+      first_element = (scalar > 32'(RGV_VLEN)) ? RGV_VLEN : int'(scalar);
+    end
+  endfunction
+
+  // bits per destination element, 1 for a mask
+  function automatic int dest_width(input int unit, input logic [5:0] op, input logic [1:0] sew,
+                                    input logic [1:0] mop, input logic [1:0] eew);
+    int single_width;
+    single_width = 8 << sew;
+    dest_width   = single_width;
+    case (unit)
+      RGV_UNIT_ALU0, RGV_UNIT_ALU1: begin
+        if (op >= RGV_ALU_WADDU && op <= RGV_ALU_WSUB) dest_width = 2 * single_width;
+        else if (op >= RGV_ALU_MSEQ && op <= RGV_ALU_MSGT) dest_width = 1;
+      end
+      RGV_UNIT_MUL: begin
+        if (op >= RGV_MUL_WMUL && op <= RGV_MUL_WMULSU) dest_width = 2 * single_width;
+      end
+      RGV_UNIT_RDP: begin
+        if (op == RGV_RDP_WREDSUMU || op == RGV_RDP_WREDSUM) dest_width = 2 * single_width;
+      end
+      default: begin
+        if (mop != RGV_MOP_INDEXED) dest_width = 8 << eew;
+      end
+    endcase
+  endfunction
+
+  // EGs of a group at register base that hold an element in [first, last)
+  function automatic logic [NEG-1:0] element_egs(input int base, input int width, input int first,
+                                                 input int last);
+    element_egs = '0;
+    if (first < last) begin
+      for (int eg = (first * width) / RGV_EG_W; eg <= ((last - 1) * width) / RGV_EG_W; eg++) begin
+        element_egs[(RGV_EGS*base+eg)%NEG] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic logic [NEG-1:0] written_egs(input dest_kind_e kind, input int base,
+                                                 input int width, input int first,
+                                                 input int last);
+    case (kind)
+      DEST_BODY: written_egs = element_egs(base, width, first, last);
+      DEST_ELEM0: written_egs = element_egs(base, width, 0, int'(first < last));
+      default: written_egs = '0;
+    endcase
+  endfunction
+
+  // PER-INSTRUCTION RECORD
+  // Indexed by ROB entry, filled at dispatch and kept until the response is offered.
+  logic                vector_q     [ROB_DEPTH];  // dispatched to a unit
+  logic                in_flight_q  [ROB_DEPTH];  // dispatched, not completed or flushed
+  logic                completed_q  [ROB_DEPTH];
+  int unsigned         age_q        [ROB_DEPTH];  // dispatch order
+  int                  unit_q       [ROB_DEPTH];
+  logic [         5:0] op_q         [ROB_DEPTH];
+  dest_kind_e          kind_q       [ROB_DEPTH];
+  int                  base_q       [ROB_DEPTH];
+  int                  width_q      [ROB_DEPTH];
+  int                  first_q      [ROB_DEPTH];  // first element written
+  int                  vl_q         [ROB_DEPTH];
+  logic [     NEG-1:0] expected_q   [ROB_DEPTH];
+  logic [     NEG-1:0] written_q    [ROB_DEPTH];
+  logic [RAW_EG_W-1:0] before_q     [ROB_DEPTH]    [NEG];  // EG as it was before this writer
+  int unsigned         dispatches_q;
+  logic [   ROB_W-1:0] unit_rob_q   [       NU];
+
+  // REGISTER-FILE CONTENTS
+  // Read through the test-access names, to see what the undo log left behind.
+  logic [RAW_EG_W-1:0] vrf_raw      [      NEG];
+  for (genvar address = 0; address < NEG; address++) begin : g_eg
+    for (genvar lane = 0; lane < RGV_LANES; lane++) begin : g_lane
+      assign vrf_raw[address][lane*RGV_WORD_W+:RGV_WORD_W] =
+          u_vrf.g_lane[lane].u_lane.g_word[address].word_q;
+    end
+  end
+
+  // WRITE REPORTS
+  // A write that the register file suppressed for an uncorrectable old word
+  // is reported with rp_wbkill of its unit and leaves the EG unchanged.
+  logic [NWR-1:0] write_counts;
+  logic           write_error;
+  string          write_error_text;
 
   always_comb begin
-    write_twice = 1'b0;
+    write_counts = '0;
+    write_error = 1'b0;
+    write_error_text = "";
     for (int port = 0; port < NWR; port++) begin
-      if (wp_valid[port] && written_q[wp_rob[port*ROB_W+:ROB_W]][wp_addr[port*EGA_W+:EGA_W]]) begin
-        write_twice = 1'b1;
+      automatic int rob = int'(wp_rob[port*ROB_W+:ROB_W]);
+      automatic int eg = int'(wp_addr[port*EGA_W+:EGA_W]);
+      if (wp_valid[port]) begin
+        if (!vector_q[rob] || !in_flight_q[rob]) begin
+          write_error = 1'b1;
+          write_error_text = $sformatf("port %0d writes EG %0d for ROB %0d, not in flight",
+                                       port, eg, rob);
+        end else if (!rp_wbkill[unit_q[rob]]) begin
+          write_counts[port] = 1'b1;
+          if (!expected_q[rob][eg]) begin
+            write_error = 1'b1;
+            write_error_text = $sformatf(
+                "port %0d writes EG %0d for ROB %0d, outside its body EGs (first element %0d vl %0d)",
+                port, eg, rob, first_q[rob], vl_q[rob]);
+          end else if (written_q[rob][eg]) begin
+            write_error = 1'b1;
+            write_error_text = $sformatf("port %0d writes EG %0d a second time for ROB %0d",
+                                         port, eg, rob);
+          end
+        end
       end
     end
     if (wp_valid == {NWR{1'b1}} && wp_addr[0+:EGA_W] == wp_addr[EGA_W+:EGA_W]) begin
-      write_twice = 1'b1;
+      write_error = 1'b1;
+      write_error_text = $sformatf("both ports write EG %0d in one cycle", wp_addr[0+:EGA_W]);
+    end
+  end
+
+  // RESPONSE ORDER
+  // Responses come in allocation order, so the entry of each new response is
+  // the oldest allocated one. Entries behind a trap were flushed.
+  logic [ROB_W-1:0] order_rob_q[ORDER_DEPTH];
+  int unsigned      order_head_q;
+  int unsigned      order_count_q;
+  logic             offered_q;
+  logic             new_offer;
+  logic [ROB_W-1:0] offer_rob;
+  logic             offer_empty;
+
+  assign new_offer   = resp_valid_o && !offered_q;
+  assign offer_empty = order_count_q == 0;
+  assign offer_rob   = order_rob_q[order_head_q%ORDER_DEPTH];
+
+  // EXACTLY ONCE AT COMMIT
+  // A committed instruction has written every EG of its body exactly once. A
+  // trapped one has written exactly the EGs of its elements below the trap's
+  // vstart.
+  logic [NEG-1:0] commit_expected;
+  logic           commit_error;
+  string          commit_error_text;
+
+  always_comb begin
+    commit_expected = '0;
+    commit_error = 1'b0;
+    commit_error_text = "";
+    if (new_offer && !offer_empty && vector_q[offer_rob]) begin
+      if (resp_trap_o) begin
+        commit_expected = written_egs(kind_q[offer_rob], base_q[offer_rob], width_q[offer_rob],
+                                      first_q[offer_rob],
+                                      (int'(resp_vstart_o) < vl_q[offer_rob]) ?
+                                          int'(resp_vstart_o) : vl_q[offer_rob]);
+      end else begin
+        commit_expected = expected_q[offer_rob];
+        if (!completed_q[offer_rob]) begin
+          commit_error = 1'b1;
+          commit_error_text = $sformatf("ROB %0d answered before its unit completed it", offer_rob);
+        end
+      end
+      for (int eg = NEG - 1; eg >= 0; eg--) begin
+        if (written_q[offer_rob][eg] != commit_expected[eg]) begin
+          commit_error = 1'b1;
+          commit_error_text = $sformatf(
+              "ROB %0d (unit %0d op %0d) %s with EG %0d %s (first element %0d vl %0d%s)", offer_rob,
+              unit_q[offer_rob], op_q[offer_rob],
+              resp_trap_o ? "trapped" : "committed", eg,
+              written_q[offer_rob][eg] ? "written, which it must not write" : "never written",
+              first_q[offer_rob], vl_q[offer_rob],
+              resp_trap_o ? $sformatf(" trap vstart %0d", resp_vstart_o) : "");
+        end
+      end
+    end
+  end
+
+  // UNDO-LOG RESTORE
+  // After a trap every EG that a flushed instruction wrote holds again what
+  // it held before the oldest such write. One bit per word may differ,
+  // because the radiation test deposits single-bit upsets at any cycle and
+  // the undo log keeps the word that the write port read a cycle earlier.
+  logic                restore_wait_q;
+  logic [     NEG-1:0] restore_due_q;
+  logic [RAW_EG_W-1:0] restore_image_q[NEG];
+  logic                restore_error;
+  string               restore_error_text;
+
+  always_comb begin
+    restore_error = 1'b0;
+    restore_error_text = "";
+    if (restore_wait_q && issue_ready_o && !cmt_restore) begin
+      for (int eg = 0; eg < NEG; eg++) begin
+        if (restore_due_q[eg]) begin
+          for (int lane = 0; lane < RGV_LANES; lane++) begin
+            automatic logic [RGV_WORD_W-1:0] seen = vrf_raw[eg][lane*RGV_WORD_W+:RGV_WORD_W];
+            automatic logic [RGV_WORD_W-1:0] want =
+                restore_image_q[eg][lane*RGV_WORD_W+:RGV_WORD_W];
+            if ($countones(seen ^ want) > 1) begin
+              restore_error = 1'b1;
+              restore_error_text = $sformatf(
+                  "EG %0d lane %0d holds %010h after the undo-log restore, expected %010h",
+                  eg, lane, seen, want);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // RECORD UPDATE
+  logic [ROB_W-1:0] unit_rob_now[NU];
+  always_comb begin
+    for (int unit = 0; unit < NU; unit++) begin
+      unit_rob_now[unit] = ds_valid[unit] ? ds_rob : unit_rob_q[unit];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int entry = 0; entry < ROB_DEPTH; entry++) written_q[entry] <= '0;
-    end else begin
-      for (int port = 0; port < NWR; port++) begin
-        if (wp_valid[port]) written_q[wp_rob[port*ROB_W+:ROB_W]][wp_addr[port*EGA_W+:EGA_W]] <= 1'b1;
+      for (int rob = 0; rob < ROB_DEPTH; rob++) begin
+        vector_q[rob]    <= 1'b0;
+        in_flight_q[rob] <= 1'b0;
+        completed_q[rob] <= 1'b0;
+        age_q[rob]       <= 0;
+        unit_q[rob]      <= 0;
+        op_q[rob]        <= '0;
+        kind_q[rob]      <= DEST_NONE;
+        base_q[rob]      <= 0;
+        width_q[rob]     <= 0;
+        first_q[rob]    <= 0;
+        vl_q[rob]        <= 0;
+        expected_q[rob]  <= '0;
+        written_q[rob]   <= '0;
       end
-      if (alloc_valid) written_q[rob_tail] <= '0;
+      for (int unit = 0; unit < NU; unit++) unit_rob_q[unit] <= '0;
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) order_rob_q[slot] <= '0;
+      dispatches_q    <= 0;
+      order_head_q    <= 0;
+      order_count_q   <= 0;
+      offered_q       <= 1'b0;
+      restore_wait_q  <= 1'b0;
+      restore_due_q   <= '0;
+      sb_double_upset <= 1'b0;
+    end else begin
+      automatic int unsigned head = order_head_q;
+      automatic int unsigned count = order_count_q;
+
+      // writes, then completion, then dispatch of a new instruction
+      for (int port = 0; port < NWR; port++) begin
+        if (write_counts[port]) begin
+          automatic logic [ROB_W-1:0] rob = wp_rob[port*ROB_W+:ROB_W];
+          automatic logic [EGA_W-1:0] eg = wp_addr[port*EGA_W+:EGA_W];
+          written_q[rob][eg] <= 1'b1;
+          before_q[rob][eg]  <= vrf_raw[eg];
+        end
+      end
+
+      for (int unit = 0; unit < NU; unit++) begin
+        if (cpl_valid[unit]) begin
+          in_flight_q[cpl_rob[unit*ROB_W+:ROB_W]] <= 1'b0;
+          completed_q[cpl_rob[unit*ROB_W+:ROB_W]] <= 1'b1;
+        end
+      end
+
+      if (flush) begin
+        for (int rob = 0; rob < ROB_DEPTH; rob++) in_flight_q[rob] <= 1'b0;
+      end
+
+      // responses leave the order in allocation order; a trap drops the
+      // flushed entries behind it and arms the restore check
+      offered_q <= resp_valid_o && !resp_ready_i;
+      if (new_offer && count != 0) begin
+        if (resp_trap_o) begin
+          automatic logic [NEG-1:0] due = '0;
+          automatic logic [RAW_EG_W-1:0] image[NEG];
+          for (int eg = 0; eg < NEG; eg++) image[eg] = restore_image_q[eg];
+          for (int position = int'(count) - 1; position >= 1; position--) begin
+            automatic logic [ROB_W-1:0] rob = order_rob_q[(head+position)%ORDER_DEPTH];
+            if (vector_q[rob]) begin
+              for (int eg = 0; eg < NEG; eg++) begin
+                if (written_q[rob][eg]) begin
+                  due[eg]   = 1'b1;
+                  image[eg] = before_q[rob][eg];
+                end
+              end
+            end
+            vector_q[rob] <= 1'b0;
+          end
+          for (int eg = 0; eg < NEG; eg++) restore_image_q[eg] <= image[eg];
+          restore_due_q  <= due;
+          restore_wait_q <= 1'b1;
+          count = 1;
+          if (resp_cause_o == RGV_CAUSE_CTRL_UNCORRECTABLE) sb_double_upset <= 1'b0;
+        end
+        vector_q[offer_rob] <= 1'b0;
+        head  = head + 1;
+        count = count - 1;
+      end
+      if (alloc_valid) begin
+        order_rob_q[(head+count)%ORDER_DEPTH] <= rob_tail;
+        count = count + 1;
+      end
+      order_head_q  <= head;
+      order_count_q <= count;
+
+      if (restore_wait_q && issue_ready_o && !cmt_restore) restore_wait_q <= 1'b0;
+
+      for (int unit = 0; unit < NU; unit++) begin
+        if (ds_valid[unit]) begin
+          automatic dest_kind_e kind = dest_kind(unit, ds_op);
+          automatic int width = dest_width(unit, ds_op, ds_sew, ds_mop, ds_eew);
+          automatic int first = first_element(unit, ds_op, ds_vstart, ds_scalar);
+          vector_q[ds_rob]    <= 1'b1;
+          in_flight_q[ds_rob] <= 1'b1;
+          completed_q[ds_rob] <= 1'b0;
+          age_q[ds_rob]       <= dispatches_q;
+          unit_q[ds_rob]      <= unit;
+          op_q[ds_rob]        <= ds_op;
+          kind_q[ds_rob]      <= kind;
+          base_q[ds_rob]      <= int'(ds_vd);
+          width_q[ds_rob]     <= width;
+          first_q[ds_rob]    <= first;
+          vl_q[ds_rob]        <= int'(ds_vl);
+          expected_q[ds_rob]  <= written_egs(kind, int'(ds_vd), width, first, int'(ds_vl));
+          written_q[ds_rob]   <= '0;
+        end
+      end
+      if (ds_valid != '0) dispatches_q <= dispatches_q + 1;
+      for (int unit = 0; unit < NU; unit++) unit_rob_q[unit] <= unit_rob_now[unit];
     end
   end
 
   a_write_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_twice)
-  else $error("an element group written twice by one instruction");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_error)
+  else $error("cycle %0d: a_write_once failed, the case is printed above", $sampled(cycle));
+
+  a_exactly_once_at_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_error)
+  else $error("cycle %0d: a_exactly_once_at_commit failed, the case is printed above", $sampled(cycle));
+
+  a_trap_restores_younger :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restore_error)
+  else $error("cycle %0d: a_trap_restores_younger failed, the case is printed above", $sampled(cycle));
+
+  // RECORD CONSISTENCY
+  a_dispatch_allocates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_valid != '0 |-> $onehot(ds_valid) && alloc_valid && ds_rob == rob_tail)
+  else $error("cycle %0d: dispatch without the ROB allocation of its entry", $sampled(cycle));
+
+  a_response_allocated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_offer |-> !offer_empty)
+  else $error("cycle %0d: response with no allocated entry", $sampled(cycle));
+
+  a_order_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count_q <= ROB_DEPTH)
+  else $error("cycle %0d: more than %0d entries allocated", $sampled(cycle), ROB_DEPTH);
 
   // CONSUMER AFTER PRODUCER
-  // The read stage's guard vote fails only when a checked source is read
-  // before its producer wrote it.
+  // A micro-op granted in cycle t reads its operands in RD at t+1, from the
+  // array or from a chain register loaded by a write at t. Every operand read
+  // is checked against the EGs that older in-flight writers still owe, so an
+  // unchecked read of the instruction's own destination group is held to
+  // the same rule.
+  logic [     NU*NRD-1:0] rd_valid_q;
+  logic [NU*NRD*EGA_W-1:0] rd_addr_q;
+  logic [      ROB_W-1:0] rd_rob_q  [NU];
+  logic                   early_read;
+  string                  early_read_text;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= '0;
+      rd_addr_q  <= '0;
+      for (int unit = 0; unit < NU; unit++) rd_rob_q[unit] <= '0;
+    end else begin
+      for (int unit = 0; unit < NU; unit++) begin
+        for (int slot = 0; slot < NRD; slot++) begin
+          rd_valid_q[unit*NRD+slot] <= gr_gnt[unit] && gr_rd_en[unit*NRD+slot];
+        end
+        rd_rob_q[unit] <= unit_rob_now[unit];
+      end
+      rd_addr_q <= gr_rd_addr;
+    end
+  end
+
+  always_comb begin
+    early_read = 1'b0;
+    early_read_text = "";
+    for (int unit = 0; unit < NU; unit++) begin
+      for (int slot = 0; slot < NRD; slot++) begin
+        if (rd_valid_q[unit*NRD+slot]) begin
+          automatic int reader = int'(rd_rob_q[unit]);
+          automatic int eg = int'(rd_addr_q[(unit*NRD+slot)*EGA_W+:EGA_W]);
+          for (int writer = 0; writer < ROB_DEPTH; writer++) begin
+            if (writer != reader && in_flight_q[writer] && age_q[writer] < age_q[reader]
+                && expected_q[writer][eg] && !written_q[writer][eg]) begin
+              early_read = 1'b1;
+              early_read_text = $sformatf(
+                  "unit %0d (ROB %0d) slot %0d reads EG %0d, which ROB %0d has not written yet",
+                  unit, reader, slot, eg, writer);
+            end
+          end
+        end
+      end
+    end
+  end
+
   a_no_early_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets) !rd_guard_fail)
-  else $error("an element group read before its producer wrote it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_double_upset |-> !early_read)
+  else $error("cycle %0d: a_no_early_read failed, the case is printed above", $sampled(cycle));
+
+  // the grant's ROB index names the instruction that the unit took last
+  a_grant_rob :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (gr_gnt[0] |-> gr_rob[0+:ROB_W] == unit_rob_now[0])
+      and (gr_gnt[1] |-> gr_rob[ROB_W+:ROB_W] == unit_rob_now[1])
+      and (gr_gnt[2] |-> gr_rob[2*ROB_W+:ROB_W] == unit_rob_now[2])
+      and (gr_gnt[3] |-> gr_rob[3*ROB_W+:ROB_W] == unit_rob_now[3])
+      and (gr_gnt[4] |-> gr_rob[4*ROB_W+:ROB_W] == unit_rob_now[4]))
+  else $error("cycle %0d: a grant for an instruction that its unit does not hold", $sampled(cycle));
+
+  // The case behind a failure is printed at the edge that samples it,
+  // because the assertion's action runs after the record has moved on.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (write_error) $display("rgv_top_chk cycle %0d: %s", cycle, write_error_text);
+      if (commit_error) $display("rgv_top_chk cycle %0d: %s", cycle, commit_error_text);
+      if (restore_error) $display("rgv_top_chk cycle %0d: %s", cycle, restore_error_text);
+      if (early_read && !sb_double_upset) begin
+        $display("rgv_top_chk cycle %0d: %s", cycle, early_read_text);
+      end
+    end
+  end
 
 endmodule
 
@@ -109,12 +568,33 @@ bind rgv_top rgv_top_chk u_top_chk (
     .issue_rs2_i   (issue_rs2_i),
     .issue_tag_i   (issue_tag_i),
     .resp_valid_o  (resp_valid_o),
+    .resp_ready_i  (resp_ready_i),
     .resp_trap_o   (resp_trap_o),
+    .resp_cause_o  (resp_cause_o),
+    .resp_vstart_o (resp_vstart_o),
+    .ds_valid      (ds_valid),
+    .ds_op         (ds_op),
+    .ds_vd         (ds_vd),
+    .ds_scalar     (ds_scalar),
+    .ds_sew        (ds_sew),
+    .ds_vl         (ds_vl),
+    .ds_vstart     (ds_vstart),
+    .ds_rob        (ds_rob),
+    .ds_mop        (ds_mop),
+    .ds_eew        (ds_eew),
     .alloc_valid   (alloc_valid),
     .rob_tail      (rob_tail),
+    .gr_gnt        (gr_gnt),
+    .gr_rd_en      (gr_rd_en),
+    .gr_rd_addr    (gr_rd_addr),
+    .gr_rob        (gr_rob),
     .wp_valid      (wp_valid),
     .wp_addr       (wp_addr),
     .wp_rob        (wp_rob),
-    .rd_guard_fail (u_vrf.rd_guard_rd),
+    .rp_wbkill     (rp_wbkill),
+    .cpl_valid     (cpl_valid),
+    .cpl_rob       (cpl_rob),
+    .flush         (flush),
+    .cmt_restore   (cmt_restore),
     .vrf_clear_busy(vrf_clear_busy)
 );
