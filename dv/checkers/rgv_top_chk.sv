@@ -174,7 +174,11 @@ module rgv_top_chk (
   endfunction
 
   // PER-INSTRUCTION RECORD
-  // Indexed by ROB entry, filled at dispatch and kept until the response is offered.
+  // Indexed by ROB entry, filled at dispatch and kept until the response is
+  // offered. It is built from unit-boundary nets only: the dispatch bus, the
+  // ROB allocation, grants, the write-port reports (wp_*, rp_wbkill),
+  // completions, flush, cmt_restore and the ports. No scoreboard state, ready
+  // bit, guard vote or unit counter is read.
   logic                vector_q     [ROB_DEPTH];  // dispatched to a unit
   logic                in_flight_q  [ROB_DEPTH];  // dispatched, not completed or flushed
   logic                completed_q  [ROB_DEPTH];
