@@ -1,7 +1,7 @@
 import cocotb
 
 from tb.runner import Harness, seed_from_environment
-from tb.streams import (CSR_VSTART, CSR_VXRM, CSR_VXSAT, Op, alu, csr_read, csr_write, csr_write_imm,
+from tb.streams import (CSR_VSTART, CSR_VXRM, CSR_VXSAT, Op, alu, csr_read, csr_write, csr_write_imm, mul,
                         encode_opv, set_vtype, vlmax)
 
 
@@ -168,4 +168,38 @@ async def mask_producer_then_masked_use(dut, producer, ready_rate):
     consumer = 20 if lmul <= 4 else 24
     await harness.run_ops(producers + [alu("vmaxu", "x", consumer, 8, 0, vm=0, scalar=2),
                                        alu("vaaddu", "v", consumer, 4 * (lmul <= 2) + 12, 8, vm=0)])
+    await harness.finish()
+
+
+# SOURCE GROUP REACHING PAST THE DESTINATION
+# The register of the source group outside the destination has an older writer
+# in another unit, which is slow because it waits for a load.
+
+@cocotb.test()
+@cocotb.parametrize(latency=(0, 8))
+async def narrow_source_beyond_destination(dut, latency):
+    from test_top_memory import WINDOW, memory_harness, memory_op
+    harness = await memory_harness(dut, 77 + latency, max_latency=latency, resp_ready_rate=1.0)
+    ops = [
+        set_vtype(8, 1),
+        memory_op(False, "unit", 8, 1, WINDOW),
+        mul("vmul", "v", 9, 1, 2),
+        alu("vnsrl", "v", 8, 8, 3),
+    ]
+    await harness.run_ops(ops)
+    await harness.finish()
+
+
+@cocotb.test()
+async def compare_source_beyond_destination(dut):
+    from test_top_memory import WINDOW, memory_harness, memory_op
+    harness = await memory_harness(dut, 78, resp_ready_rate=1.0)
+    ops = [
+        set_vtype(8, 1),
+        memory_op(False, "unit", 8, 1, WINDOW),
+        mul("vmul", "v", 9, 1, 2),
+        set_vtype(8, 2),
+        alu("vmseq", "v", 8, 8, 4),
+    ]
+    await harness.run_ops(ops)
     await harness.finish()
