@@ -277,12 +277,19 @@ Ordering
 The results of a sequence of accepted instructions are those of executing them one at a time in the order accepted. The block overlaps them internally, but no overlap is visible at the ports, except in the following points, where the order is free:
 
 - Loads may read memory before older instructions have completed, and before older loads have returned. A load never reads bytes that an older store has not yet written.
-- The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
+- The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i, and, when element i lies at an address that is not a multiple of its width (a unit-stride store at an unaligned base), some bytes of element i itself. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
 
 Memory accesses
 ~~~~~~~~~~~~~~~
 
 Unit-stride accesses use aligned 16-byte beats, with ``AxSIZE`` 4 and ``WSTRB`` set for the bytes of active elements. Their base may have any alignment, and an element may then span two beats. Strided and indexed accesses use one transaction per active element, with ``AxSIZE`` equal to the element width. A strided or indexed element whose address is not a multiple of its width raises an address-misaligned trap (cause 4 or 6) before any access for it is issued.
+
+An error response on a unit-stride beat is resolved to the element:
+
+- Once the error response has arrived, no further transaction of the access is issued until every transaction of it already on the bus has been answered. A write that has not been offered on AW is withdrawn.
+- Then the active elements with bytes in the failed beat are retried alone, in increasing element order, each over its bytes in that beat only. An element whose address is a multiple of its width lies in one beat and is retried with one transaction of its width (``AxSIZE`` the element width, the element's address). An element at an address that is not a multiple of its width (the base is not a multiple of the EEW) is retried with one transaction per byte (``AxSIZE`` 0), over its bytes in the failed beat. No retry reads or writes a byte outside its element. Bytes of an element in other beats are not retried, and a store writes each retried byte with the element's data.
+- The first retry that ends in an error names the faulting element: cause 5 (load) or 7 (store), tval the element's address (the address of its first byte, which may lie in the beat before the failed one) and vstart its index. A retry of a later element that was already on the bus may still be performed.
+- If no retry ends in an error (the failed bytes belong to no active element), the access continues with the next beat. A beat that was on the bus when the error arrived and was answered OKAY is not sent again. A load reads such a beat again only if its data could not be held while the failed beat was resolved (the load buffer holds 8 element groups). A beat that was answered with an error is sent again and resolved in the same way.
 
 Reset
 -----

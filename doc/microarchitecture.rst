@@ -280,7 +280,7 @@ Stores
 Faults
 ~~~~~~
 
-- An error response on a unit-stride beat is resolved to the element: the beat's active elements are retried one transaction each, and the first that fails is the faulting element.
+- An error response on a unit-stride beat is resolved to the element as doc/interface.rst (Memory accesses) specifies: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit records in ``beat_ok_q`` which of the next 8 beats were answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). After a clean retry the address generator skips those beats (``skip_q``).
 - A load writes the elements below the faulting element and drops the remaining responses.
 - After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
 - An earlier element's fault wins over a later one.
@@ -428,4 +428,4 @@ The issue port's ready depends only on registered state. An instruction accepted
 Memory faults
 ~~~~~~~~~~~~~
 
-An element of a strided or indexed access whose address is not a multiple of its width raises cause 4 (load) or 6 (store) at the first such active element, before any transaction for it is issued. An AXI error on a unit-stride beat is resolved to the element by retrying the beat's active elements one transaction each.
+An element of a strided or indexed access whose address is not a multiple of its width raises cause 4 (load) or 6 (store) at the first such active element, before any transaction for it is issued. An AXI error on a unit-stride beat is resolved to the element by retrying the beat's active elements alone, byte by byte for an element at an unaligned address (see Faults under Load-store unit).

@@ -144,6 +144,7 @@ module rgv_lsu (
   reg [PTR_W-1:0] ix_end_q;
 
   // FAULT RECORD
+  reg [7:0] beat_ok_q;  // beats after the failed one answered OKAY while draining
   reg fault_mis_q;
   reg [31:0] fault_addr_q;
   reg [JW_W-1:0] fault_jw_q;
@@ -215,6 +216,7 @@ module rgv_lsu (
       .retry_i      (ag_retry),
       .retry_addr_i (fault_addr_q),
       .retry_jw_i   (fault_jw_q),
+      .skip_i       (beat_ok_q),
       .mask_i       (mask_q),
       .mask_avail_i (mk_done_q),
       .index_i      (index_q),
@@ -245,7 +247,8 @@ module rgv_lsu (
   wire             ld_empty;
   wire [      2:0] ld_slot;
   wire [    127:0] ld_data;
-  wire             ld_keep = (state_q == S_RUN) || (state_q == S_MISWAIT);
+  wire             ld_rsp_kept;
+  wire             ld_keep = (state_q == S_RUN) || (state_q == S_MISWAIT) || (state_q == S_DRAIN);
 
   rgv_lsu_ld u_ld (
       .clk_i         (clk_i),
@@ -260,6 +263,7 @@ module rgv_lsu (
       .free_o        (ld_free),
       .flush_i       (flush_i),
       .keep_i        (ld_keep),
+      .drain_i       (state_q == S_DRAIN),
       .wfree_i       (w_free_q),
       .rsp_valid_o   (ld_rsp_valid),
       .rsp_err_o     (ld_rsp_err),
@@ -267,6 +271,7 @@ module rgv_lsu (
       .rsp_jw_o      (ld_rsp_jw),
       .rsp_elem_o    (ld_rsp_elem),
       .rsp_single_o  (ld_rsp_single),
+      .rsp_kept_o    (ld_rsp_kept),
       .oldest_valid_o(ld_oldest_valid),
       .oldest_eg_o   (ld_oldest_eg),
       .empty_o       (ld_empty),
@@ -353,6 +358,7 @@ module rgv_lsu (
   wire [EL_W-1:0] rsp_elem = store_q ? st_rsp_elem : ld_rsp_elem;
   wire            rsp_single = store_q ? st_rsp_single : ld_rsp_single;
   wire            path_empty = store_q ? st_empty : ld_empty;
+  wire            rsp_kept = store_q || ld_rsp_kept;
 
   // Once a write error is known no further write may reach the bus, so the generator
   // stops in the cycle the answer arrives rather than when the sequencer sees it.
@@ -453,6 +459,17 @@ module rgv_lsu (
   wire [31:0] elem_addr = base_q + ({22'd0, fault_elem_q} << deew_q);
   wire load_done = (w_free_q >= wend_q);
   wire finished = ag_done && path_empty && seq_quiet && (store_q || load_done);
+
+  // A beat after the failed one that was answered OKAY while draining (and, for a load, whose
+  // data was kept) is not sent again when the access continues after a clean retry.
+  wire [JW_W-1:0] ok_dist = rsp_jw - fault_jw_q;
+  wire [2:0] ok_index = ok_dist[6:4] - 3'd1;
+  wire ok_mark = (state_q == S_DRAIN) && rsp_valid && !rsp_err && !rsp_single && rsp_kept;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) beat_ok_q <= 8'd0;
+    else if (take_err) beat_ok_q <= 8'd0;
+    else if (ok_mark) beat_ok_q[ok_index] <= 1'b1;
+  end
 
   // SEQUENCER STATE
   always @(posedge clk_i or negedge rst_ni) begin
@@ -619,6 +636,8 @@ module rgv_lsu (
     ds_vl_last[EL_W-1],
     ds_vl_last[6:0],
     fault_jlast[JW_W-1:10],
+    ok_dist[JW_W-1:7],
+    ok_dist[3:0],
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],
     load_stop[EL_W-1],

@@ -21,6 +21,7 @@ module rgv_lsu_agen (
     input wire        retry_i,
     input wire [31:0] retry_addr_i,
     input wire [11:0] retry_jw_i,
+    input wire [ 7:0] skip_i,        // beats after the retried one that were answered OKAY
 
     // operand buffers
     input wire [511:0] mask_i,
@@ -71,6 +72,10 @@ module rgv_lsu_agen (
   reg                    retry_q;
   reg         [    31:0] rbeat_q;
   reg signed  [JW_W-1:0] rjw_q;
+  reg                    bmode_q;  // retry of unaligned elements, one byte per transaction
+  reg         [JW_W-1:0] jb_q;  // register byte of the byte retry
+  reg         [JW_W-1:0] jb_end_q;
+  reg         [     7:0] skip_q;
 
   // SHARED
   wire                   unit = (mop_i == RGV_MOP_UNIT);
@@ -144,6 +149,7 @@ module rgv_lsu_agen (
   wire u_data_ok = u_need_eg < data_avail_i;
   wire u_ready = u_mask_ok && u_data_ok;
   wire u_any = |u_lanes;
+  wire u_skip = skip_q[0];
   wire u_last = ($signed(ujw_q + 12'sd16) >= $signed(jend));
   wire        [EL_W-1:0] u_elem = (u_neg || (u_e0[EL_W-1:0] < {1'b0, vstart_i})) ? {1'b0, vstart_i}
                                                                                 : u_e0[EL_W-1:0];
@@ -178,24 +184,30 @@ module rgv_lsu_agen (
   wire signed [      5:0] e_rel = retry_q ? e_rel_retry : $signed({2'b00, e_addr[3:0]});
   wire signed [      6:0] e_rel_wide = {e_rel[5], e_rel};
   wire signed [      6:0] e_rel_end = e_rel_wide + $signed({2'b00, ebytes});
-  wire        [     31:0] e_axaddr = (retry_q && e_rel_retry[5]) ? rbeat_q : e_addr;
+  wire        [      3:0] b_lane = jb_q[3:0] - rjw_q[3:0];
+  wire        [     31:0] e_axaddr = bmode_q ? {rbeat_q[31:4], b_lane} :
+                                     (retry_q && e_rel_retry[5]) ? rbeat_q : e_addr;
 
   reg         [LANES-1:0] e_lanes;
   integer                 m;
   always @* begin
     for (m = 0; m < LANES; m = m + 1) begin
-      e_lanes[m] = ($signed(m[6:0]) >= e_rel_wide) && ($signed(m[6:0]) < e_rel_end);
+      e_lanes[m] = bmode_q ? (m[3:0] == b_lane) :
+          (($signed(m[6:0]) >= e_rel_wide) && ($signed(m[6:0]) < e_rel_end));
     end
   end
 
-  wire signed [JW_W-1:0] e_jw = $signed(e_j) - {{(JW_W - 6) {e_rel[5]}}, e_rel};
+  wire signed [JW_W-1:0] e_jw = bmode_q ? rjw_q : $signed(e_j) - {{(JW_W - 6) {e_rel[5]}}, e_rel};
   wire e_active = !masked_i || mask_i[elem_q[8:0]];
   wire e_mis = !retry_q && (|(e_addr[1:0] & elow));
   wire e_mask_ok = !masked_i || ({1'b0, elem_q[8:7]} < mask_avail_i);
   wire e_index_ok = !indexed || ({1'b0, e_ieg} < index_avail_i);
-  wire e_data_ok = e_j[9:4] < data_avail_i;
+  wire e_data_ok = (bmode_q ? jb_q[9:4] : e_j[9:4]) < data_avail_i;
   wire e_ready = e_mask_ok && e_index_ok && e_data_ok;
   wire [EL_W-1:0] e_next = elem_q + 10'd1;
+  wire [JW_W-1:0] jb_next = jb_q + 12'd1;
+  wire [JW_W-1:0] jb_next_el = jb_next >> eew_i;
+  wire e_last = bmode_q ? (jb_next == jb_end_q) : (e_next == elem_end_q);
 
   // RETRY RANGE
   wire signed [JW_W-1:0] r_e0 = $signed(retry_jw_i) >>> eew_i;
@@ -206,6 +218,13 @@ module rgv_lsu_agen (
   wire [EL_W-1:0] r_e1_next = r_e1[EL_W-1:0] + 10'd1;
   wire [EL_W-1:0] r_end = (r_e1_next < vl_i) ? r_e1_next : vl_i;
   wire [JW_W-1:0] r_first_j = {{(JW_W - EL_W) {1'b0}}, r_first} << eew_i;
+  // An element at an address that is not a multiple of its width is retried one byte at a
+  // time over its bytes in the failed beat, so no retry reads or writes a byte outside it.
+  wire r_bytes = |(base_i[1:0] & elow);
+  wire signed [JW_W-1:0] r_jhi = $signed(retry_jw_i) + 12'sd16;
+  wire [JW_W-1:0] r_jb = ($signed(retry_jw_i) < $signed(jstart)) ? jstart : retry_jw_i;
+  wire [JW_W-1:0] r_jb_end = (r_jhi < $signed(jend)) ? r_jhi : jend;
+  wire [JW_W-1:0] r_jb_el = r_jb >> eew_i;
 
   // Byte offsets stay below 512 and element groups below 32, so the top bits of these
   // intermediate values are never needed.
@@ -222,15 +241,19 @@ module rgv_lsu_agen (
     u_hi_j[3:0],
     e_ij[JW_W-1:9],
     e_index_sh[127:32],
-    r_e1[JW_W-1:EL_W]
+    r_e1[JW_W-1:EL_W],
+    r_jb_el[JW_W-1:EL_W],
+    jb_next_el[JW_W-1:EL_W],
+    jb_q[JW_W-1:10]
   };
 
   // CANDIDATE
   wire in_unit = (state_q == A_UNIT);
   wire in_elem = (state_q == A_ELEM);
-  assign cand_valid_o = (in_unit && u_ready && u_any) || (in_elem && e_ready && e_active && !e_mis);
+  assign cand_valid_o = (in_unit && !u_skip && u_ready && u_any) ||
+                        (in_elem && e_ready && e_active && !e_mis);
   assign cand_addr_o = in_unit ? beat_q : e_axaddr;
-  assign cand_size_o = in_unit ? 3'd4 : {1'b0, eew_i};
+  assign cand_size_o = in_unit ? 3'd4 : bmode_q ? 3'd0 : {1'b0, eew_i};
   assign cand_jw_o = in_unit ? ujw_q : e_jw;
   assign cand_lanes_o = in_unit ? u_lanes : e_lanes;
   assign cand_single_o = !in_unit;
@@ -268,7 +291,7 @@ module rgv_lsu_agen (
   assign done_o = (state_q == A_DONE);
 
   // ADVANCE
-  wire u_adv = run_i && in_unit && u_ready && (!u_any || take_i);
+  wire u_adv = run_i && in_unit && (u_skip || (u_ready && (!u_any || take_i)));
   wire e_adv = run_i && in_elem && e_ready && (!e_active || (take_i && !e_mis));
   wire signed [JW_W-1:0] rjw_next = rjw_q + 12'sd16;
 
@@ -284,17 +307,28 @@ module rgv_lsu_agen (
       retry_q <= 1'b0;
       rbeat_q <= 32'd0;
       rjw_q <= {JW_W{1'b0}};
+      bmode_q <= 1'b0;
+      jb_q <= {JW_W{1'b0}};
+      jb_end_q <= {JW_W{1'b0}};
+      skip_q <= 8'd0;
     end else if (stop_i) begin
       state_q <= A_IDLE;
       retry_q <= 1'b0;
+      bmode_q <= 1'b0;
     end else if (start_i) begin
       state_q <= A_MUL;
       retry_q <= 1'b0;
+      bmode_q <= 1'b0;
+      skip_q  <= 8'd0;
     end else if (retry_i) begin
       state_q <= A_ELEM;
       retry_q <= 1'b1;
-      elem_q <= r_first;
+      bmode_q <= r_bytes;
+      elem_q <= r_bytes ? r_jb_el[EL_W-1:0] : r_first;
       elem_end_q <= r_end;
+      jb_q <= r_jb;
+      jb_end_q <= r_jb_end;
+      skip_q <= skip_i;
       ea_q <= base_i + {{(32 - JW_W) {1'b0}}, r_first_j};
       rbeat_q <= retry_addr_i;
       rjw_q <= retry_jw_i;
@@ -316,15 +350,18 @@ module rgv_lsu_agen (
           if (u_adv) begin
             beat_q <= beat_q + 32'd16;
             ujw_q  <= ujw_q + 12'sd16;
+            skip_q <= skip_q >> 1;
             if (u_last) state_q <= A_DONE;
           end
         end
         A_ELEM: begin
           if (e_adv) begin
-            elem_q <= e_next;
+            elem_q <= bmode_q ? jb_next_el[EL_W-1:0] : e_next;
+            jb_q   <= jb_next;
             ea_q   <= ea_q + (retry_q ? {27'd0, ebytes} : stride_i);
-            if (e_next == elem_end_q) begin
+            if (e_last) begin
               retry_q <= 1'b0;
+              bmode_q <= 1'b0;
               if (!retry_q) state_q <= A_DONE;
               else begin
                 beat_q  <= rbeat_q + 32'd16;

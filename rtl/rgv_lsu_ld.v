@@ -16,6 +16,7 @@ module rgv_lsu_ld (
     // control
     input wire       flush_i,
     input wire       keep_i,   // returned data goes into the load buffer
+    input wire       drain_i,  // answers are taken whether or not their data fits
     input wire [5:0] wfree_i,  // lowest element group not yet written back
 
     // response stage
@@ -25,6 +26,7 @@ module rgv_lsu_ld (
     output wire [11:0] rsp_jw_o,
     output wire [ 9:0] rsp_elem_o,
     output wire        rsp_single_o,
+    output wire        rsp_kept_o,    // the data went into the load buffer
 
     // oldest transaction in flight
     output wire       oldest_valid_o,
@@ -99,7 +101,7 @@ module rgv_lsu_ld (
   wire [            8:0] head_room = {head_hi[7], head_hi} - {3'd0, wfree_i};
   wire                   space_ok = $signed(head_room) < 9'sd8;
 
-  assign m_axi_rready = running_q && ((drop_q != 0) || ((count_q != 0) && (!keep_i || space_ok)));
+  assign m_axi_rready = running_q && ((drop_q != 0) || ((count_q != 0) && (!keep_i || space_ok || drain_i)));
   wire r_hs = m_axi_rvalid && m_axi_rready;
   wire drop_pop = r_hs && (drop_q != 0);
   wire pop = r_hs && (drop_q == 0);
@@ -156,6 +158,7 @@ module rgv_lsu_ld (
   // RESPONSE STAGE
   reg             rsp_valid_q;
   reg             rsp_err_q;
+  reg             rsp_fit_q;
   reg [REC_W-1:0] rsp_rec_q;
   reg [    127:0] rsp_data_q;
 
@@ -163,11 +166,13 @@ module rgv_lsu_ld (
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_err_q   <= 1'b0;
+      rsp_fit_q   <= 1'b0;
       rsp_rec_q   <= {REC_W{1'b0}};
     end else begin
       rsp_valid_q <= pop && !flush_i;
       if (pop) begin
         rsp_err_q <= m_axi_rresp[1];
+        rsp_fit_q <= space_ok;
         rsp_rec_q <= head;
       end
     end
@@ -210,7 +215,8 @@ module rgv_lsu_ld (
   wire    [         15:0] rot_lanes = lane_pair_sh[15:0];
   wire    [          2:0] slot_lo = rsp_jw[6:4];
   wire    [          2:0] slot_hi = slot_lo + 3'd1;
-  wire                    fill = rsp_valid_q && !rsp_err_q && keep_i;
+  wire                    fill = rsp_valid_q && !rsp_err_q && keep_i && rsp_fit_q;
+  assign rsp_kept_o = fill;
 
   reg     [DEPTH*128-1:0] buf_q;
   integer                 s;

@@ -51,10 +51,15 @@ class Element:
     retried: bool = False          # unit-stride: fetched alone after an error on its beat
     whole_ok: bool = False         # an element transaction ended with OKAY
     ok_beats: set = field(default_factory=set)
+    retried_bytes: set = field(default_factory=set)   # unaligned unit-stride: bytes retried alone
+    ok_bytes: set = field(default_factory=set)
 
     @property
     def ok(self):
-        return self.whole_ok or self.ok_beats >= set(self.beats)
+        if self.whole_ok or self.ok_beats >= set(self.beats):
+            return True
+        return all(address in self.ok_bytes or address & ~(BEAT_BYTES - 1) in self.ok_beats
+                   for address in self.byte_addresses())
 
     def byte_addresses(self):
         return [(self.address + k) & 0xFFFFFFFF for k in range(self.width)]
@@ -390,6 +395,8 @@ class AxiMonitor:
         plan = record.plan
         if plan.mode == "unit" and txn.size == 4:
             return self._match_beat(record, txn)
+        if plan.mode == "unit" and plan.width > 1 and plan.body[0] % plan.width:
+            return self._match_byte_retry(record, txn)
         if txn.size != SIZE_OF_WIDTH[plan.width]:
             return f"size {txn.size}, the element width is {plan.width} bytes"
         if txn.address % plan.width:
@@ -418,12 +425,46 @@ class AxiMonitor:
         record.transactions.append(txn)
         return None
 
+    def _match_byte_retry(self, record, txn):
+        """An element at an unaligned address is retried one byte at a time over its bytes in a failed beat."""
+        plan = record.plan
+        if txn.size != 0:
+            return (f"size {txn.size}: an element at an address that is not a multiple of its width "
+                    f"is retried one byte at a time")
+        beat = txn.address & ~(BEAT_BYTES - 1)
+        if beat not in record.error_beats:
+            return "a byte retry of a unit-stride access without an error on its beat"
+        candidates = [e for e in plan.elements
+                      if txn.address in e.byte_addresses() and txn.address not in e.retried_bytes]
+        if not candidates:
+            return "no active element byte left to retry at this address"
+        element = candidates[0]
+        if txn.write:
+            lane = txn.address - beat
+            k = element.byte_addresses().index(txn.address)
+            if txn.strobe != 1 << lane:
+                return f"wstrb {txn.strobe:#06x}, the byte needs {1 << lane:#06x}"
+            if txn.data[lane] != element.data[k]:
+                return (f"byte {k} of element {element.index} written as {txn.data[lane]:#04x}, "
+                        f"expected {element.data[k]:#04x}")
+        element.accessed = True
+        element.retried_bytes.add(txn.address)
+        txn.elements = [element]
+        txn.record = record
+        record.transactions.append(txn)
+        return None
+
     def _match_beat(self, record, txn):
         plan = record.plan
         if txn.address % BEAT_BYTES:
             return "a unit-stride beat must be 16-byte aligned"
         if txn.address in record.beats_issued:
-            return "beat already issued"
+            # a store writes a beat again only after an error on it; a load reads one again
+            # only when it was on the bus after a failed beat and its data was not kept
+            again = txn.address in record.error_beats or (
+                not txn.write and any(beat < txn.address for beat in record.error_beats))
+            if not again:
+                return "beat already issued"
         elements = plan.beat_elements(txn.address)
         low, high = plan.body
         if not elements and not (txn.address < high and low < txn.address + BEAT_BYTES):
@@ -464,7 +505,12 @@ class AxiMonitor:
         if record is None:
             return
         for element in txn.elements:
-            if txn.beat is None:
+            if txn.beat is None and txn.size == 0 and element.width > 1:
+                if resp == 0:
+                    element.ok_bytes.add(txn.address)
+                else:
+                    element.error = True
+            elif txn.beat is None:
                 if resp == 0:
                     element.whole_ok = True
                 else:
@@ -473,7 +519,9 @@ class AxiMonitor:
                 element.ok_beats.add(txn.beat)
         if resp != 0 and txn.beat is not None:
             record.error_beats.add(txn.beat)
-        if txn.write and txn.beat is None:
+        if txn.write and txn.beat is None and txn.size == 0:
+            record.unacked.subtract([txn.address])
+        elif txn.write and txn.beat is None:
             for element in txn.elements:
                 record.unacked.subtract(element.byte_addresses())
         elif txn.write and resp == 0:
@@ -703,6 +751,7 @@ class AxiMemory:
         self.system = SparseMemory()
         self.rng = random.Random(seed * 7919 + 17)
         self.max_latency = max_latency
+        self.min_latency = 0
         self.pause_rate = pause_rate
         self.monitor = AxiMonitor(dut, head=head, seed=seed)
         self.scalar_writes = []
@@ -726,9 +775,10 @@ class AxiMemory:
         cocotb.start_soon(self._count_edges())
         self.env.edge_hooks.append(self.monitor.sample)
 
-    def set_traffic(self, max_latency, pause_rate):
-        """Latency bound in cycles and the chance of a pause on each channel in each cycle."""
+    def set_traffic(self, max_latency, pause_rate, min_latency=0):
+        """Latency bounds in cycles and the chance of a pause on each channel in each cycle."""
         self.max_latency = max_latency
+        self.min_latency = min(min_latency, max_latency)
         self.pause_rate = pause_rate
         if self.read_port is None:
             return
@@ -743,7 +793,7 @@ class AxiMemory:
                 channel.pause = False
 
     def latency(self):
-        return self.rng.randint(0, self.max_latency) if self.max_latency else 0
+        return self.rng.randint(self.min_latency, self.max_latency) if self.max_latency else 0
 
     def faults(self, address, count):
         addresses = self.model.fault_addresses

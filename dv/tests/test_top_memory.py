@@ -15,6 +15,7 @@ MIDDLE = WINDOW + WINDOW_BYTES // 2
 RS1, STRIDE_REG = 10, 11
 WIDTH_CODE = {8: 0, 16: 5, 32: 6}
 CASES = int(os.environ.get("RGV_MEMORY_CASES", 40))
+RAM_LATENCY = 5  # cycles of delay in the RAM model: each answer is taken 7 cycles after its request
 
 
 # ENCODERS
@@ -338,6 +339,55 @@ async def unit_stride_masked_beat_faults(dut):
     await harness.finish()
 
 
+@cocotb.test()
+async def unit_stride_unaligned_retry(dut):
+    """Element spanning two beats at an unaligned base: retried byte by byte in the failed beat only,
+    an error on a neighbour's byte is charged to the neighbour, and a clean retry sends no beat again."""
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 9, 6, 0.3)
+    rng = random.Random(harness.seed)
+    for eew in (32, 16):
+        width = eew // 8
+        await harness.run_ops([set_vtype(eew, 2, avl=40)])
+        for store in (False, True):
+            base = WINDOW + (0x5000 if store else 0x5800) + 16 * rng.randrange(4) + (2 if eew == 32 else 1)
+            vd = 8 if store else 12
+            # the element that spans the first beat boundary, and the one after it
+            spanning = (16 - base % 16) // width
+            after = spanning + 1
+            cases = ((base + width * spanning + width - 1, spanning),         # its byte in beat 2
+                     (base + width * after + (width - 1 if width > 2 else 0), after))  # a neighbour's byte
+            for address, element in cases:
+                harness.model.fault_addresses.add(address)
+                op = memory_op(store, "unit", eew, vd, base)
+                await expect_trap(harness, op, 7 if store else 5, element)
+                await harness.drain()
+                if store:
+                    loose = {}
+                    for index in range(element, 40):
+                        value = harness.model.element(vd, index, eew).to_bytes(width, "little")
+                        for k in range(width):
+                            loose.setdefault(base + index * width + k, set()).add(value[k])
+                    harness.axi.check(f"after the store fault at element {element}", loose=loose)
+                    for a in loose:
+                        harness.axi.reference.write(a, harness.axi.system.read(a, 1))
+                harness.check_vrf(f"after the fault at element {element}")
+                harness.model.fault_addresses.clear()
+                await harness.run_ops([op])
+                await harness.drain()
+            # an error on a masked-off element only: the retry finds no fault, the access goes on and
+            # no beat answered OKAY is sent again (the monitor checks it)
+            bits = [rng.random() < 0.8 for _ in range(40)]
+            bits[spanning + 2] = False
+            await set_reg(harness, 0, mask_bytes(bits))
+            harness.model.fault_addresses.add(base + width * (spanning + 2) + 1)
+            await harness.run_ops([memory_op(store, "unit", eew, vd, base, vm=0)])
+            await harness.drain()
+            harness.model.fault_addresses.clear()
+            harness.check_vrf("after the clean retry")
+            harness.axi.check("after the clean retry")
+    await harness.finish()
+
+
 # CHAINING
 
 class WriteBackWatch:
@@ -464,3 +514,58 @@ async def unit_stride_throughput(dut):
     print(f"MEASURE unit_stride_load_beats_per_cycle={loads:.3f}", flush=True)
     print(f"MEASURE unit_stride_store_beats_per_cycle={stores:.3f}", flush=True)
     await harness.finish()
+
+
+def report_target(name, value, limit):
+    print(f"TARGET {name}={value:.3f} limit={limit}", flush=True)
+    return value <= limit + 1e-9
+
+
+def steady_cycles_per_beat(trace, channel):
+    """Cycles per transfer on one channel between its first and its last transfer."""
+    cycles = [cycle for cycle, kind, _ in trace if kind == channel]
+    assert len(cycles) > 1, f"fewer than two {channel} transfers were seen"
+    return (cycles[-1] - cycles[0]) / (len(cycles) - 1)
+
+
+def round_trips(trace, start, end):
+    starts = [cycle for cycle, kind, _ in trace if kind == start]
+    ends = [cycle for cycle, kind, _ in trace if kind == end]
+    return max(e - s for s, e in zip(starts, ends))
+
+
+@cocotb.test()
+async def throughput_targets(dut):
+    """Unit-stride at one beat per cycle, strided and indexed at one element per cycle, RAM within 8 cycles."""
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 8, resp_ready_rate=1.0)
+    # every answer after the same delay, so gaps on the answer channels are the unit's own
+    harness.axi.set_traffic(RAM_LATENCY, 0.0, min_latency=RAM_LATENCY)
+    monitor = harness.axi.monitor
+    ok = True
+    await harness.run_ops([set_vtype(32, 8)])
+    # indexes 0, 4, 8, ... for the indexed accesses
+    contents = [bytearray(VLENB) for _ in range(8)]
+    for index in range(vlmax(32, 8)):
+        set_element(harness, contents, 0, index, 32, 4 * index)
+    for r in range(8):
+        await set_reg(harness, 24 + r, contents[r])
+    await harness.drain()
+    cases = (("unit_stride_load", memory_op(False, "unit", 32, 8, WINDOW + 0x200), "ar", "r"),
+             ("unit_stride_store", memory_op(True, "unit", 32, 8, WINDOW + 0x10000), "aw", "b"),
+             ("strided_load", memory_op(False, "strided", 32, 8, WINDOW + 0x400, 8), "ar", "r"),
+             ("strided_store", memory_op(True, "strided", 32, 8, WINDOW + 0x11000, 8), "aw", "b"),
+             ("indexed_load", memory_op(False, "indexed", 32, 8, WINDOW + 0x800, vs2=24), "ar", "r"),
+             ("indexed_store", memory_op(True, "indexed", 32, 8, WINDOW + 0x12000, vs2=24), "aw", "b"))
+    for name, op, issue, answer in cases:
+        monitor.trace = []
+        await harness.run_ops([op])
+        await harness.drain()
+        trip = round_trips(monitor.trace, issue, answer)
+        assert trip <= 8, f"{name}: the RAM answered after {trip} cycles, the target holds within 8"
+        for channel in (issue, answer):
+            ok &= report_target(f"{name}_{channel}_cycles_per_transfer",
+                                steady_cycles_per_beat(monitor.trace, channel), 1.0)
+        harness.log.info(f"{name}: longest round trip {trip} cycles")
+    monitor.trace = None
+    await harness.finish()
+    assert ok, "a throughput target was missed"

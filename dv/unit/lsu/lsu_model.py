@@ -124,8 +124,11 @@ def execute(acc, egs, mem, errors):
                 for k in range(nbytes):
                     data |= mem[(addr + k) % MEM_SIZE] << (8 * k)
                 set_elem(out.egs, acc.vd, i, nbytes, data)
-        elif acc.store and i > limit:
-            # elements above a faulting one may have been written
+        elif acc.store and (i > limit or (i == limit and acc.mop == MOP_UNIT and nbytes > 1
+                                            and acc.base % nbytes)):
+            # elements above a faulting one may have been written, and so may the bytes of a
+            # faulting unit-stride element at an unaligned address (its bytes in another beat, and
+            # those retried after its failing byte)
             for k in range(nbytes):
                 a = (addr + k) % MEM_SIZE
                 out.allowed.setdefault(a, {mem[a]}).add((value >> (8 * k)) & 0xFF)

@@ -130,6 +130,7 @@ class Bench:
         self.max_rd_out = 0
         self.max_wr_out = 0
         self.ar_cycles = []
+        self.ar_log = []
         self.aw_log = []
         self.gnt_prob = 0.8
         self.replay_prob = 0.0
@@ -233,6 +234,7 @@ class Bench:
                 self.error(f"cycle {c}: store writes while not the oldest: {self.current}")
         if ar_hs:
             self.ar_cycles.append(c)
+            self.ar_log.append((c, int(dut.m_axi_araddr.value), int(dut.m_axi_arsize.value)))
             if self.wr_out:
                 self.error(f"cycle {c}: read issued with {self.wr_out} writes unacknowledged")
         if aw_hs:
@@ -830,4 +832,94 @@ async def test_flush_owed(dut):
             break
     if flushed < 6:
         bench.error(f"only {flushed} of 8 flushes hit an access with answers owed")
+    bench.finish()
+
+
+def beats_sent_twice(log):
+    beats = [addr for _, addr, size in log if size == 4]
+    return sorted({addr for addr in beats if beats.count(addr) > 1})
+
+
+@cocotb.test()
+async def test_unaligned_retry(dut):
+    """An element that spans two beats at an unaligned base is retried one byte at a time over its
+    bytes in the failed beat; an error on a neighbour's byte is charged to the neighbour, and after a
+    retry that finds no faulting element no beat already answered is sent again."""
+    errors = []
+    bench = Bench(dut, 10, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    for store in (False, True):
+        for eew, base, error, want in ((2, 0x4002, 0x4012, 4),   # element 3 spans 0x400e..0x4011
+                                       (2, 0x4002, 0x4010, 3),
+                                       (1, 0x4101, 0x4110, 7),   # element 7 spans 0x410f..0x4110
+                                       (2, 0x4203, 0x4213, 4)):
+            errors[:] = [(error, error + 1)]
+            init, mem = random_state(rng)
+            acc = Access(store, MOP_UNIT, eew, eew, 1, 24, 8, base)
+            await bench.run([acc], init=init, mem_init=mem)
+            if not acc.expect.trap or acc.expect.vstart != want:
+                bench.error(f"test setup: expected a fault at element {want}, model says "
+                            f"{acc.expect.vstart}: {acc}")
+        # the only error is on bytes of masked-off elements: no trap, and the later beats that were
+        # on the bus when the error came back are not sent again
+        bench.mem_ram.pauses(rng, 0.3, 6, channels=("r", "b"))
+        for eew, base in ((2, 0x4302), (1, 0x4401), (2, 0x4500), (0, 0x4603)):
+            nbytes = 1 << eew
+            errors[:] = [(base + 5 * nbytes + nbytes - 1, base + 5 * nbytes + nbytes)]
+            init, mem = random_state(rng)
+            init[0] = init[0] & ~(1 << 5)
+            acc = Access(store, MOP_UNIT, eew, eew, 2, 60, 8, base, masked=True)
+            bench.ar_log, bench.aw_log = [], []
+            await bench.run([acc], init=init, mem_init=mem)
+            if acc.expect.trap:
+                bench.error(f"test setup: the model traps: {acc}")
+            again = beats_sent_twice(bench.aw_log if store else bench.ar_log)
+            if again and store:
+                bench.error(f"beats {[hex(a) for a in again]} written again after a clean retry: {acc}")
+            if again and not store:
+                dut._log.info(f"beats {[hex(a) for a in again]} read again (data not kept): {acc}")
+        bench.mem_ram.pauses(rng, 0.0)
+        # random error ranges at unaligned bases
+        for _ in range(10):
+            eew = rng.randrange(1, 3)
+            base = 0x4000 + rng.randrange(0x1000)
+            base |= 1 if rng.random() < 0.5 else 0
+            if base % (1 << eew) == 0:
+                base += 1
+            lo = base + rng.randrange(200)
+            errors[:] = [(lo, lo + rng.randint(1, 3))]
+            acc = random_access(rng, store, MOP_UNIT, eew, eew, rng.randrange(4), base=base)
+            await run_program(bench, [acc])
+        errors[:] = []
+        if bench.failures:
+            break
+    bench.finish()
+
+
+@cocotb.test()
+async def test_write_error_with_writes_queued(dut):
+    """A write error comes back while 8 writes are outstanding and the next one waits to be sent:
+    the waiting write is withdrawn and never reaches the bus."""
+    errors = []
+    bench = Bench(dut, 11, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.mem_ram.pauses(rng, 0.15, 30, channels=("b",))
+    for round_ in range(8):
+        mop = MOP_UNIT if round_ % 2 == 0 else MOP_STRIDED
+        base = 0x4000 + 0x400 * round_
+        stride = 4 if mop == MOP_STRIDED else 0
+        # the error lands on the 10th to 20th transaction, so 8 are outstanding and one waits
+        where = base + 16 * rng.randrange(10, 20) if mop == MOP_UNIT else base + 4 * rng.randrange(10, 20)
+        errors[:] = [(where, where + 1)]
+        acc = random_access(rng, True, mop, 2, 2, 3, vl=128, masked=False, base=base, stride=stride)
+        acc.head_delay = 0
+        await run_program(bench, [acc])
+        # rgv_lsu_chk checks that no write starts once the error is known
+        if bench.failures:
+            break
+    errors[:] = []
     bench.finish()
