@@ -48,6 +48,7 @@ module rgv_lsu_seq (
     // replay and flush
     input wire rp_kill_i,
     input wire rp_squash_i,
+    input wire rp_wbkill_i,  // the write-back in WB was suppressed for an uncorrectable old word
     input wire flush_i,
 
     // operands and buffers
@@ -110,7 +111,8 @@ module rgv_lsu_seq (
   reg [MASK_W-1:0] index_q;
 
   // MICRO-OP SOURCES
-  wire want_write = working_i && !store_i && (w_issue_q < wend_i) && ($signed(
+  reg frozen_q;  // a write-back was suppressed: the stop point stays there until the flush
+  wire want_write = working_i && !store_i && !frozen_q && (w_issue_q < wend_i) && ($signed(
       {2'b00, w_issue_q}
   ) < $signed(
       done_eg_i
@@ -256,6 +258,24 @@ module rgv_lsu_seq (
     end
   end
 
+  // WRITE-BACK STAGE
+  // A suppressed write-back counts as unwritten, so the load's stop point goes back to it.
+  reg          wb_valid_q;
+  reg  [  4:0] wb_ptr_q;
+  wire         wb_killed = wb_valid_q && rp_wbkill_i && !frozen_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_ptr_q   <= 5'd0;
+      frozen_q   <= 1'b0;
+    end else begin
+      wb_valid_q <= go_write;
+      if (go_write) wb_ptr_q <= ex_ptr_q;
+      if (flush_i || start_i) frozen_q <= 1'b0;
+      else if (wb_killed) frozen_q <= 1'b1;
+    end
+  end
+
   // POINTER UPDATES
   // Issue pointers move on a grant and done pointers when the micro-op leaves EX.
   always @(posedge clk_i or negedge rst_ni) begin
@@ -280,7 +300,8 @@ module rgv_lsu_seq (
       st_issue_q <= start_eg_i;
       st_done_q  <= start_eg_i;
     end else begin
-      if (go_write) w_free_q <= w_free_q + 6'd1;
+      if (wb_killed) w_free_q <= {1'b0, wb_ptr_q};
+      else if (go_write && !frozen_q) w_free_q <= w_free_q + 6'd1;
       if (go_mask) mk_done_q <= mk_done_q + 3'd1;
       if (go_index) ix_done_q <= ix_done_q + 6'd1;
       if (go_data) st_done_q <= st_done_q + 6'd1;

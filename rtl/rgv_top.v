@@ -503,6 +503,7 @@ module rgv_top (
       .rob_head_i   (rob_head),
       .rp_kill_i    (rp_kill[RGV_UNIT_LSU]),
       .rp_squash_i  (rp_squash),
+      .rp_wbkill_i  (rp_wbkill[RGV_UNIT_LSU]),
       .flush_i      (flush),
       .stop_valid_o (stop_valid[RGV_UNIT_LSU]),
       .stop_rob_o   (stop_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W]),

@@ -89,6 +89,11 @@ def is_arithmetic(insn):
     return decoded is not None and decoded.kind == "arith"
 
 
+def is_memory(insn):
+    decoded = decode(insn)
+    return decoded is not None and decoded.kind in ("load", "store")
+
+
 def is_reduction(insn):
     decoded = decode(insn)
     return decoded is not None and decoded.name in REDUCTIONS
@@ -102,7 +107,9 @@ def apply_partial(model, before, op, vstart):
     and accumulates exactly their saturation, because the model leaves tail elements alone.
     """
     restore(model, before)
-    if is_arithmetic(op.insn) and vstart > before.vstart and before.vtype >> 31 == 0:
+    # a load below vstart reads the same memory again; a store writes the same bytes again
+    if ((is_arithmetic(op.insn) or is_memory(op.insn)) and vstart > before.vstart
+            and before.vtype >> 31 == 0):
         model.vl = vstart
         model.execute(op.insn, op.rs1, op.rs2)
         model.vl = before.vl
@@ -132,6 +139,17 @@ class Group:
 def operand_groups(insn, sew, lmul):
     """Register groups an arithmetic instruction reads, its destination included as old value."""
     d = decode(insn)
+    if d is not None and d.kind in ("load", "store"):
+        # loads and stores: the data group (read by a store as its source, by a load's write port as
+        # the old destination), the index group and the mask
+        data_eew = sew if d.name == "indexed" else d.eew
+        groups = [Group("vs3" if d.kind == "store" else "vd", d.vd,
+                        max(1, lmul * data_eew // sew), data_eew)]
+        if d.name == "indexed":
+            groups.append(Group("vs2", d.rs2, max(1, lmul * d.eew // sew), d.eew))
+        if d.vm == 0:
+            groups.append(Group("v0", 0, 1, 1))
+        return [g for g in groups if g.base + g.regs <= REGS]
     if d is None or d.kind != "arith":
         return []
     name = d.name
@@ -584,7 +602,7 @@ class RadiationHarness(Harness):
         before = pending.before
         vstart = response.vstart
         decoded = decode(pending.op.insn)
-        if not is_arithmetic(pending.op.insn) or before.vstart >= before.vl:
+        if not (is_arithmetic(pending.op.insn) or is_memory(pending.op.insn)) or before.vstart >= before.vl:
             if vstart != before.vstart:
                 raise MismatchError(f"{where}: the instruction writes nothing, so vstart must stay "
                                     f"{before.vstart}")

@@ -6,7 +6,7 @@ from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BI
                           RadiationHarness, RandomCopyFlips, RandomUpsets, deposit_now, model_word,
                           operand_groups, register_contents, report_target, sweep_ops)
 from tb.runner import MismatchError, seed_from_environment
-from tb.streams import (CSR_VSTART, CSR_VXSAT, StreamGenerator, alu, csr_write, mul, reduction,
+from tb.streams import (CSR_VSTART, CSR_VXSAT, Op, StreamGenerator, alu, csr_write, mul, reduction,
                         set_vtype, vlmax)
 from tb.vrf_access import EGS_PER_REG, LANES, VLENB
 
@@ -537,3 +537,184 @@ async def random_radiation(dut, seed):
     assert upsets.singles >= 10, f"only {upsets.singles} single upsets deposited"
     doubles_seen = sum(1 for u in harness.radiation.history if u.double)
     assert len(harness.traps) <= doubles_seen, "more traps than uncorrectable upsets"
+
+
+# LOADS AND STORES
+
+MEMORY_WINDOW = 0x0020_0000
+MEMORY_BYTES = 0x1_0000
+
+
+def memory_op(store, mode, eew, vd, base, vs2=0, vm=1):
+    """vle/vse and vluxei/vsuxei with rs1 = x10 (eew is the index EEW for indexed forms)."""
+    width_code = {8: 0, 16: 5, 32: 6}[eew]
+    mop = {"unit": 0, "indexed": 1}[mode]
+    insn = ((mop << 26) | (vm << 25) | ((vs2 if mode == "indexed" else 0) << 20) | (10 << 15)
+            | (width_code << 12) | (vd << 7) | (0x27 if store else 0x07))
+    name = {"unit": "e", "indexed": "uxei"}[mode]
+    text = f"v{'s' if store else 'l'}{name}{eew}.v v{vd}, ({base:#x})" + (f", v{vs2}" if mode == "indexed" else "")
+    return Op(insn, rs1=base, rs2=0, text=text)
+
+
+def index_contents(rng, reg_count, count, eew, width):
+    """Distinct, aligned byte offsets below 4 KiB, so that stores never write one address twice."""
+    offsets = rng.sample(range(0, 0x1000 // width), count)
+    data = bytearray(reg_count * VLENB)
+    for i, offset in enumerate(offsets):
+        data[i * eew // 8:(i + 1) * eew // 8] = (offset * width).to_bytes(eew // 8, "little")
+    return [bytes(data[r * VLENB:(r + 1) * VLENB]) for r in range(reg_count)]
+
+
+# kind: (ops, register group the upset lands in, first EG of that group to pick from)
+MEMORY_KINDS = ("store_data", "index_load", "index_store", "load_old_destination")
+
+
+def memory_case(kind, rng):
+    base = MEMORY_WINDOW + 0x100 * rng.randrange(16)
+    if kind == "store_data":
+        return [set_vtype(32, 8)], [memory_op(True, "unit", 32, 8, base)], 8, 32
+    if kind == "index_load":
+        return [set_vtype(32, 4)], [memory_op(False, "indexed", 32, 8, base, vs2=16)], 16, 16
+    if kind == "index_store":
+        return [set_vtype(32, 4)], [memory_op(True, "indexed", 32, 8, base, vs2=16)], 16, 16
+    return [set_vtype(32, 8)], [memory_op(False, "unit", 32, 8, base, vm=0)], 8, 32
+
+
+async def memory_upset_run(harness, kind, seed, double):
+    rng = random.Random(f"memory {kind} {harness.seed} {seed} {double}")
+    setup, ops, reg, egs = memory_case(kind, rng)
+    lane, eg = seed % LANES, rng.randrange(egs)
+    indexes = index_contents(rng, 4, 64, 32, 4)
+    contents = register_contents(rng, lambda r: indexes[r - 16] if 16 <= r < 20 else None)
+    if kind == "load_old_destination":
+        # the element of the upset word is masked off, so the write port needs the old word
+        mask = bytearray(contents[0])
+        element = 4 * eg + lane
+        mask[element // 8] &= ~(1 << (element % 8))
+        contents[0] = bytes(mask)
+    await harness.restart_from(contents)
+    harness.axi.preload(MEMORY_WINDOW, rng.randbytes(MEMORY_BYTES))
+    harness.axi.set_traffic(6, 0.2)
+    await harness.run_restartable(setup)
+    bits = double_bits(rng, seed) if double else single_bits(rng, seed)
+    await deposit_now(harness, lambda: harness.radiation.flip_word(lane, group_address(reg, eg), bits))
+    harness.traps.clear()
+    harness.probes.clear()
+    await harness.run_restartable(ops + [alu("vadd", "v", 24, 24, 24)])
+    await harness.drain()
+    if double:
+        if len(harness.traps) != 1 or harness.traps[0].response.cause != CAUSE_VRF:
+            raise MismatchError(f"seed {harness.seed} {kind}: {len(harness.traps)} traps for "
+                                f"{harness.radiation.history[-1]}, expected one with cause 24")
+    elif harness.traps:
+        raise MismatchError(f"seed {harness.seed} {kind}: trap {harness.traps[0].response} for a single-bit upset")
+    await harness.finish_radiation()
+    harness.axi.check(f"{kind} seed {seed}")
+    return harness.traps[0] if harness.traps else None
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=MEMORY_KINDS)
+async def memory_upsets(dut, kind):
+    """Upsets on store data, on the index reads of indexed loads and stores, and on the old words read
+    by load write-backs: a single bit is corrected and the result is exact, two bits trap precisely."""
+    harness = await new_harness(dut, 1300 + MEMORY_KINDS.index(kind))
+    for seed in SINGLE_SEEDS:
+        await memory_upset_run(harness, kind, seed, double=False)
+    for seed in DOUBLE_SEEDS:
+        record = await memory_upset_run(harness, kind, seed, double=True)
+        harness.log.info(f"{kind} seed {seed}: trap at vstart {record.response.vstart}")
+
+
+def last_write_response(trace, before):
+    cycles = [cycle for cycle, kind, _ in trace if kind == "b" and cycle <= before]
+    return cycles[-1] if cycles else None
+
+
+@cocotb.test()
+async def store_data_double_with_writes_outstanding(dut):
+    """Design-review finding 10 without an access fault: vstart is the first element of the bad
+    element group and the trap response comes within 8 cycles of the last write response."""
+    await finding_10(dut, slverr=False)
+
+
+# Known issue (README): with SLVERR on beat 2 the unit cannot re-read the beat's store data for the
+# element retry while grants are stopped for the pending register-file error, so it takes cause 24 at
+# the beat's first element instead of the earlier access fault. Expected to fail until the write
+# tracking queue keeps each outstanding write's data.
+@cocotb.test(expect_fail=True)
+async def store_data_double_with_slverr_on_beat_2(dut):
+    """Design-review finding 10 with SLVERR on beat 2: the access fault at element 9 must win."""
+    await finding_10(dut, slverr=True)
+
+
+async def finding_10(dut, slverr):
+    """Design-review finding 10: a double-bit error in store data while earlier writes of the same store
+    are unacknowledged, with and without SLVERR on beat 2. The earlier access fault wins, the trap
+    response comes within 8 cycles of the last write response, vstart is exact and no younger write
+    is visible (the AXI monitor refuses a younger store's write before the trapping store answers)."""
+    harness = await new_harness(dut, 1400 + int(slverr))
+    monitor = harness.axi.monitor
+    worst = 0
+    for seed in DOUBLE_SEEDS[:4]:
+        rng = random.Random(f"finding 10 {harness.seed} {seed} {slverr}")
+        await harness.restart_from(register_contents(rng))
+        harness.axi.preload(MEMORY_WINDOW, rng.randbytes(MEMORY_BYTES))
+        # write answers come 12 to 20 cycles late, so beats are unacknowledged when EG 10 is read
+        harness.axi.set_traffic(20, 0.2, min_latency=12)
+        await harness.run_restartable([set_vtype(32, 8)])
+        base = MEMORY_WINDOW + 0x400
+        lane, bad_eg = seed % LANES, 10
+        await deposit_now(harness, lambda: harness.radiation.flip_word(
+            lane, group_address(8, bad_eg), double_bits(rng, seed)))
+        store = memory_op(True, "unit", 32, 8, base)
+        younger = [alu("vadd", "v", 24, 16, 16), memory_op(True, "unit", 32, 24, base + 0x1000)]
+        harness.traps.clear()
+        harness.probes.clear()
+        harness.probes.need("err_valid_o")
+        monitor.trace = []
+        if slverr:
+            faulting = 9                      # element 9 lies in beat 2
+            harness.model.fault_addresses.add(base + 4 * faulting + 1)
+            harness.index = 0
+            pending = harness.issue_op(store)
+            assert pending.expected.trap and pending.expected.vstart == faulting
+            await pending.done.wait()
+            harness.index = None
+            response = pending.seen
+            if response.cause != 7 or response.vstart != faulting:
+                raise MismatchError(f"seed {harness.seed}: {response}, expected the access fault at "
+                                    f"element {faulting}, which is earlier than the bad data")
+            await harness.drain()
+            last_b = last_write_response(monitor.trace, response.cycle)
+            latency = harness.probes.offer_of(response.cycle) - last_b
+            loose = {}
+            for index in range(faulting, vlmax(32, 8)):
+                value = harness.model.element(8, index, 32).to_bytes(4, "little")
+                for k in range(4):
+                    loose[base + 4 * index + k] = {value[k]}
+            harness.axi.check(f"after the access fault, seed {seed}", loose=loose)
+            for a in loose:
+                harness.axi.reference.write(a, harness.axi.system.read(a, 1))
+            harness.model.fault_addresses.clear()
+            # the handler restarts at the faulting element; the bad word then traps (or was held)
+            await harness.run_restartable([csr_write(CSR_VSTART, faulting), store] + younger)
+        else:
+            await harness.run_restartable([store] + younger)
+            if len(harness.traps) != 1 or harness.traps[0].response.cause != CAUSE_VRF:
+                raise MismatchError(f"seed {harness.seed}: {len(harness.traps)} traps, expected one "
+                                    f"with cause 24")
+            record = harness.traps[0]
+            response = record.response
+            if response.vstart != 4 * bad_eg:
+                raise MismatchError(f"seed {harness.seed}: vstart {response.vstart}, expected "
+                                    f"{4 * bad_eg}, the first element of the bad element group")
+            last_b = last_write_response(monitor.trace, response.cycle)
+            detection = harness.probes.detection_before(response.cycle)
+            latency = harness.probes.offer_of(response.cycle) - max(last_b or 0, detection)
+        monitor.trace = None
+        worst = max(worst, latency)
+        harness.log.info(f"seed {seed}: trap {response}, {latency} cycles after the last write response")
+        await harness.finish_radiation()
+        harness.axi.check(f"finding 10 seed {seed}")
+    report_target(f"store_trap_latency_{'slverr' if slverr else 'clean'}", worst, TRAP_LATENCY_LIMIT)

@@ -157,6 +157,7 @@ class Bench:
         dut.gr_gnt_i.value = 0
         dut.rp_kill_i.value = 0
         dut.rp_squash_i.value = 0
+        dut.rp_wbkill_i.value = 0
         dut.flush_i.value = 0
         dut.rob_head_i.value = 0
         dut.ex_opd_i.value = 0
