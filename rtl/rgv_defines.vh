@@ -171,6 +171,16 @@ localparam [1:0] RGV_MOP_UNIT = 2'd0;
 localparam [1:0] RGV_MOP_INDEXED = 2'd1;
 localparam [1:0] RGV_MOP_STRIDED = 2'd2;
 
+// AXI4 MANAGER
+localparam integer RGV_AXI_ID_W = 4;
+localparam integer RGV_AXI_ADDR_W = 32;
+localparam integer RGV_AXI_LEN_W = 8;
+localparam integer RGV_AXI_SIZE_W = 3;
+localparam integer RGV_AXI_BURST_W = 2;
+localparam integer RGV_AXI_DATA_W = 128;
+localparam integer RGV_AXI_STRB_W = 16;
+localparam integer RGV_AXI_RESP_W = 2;
+
 // TRAP CAUSES
 localparam integer RGV_CAUSE_W = 5;
 localparam [4:0] RGV_CAUSE_ILLEGAL = 5'd2;

@@ -1,59 +1,52 @@
 // Load-store read channel: AR register, read tracking queue, response stage and load buffer.
 module rgv_lsu_ld (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // transaction from the address generator
-    input  wire        take_i,
-    input  wire [31:0] addr_i,
-    input  wire [ 2:0] size_i,
-    input  wire [11:0] jw_i,
-    input  wire [15:0] lanes_i,
-    input  wire [ 9:0] elem_i,
-    input  wire        single_i,
-    output wire        free_o,
-
-    // control
-    input wire       flush_i,
-    input wire       keep_i,   // returned data goes into the load buffer
-    input wire       drain_i,  // answers are taken whether or not their data fits
-    input wire [5:0] wfree_i,  // lowest element group not yet written back
-
-    // response stage
-    output wire        rsp_valid_o,
-    output wire        rsp_err_o,
-    output wire [31:0] rsp_addr_o,
-    output wire [11:0] rsp_jw_o,
-    output wire [ 9:0] rsp_elem_o,
-    output wire        rsp_single_o,
-    output wire        rsp_kept_o,    // the data went into the load buffer
-
-    // oldest transaction in flight
-    output wire       oldest_valid_o,
-    output wire [7:0] oldest_eg_o,
-    output wire       empty_o,
-
-    // load buffer read
-    input  wire [  2:0] buf_slot_i,
-    output wire [127:0] buf_data_o,
-
-    // AXI4 read channels
-    output wire [  3:0] m_axi_arid,
-    output wire [ 31:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [127:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready
+    clk_i,
+    rst_ni,
+    take_i,
+    addr_i,
+    size_i,
+    jw_i,
+    lanes_i,
+    elem_i,
+    single_i,
+    free_o,
+    flush_i,
+    keep_i,
+    drain_i,
+    wfree_i,
+    rsp_valid_o,
+    rsp_err_o,
+    rsp_addr_o,
+    rsp_jw_o,
+    rsp_elem_o,
+    rsp_single_o,
+    rsp_kept_o,
+    oldest_valid_o,
+    oldest_eg_o,
+    empty_o,
+    buf_slot_i,
+    buf_data_o,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready
 );
 
   `include "rgv_defines.vh"
+
+  localparam integer SLOT_W = 3;  // load buffer slot;
+  localparam integer EGP_W = 6;  // element group pointer, 0 to 32;
+  localparam integer EL_W = 10;  // element index, 0 to 512;
+  localparam integer PEG_W = 8;  // signed element group position;
 
   localparam integer DEPTH = 8;
   localparam integer PTR_W = 3;
@@ -62,6 +55,59 @@ module rgv_lsu_ld (
   localparam integer JW_W = 12;
   localparam [CNT_W-1:0] MAX_OUT = 4'd8;
   localparam [1:0] BURST_INCR = 2'b01;
+
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // transaction from the address generator
+  input wire take_i;
+  input wire [RGV_XLEN-1:0] addr_i;
+  input wire [RGV_AXI_SIZE_W-1:0] size_i;
+  input wire [JW_W-1:0] jw_i;
+  input wire [RGV_EG_BYTES-1:0] lanes_i;
+  input wire [EL_W-1:0] elem_i;
+  input wire single_i;
+  output wire free_o;
+
+  // control
+  input wire flush_i;
+  input wire keep_i;  // returned data goes into the load buffer
+  input wire drain_i;  // answers are taken whether or not their data fits
+  input wire [EGP_W-1:0] wfree_i;  // lowest element group not yet written back
+
+  // response stage
+  output wire rsp_valid_o;
+  output wire rsp_err_o;
+  output wire [RGV_XLEN-1:0] rsp_addr_o;
+  output wire [JW_W-1:0] rsp_jw_o;
+  output wire [EL_W-1:0] rsp_elem_o;
+  output wire rsp_single_o;
+  output wire rsp_kept_o;  // the data went into the load buffer
+
+  // oldest transaction in flight
+  output wire oldest_valid_o;
+  output wire [PEG_W-1:0] oldest_eg_o;
+  output wire empty_o;
+
+  // load buffer read
+  input wire [SLOT_W-1:0] buf_slot_i;
+  output wire [RGV_EG_W-1:0] buf_data_o;
+
+  // AXI4 read channels
+  output wire [RGV_AXI_ID_W-1:0] m_axi_arid;
+  output wire [RGV_AXI_ADDR_W-1:0] m_axi_araddr;
+  output wire [RGV_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [RGV_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [RGV_AXI_BURST_W-1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [RGV_AXI_ID_W-1:0] m_axi_rid;
+  input wire [RGV_AXI_DATA_W-1:0] m_axi_rdata;
+  input wire [RGV_AXI_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
 
   // Single ID, single beat: the response ID and last flag carry nothing.
   wire unused_r = &{1'b0, m_axi_rid, m_axi_rlast, m_axi_rresp[0]};

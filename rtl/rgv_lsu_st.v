@@ -1,63 +1,53 @@
 // Load-store write channel: store buffer, AW and W registers and write tracking queue.
 module rgv_lsu_st (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // transaction from the address generator
-    input  wire        take_i,
-    input  wire [31:0] addr_i,
-    input  wire [ 2:0] size_i,
-    input  wire [11:0] jw_i,
-    input  wire [15:0] lanes_i,
-    input  wire [ 9:0] elem_i,
-    input  wire        single_i,
-    output wire        free_o,
-
-    // control
-    input wire flush_i,
-    input wire cancel_i, // withdraw a write that is not yet on the bus (flush does too)
-
-    // store buffer fill
-    input wire         fill_i,
-    input wire [  2:0] fill_slot_i,
-    input wire [127:0] fill_data_i,
-
-    // write response
-    output wire        rsp_valid_o,
-    output wire        rsp_err_o,
-    output wire [31:0] rsp_addr_o,
-    output wire [11:0] rsp_jw_o,
-    output wire [ 9:0] rsp_elem_o,
-    output wire        rsp_single_o,
-
-    output wire err_now_o,  // an error answer of this instruction arrives this cycle
-
-    // oldest unacknowledged write
-    output wire       head_valid_o,
-    output wire [9:0] head_elem_o,
-    output wire       empty_o,
-    output wire       owed_o,
-
-    // AXI4 write channels
-    output wire [  3:0] m_axi_awid,
-    output wire [ 31:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [127:0] m_axi_wdata,
-    output wire [ 15:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready
+    clk_i,
+    rst_ni,
+    take_i,
+    addr_i,
+    size_i,
+    jw_i,
+    lanes_i,
+    elem_i,
+    single_i,
+    free_o,
+    flush_i,
+    cancel_i,
+    fill_i,
+    fill_slot_i,
+    fill_data_i,
+    rsp_valid_o,
+    rsp_err_o,
+    rsp_addr_o,
+    rsp_jw_o,
+    rsp_elem_o,
+    rsp_single_o,
+    err_now_o,
+    head_valid_o,
+    head_elem_o,
+    empty_o,
+    owed_o,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready
 );
 
   `include "rgv_defines.vh"
+
+  localparam integer SLOT_W = 3;  // store buffer slot;
+  localparam integer EL_W = 10;  // element index, 0 to 512;
 
   localparam integer DEPTH = 8;
   localparam integer PTR_W = 3;
@@ -66,6 +56,63 @@ module rgv_lsu_st (
   localparam integer JW_W = 12;
   localparam [CNT_W-1:0] MAX_OUT = 4'd8;
   localparam [1:0] BURST_INCR = 2'b01;
+
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // transaction from the address generator
+  input wire take_i;
+  input wire [RGV_XLEN-1:0] addr_i;
+  input wire [RGV_AXI_SIZE_W-1:0] size_i;
+  input wire [JW_W-1:0] jw_i;
+  input wire [RGV_EG_BYTES-1:0] lanes_i;
+  input wire [EL_W-1:0] elem_i;
+  input wire single_i;
+  output wire free_o;
+
+  // control
+  input wire flush_i;
+  input wire cancel_i;  // withdraw a write that is not yet on the bus (flush does too)
+
+  // store buffer fill
+  input wire fill_i;
+  input wire [SLOT_W-1:0] fill_slot_i;
+  input wire [RGV_EG_W-1:0] fill_data_i;
+
+  // write response
+  output wire rsp_valid_o;
+  output wire rsp_err_o;
+  output wire [RGV_XLEN-1:0] rsp_addr_o;
+  output wire [JW_W-1:0] rsp_jw_o;
+  output wire [EL_W-1:0] rsp_elem_o;
+  output wire rsp_single_o;
+
+  output wire err_now_o;  // an error answer of this instruction arrives this cycle
+
+  // oldest unacknowledged write
+  output wire head_valid_o;
+  output wire [EL_W-1:0] head_elem_o;
+  output wire empty_o;
+  output wire owed_o;
+
+  // AXI4 write channels
+  output wire [RGV_AXI_ID_W-1:0] m_axi_awid;
+  output wire [RGV_AXI_ADDR_W-1:0] m_axi_awaddr;
+  output wire [RGV_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [RGV_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [RGV_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [RGV_AXI_DATA_W-1:0] m_axi_wdata;
+  output wire [RGV_AXI_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [RGV_AXI_ID_W-1:0] m_axi_bid;
+  input wire [RGV_AXI_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
 
   wire unused_b = &{1'b0, m_axi_bid, m_axi_bresp[0]};
 
