@@ -269,6 +269,8 @@ Loads
 - Returned data is collected per destination EG in a load buffer. Each EG is written once, by a write-only micro-op, when all of its active elements have arrived. Masked-off, prestart and tail elements keep their old value.
 - Indexed loads read their index EGs (vs2, at the index EEW) through read micro-ops into an index buffer before the addresses that need them are formed.
 - A mask-buffer load micro-op comes before the first element that needs each v0 EG, as in the other units.
+- A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it.
+- Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. Between instructions the unit loses about 10 cycles (start-up of the address generator, the last write-back and the completion), because it holds one instruction at a time.
 
 Stores
 ~~~~~~
@@ -280,7 +282,7 @@ Stores
 Faults
 ~~~~~~
 
-- An error response on a unit-stride beat is resolved to the element: the beat's active elements are retried one transaction each, and the first that fails is the faulting element.
+- An error response on a unit-stride beat is resolved to the element as doc/interface.rst (Memory accesses) specifies: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit records in ``beat_ok_q`` which of the next 8 beats were answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). After a clean retry the address generator skips those beats (``skip_q``).
 - A load writes the elements below the faulting element and drops the remaining responses.
 - After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
 - An earlier element's fault wins over a later one.
@@ -428,4 +430,4 @@ The issue port's ready depends only on registered state. An instruction accepted
 Memory faults
 ~~~~~~~~~~~~~
 
-An element of a strided or indexed access whose address is not a multiple of its width raises cause 4 (load) or 6 (store) at the first such active element, before any transaction for it is issued. An AXI error on a unit-stride beat is resolved to the element by retrying the beat's active elements one transaction each.
+An element of a strided or indexed access whose address is not a multiple of its width raises cause 4 (load) or 6 (store) at the first such active element, before any transaction for it is issued. An AXI error on a unit-stride beat is resolved to the element by retrying the beat's active elements alone, byte by byte for an element at an unaligned address (see Faults under Load-store unit).

@@ -181,6 +181,8 @@ localparam integer RGV_AXI_ADDR_W = 32;
 localparam integer RGV_AXI_LEN_W = 8;
 localparam integer RGV_AXI_SIZE_W = 3;
 localparam integer RGV_AXI_BURST_W = 2;
+localparam integer RGV_AXI_DATA_W = 128;
+localparam integer RGV_AXI_STRB_W = 16;
 localparam integer RGV_AXI_RESP_W = 2;
 
 // TRAP CAUSES
