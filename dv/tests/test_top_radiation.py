@@ -641,11 +641,7 @@ async def store_data_double_with_writes_outstanding(dut):
     await finding_10(dut, slverr=False)
 
 
-# Known issue (README): with SLVERR on beat 2 the unit cannot re-read the beat's store data for the
-# element retry while grants are stopped for the pending register-file error, so it takes cause 24 at
-# the beat's first element instead of the earlier access fault. Expected to fail until the write
-# tracking queue keeps each outstanding write's data.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def store_data_double_with_slverr_on_beat_2(dut):
     """Design-review finding 10 with SLVERR on beat 2: the access fault at element 9 must win."""
     await finding_10(dut, slverr=True)
