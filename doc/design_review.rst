@@ -53,7 +53,7 @@ First review
    * - A double-bit error in store data while earlier writes were unacknowledged gave either an imprecise trap or an unbounded latency.
      - imprecise trap, missed figure
      - Unacknowledged writes are counted, the trap waits for them, an earlier access fault wins, and the store's 8 cycles count from its last response.
-     - not written yet (see the known issues)
+     - ``test_top_radiation.store_data_double_with_writes_outstanding`` (cause 24 at the first element of the bad EG, response 3 cycles after the last write response, no younger write on the bus), ``test_top_radiation.memory_upsets`` (store data, index reads, old-destination reads of loads). With an access fault on beat 2 the earlier fault does not yet win: ``test_top_radiation.store_data_double_with_slverr_on_beat_2`` is a listed known failure
    * - ``vmul`` v8, ``vmacc`` v8, ``vadd v0,v8`` at LMUL 8: one ready bit per EG could not track two writers of v8, so the add read the ``vmul`` result.
      - wrong data
      - A writer tag per register, updates only for the tagged writer, the in-pipeline write check, and same-unit WAW.
@@ -61,7 +61,7 @@ First review
    * - Stores could read only once oldest, and the next iteration's load waited for every write response.
      - lost throughput
      - Stores read their data chained into an 8-EG store buffer and send once oldest. The second half of the fix, a load that waits only for overlapping unacknowledged writes, is not built: the load-store unit holds one instruction at a time, so a load behind a store waits for its write responses (see the known issues).
-     - ``test_top_memory.add_to_store_chain``, ``test_top_memory.load_compute_store_loop`` (disjoint and overlapping buffers)
+     - ``test_top_memory.add_to_store_chain`` (measured, 34 cycles from the add's first write-back to the store's first data), ``test_top_memory.load_compute_store_loop`` (disjoint and overlapping buffers, against the model), ``test_top_memory.throughput_targets`` (one beat or element per cycle within an instruction)
 
 Second review
 -------------
