@@ -247,6 +247,29 @@ def move_from_scalar(vd, value, rs1=5):
               text=f"vmv.s.x v{vd}, x{rs1}({value & 0xFFFFFFFF:#x})")
 
 
+# LOADS AND STORES
+
+MEMORY_MODES = {"unit": 0, "indexed": 1, "strided": 2}
+MEMORY_WIDTH_CODE = {8: 0, 16: 5, 32: 6}
+BASE_REG, STRIDE_REG = 10, 11
+
+
+def memory_op(store, mode, eew, vd, base, stride=0, vs2=0, vm=1, stride_reg=STRIDE_REG, rs1=BASE_REG):
+    """vle/vse, vlse/vsse (stride_reg 0 is x0) and vluxei/vsuxei (eew is the index EEW)."""
+    field1 = {"unit": 0, "indexed": vs2, "strided": stride_reg}[mode]
+    insn = ((MEMORY_MODES[mode] << 26) | ((vm & 1) << 25) | ((field1 & 31) << 20) | ((rs1 & 31) << 15)
+            | (MEMORY_WIDTH_CODE[eew] << 12) | ((vd & 31) << 7) | (0x27 if store else 0x07))
+    name = {"unit": "e", "strided": "se", "indexed": "uxei"}[mode]
+    text = f"v{'s' if store else 'l'}{name}{eew}.v v{vd}, (x{rs1}({base & 0xFFFFFFFF:#x}))"
+    if mode == "strided":
+        text += f", x{stride_reg}({stride})" if stride_reg else ", x0"
+    if mode == "indexed":
+        text += f", v{vs2}"
+    text += _mask_text(vm)
+    rs2 = stride & 0xFFFFFFFF if mode == "strided" and stride_reg else 0
+    return Op(insn, rs1=base & 0xFFFFFFFF, rs2=rs2, text=text)
+
+
 def _simm5(value):
     value &= 31
     return value - 32 if value & 16 else value
@@ -283,9 +306,12 @@ class StreamGenerator:
     EDGE_SCALARS = (0, 1, 2, 0x7F, 0x80, 0xFF, 0x7FFF, 0x8000, 0xFFFF, 0x7FFFFFFF,
                     0x80000000, 0xFFFFFFFF, 0xFFFFFFFE)
 
-    def __init__(self, seed, illegal_rate=0.04, wild_rate=0.04, mixed=False):
+    def __init__(self, seed, illegal_rate=0.04, wild_rate=0.04, mixed=False, memory=None,
+                 memory_rate=0.25):
         self.rng = random.Random(seed)
         self.mixed = mixed
+        self.memory = memory                 # (base, bytes) of the window that loads and stores use
+        self.memory_rate = memory_rate
         self.illegal_rate = illegal_rate
         self.wild_rate = wild_rate
         self.sew, self.lmul, self.vl = 8, 1, 0
@@ -568,36 +594,103 @@ class StreamGenerator:
         follower = self.rng.choice((self.mul_op, self.slide_op, self.rdp_op, self.alu_op))
         return [csr_write(CSR_VSTART, value), follower()]
 
+    # loads and stores
+
+    def memory_ops(self):
+        """One load or store in the window, behind the instructions that prepare its index group."""
+        rng = self.rng
+        if self.vill:
+            return [self.vset()]
+        window, size = self.memory
+        middle = window + size // 2
+        sew, lmul, vl = self.sew, self.lmul, self.vl
+        store = rng.random() < 0.45
+        mode = rng.choice(("unit", "unit", "strided", "indexed"))
+        masked = rng.random() < 0.35
+        eew = rng.choice(SEWS)
+        if eew * lmul > 8 * sew and rng.random() < 0.8:
+            eew = rng.choice([e for e in SEWS if e * lmul <= 8 * sew])
+        group_size = max(1, eew * lmul // sew)
+        data_eew = sew if mode == "indexed" else eew
+        data_regs = lmul if mode == "indexed" else group_size
+        width = data_eew // 8
+        ops = []
+        if group_size > 8:
+            # EMUL over 8 is reserved, so this one is illegal
+            return [memory_op(store, mode, eew, rng.randrange(0, 32, 8), middle, vm=int(not masked))]
+
+        avoid = [(0, 1)] if masked else []
+        vs2, stride, stride_reg = 0, 0, STRIDE_REG
+        if mode == "indexed":
+            vs2 = self.group(group_size, avoid=avoid)
+            avoid.append((vs2, group_size))
+            reach = min(1 << eew, size // 4)
+            pattern = reach - 1 if rng.random() < 0.06 else (reach - 1) & ~(width - 1)
+            source = self.group(group_size)
+            index_lmul = group_size if eew * lmul >= sew else 1
+            ops += [set_vtype(eew, index_lmul, avl=vl),
+                    alu("vand", "x", vs2, source, 0, scalar=pattern, rs1=12),
+                    set_vtype(sew, lmul, avl=vl)]
+            base = middle - reach // 2
+        elif mode == "strided":
+            kind = rng.choice(("positive", "negative", "zero", "x0", "positive"))
+            limit = max(1, (size // 4) // (max(vl, 1) * width))
+            stride = rng.randint(1, limit) * width
+            if kind == "negative":
+                stride = -stride
+            elif kind == "zero":
+                stride = 0
+            elif kind == "x0":
+                stride_reg = 0
+                stride = 0
+            if width > 1 and stride and rng.random() < 0.08:
+                stride += rng.choice((1, width // 2)) * (1 if stride > 0 else -1)
+            base = middle + rng.randrange(-64, 64, width)
+            if width > 1 and rng.random() < 0.04:
+                base += 1
+        else:
+            span = size // 4
+            base = middle + rng.randrange(-span, span - vlmax(sew, lmul) * width, width)
+            if width > 1 and rng.random() < 0.3:
+                base += rng.randrange(1, width)
+        vd = self.group(data_regs, avoid=avoid, allow_v0=not masked)
+        ops.append(memory_op(store, mode, eew, vd, base, stride, vs2, vm=int(not masked),
+                             stride_reg=stride_reg))
+        return ops
+
     # streams
+
+    def chunk(self):
+        """The next instruction, or the next few that belong together."""
+        pick = self.rng.random()
+        if self.memory is not None:
+            if pick < self.memory_rate:
+                return self.memory_ops()
+            pick = (pick - self.memory_rate) / (1 - self.memory_rate)
+        if self.mixed:
+            if pick < 0.2:
+                return [self.mul_op()]
+            if pick < 0.36:
+                return [self.rdp_op()]
+            if pick < 0.44:
+                return self.chained_pair()
+            if pick < 0.48:
+                return self.vstart_then_unit_op()
+            pick = (pick - 0.48) / 0.52
+        if pick < 0.12:
+            return [self.vset()]
+        if pick < 0.22:
+            return [self.csr()]
+        if pick < 0.27:
+            return self.vstart_then_alu()
+        if pick < 0.34:
+            return [self.compare_into_v0()]
+        if pick < 0.34 + self.illegal_rate:
+            return [self.illegal()]
+        return [self.alu_op()]
 
     def stream(self, length):
         ops = [self.vset()]
         while len(ops) < length:
-            pick = self.rng.random()
-            if self.mixed:
-                if pick < 0.2:
-                    ops.append(self.mul_op())
-                    continue
-                if pick < 0.36:
-                    ops.append(self.rdp_op())
-                    continue
-                if pick < 0.44:
-                    ops.extend(self.chained_pair())
-                    continue
-                if pick < 0.48:
-                    ops.extend(self.vstart_then_unit_op())
-                    continue
-                pick = (pick - 0.48) / 0.52
-            if pick < 0.12:
-                ops.append(self.vset())
-            elif pick < 0.22:
-                ops.append(self.csr())
-            elif pick < 0.27:
-                ops.extend(self.vstart_then_alu())
-            elif pick < 0.34:
-                ops.append(self.compare_into_v0())
-            elif pick < 0.34 + self.illegal_rate:
-                ops.append(self.illegal())
-            else:
-                ops.append(self.alu_op())
+            ops.extend(self.chunk())
         return ops
