@@ -88,7 +88,7 @@ test-unit-lsu:
 	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory
+TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
@@ -98,6 +98,7 @@ test-top-%: cases
 
 # deposits of upsets break the checkers' no-upset invariants on purpose
 test-top-radiation: TOP_OPTIONS = +rgv_upsets
+test-top-regress: TOP_OPTIONS = +rgv_upsets
 
 # the smoke test again with every flop starting from a random value
 test-top-random-init: TOP_MODULE = smoke
