@@ -21,7 +21,7 @@ from tb.vrf_access import LANES, REGS
 WINDOW = 0x0020_0000
 WINDOW_BYTES = 0x1_0000
 FIRST_SEED = int(os.environ.get("REGRESS_FIRST", 1))
-SEEDS = int(os.environ.get("REGRESS_SEEDS", 20))
+SEEDS = int(os.environ.get("REGRESS_SEEDS", 30))
 TRACE = os.environ.get("REGRESS_TRACE") == "1"          # log every instruction as it is sent
 LENGTH = int(os.environ.get("REGRESS_LENGTH", 250))
 ACCESS_FAULTS = (CAUSE_LOAD_FAULT, CAUSE_STORE_FAULT)
