@@ -1,0 +1,1 @@
+rgv_top_cov.sv
