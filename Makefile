@@ -14,11 +14,12 @@ include tools/tools.mk
 TOP := rgv_top
 RTL_F := $(RTL_DIR)/rgv.f
 CHECKERS_F := dv/checkers/checkers.f
+COVER_F := dv/checkers/cover.f
 PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw synth test-verilator clean
+	cases mutants mutants-draw synth test-verilator coverage coverage-build clean
 
 all: ci
 ci: lint test elab mutants
@@ -33,6 +34,7 @@ lint-verilator:
 lint-slang:
 	slang -q -I$(RTL_DIR) -F $(RTL_F) --top $(TOP)
 	slang -q -I$(RTL_DIR) -F $(RTL_F) -F $(CHECKERS_F) --top $(TOP)
+	slang -q -I$(RTL_DIR) -F $(RTL_F) -F $(CHECKERS_F) -F $(COVER_F) --top $(TOP)
 
 # ELABORATION RULES
 elab:
@@ -103,12 +105,53 @@ test-top-radiation: TOP_OPTIONS = +rgv_upsets
 test-top-random-init: TOP_MODULE = smoke
 test-top-random-init: TOP_OPTIONS = $(call SIM_RANDOM_INIT,$(SEED),$(TOP))
 
-# the same testbench on Verilator, which later measures line and branch coverage
+# the same testbench on Verilator
+VERILATOR_RUN := $(PYTHON) dv/tb/verilator_run.py
+VERILATOR_JOBS ?= 3
+
 test-verilator: cases
-	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) PYTHONPATH=$(PYPATH) $(PYTHON) dv/tb/verilator_run.py --top $(TOP) \
-	  --build $(BUILD)/verilator --list $(RTL_F) --list $(CHECKERS_F) --pythonpath $(PYPATH) \
-	  test_top_smoke test_top_review
-	$(PYTHON) dv/tb/judge_results.py $(BUILD)/verilator/results.xml $(BUILD)/verilator
+	$(VERILATOR_RUN) build --top $(TOP) --build $(BUILD)/verilator --list $(RTL_F) --list $(CHECKERS_F) \
+	  --include $(RTL_DIR) --jobs $(VERILATOR_JOBS) > $(BUILD)/verilator.log 2>&1 || { tail -20 $(BUILD)/verilator.log; exit 1; }
+	status=0; CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) $(VERILATOR_RUN) run --top $(TOP) --build $(BUILD)/verilator \
+	  --pythonpath $(PYPATH) --results $(BUILD)/verilator/results.xml test_top_smoke test_top_review \
+	  >> $(BUILD)/verilator.log 2>&1 || status=$$?; \
+	$(PYTHON) dv/tb/judge_results.py $(BUILD)/verilator/results.xml $(BUILD)/verilator.log; \
+	test $$status -eq 0 || { echo "simulator exited with status $$status"; exit 1; }
+
+# COVERAGE
+# Every top-level test module runs on one Verilator build with line, branch
+# and cover-group counters. Each module writes its own data file, and the
+# report merges them and judges the floors and the cover points.
+COV_DIR := $(BUILD)/coverage
+COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory cover
+COV_DATA := $(foreach test,$(COV_TESTS),$(COV_DIR)/data/top_$(test).dat)
+COV_FLOOR := 90
+
+.PHONY: $(COV_DATA)
+
+coverage: $(COV_DATA)
+	$(PYTHON) dv/coverage/report.py --rtl $(RTL_DIR) --floor $(COV_FLOOR) \
+	  --exclusions dv/coverage/exclusions.tsv --known dv/coverage/known_unhit.tsv \
+	  --merged $(COV_DIR)/merged.dat --annotate $(COV_DIR)/annotated --uncovered $(COV_DIR)/uncovered.txt \
+	  $(COV_DATA) | tee $(COV_DIR)/report.txt
+
+coverage-build: cases
+	mkdir -p $(COV_DIR)
+	$(VERILATOR_RUN) build --top $(TOP) --build $(COV_DIR)/top --list $(RTL_F) --list $(CHECKERS_F) \
+	  --list $(COVER_F) --include $(RTL_DIR) --coverage --jobs $(VERILATOR_JOBS) \
+	  > $(COV_DIR)/build.log 2>&1 || { tail -20 $(COV_DIR)/build.log; exit 1; }
+
+# upsets are deposited on purpose, so the checks that they break are off
+COV_OPTIONS_radiation := --plusarg +rgv_upsets
+
+$(COV_DATA): $(COV_DIR)/data/top_%.dat: coverage-build
+	mkdir -p $(COV_DIR)/data $(COV_DIR)/run/$*
+	status=0; CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) $(VERILATOR_RUN) run --top $(TOP) --build $(COV_DIR)/top \
+	  --work $(COV_DIR)/run/$* --pythonpath $(PYPATH) --results $(COV_DIR)/run/$*/results.xml \
+	  --coverage-file $@ $(COV_OPTIONS_$*) test_top_$* > $(COV_DIR)/run/$*/sim.log 2>&1 || status=$$?; \
+	$(PYTHON) dv/tb/judge_results.py $(COV_DIR)/run/$*/results.xml $(COV_DIR)/run/$*/sim.log \
+	  --known dv/coverage/known_failures.tsv | sed 's/^/top_$*: /'; \
+	test $$status -eq 0 || { echo "top_$*: simulator exited with status $$status"; exit 1; }
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
