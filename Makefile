@@ -120,11 +120,14 @@ test-verilator: cases
 
 # COVERAGE
 # Every top-level test module runs on one Verilator build with line, branch
-# and cover-group counters. Each module writes its own data file, and the
-# report merges them and judges the floors and the cover points.
+# and cover-group counters, and so does each unit test that reaches lines the
+# top-level tests miss. Each run writes its own data file, and the report
+# merges them and judges the floors and the cover points.
 COV_DIR := $(BUILD)/coverage
 COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory cover
-COV_DATA := $(foreach test,$(COV_TESTS),$(COV_DIR)/data/top_$(test).dat)
+COV_UNITS := lsu
+COV_DATA := $(foreach test,$(COV_TESTS),$(COV_DIR)/data/top_$(test).dat) \
+	$(foreach unit,$(COV_UNITS),$(COV_DIR)/data/unit_$(unit).dat)
 COV_FLOOR := 90
 
 .PHONY: $(COV_DATA)
@@ -135,23 +138,33 @@ coverage: $(COV_DATA)
 	  --merged $(COV_DIR)/merged.dat --annotate $(COV_DIR)/annotated --uncovered $(COV_DIR)/uncovered.txt \
 	  $(COV_DATA) | tee $(COV_DIR)/report.txt
 
+# $(call cov_build,TOP,FOLDER,LISTS)
+cov_build = $(VERILATOR_RUN) build --top $(1) --build $(2) $(foreach list,$(3),--list $(list)) \
+	--include $(RTL_DIR) --coverage --jobs $(VERILATOR_JOBS) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
+
+# $(call cov_run,NAME,TOP,BUILD,PYTHONPATH,MODULE,OPTIONS): the test module writes $@
+cov_run = status=0; CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) $(VERILATOR_RUN) run --top $(2) --build $(3) \
+	--work $(COV_DIR)/run/$(1) --pythonpath $(4) --results $(COV_DIR)/run/$(1)/results.xml \
+	--coverage-file $@ $(6) $(5) > $(COV_DIR)/run/$(1)/sim.log 2>&1 || status=$$?; \
+	$(PYTHON) dv/tb/judge_results.py $(COV_DIR)/run/$(1)/results.xml $(COV_DIR)/run/$(1)/sim.log \
+	  --known dv/coverage/known_failures.tsv | sed 's/^/$(1): /'; \
+	test $$status -eq 0 || { echo "$(1): simulator exited with status $$status"; exit 1; }
+
 coverage-build: cases
 	mkdir -p $(COV_DIR)
-	$(VERILATOR_RUN) build --top $(TOP) --build $(COV_DIR)/top --list $(RTL_F) --list $(CHECKERS_F) \
-	  --list $(COVER_F) --include $(RTL_DIR) --coverage --jobs $(VERILATOR_JOBS) \
-	  > $(COV_DIR)/build.log 2>&1 || { tail -20 $(COV_DIR)/build.log; exit 1; }
+	$(call cov_build,$(TOP),$(COV_DIR)/top,$(RTL_F) $(CHECKERS_F) $(COVER_F))
 
 # upsets are deposited on purpose, so the checks that they break are off
 COV_OPTIONS_radiation := --plusarg +rgv_upsets
 
-$(COV_DATA): $(COV_DIR)/data/top_%.dat: coverage-build
-	mkdir -p $(COV_DIR)/data $(COV_DIR)/run/$*
-	status=0; CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) $(VERILATOR_RUN) run --top $(TOP) --build $(COV_DIR)/top \
-	  --work $(COV_DIR)/run/$* --pythonpath $(PYPATH) --results $(COV_DIR)/run/$*/results.xml \
-	  --coverage-file $@ $(COV_OPTIONS_$*) test_top_$* > $(COV_DIR)/run/$*/sim.log 2>&1 || status=$$?; \
-	$(PYTHON) dv/tb/judge_results.py $(COV_DIR)/run/$*/results.xml $(COV_DIR)/run/$*/sim.log \
-	  --known dv/coverage/known_failures.tsv | sed 's/^/top_$*: /'; \
-	test $$status -eq 0 || { echo "top_$*: simulator exited with status $$status"; exit 1; }
+$(filter $(COV_DIR)/data/top_%,$(COV_DATA)): $(COV_DIR)/data/top_%.dat: coverage-build
+	mkdir -p $(COV_DIR)/data $(COV_DIR)/run/top_$*
+	$(call cov_run,top_$*,$(TOP),$(COV_DIR)/top,$(PYPATH),test_top_$*,$(COV_OPTIONS_$*))
+
+$(filter $(COV_DIR)/data/unit_%,$(COV_DATA)): $(COV_DIR)/data/unit_%.dat:
+	mkdir -p $(COV_DIR)/data $(COV_DIR)/run/unit_$*
+	$(call cov_build,rgv_$*,$(COV_DIR)/unit_$*,$(RTL_DIR)/rgv_$*.f dv/checkers/rgv_$*_chk.sv)
+	$(call cov_run,unit_$*,rgv_$*,$(COV_DIR)/unit_$*,$(CURDIR)/dv/unit/$*:$(PYPATH),test_$*,)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
