@@ -103,7 +103,7 @@ async def saturation_per_rounding_mode(dut, vxrm):
 
 # SINGLE-BIT UPSETS IN LOAD-STORE READS
 
-def upset_word(harness, radiation, rng, reg, eg):
+def upset_word(radiation, rng, reg, eg):
     """Flips one data bit of one lane of EG eg of register reg."""
     address = 4 * reg + eg
     lane = rng.randrange(LANES)
@@ -126,10 +126,10 @@ async def load_store_read_upset(dut, source, eg):
 
     base = WINDOW + 0x9000
     if source == "store_data":
-        upset_word(harness, radiation, rng, 8, eg)
+        upset_word(radiation, rng, 8, eg)
         op = memory_op(True, "unit", 32, 8, base)
     else:
-        upset_word(harness, radiation, rng, 4, eg)
+        upset_word(radiation, rng, 4, eg)
         op = memory_op(False, "indexed", 32, 12, base, vs2=4)
     await harness.run_ops([op])
     await harness.drain()
@@ -150,7 +150,7 @@ async def squash_beside_busy_units(dut, eg):
     await harness.drain()
 
     # one upset in the add's source while the multiply and a store stream their own groups
-    upset_word(harness, radiation, rng, 8 + eg // 4, eg % 4)
+    upset_word(radiation, rng, 8 + eg // 4, eg % 4)
     ops = [
         alu("vadd", "v", 16, 8, 8),
         alu("vmul", "v", 0, 24, 24),
