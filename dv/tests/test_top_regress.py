@@ -715,7 +715,7 @@ KNOWN_FAILURES = {
 }
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 @cocotb.parametrize(case=tuple(KNOWN_FAILURES))
 async def known_failure(dut, case):
     seed, enabled, signature = KNOWN_FAILURES[case]
