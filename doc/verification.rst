@@ -22,17 +22,23 @@ Levels
      - the whole block through its ports: random streams on fixed seeds, programs, directed review cases, targets, reset, radiation, memory, configuration
    * - assertions
      - ``dv/checkers``
-     - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (write once per instruction, no read before the producer's write, issue handshake)
+     - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (exactly once per committed instruction, undo-log restore, no read before the producer's write, issue handshake)
    * - Verilator
-     - ``make test-verilator``
-     - the smoke and review tests on a second simulator, which will also measure line and branch coverage
+     - ``make test-verilator``, ``make coverage``
+     - the smoke and review tests on a second simulator; every top-level module there for coverage
 
 Invariants
 ----------
 
-- Every destination EG is written at most once per instruction, also under replay: ``a_write_once`` in ``rgv_top_chk``, checked in every top-level test including the radiation regression.
-- No consumer reads an EG that its producer has not written: the read stage's guard vote, ``a_no_early_read`` in ``rgv_top_chk`` (off only in tests that deposit upsets on purpose).
+The block-level checks in ``rgv_top_chk`` keep their own record per ROB entry, built from the dispatch bus, the allocation, the grants, the write-port reports, the completions, the flush and the ports. They read no scoreboard state, ready bit, guard vote or unit counter.
+
+- Every destination EG is written exactly once per committed instruction, also under replay. ``a_write_once`` checks each write and ``a_exactly_once_at_commit`` checks each response against the EGs that the checker computes from the dispatch fields. These are the EGs of the destination group that hold an element from vstart to vl-1 at the destination EEW, with one bit per element for a mask destination. A reduction and ``vmv.s.x`` write element 0 only, and ``vslideup`` starts at the larger of vstart and its offset. A trapped instruction must have written exactly the EGs of its elements below the trap's vstart.
+- After a trap, every EG that a flushed instruction wrote holds its earlier value again once the undo log has been written back (``a_trap_restores_younger``). One bit per word may differ, because the radiation tests deposit upsets at any cycle.
+- No consumer reads an EG that its producer has not written (``a_no_early_read``). The checker records the EGs that each in-flight writer still owes and checks every operand read in RD against the older writers, reads of the instruction's own destination group included.
+- All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off only ``a_no_early_read``, through the checker's ``sb_double_upset`` flag, until the cause 25 trap.
 - A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
+
+Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``) and an undo log that is never written back (``a_trap_restores_younger``).
 
 Targets
 -------
@@ -66,9 +72,67 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults on lines drawn once with shuf across the units, 15 in control logic and 15 in datapath files, each with the fault taken from a fixed list of operators (``dv/mutants/draw.py``). ``make mutants`` applies each one to a copy of the RTL and runs the unit test named in its row. A fault that does not build is an error, never a kill. Later draws only add rows.
 
+Random regression
+-----------------
+
+``dv/tests/test_top_regress.py`` runs one random stream per seed through the whole block. A stream mixes ALU, multiply, reduction and permute instructions, vset forms, CSR reads and writes of vstart, vxrm, vxsat and vcsr, and illegal encodings. It also holds loads and stores in a 64 KiB window: unit-stride at any base alignment, strided with positive, negative, zero and x0 strides, and indexed with index EEW 8, 16 and 32, masked or not.
+
+Each seed draws its own traffic:
+
+- the response-port ready rate, and whether the scalar core offers only when ready;
+- AXI latency of up to 30 cycles and pauses on all five channels;
+- access faults on a random element of a load or a store;
+- single-bit and double-bit register-file upsets and single-copy scoreboard flips at random cycles;
+- up to two resets in mid-traffic, after which a vset and a load are offered in the first ready cycle.
+
+Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes, and ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed set, the stream length and the stimulus kinds.
+
+Coverage
+--------
+
+``make coverage`` runs every top-level test module on one Verilator build with line, branch and cover-group counters, and the load-store unit test on a build of its own, because it reaches lines that the top-level tests miss. ``verilator_coverage`` merges the data files, and ``dv/coverage/report.py`` counts the line and branch points of ``rtl/`` and prints every cover point with its hits. The target fails when line or branch coverage is below 90%, when a cover point is unhit and not listed, when a data file is missing or cannot be read, and when a test fails that is not a listed known failure.
+
+- Exclusions are kept in ``dv/coverage/exclusions.tsv``, one line or branch and one reason per entry. An entry that matches no point, or whose point was hit, fails the report.
+- Cover points that are known to stay unhit are listed in ``dv/coverage/known_unhit.tsv`` with their reasons and printed with the report.
+- The cover groups are in ``dv/checkers/rgv_top_cov.sv``, bound to ``rgv_top`` through the coverage-only list ``dv/checkers/cover.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Event
+     - Bins
+   * - ``cg_chain``
+     - a granted micro-op reads an operand from a chain register
+     - EG index within the aligned group of the instruction's LMUL, 0 to 31
+   * - ``cg_replay``
+     - ``rp_kill`` of a unit (EX) or a micro-op of the unit in RD under ``rp_squash``, without an uncorrectable word or a scoreboard fault
+     - ALU 0, ALU 1, multiply, reduction and permute, load-store, each in RD and EX
+   * - ``cg_trap``
+     - a trap response
+     - causes 2, 4, 5, 6, 7, 24 and 25
+   * - ``cg_access_fault``
+     - a load-store completion with cause 5 or 7
+     - addressing mode, load or store, first, middle or last element
+   * - ``cg_full``
+     - a full resource
+     - issue queue, ROB, store buffer, undo log
+   * - ``cg_contention``
+     - an arbiter decision
+     - chain reader over the oldest, consumer over its producer, refusal for a write port, refusal for a log credit
+   * - ``cg_saturation``
+     - a unit reports saturation
+     - vxrm of the instruction: rnu, rne, rdn, rod
+   * - ``cg_vtype``
+     - dispatch
+     - SEW 8, 16, 32 by LMUL 1, 2, 4, 8
+
+Known failures
+--------------
+
+A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact.
+
 Not run
 -------
 
-- Line and branch coverage, and the cover points it needs, are not measured yet.
-- No SymbiYosys proof has been run yet.
 - No gate-level simulation and no equivalence check of a netlist have been run.
