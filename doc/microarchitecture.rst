@@ -285,6 +285,9 @@ Faults
 - An error response on a unit-stride beat is resolved to the element as doc/interface.rst (Memory accesses) specifies: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit records in ``beat_ok_q`` which of the next 8 beats were answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). After a clean retry the address generator skips those beats (``skip_q``).
 - A load writes the elements below the faulting element and drops the remaining responses.
 - After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
+- The write tracking queue keeps the data of each outstanding write as it was sent (8 entries of 128 bits), and the data of the failed beat is held while its elements are retried. A store retry therefore reads no register, so it can go ahead while grants are stopped for a pending register-file error. Store data reads restart at the failed beat only after the retries, for the beats that follow.
+- While an access fault is being resolved (misaligned element waiting for older answers, draining, retrying, and the cycle that reports the fault) a store withholds ``stop_valid``. A pending register-file error cannot then stop the store at the failed beat, and the access fault at an earlier element wins over cause 24. A load keeps reporting its stop point, because its write-backs below the fault need grants.
+- A store that faults completes even if one of its data reads is still requested and not granted (grants stop for a pending register-file error). The unit keeps ``ex_busy_o`` high until that request has been granted or flushed, so it takes no new instruction before then.
 - An earlier element's fault wins over a later one.
 - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
 - The fault is reported with the completion (cause 5 or 7 for an error response, the element's address as tval, its index as vstart), and the trap is taken when the instruction is the oldest.

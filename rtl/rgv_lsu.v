@@ -242,7 +242,7 @@ module rgv_lsu (
 
 
   wire busy = (state_q != S_IDLE);
-  wire ds_take = ds_valid_i && !busy;
+  wire ds_take = ds_valid_i && !ex_busy_o;
   wire working = busy && (state_q != S_CPL);
   wire indexed_q = (mop_q == RGV_MOP_INDEXED);
   wire unit_q = (mop_q == RGV_MOP_UNIT);
@@ -260,6 +260,7 @@ module rgv_lsu (
   wire [PTR_W-1:0] ag_pos_index;
   wire ag_done;
   wire ag_retry;
+  wire ag_retrying;
   wire ld_free;
   wire st_free;
   wire st_owed;
@@ -267,13 +268,15 @@ module rgv_lsu (
   wire oldest = (rob_q == rob_head_i);
   wire st_err_now;
   wire st_err_seen;
+  wire take_err;
   // Nothing is taken in the flush cycle, because the channel would hold it as a live
   // transaction of the next instruction.
   wire                ag_run = (state_q == S_RUN) && !flush_i &&
                                (store_q ? (oldest && !st_err_now && !st_err_seen) : !st_owed);
   wire ag_take = ag_run && ag_valid && (store_q ? st_free : ld_free);
   wire ag_stop = flush_i || (state_q == S_CPL);
-  wire [PTR_W-1:0] data_avail = store_q ? st_done_q : 6'd32;
+  reg rewind_due_q;  // store data reads restart at the failed beat once quiet
+  wire [PTR_W-1:0] data_avail = !store_q ? 6'd32 : rewind_due_q ? 6'd0 : st_done_q;
 
   rgv_lsu_agen u_agen (
       .clk_i        (clk_i),
@@ -309,6 +312,7 @@ module rgv_lsu (
       .mis_o        (ag_mis),
       .pos_eg_o     (ag_pos_eg),
       .pos_index_o  (ag_pos_index),
+      .retrying_o   (ag_retrying),
       .done_o       (ag_done)
   );
 
@@ -395,6 +399,8 @@ module rgv_lsu (
       .free_o       (st_free),
       .flush_i      (flush_i),
       .cancel_i     ((state_q == S_DRAIN) || st_err_now || st_err_seen),
+      .retry_i      (ag_retrying),
+      .fault_keep_i (take_err && store_q),
       .fill_i       (st_fill),
       .fill_slot_i  (st_fill_slot),
       .fill_data_i  (ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W]),
@@ -455,11 +461,15 @@ module rgv_lsu (
 
   wire [PTR_W-1:0] data_floor = ag_pos_eg[PEG_W-1] ? first_eg_q :
                                 (ag_pos_eg[PTR_W-1:0] < first_eg_q) ? first_eg_q : ag_pos_eg[PTR_W-1:0];
-  wire data_block = (state_q == S_DRAIN) || (state_q == S_RETRY);
+  wire draining = (state_q == S_DRAIN) || (state_q == S_RETRY);
+  wire data_block = draining || rewind_due_q;
+  wire resolving = draining || (state_q == S_MISWAIT) || (state_q == S_FAULT) || ag_retrying;
 
   // MICRO-OP SEQUENCER
   wire retry_go;
+  wire rewind_go;
   wire [PTR_W-1:0] retry_floor;
+  wire seq_pipe_busy;
 
   rgv_lsu_seq u_seq (
       .clk_i        (clk_i),
@@ -489,7 +499,7 @@ module rgv_lsu (
       .done_eg_i    (done_eg),
       .data_floor_i (data_floor),
       .pos_index_i  (ag_pos_index),
-      .rewind_i     (retry_go && store_q),
+      .rewind_i     (rewind_go),
       .rewind_eg_i  (retry_floor),
       .gr_req_o     (gr_req_o),
       .gr_rd_en_o   (gr_rd_en_o),
@@ -518,15 +528,25 @@ module rgv_lsu (
       .wb_bmask_o   (wb_bmask_o),
       .write_free_o (w_free_q),
       .quiet_o      (seq_quiet),
+      .pipe_busy_o  (seq_pipe_busy),
       .data_quiet_o (data_quiet)
   );
-  assign ex_busy_o = busy;
+  // A store that faults completes with its data reads still held for a stopped grant, and
+  // the unit takes no new instruction until they are gone.
+  assign ex_busy_o = busy || seq_pipe_busy;
 
   // FAULT RESOLUTION
   wire run_like = (state_q == S_RUN) || (state_q == S_MISWAIT);
-  wire take_err = run_like && rsp_err;
-  assign retry_go = (state_q == S_RETRY) && (!store_q || data_quiet);
+  assign take_err = run_like && rsp_err;
+  assign retry_go = (state_q == S_RETRY);
   assign ag_retry = retry_go;
+  assign rewind_go = rewind_due_q && data_quiet;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rewind_due_q <= 1'b0;
+    else if (flush_i || ds_take || rewind_go) rewind_due_q <= 1'b0;
+    else if (retry_go && store_q) rewind_due_q <= 1'b1;
+  end
 
   wire [PEG_W-1:0] fault_eg = fault_jw_q[JW_W-1:4];
   assign retry_floor = fault_eg[PEG_W-1] ? first_eg_q :
@@ -653,7 +673,7 @@ module rgv_lsu (
         end
         S_FAULT: begin
           // a load first writes the groups below the faulting element
-          if (seq_quiet && (store_q || (w_free_q >= wend_q))) begin
+          if (store_q || (seq_quiet && (w_free_q >= wend_q))) begin
             state_q <= S_CPL;
             trap_q  <= 1'b1;
             tval_q  <= (unit_q && !fault_mis_q) ? elem_addr : fault_addr_q;
@@ -692,13 +712,14 @@ module rgv_lsu (
                                                                       : wfree_elem[EL_W-1:0];
   reg [EL_W-1:0] store_stop;
   always @* begin
-    if (data_block) store_stop = fault_elem_q;
+    if (draining) store_stop = fault_elem_q;
     else if (st_head_valid) store_stop = st_head_elem;
     else store_stop = ag_elem;
   end
   assign stop_vstart_o = store_q ? store_stop[8:0] : load_stop[8:0];
-  // A store's stop point is final only once nothing it sent is unanswered.
-  assign stop_valid_o = working && (!store_q || st_empty);
+  // A store's stop point is final only once nothing it sent is unanswered and no access
+  // fault is being resolved, so an earlier access fault wins over a register-file error.
+  assign stop_valid_o = working && (!store_q || (st_empty && !resolving));
   assign stop_rob_o = rob_q;
 
   // Byte offsets stay below 512 and groups below 32, so the

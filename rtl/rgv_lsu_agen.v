@@ -33,6 +33,7 @@ module rgv_lsu_agen (
     mis_o,
     pos_eg_o,
     pos_index_o,
+    retrying_o,
     done_o
 );
 
@@ -99,6 +100,7 @@ module rgv_lsu_agen (
   // position
   output wire [PEG_W-1:0] pos_eg_o;
   output wire [PTR_W-1:0] pos_index_o;
+  output wire retrying_o;
   output wire done_o;
 
   reg         [     2:0] state_q;
@@ -241,7 +243,8 @@ module rgv_lsu_agen (
   wire e_mis = !retry_q && (|(e_addr[1:0] & elow));
   wire e_mask_ok = !masked_i || ({1'b0, elem_q[8:7]} < mask_avail_i);
   wire e_index_ok = !indexed || ({1'b0, e_ieg} < index_avail_i);
-  wire e_data_ok = (bmode_q ? jb_q[9:4] : e_j[9:4]) < data_avail_i;
+  // retried stores send the failed beat's own data
+  wire e_data_ok = retry_q || (e_j[9:4] < data_avail_i);
   wire e_ready = e_mask_ok && e_index_ok && e_data_ok;
   wire [EL_W-1:0] e_next = elem_q + 10'd1;
   wire [JW_W-1:0] jb_next = jb_q + 12'd1;
@@ -283,7 +286,7 @@ module rgv_lsu_agen (
     r_e1[JW_W-1:EL_W],
     r_jb_el[JW_W-1:EL_W],
     jb_next_el[JW_W-1:EL_W],
-    jb_q[JW_W-1:10]
+    jb_q[JW_W-1:4]
   };
 
   // CANDIDATE
@@ -327,6 +330,7 @@ module rgv_lsu_agen (
   end
   assign pos_eg_o = pos_eg;
   assign pos_index_o = pos_index;
+  assign retrying_o = in_elem && retry_q;
   assign done_o = (state_q == A_DONE);
 
   // ADVANCE

@@ -56,6 +56,7 @@ module rgv_lsu_seq (
     wb_bmask_o,
     write_free_o,
     quiet_o,
+    pipe_busy_o,
     data_quiet_o
 );
 
@@ -149,6 +150,7 @@ module rgv_lsu_seq (
   // status
   output wire [PTR_W-1:0] write_free_o;
   output wire quiet_o;  // no micro-op requested or in RD or EX
+  output wire pipe_busy_o;  // a held request or a micro-op in RD or EX
   output wire data_quiet_o;  // no store data micro-op requested or in RD or EX
 
   // no micro-op reads vs1, and store data goes straight to the store buffer
@@ -422,6 +424,7 @@ module rgv_lsu_seq (
   // STATUS
   assign write_free_o = w_free_q;
   assign quiet_o = !req && !rd_valid_q && !ex_valid_q;
+  assign pipe_busy_o = hold_q || rd_valid_q || ex_valid_q;
   assign data_quiet_o = !(rd_valid_q && (rd_kind_q == K_DATA)) &&
                         !(ex_valid_q && (ex_kind_q == K_DATA)) && !(hold_q && (hold_kind_q == K_DATA));
 

@@ -12,6 +12,8 @@ module rgv_lsu_st (
     free_o,
     flush_i,
     cancel_i,
+    retry_i,
+    fault_keep_i,
     fill_i,
     fill_slot_i,
     fill_data_i,
@@ -74,6 +76,8 @@ module rgv_lsu_st (
   // control
   input wire flush_i;
   input wire cancel_i;  // withdraw a write that is not yet on the bus (flush does too)
+  input wire retry_i;  // the transaction retries part of the failed beat
+  input wire fault_keep_i;  // the answer in the response stage is the failed beat
 
   // store buffer fill
   input wire fill_i;
@@ -150,6 +154,11 @@ module rgv_lsu_st (
     for (k = 0; k < 16; k = k + 1) lane_bits[k*8+:8] = {8{lanes_i[k]}};
   end
   wire [    127:0] lane_data = comp_sh[127:0] & lane_bits;
+
+  // A retry takes its bytes from the failed beat as it was sent, so it needs no register
+  // file read while grants may be stopped for a pending register-file error.
+  reg  [    127:0] fault_data_q;
+  wire [    127:0] take_data = retry_i ? (fault_data_q & lane_bits) : lane_data;
   wire             unused_comp = &{1'b0, comp_sh[255:128]};
 
   // AW AND W REGISTERS
@@ -185,6 +194,7 @@ module rgv_lsu_st (
 
   // TRACKING QUEUE
   reg  [DEPTH*REC_W-1:0] queue_q;
+  reg  [  DEPTH*128-1:0] queue_data_q;  // data of each write, as sent
   reg  [      PTR_W-1:0] wr_ptr_q;
   reg  [      PTR_W-1:0] rd_ptr_q;
   reg  [      CNT_W-1:0] count_q;
@@ -257,14 +267,16 @@ module rgv_lsu_st (
   end
 
   always @(posedge clk_i) begin
-    if (take_i) w_data_q <= lane_data;
+    if (take_i) w_data_q <= take_data;
     if (push) queue_q[wr_ptr_q*REC_W+:REC_W] <= aw_rec_q;
+    if (push) queue_data_q[wr_ptr_q*128+:128] <= w_data_q;
   end
 
   // RESPONSE
   reg             rsp_valid_q;
   reg             rsp_err_q;
   reg [REC_W-1:0] rsp_rec_q;
+  reg [      127:0] rsp_data_q;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -277,6 +289,11 @@ module rgv_lsu_st (
         rsp_rec_q <= head;
       end
     end
+  end
+
+  always @(posedge clk_i) begin
+    if (pop) rsp_data_q <= queue_data_q[rd_ptr_q*128+:128];
+    if (fault_keep_i) fault_data_q <= rsp_data_q;
   end
 
   assign rsp_valid_o = rsp_valid_q;

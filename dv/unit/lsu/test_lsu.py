@@ -124,6 +124,7 @@ class Bench:
         self.vrf = [0] * NEG
         self.grants = {}
         self.current = None
+        self.ending = None
         self.head_delay = 0
         self.rd_out = 0
         self.wr_out = 0
@@ -168,6 +169,7 @@ class Bench:
         dut.rst_ni.value = 1
         self.grants = {}
         self.current = None
+        self.ending = None
         self.rd_out = 0
         self.wr_out = 0
         await FallingEdge(dut.clk_i)
@@ -278,6 +280,7 @@ class Bench:
                            int(dut.cpl_vstart_o.value))
                 acc.stop_valid_at_cpl = int(dut.stop_valid_o.value)
                 self.current = None
+                self.ending = acc
 
         # flush: the current instruction is discarded with its micro-ops in RD and EX
         dut.flush_i.value = 0
@@ -290,6 +293,7 @@ class Bench:
             if self.current is not None:
                 self.current.flushed = True
             self.current = None
+            self.ending = None
             dut.gr_gnt_i.value = 0
             dut.ds_valid_i.value = 0
             self.idle_bus()
@@ -312,6 +316,10 @@ class Bench:
             rd_en = int(dut.gr_rd_en_o.value)
             addr = int(dut.gr_rd_addr_o.value)
             acc = self.current
+            # A store that faulted completes with its data reads still requested, and the unit
+            # stays busy until they have been granted.
+            if acc is None and int(dut.ex_busy_o.value) and self.ending is not None and self.ending.store:
+                acc = self.ending
             if acc is None:
                 self.error(f"cycle {c}: request with no instruction")
             elif not replay and rng.random() < self.gnt_prob:
