@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from model.rvv_model import Response
 from tb.runner import EXECUTED_GROUPS, Harness, MismatchError, seed_from_environment
-from tb.streams import CSR_VSTART, Op, alu, csr_write, set_vtype, vlmax
+from tb.streams import CSR_VSTART, Op, alu, csr_write, reduction, set_vtype, vlmax
 from tb.vrf_access import VLENB
 
 WINDOW = 0x0010_0000
@@ -439,6 +439,36 @@ async def load_compute_store_loop(dut, overlap):
         ops.append(memory_op(False, "unit", 32, 1, source + 64 * step))
         ops.append(alu("vadd", "i", 2, 1, step + 1))
         ops.append(memory_op(True, "unit", 32, 2, target + 64 * step))
+    await harness.run_ops(ops)
+    await harness.finish()
+
+
+# INDEX GROUP BEYOND THE DATA GROUP
+# vluxei32.v v8 at SEW 8 and LMUL 1 has the index group v8 to v11, which overlaps its
+# destination in its lowest register. v9 is written by an older vmulhu that waits for a
+# reduction over eight registers, so the load must not read v9 as an index before that
+# write. The variant with v4 as destination has no overlap.
+
+@cocotb.test()
+@cocotb.parametrize(vd=(8, 4))
+async def index_group_beyond_data_group(dut, vd):
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 9 + vd, resp_ready_rate=1.0)
+    rng = random.Random(harness.seed)
+    for reg in (8, 9, 10, 11, 21):
+        offsets = bytearray()
+        for _ in range(VLENB // 4):
+            offsets += rng.randrange(0x1000).to_bytes(4, "little")
+        await set_reg(harness, reg, offsets)
+    for reg in [20] + list(range(24, 32)):
+        await set_reg(harness, reg, bytearray(rng.randbytes(VLENB)))
+    ops = [
+        set_vtype(32, 8),
+        reduction("vredsum", 20, 24, 20),
+        set_vtype(32, 1),
+        alu("vmulhu", "v", 9, 20, 21),
+        set_vtype(8, 1),
+        memory_op(False, "indexed", 32, vd, WINDOW, vs2=8),
+    ]
     await harness.run_ops(ops)
     await harness.finish()
 
