@@ -33,7 +33,7 @@ Units
      - ``rgv_rdp``, ``rgv_rdp_pipe``, ``rgv_rdp_dp``
      - reductions, slides, ``vmv.x.s``, ``vmv.s.x``
    * - load-store
-     - ``rgv_lsu``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``
+     - ``rgv_lsu``, ``rgv_lsu_ctl``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``
      - AXI4 manager, all addressing modes
    * - commit
      - ``rgv_cmt``, ``rgv_undo``
@@ -260,6 +260,8 @@ Load-store unit
 
 ``rgv_lsu`` is the AXI4 manager. It uses one ID, so reads and writes each return in order, and every transaction is a single beat (``AxLEN`` 0, INCR). Up to 8 reads and 8 writes are outstanding. Unit-stride accesses use aligned 16-byte beats with byte strobes for the active elements, so an EG at an unaligned base spans two beats. Strided and indexed accesses use one transaction per active element with ``AxSIZE`` equal to the element width.
 
+``rgv_lsu_ctl`` holds the instruction, the fault-resolution state machine, the completion and the stop point. ``rgv_lsu_agen`` forms the transactions, ``rgv_lsu_ld`` and ``rgv_lsu_st`` hold the read and write channels with their tracking queues and buffers, and ``rgv_lsu_seq`` sequences the micro-ops through RD and EX.
+
 Besides the common unit ports, the unit takes ``ds_rs2`` (the stride), ``ds_mop`` and ``ds_eew``, and ``ds_scalar`` carries rs1 (the base address). ``rob_head`` tells it when its instruction is the oldest. Its completion carries a fault: ``cpl_trap``, ``cpl_cause``, ``cpl_vstart`` and the element's address in ``cpl_data``.
 
 Loads
@@ -282,7 +284,7 @@ Stores
 Faults
 ~~~~~~
 
-- An error response on a unit-stride beat is resolved to the element as doc/interface.rst (Memory accesses) specifies: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit records in ``beat_ok_q`` which of the next 8 beats were answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). After a clean retry the address generator skips those beats (``skip_q``).
+- An error response on a unit-stride beat is resolved to the element as the interface specification (Memory accesses) requires: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit records in ``beat_ok_q`` which of the next 8 beats were answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). After a clean retry the address generator skips those beats (``skip_q``).
 - A load writes the elements below the faulting element and drops the remaining responses.
 - After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
 - The write tracking queue keeps the data of each outstanding write as it was sent (8 entries of 128 bits), and the data of the failed beat is held while its elements are retried. A store retry therefore reads no register, so it can go ahead while grants are stopped for a pending register-file error. Store data reads restart at the failed beat only after the retries, for the beats that follow.

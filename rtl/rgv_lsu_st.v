@@ -276,7 +276,7 @@ module rgv_lsu_st (
   reg             rsp_valid_q;
   reg             rsp_err_q;
   reg [REC_W-1:0] rsp_rec_q;
-  reg [      127:0] rsp_data_q;
+  reg [    127:0] rsp_data_q;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;

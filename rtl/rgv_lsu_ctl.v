@@ -1,0 +1,587 @@
+// Load-store instruction control: dispatch, fault resolution, completion and stop point.
+module rgv_lsu_ctl (
+    clk_i,
+    rst_ni,
+    ds_valid_i,
+    ex_busy_o,
+    ds_op_i,
+    ds_masked_i,
+    ds_vd_i,
+    ds_vs2_i,
+    ds_scalar_i,
+    ds_rs2_i,
+    ds_sew_i,
+    ds_vl_i,
+    ds_vstart_i,
+    ds_rob_i,
+    ds_chk_i,
+    ds_prod_i,
+    ds_mop_i,
+    ds_eew_i,
+    start_o,
+    start_eg_o,
+    start_mask_o,
+    start_index_o,
+    store_o,
+    mop_o,
+    masked_o,
+    indexed_o,
+    vd_o,
+    vs2_o,
+    base_o,
+    stride_o,
+    deew_o,
+    ieew_o,
+    vl_o,
+    vstart_o,
+    rob_o,
+    chk_o,
+    prod_o,
+    jstart_o,
+    jlim_o,
+    wend_o,
+    dend_o,
+    mask_end_o,
+    index_end_o,
+    ag_valid_i,
+    ag_addr_i,
+    ag_jw_i,
+    ag_elem_i,
+    ag_mis_i,
+    ag_pos_eg_i,
+    ag_done_i,
+    ag_retrying_i,
+    ag_start_o,
+    ag_stop_o,
+    ag_run_o,
+    ag_take_o,
+    ag_retry_o,
+    retry_addr_o,
+    retry_jw_o,
+    skip_o,
+    data_avail_o,
+    ld_free_i,
+    st_free_i,
+    st_owed_i,
+    st_err_now_i,
+    st_err_seen_i,
+    ld_oldest_valid_i,
+    ld_oldest_eg_i,
+    st_head_valid_i,
+    st_head_elem_i,
+    st_empty_i,
+    ld_keep_o,
+    ld_drain_o,
+    st_cancel_o,
+    fault_keep_o,
+    rsp_valid_i,
+    rsp_err_i,
+    rsp_addr_i,
+    rsp_jw_i,
+    rsp_elem_i,
+    rsp_single_i,
+    rsp_kept_i,
+    path_empty_i,
+    st_done_i,
+    w_free_i,
+    seq_quiet_i,
+    data_quiet_i,
+    seq_pipe_busy_i,
+    working_o,
+    fetching_o,
+    data_block_o,
+    done_eg_o,
+    data_floor_o,
+    rewind_o,
+    rewind_eg_o,
+    cpl_valid_o,
+    cpl_rob_o,
+    cpl_data_o,
+    cpl_trap_o,
+    cpl_cause_o,
+    cpl_vstart_o,
+    rob_head_i,
+    flush_i,
+    stop_valid_o,
+    stop_rob_o,
+    stop_vstart_o
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer JW_W = 12;  // signed register byte offset
+  localparam integer EL_W = 10;  // element index, 0 to 512
+  localparam integer PEG_W = 8;  // signed element group position
+  localparam integer PTR_W = 6;  // element group pointer, 0 to 32
+  localparam integer MK_W = 3;  // mask element groups, 0 to 4
+
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_RUN = 3'd1;
+  localparam [2:0] S_MISWAIT = 3'd2;  // misaligned element found, older answers still due
+  localparam [2:0] S_DRAIN = 3'd3;  // error answer seen, collecting the rest
+  localparam [2:0] S_RETRY = 3'd4;
+  localparam [2:0] S_FAULT = 3'd5;
+  localparam [2:0] S_CPL = 3'd6;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // dispatch
+  input wire ds_valid_i;
+  output wire ex_busy_o;
+  input wire [RGV_OP_W-1:0] ds_op_i;
+  input wire ds_masked_i;
+  input wire [RGV_REG_W-1:0] ds_vd_i;
+  input wire [RGV_REG_W-1:0] ds_vs2_i;
+  input wire [RGV_XLEN-1:0] ds_scalar_i;
+  input wire [RGV_XLEN-1:0] ds_rs2_i;
+  input wire [RGV_SEW_W-1:0] ds_sew_i;
+  input wire [RGV_VL_W-1:0] ds_vl_i;
+  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
+  input wire [RGV_ROB_W-1:0] ds_rob_i;
+  input wire [RGV_CHK_W-1:0] ds_chk_i;
+  input wire [RGV_NUNIT-1:0] ds_prod_i;
+  input wire [RGV_MOP_W-1:0] ds_mop_i;
+  input wire [RGV_EEW_W-1:0] ds_eew_i;
+
+  // instruction
+  output wire start_o;
+  output wire [PTR_W-1:0] start_eg_o;
+  output wire [MK_W-1:0] start_mask_o;
+  output wire [PTR_W-1:0] start_index_o;
+  output wire store_o;
+  output wire [RGV_MOP_W-1:0] mop_o;
+  output wire masked_o;
+  output wire indexed_o;
+  output wire [RGV_REG_W-1:0] vd_o;
+  output wire [RGV_REG_W-1:0] vs2_o;
+  output wire [RGV_XLEN-1:0] base_o;
+  output wire [RGV_XLEN-1:0] stride_o;
+  output wire [RGV_EEW_W-1:0] deew_o;
+  output wire [RGV_EEW_W-1:0] ieew_o;
+  output wire [RGV_VL_W-1:0] vl_o;
+  output wire [RGV_VSTART_W-1:0] vstart_o;
+  output wire [RGV_ROB_W-1:0] rob_o;
+  output wire [RGV_CHK_W-1:0] chk_o;
+  output wire [RGV_NUNIT-1:0] prod_o;
+  output wire [JW_W-1:0] jstart_o;
+  output wire [JW_W-1:0] jlim_o;
+  output wire [PTR_W-1:0] wend_o;
+  output wire [PTR_W-1:0] dend_o;
+  output wire [MK_W-1:0] mask_end_o;
+  output wire [PTR_W-1:0] index_end_o;
+
+  // address generator
+  input wire ag_valid_i;
+  input wire [RGV_XLEN-1:0] ag_addr_i;
+  input wire [JW_W-1:0] ag_jw_i;
+  input wire [EL_W-1:0] ag_elem_i;
+  input wire ag_mis_i;
+  input wire [PEG_W-1:0] ag_pos_eg_i;
+  input wire ag_done_i;
+  input wire ag_retrying_i;
+  output wire ag_start_o;
+  output wire ag_stop_o;
+  output wire ag_run_o;
+  output wire ag_take_o;
+  output wire ag_retry_o;
+  output wire [RGV_XLEN-1:0] retry_addr_o;
+  output wire [JW_W-1:0] retry_jw_o;
+  output wire [7:0] skip_o;
+  output wire [PTR_W-1:0] data_avail_o;
+
+  // channels
+  input wire ld_free_i;
+  input wire st_free_i;
+  input wire st_owed_i;
+  input wire st_err_now_i;
+  input wire st_err_seen_i;
+  input wire ld_oldest_valid_i;
+  input wire [PEG_W-1:0] ld_oldest_eg_i;
+  input wire st_head_valid_i;
+  input wire [EL_W-1:0] st_head_elem_i;
+  input wire st_empty_i;
+  output wire ld_keep_o;
+  output wire ld_drain_o;
+  output wire st_cancel_o;
+  output wire fault_keep_o;
+
+  // answer of the current instruction
+  input wire rsp_valid_i;
+  input wire rsp_err_i;
+  input wire [RGV_XLEN-1:0] rsp_addr_i;
+  input wire [JW_W-1:0] rsp_jw_i;
+  input wire [EL_W-1:0] rsp_elem_i;
+  input wire rsp_single_i;
+  input wire rsp_kept_i;
+  input wire path_empty_i;
+
+  // sequencer
+  input wire [PTR_W-1:0] st_done_i;
+  input wire [PTR_W-1:0] w_free_i;
+  input wire seq_quiet_i;
+  input wire data_quiet_i;
+  input wire seq_pipe_busy_i;
+  output wire working_o;
+  output wire fetching_o;
+  output wire data_block_o;
+  output wire [PEG_W-1:0] done_eg_o;
+  output wire [PTR_W-1:0] data_floor_o;
+  output wire rewind_o;
+  output wire [PTR_W-1:0] rewind_eg_o;
+
+  // completion
+  output wire cpl_valid_o;
+  output wire [RGV_ROB_W-1:0] cpl_rob_o;
+  output wire [RGV_XLEN-1:0] cpl_data_o;
+  output wire cpl_trap_o;
+  output wire [RGV_CAUSE_W-1:0] cpl_cause_o;
+  output wire [RGV_VSTART_W-1:0] cpl_vstart_o;
+
+  // ordering, trap and stop point
+  input wire [RGV_ROB_W-1:0] rob_head_i;
+  input wire flush_i;
+  output wire stop_valid_o;
+  output wire [RGV_ROB_W-1:0] stop_rob_o;
+  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
+
+  // DISPATCH DECODE
+  wire ds_store = (ds_op_i == RGV_LSU_STORE);
+  wire ds_indexed = (ds_mop_i == RGV_MOP_INDEXED);
+  wire [1:0] ds_deew = ds_indexed ? ds_sew_i : ds_eew_i;
+  wire ds_empty = (ds_vl_i == 10'd0) || ({1'b0, ds_vstart_i} >= ds_vl_i);
+  wire [JW_W-1:0] ds_jstart = {3'd0, ds_vstart_i} << ds_deew;
+  wire [JW_W-1:0] ds_jend = {2'd0, ds_vl_i} << ds_deew;
+  wire [JW_W-1:0] ds_jlast = ds_jend - 12'd1;
+  wire [JW_W-1:0] ds_istart = {3'd0, ds_vstart_i} << ds_eew_i;
+  wire [JW_W-1:0] ds_ilast = ({2'd0, ds_vl_i} << ds_eew_i) - 12'd1;
+  wire [EL_W-1:0] ds_vl_last = ds_vl_i - 10'd1;
+
+  // INSTRUCTION
+  reg [2:0] state_q;
+  reg start_q;
+  reg store_q;
+  reg [1:0] mop_q;
+  reg masked_q;
+  reg [RGV_REG_W-1:0] vd_q;
+  reg [RGV_REG_W-1:0] vs2_q;
+  reg [31:0] base_q;
+  reg [31:0] stride_q;
+  reg [1:0] deew_q;
+  reg [1:0] ieew_q;
+  reg [9:0] vl_q;
+  reg [8:0] vstart_q;
+  reg [RGV_ROB_W-1:0] rob_q;
+  reg [3:0] chk_q;
+  reg [RGV_NUNIT-1:0] prod_q;
+  reg [JW_W-1:0] jstart_q;
+  reg [JW_W-1:0] jlim_q;  // register bytes below this may be written
+  reg [PTR_W-1:0] first_eg_q;
+  reg [PTR_W-1:0] wend_q;  // load write-back stops below this group
+  reg [PTR_W-1:0] dend_q;  // store data groups end
+  reg [2:0] mk_end_q;
+  reg [PTR_W-1:0] ix_end_q;
+
+  // FAULT RECORD
+  reg [7:0] beat_ok_q;  // beats after the failed one answered OKAY while draining
+  reg fault_mis_q;
+  reg [31:0] fault_addr_q;
+  reg [JW_W-1:0] fault_jw_q;
+  reg [EL_W-1:0] fault_elem_q;
+  reg fault_single_q;
+  reg trap_q;
+  reg [31:0] tval_q;
+
+  wire busy = (state_q != S_IDLE);
+  wire ds_take = ds_valid_i && !ex_busy_o;
+  wire working = busy && (state_q != S_CPL);
+  wire indexed_q = (mop_q == RGV_MOP_INDEXED);
+  wire unit_q = (mop_q == RGV_MOP_UNIT);
+
+  wire oldest = (rob_q == rob_head_i);
+  // Nothing is taken in the flush cycle, because the channel would hold it as a live
+  // transaction of the next instruction.
+  wire                ag_run = (state_q == S_RUN) && !flush_i &&
+                               (store_q ? (oldest && !st_err_now_i && !st_err_seen_i) : !st_owed_i);
+  wire ag_take = ag_run && ag_valid_i && (store_q ? st_free_i : ld_free_i);
+  wire ag_stop = flush_i || (state_q == S_CPL);
+  reg rewind_due_q;  // store data reads restart at the failed beat once quiet
+  wire [PTR_W-1:0] data_avail = !store_q ? 6'd32 : rewind_due_q ? 6'd0 : st_done_i;
+
+  // COMPLETED ELEMENT GROUPS
+  // Transactions touch groups in increasing order, so every group below the lowest one
+  // the oldest transaction in flight can touch has all its data.
+  reg [PEG_W-1:0] done_eg;
+  always @* begin
+    case (state_q)
+      S_FAULT: done_eg = 8'd32;
+      S_DRAIN, S_RETRY: done_eg = fault_jw_q[JW_W-1:4];
+      default: done_eg = ld_oldest_valid_i ? ld_oldest_eg_i : ag_pos_eg_i;
+    endcase
+  end
+
+  wire [PTR_W-1:0] data_floor = ag_pos_eg_i[PEG_W-1] ? first_eg_q :
+                                (ag_pos_eg_i[PTR_W-1:0] < first_eg_q) ? first_eg_q : ag_pos_eg_i[PTR_W-1:0];
+  wire draining = (state_q == S_DRAIN) || (state_q == S_RETRY);
+  wire data_block = draining || rewind_due_q;
+  wire resolving = draining || (state_q == S_MISWAIT) || (state_q == S_FAULT) || ag_retrying_i;
+
+  // A store that faults completes with its data reads still held for a stopped grant, and
+  // the unit takes no new instruction until they are gone.
+  assign ex_busy_o = busy || seq_pipe_busy_i;
+
+  // FAULT RESOLUTION
+  wire run_like = (state_q == S_RUN) || (state_q == S_MISWAIT);
+  wire take_err = run_like && rsp_err_i;
+  wire retry_go = (state_q == S_RETRY);
+  wire rewind_go = rewind_due_q && data_quiet_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rewind_due_q <= 1'b0;
+    else if (flush_i || ds_take || rewind_go) rewind_due_q <= 1'b0;
+    else if (retry_go && store_q) rewind_due_q <= 1'b1;
+  end
+
+  wire [PEG_W-1:0] fault_eg = fault_jw_q[JW_W-1:4];
+  wire [PTR_W-1:0] retry_floor = fault_eg[PEG_W-1] ? first_eg_q :
+                                 (fault_eg[PTR_W-1:0] < first_eg_q) ? first_eg_q : fault_eg[PTR_W-1:0];
+  wire [JW_W-1:0] fault_j = {2'd0, fault_elem_q} << deew_q;
+  wire [JW_W-1:0] fault_jlast = fault_j - 12'd1;
+  wire [PTR_W-1:0] fault_wend = (fault_j == jstart_q) ? first_eg_q : (fault_jlast[9:4] + 6'd1);
+  wire [31:0] elem_addr = base_q + ({22'd0, fault_elem_q} << deew_q);
+  wire load_done = (w_free_i >= wend_q);
+  wire finished = ag_done_i && path_empty_i && seq_quiet_i && (store_q || load_done);
+
+  // A beat after the failed one that was answered OKAY while draining (and, for a load, whose
+  // data was kept) is not sent again when the access continues after a clean retry.
+  wire [JW_W-1:0] ok_dist = rsp_jw_i - fault_jw_q;
+  wire [2:0] ok_index = ok_dist[6:4] - 3'd1;
+  wire ok_mark = (state_q == S_DRAIN) && rsp_valid_i && !rsp_err_i && !rsp_single_i && rsp_kept_i;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) beat_ok_q <= 8'd0;
+    else if (take_err) beat_ok_q <= 8'd0;
+    else if (ok_mark) beat_ok_q[ok_index] <= 1'b1;
+  end
+
+  // SEQUENCER STATE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      start_q <= 1'b0;
+      store_q <= 1'b0;
+      mop_q <= RGV_MOP_UNIT;
+      masked_q <= 1'b0;
+      vd_q <= {RGV_REG_W{1'b0}};
+      vs2_q <= {RGV_REG_W{1'b0}};
+      base_q <= 32'd0;
+      stride_q <= 32'd0;
+      deew_q <= RGV_SEW_8;
+      ieew_q <= RGV_SEW_8;
+      vl_q <= 10'd0;
+      vstart_q <= 9'd0;
+      rob_q <= {RGV_ROB_W{1'b0}};
+      chk_q <= 4'd0;
+      prod_q <= {RGV_NUNIT{1'b0}};
+      jstart_q <= {JW_W{1'b0}};
+      jlim_q <= {JW_W{1'b0}};
+      first_eg_q <= {PTR_W{1'b0}};
+      wend_q <= {PTR_W{1'b0}};
+      dend_q <= {PTR_W{1'b0}};
+      mk_end_q <= 3'd0;
+      ix_end_q <= {PTR_W{1'b0}};
+      fault_mis_q <= 1'b0;
+      fault_addr_q <= 32'd0;
+      fault_jw_q <= {JW_W{1'b0}};
+      fault_elem_q <= {EL_W{1'b0}};
+      fault_single_q <= 1'b0;
+      trap_q <= 1'b0;
+      tval_q <= 32'd0;
+    end else if (flush_i) begin
+      state_q <= S_IDLE;
+      start_q <= 1'b0;
+    end else if (ds_take) begin
+      state_q <= ds_empty ? S_CPL : S_RUN;
+      start_q <= !ds_empty;
+      store_q <= ds_store;
+      mop_q <= ds_mop_i;
+      masked_q <= ds_masked_i;
+      vd_q <= ds_vd_i;
+      vs2_q <= ds_vs2_i;
+      base_q <= ds_scalar_i;
+      stride_q <= ds_rs2_i;
+      deew_q <= ds_deew;
+      ieew_q <= ds_eew_i;
+      vl_q <= ds_vl_i;
+      vstart_q <= ds_vstart_i;
+      rob_q <= ds_rob_i;
+      chk_q <= ds_chk_i;
+      prod_q <= ds_prod_i;
+      jstart_q <= ds_jstart;
+      jlim_q <= ds_jend;
+      first_eg_q <= ds_jstart[9:4];
+      wend_q <= ds_jlast[9:4] + 6'd1;
+      dend_q <= ds_jlast[9:4] + 6'd1;
+      mk_end_q <= {1'b0, ds_vl_last[8:7]} + 3'd1;
+      ix_end_q <= ds_ilast[9:4] + 6'd1;
+      trap_q <= 1'b0;
+    end else begin
+      start_q <= 1'b0;
+
+      case (state_q)
+        S_RUN, S_MISWAIT: begin
+          if (take_err) begin
+            state_q <= S_DRAIN;
+            fault_mis_q <= 1'b0;
+            fault_addr_q <= rsp_addr_i;
+            fault_jw_q <= rsp_jw_i;
+            fault_elem_q <= rsp_elem_i;
+            fault_single_q <= rsp_single_i;
+          end else if ((state_q == S_RUN) && ag_mis_i) begin
+            state_q <= S_MISWAIT;
+            fault_mis_q <= 1'b1;
+            fault_addr_q <= ag_addr_i;
+            fault_jw_q <= ag_jw_i;
+            fault_elem_q <= ag_elem_i;
+            fault_single_q <= 1'b1;
+          end else if (state_q == S_MISWAIT) begin
+            if (path_empty_i) begin
+              state_q <= S_FAULT;
+              jlim_q  <= fault_j;
+              wend_q  <= fault_wend;
+            end
+          end else if (finished) begin
+            state_q <= S_CPL;
+          end
+        end
+        S_DRAIN: begin
+          if (path_empty_i) begin
+            state_q <= fault_single_q ? S_FAULT : S_RETRY;
+            if (fault_single_q) begin
+              jlim_q <= fault_j;
+              wend_q <= fault_wend;
+            end
+          end
+        end
+        S_RETRY: begin
+          if (retry_go) state_q <= S_RUN;
+        end
+        S_FAULT: begin
+          // a load first writes the groups below the faulting element
+          if (store_q || (seq_quiet_i && (w_free_i >= wend_q))) begin
+            state_q <= S_CPL;
+            trap_q  <= 1'b1;
+            tval_q  <= (unit_q && !fault_mis_q) ? elem_addr : fault_addr_q;
+          end
+        end
+        S_CPL:   state_q <= S_IDLE;
+        default: ;
+      endcase
+    end
+  end
+
+  // COMPLETION
+  reg [4:0] cause;
+  always @* begin
+    case ({
+      store_q, fault_mis_q
+    })
+      2'b00:   cause = RGV_CAUSE_LOAD_ACCESS;
+      2'b01:   cause = RGV_CAUSE_LOAD_MISALIGNED;
+      2'b10:   cause = RGV_CAUSE_STORE_ACCESS;
+      default: cause = RGV_CAUSE_STORE_MISALIGNED;
+    endcase
+  end
+
+  assign cpl_valid_o = (state_q == S_CPL);
+  assign cpl_rob_o = rob_q;
+  assign cpl_trap_o = trap_q;
+  assign cpl_data_o = trap_q ? tval_q : 32'd0;
+  assign cpl_cause_o = trap_q ? cause : 5'd0;
+  assign cpl_vstart_o = trap_q ? fault_elem_q[8:0] : 9'd0;
+
+  // STOP POINT
+  wire [JW_W-1:0] wfree_j = {2'd0, w_free_i, 4'd0};
+  wire [JW_W-1:0] wfree_elem = wfree_j >> deew_q;
+  wire [EL_W-1:0] load_stop = (wfree_elem[EL_W-1:0] < {1'b0, vstart_q}) ? {1'b0, vstart_q}
+                                                                      : wfree_elem[EL_W-1:0];
+  reg [EL_W-1:0] store_stop;
+  always @* begin
+    if (draining) store_stop = fault_elem_q;
+    else if (st_head_valid_i) store_stop = st_head_elem_i;
+    else store_stop = ag_elem_i;
+  end
+  assign stop_vstart_o = store_q ? store_stop[8:0] : load_stop[8:0];
+  // A store's stop point is final only once nothing it sent is unanswered and no access
+  // fault is being resolved, so an earlier access fault wins over a register-file error.
+  assign stop_valid_o = working && (!store_q || (st_empty_i && !resolving));
+  assign stop_rob_o = rob_q;
+
+  // Byte offsets stay below 512 and groups below 32, so the
+  // remaining bits of these values are never needed.
+  wire unused_bits = &{
+    1'b0,
+    ds_jlast[JW_W-1:10],
+    ds_jlast[3:0],
+    ds_istart[JW_W-1:10],
+    ds_istart[3:0],
+    ds_ilast[JW_W-1:10],
+    ds_ilast[3:0],
+    ds_vl_last[EL_W-1],
+    ds_vl_last[6:0],
+    fault_jlast[JW_W-1:10],
+    ok_dist[JW_W-1:7],
+    ok_dist[3:0],
+    fault_jlast[3:0],
+    wfree_elem[JW_W-1:EL_W],
+    load_stop[EL_W-1],
+    store_stop[EL_W-1]
+  };
+
+  // OUTPUTS
+  assign start_o = ds_take;
+  assign start_eg_o = ds_jstart[9:4];
+  assign start_mask_o = {1'b0, ds_vstart_i[8:7]};
+  assign start_index_o = ds_istart[9:4];
+  assign store_o = store_q;
+  assign mop_o = mop_q;
+  assign masked_o = masked_q;
+  assign indexed_o = indexed_q;
+  assign vd_o = vd_q;
+  assign vs2_o = vs2_q;
+  assign base_o = base_q;
+  assign stride_o = stride_q;
+  assign deew_o = deew_q;
+  assign ieew_o = ieew_q;
+  assign vl_o = vl_q;
+  assign vstart_o = vstart_q;
+  assign rob_o = rob_q;
+  assign chk_o = chk_q;
+  assign prod_o = prod_q;
+  assign jstart_o = jstart_q;
+  assign jlim_o = jlim_q;
+  assign wend_o = wend_q;
+  assign dend_o = dend_q;
+  assign mask_end_o = mk_end_q;
+  assign index_end_o = ix_end_q;
+  assign ag_start_o = start_q;
+  assign ag_stop_o = ag_stop;
+  assign ag_run_o = ag_run;
+  assign ag_take_o = ag_take;
+  assign ag_retry_o = retry_go;
+  assign retry_addr_o = fault_addr_q;
+  assign retry_jw_o = fault_jw_q;
+  assign skip_o = beat_ok_q;
+  assign data_avail_o = data_avail;
+  assign ld_keep_o = (state_q == S_RUN) || (state_q == S_MISWAIT) || (state_q == S_DRAIN);
+  assign ld_drain_o = (state_q == S_DRAIN);
+  assign st_cancel_o = (state_q == S_DRAIN) || st_err_now_i || st_err_seen_i;
+  assign fault_keep_o = take_err && store_q;
+  assign working_o = working;
+  assign fetching_o = working && (state_q != S_FAULT);
+  assign data_block_o = data_block;
+  assign done_eg_o = done_eg;
+  assign data_floor_o = data_floor;
+  assign rewind_o = rewind_go;
+  assign rewind_eg_o = retry_floor;
+
+endmodule
