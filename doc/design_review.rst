@@ -52,8 +52,8 @@ First review
      - ``dv/unit/lsu`` (``test_faults``), ``test_top_memory.unit_stride_masked_beat_faults`` (masked vle8 and vse8, error on inactive elements only and on the third active element)
    * - A double-bit error in store data while earlier writes were unacknowledged gave either an imprecise trap or an unbounded latency.
      - imprecise trap, missed figure
-     - Unacknowledged writes are counted, the trap waits for them, an earlier access fault wins, and the store's 8 cycles count from its last response.
-     - ``test_top_radiation.store_data_double_with_writes_outstanding`` (cause 24 at the first element of the bad EG, response 3 cycles after the last write response, no younger write on the bus), ``test_top_radiation.memory_upsets`` (store data, index reads, old-destination reads of loads). With an access fault on beat 2 the earlier fault does not yet win: ``test_top_radiation.store_data_double_with_slverr_on_beat_2`` is a listed known failure
+     - Unacknowledged writes are counted, the trap waits for them, an earlier access fault wins, and the store's 8 cycles count from its last response. The write tracking queue keeps each outstanding write's data, so the element retries of a failed beat need no register-file read while grants are stopped.
+     - ``test_top_radiation.store_data_double_with_writes_outstanding`` (cause 24 at the first element of the bad EG, response 3 cycles after the last write response, no younger write on the bus), ``test_top_radiation.store_data_double_with_slverr_on_beat_2`` (the access fault at element 9 wins over cause 24), ``test_top_radiation.memory_upsets`` (store data, index reads, old-destination reads of loads)
    * - ``vmul`` v8, ``vmacc`` v8, ``vadd v0,v8`` at LMUL 8: one ready bit per EG could not track two writers of v8, so the add read the ``vmul`` result.
      - wrong data
      - A writer tag per register, updates only for the tagged writer, the in-pipeline write check, and same-unit WAW.
