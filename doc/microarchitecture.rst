@@ -54,10 +54,10 @@ Cycle 0 is the cycle in which the issue handshake completes.
      - Work
    * - 0
      - IQ
-     - handshake, predecode into the queue entry (or straight into the dispatch register when the queue is empty)
+     - handshake and predecode into the queue, or, when the queue is empty and the dispatch stage is free, predecode and decode straight into the dispatch stage, with the first micro-op staged in the units that can take it
    * - 1
      - DS + GR
-     - decode, vtype/vl, hazard checks, ROB allocation, dispatch; the unit's sequencer may win its first grant in the same cycle
+     - hazard checks against registered tables, ROB allocation, dispatch; the target unit's staged first micro-op may win a grant at the lowest rank
    * - 2
      - RD
      - register-file read from registered selects, SECDED syndrome and correction beside the raw path, operand select, operand registers loaded
@@ -76,10 +76,29 @@ Cycle 0 is the cycle in which the issue handshake completes.
 
 A micro-op granted in cycle t reads in t+1 and writes back in t+L, where L is its unit's write latency: 3 for the ALU, 5 for multiply, 3 for reduction and permute and 3 for load-store.
 
+Dispatch stage
+~~~~~~~~~~~~~~
+
+The dispatch stage holds the oldest undispatched instruction, already decoded. An instruction is decoded in the cycle it enters the stage, from the head of the queue or from the issue port when the queue is empty, and everything the dispatch cycle needs that does not depend on in-flight state is registered with it:
+
+- unit class, operation, operand form, mask, register numbers, scalar operands and ``vxrm``;
+- the vtype, vl and vstart it was decoded with, and its legality against them;
+- the registers it reads and the registers it writes (one bit per register), the EGs it clears in the scoreboard, and ``ds_chk``.
+
+In the same cycle the staging bus carries the decoded instruction to the units. The ALUs and the multiply unit register from it their first micro-op's request fields (read enables, EG addresses and check bits, write enable and EG address, mask-load flag) beside the instruction's own fields. Both ALUs stage an ALU instruction, because which one takes it is decided only in the dispatch cycle. The reduction and permute unit and the load-store unit stage nothing: they take the instruction at dispatch and request their first micro-op from the next cycle, because their latency is not on a target path.
+
+The decode takes vtype, vl and vstart as they will be when the instruction can first dispatch. Because an instruction enters the dispatch stage only in the cycle its predecessor dispatches (or when the stage is empty), the predecessor's effect is known:
+
+- when the dispatch stage holds a vset, the next instruction is decoded with the vtype and vl that the vset sets. The vset computes them in its own decode cycle and registers them in the dispatch stage;
+- when the dispatch stage holds a legal vector instruction, the next instruction is decoded with vstart 0, since that dispatch returns vstart to zero. An illegal instruction leaves vstart unchanged;
+- otherwise the next instruction is decoded with the registered vtype, vl and vstart.
+
+"The dispatch stage is free" means that it is empty or that its instruction dispatches in this cycle. Two events can still make the decode in the dispatch stage stale: a CSR write to vstart, vxrm or vcsr, and a trap, which restores vtype, vl and vstart. A stale instruction does not dispatch. In the next cycle it is decoded and staged again from the current state, and it can dispatch in the cycle after. Both events are rare: a CSR write waits for an empty ROB anyway, and a trap flushes the queue. A vset followed at once by a vector instruction costs no cycle.
+
 Dispatch
 ~~~~~~~~
 
-Dispatch sends one instruction per cycle at most to one unit. It needs a free ROB entry, an idle target unit and no hazard:
+Dispatch sends one instruction per cycle at most to one unit. It needs a current decode, a free ROB entry, an idle target unit, no flush, no ``trap_hold`` and no hazard. While an internal error is latched, no instruction goes to a unit, and the next instruction is allocated without a unit into an empty ROB to carry the trap (see Uncorrectable error and memory fault). ``flush``, ``trap_hold`` and the latched error are registered. The hazards are:
 
 - WAR: no older in-flight instruction reads a register of the new instruction's destination group.
 - WAW: no older in-flight instruction of another unit writes a register of the destination group. An older writer in the same unit is allowed, and an ALU instruction is steered to the ALU that holds such a writer.
@@ -87,10 +106,12 @@ Dispatch sends one instruction per cycle at most to one unit. It needs a free RO
 
 "In flight" means dispatched and not yet completed. An ALU instruction with no WAW constraint goes to an idle ALU, ALU 0 first.
 
+The hazard checks compare the registered register sets of the dispatch stage with the in-flight table, which holds for each ROB entry its unit and the registered sets of registers it reads and writes. The table is written at dispatch and cleared at completion and flush, so a check sees every instruction dispatched up to the previous cycle, and a completion in the dispatch cycle is seen one cycle later. The producer units of an instruction (``ds_prod``) are the units of the in-flight entries whose written registers meet its read registers, without the unit that receives the instruction. This can name an older writer whose result was already overwritten, which only moves the instruction ahead of that unit in the grant order. The scoreboard tags are not read at dispatch.
+
 Dispatch bus
 ~~~~~~~~~~~~
 
-``rgv_issue`` drives one bus to all units, with a one-hot valid.
+``rgv_issue`` drives one bus to all units, with a one-hot valid. Every field comes from the dispatch-stage register, and only ``ds_valid`` is decided in the dispatch cycle.
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +124,7 @@ Dispatch bus
      - one-hot: the unit takes the instruction at this edge
    * - ``ex_busy``
      - 5 (in)
-     - the unit cannot take an instruction this cycle
+     - the unit cannot take an instruction this cycle (registered in the unit)
    * - ``ds_op``
      - 6
      - unit operation (``RGV_ALU_*``, ``RGV_MUL_*``, ``RGV_RDP_*``, ``RGV_LSU_*``)
@@ -133,7 +154,7 @@ Dispatch bus
      - vl
    * - ``ds_vstart``
      - 9
-     - vstart captured at dispatch
+     - vstart the instruction was decoded with
    * - ``ds_vxrm``
      - 2
      - rounding mode
@@ -149,6 +170,8 @@ Dispatch bus
    * - ``ds_mop``, ``ds_eew``
      - 2, 2
      - load-store addressing mode and EEW code
+
+The staging bus (``st_*``) carries the same fields, except ``ds_rob`` and ``ds_prod``, for the instruction entering the dispatch stage, with ``st_valid`` in the cycle it is decoded. A unit that stages an instruction keeps it until the next ``st_valid`` or a flush. ``ds_rob`` is the ROB tail register, which does not change while an instruction waits in the dispatch stage, so a first request takes its ``gr_rob`` from it.
 
 A unit whose instruction writes nothing (vl is 0, vstart is not below vl) still signals completion, in the cycle after dispatch or later.
 
@@ -166,6 +189,9 @@ Each unit requests a grant in the GR stage. The arbiter (``rgv_vrf_arb``) grants
    * - ``gr_req``
      - 1
      - the unit requests a grant for its next micro-op
+   * - ``gr_first``
+     - 1
+     - the request is the staged first micro-op of the instruction in the dispatch stage
    * - ``gr_rd_en``
      - 3
      - operand slots read (0 vs2, 1 vs1, 2 vd or accumulator); a mask-buffer load is a read of v0 in slot 0
@@ -184,25 +210,42 @@ Each unit requests a grant in the GR stage. The arbiter (``rgv_vrf_arb``) grants
    * - ``gr_rob``
      - 3
      - ROB index of the unit's instruction
-   * - ``gr_prod``
-     - 5
-     - ``ds_prod`` of the unit's instruction
    * - ``gr_gnt``
      - 1 (in)
      - granted; the sequencer advances
 
-A read of EG x by a requested micro-op is ready when:
+Every request field comes from a register in the unit. While a unit runs an instruction, it computes during the cycle the request of the micro-op after the present one, from registered state alone, and the grant only selects whether the request register holds or advances. A rewind selects the request of the micro-op it rewinds to. An idle ALU or multiply unit presents its staged first micro-op with ``gr_first`` set. In the cycle the unit receives ``ds_valid``, the instruction's fields move into the sequencer, and the request register takes the staged first micro-op if it was not granted, or the micro-op after it if it was.
 
-- no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and
-- either a write port writes x in this cycle, in which case the operand comes from that port's chain register and uses no read port, or the slot has no check, or the scoreboard ready bit of x is set.
+A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs.
 
-A micro-op is granted when all its reads are ready, the array reads fit in the read ports left over by higher-priority micro-ops, and a write port is free at its write cycle. Priority, in order:
+When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs x to be ready, so the chain register of an older writer in the same unit, which the register is no longer tagged with, is never used by a checked read.
+
+In the scoreboard a dispatch that tags a register wins over a write-back to the same register in the same cycle: the write-back is compared with the register's next tag, so an older writer's last write cannot set a ready bit that the new writer has just cleared.
+
+A micro-op is granted when all its reads are ready, the array reads fit in the read ports left over by higher-priority micro-ops, a write port is free at its write cycle, and, for a write of an instruction other than the oldest, an undo-log credit is left. Priority, in order:
 
 1. a micro-op that reads a chain register, since the chain register holds that value for one cycle only;
-2. a unit ahead of any requesting unit named in its ``gr_prod``, so a consumer catches up with its producer;
-3. otherwise the older instruction first, by ROB index relative to the ROB head.
+2. otherwise the registered grant order of the units;
+3. a request with ``gr_first`` set comes last, below every other request, and is granted only in the cycle its unit receives ``ds_valid``.
 
-Write slots are held in a reservation shift register per write port. An entry holds the unit, the EG address and the ROB index of the write. One cycle before the write, the port reads the word it will overwrite (the old-destination read, not arbitrated), checks and corrects it, and registers it. If the other port or the same port writes that EG in that cycle, the written value is taken instead. In the write cycle the port merges the unit's data into the old word under the unit's bit mask, encodes the check bits, writes all four lanes, loads its chain register with the merged value, and reports the write to the scoreboard.
+Grant order
+~~~~~~~~~~~
+
+The arbiter keeps the order of the five units as a registered matrix, one bit per pair. It changes only at dispatch. The unit receiving an instruction is placed directly above the highest-placed unit named in ``ds_prod`` (which never names the receiving unit), or at the bottom when ``ds_prod`` is empty. Every other pair keeps its order. A consumer therefore stands above each of its producers, so it catches up with them, and otherwise the unit that received its instruction earlier stands higher, which is the older-first rule. The place of an idle unit does not matter, because an idle unit requests only with ``gr_first``, at the lowest rank. No ROB index is compared in the grant cycle.
+
+A consumer above its producer cannot starve it: the consumer is granted only while its reads are ready, and it reaches the first EG its producer has not written within the producer's own progress, after which every grant goes past it to the producer.
+
+The first micro-op
+~~~~~~~~~~~~~~~~~~
+
+A first request is granted from the resources left after every other request has been served, so no other unit's grant depends on the late dispatch decision, and the dispatch decision gates only its own grant. It can neither block nor starve its producer or any older micro-op, because it takes nothing that a higher request wanted in the same cycle, and from the next cycle on it stands in the grant order like any other unit. A first request whose dispatch fails is not granted: it makes no reservation, takes no read port, write slot or undo-log credit, and reads no chain register. Its staged fields stay in the unit for the next attempt.
+
+When the grant is held (replay, scrub, trap), the first request is not granted and the unit presents the same micro-op again from its request register in the next cycle.
+
+Dispatch and grant timing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, registered ready bits and due-write tag results), the chain test against the reservations falling due, the ranks from the chain bits and the registered order, the grant chain, and the read selects. ``ds_valid`` enters only at the last rank, in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
 
 Operands and write-back
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -316,7 +359,7 @@ The RD stage finds a correctable error in a word read from the array in cycle c,
 
 The corrected EG is then written back through a write port at the first cycle in which a port has no reservation, and grants are held until that scrub write has been made. If an instruction write to the same EG falls due first, the scrub is dropped, because that write already merges into the corrected old word. A micro-op granted in the scrub cycle reads the corrected EG from the port's chain register. Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) update what they collect only in EX and only from micro-ops that were not killed, so they resume at the faulting source EG and the cost does not depend on where the upset was.
 
-A unit keeps the sequencer state of the micro-ops in its RD and EX stages so that it can rewind to either. It takes a new instruction only once the last micro-op of the previous one has left EX, so the micro-op it rewinds to always belongs to the instruction it holds.
+A unit keeps the sequencer state of the micro-ops in its RD and EX stages so that it can rewind to either. It takes a new instruction only once the last write-back of the previous one has been made, so the micro-op it rewinds to always belongs to the instruction it holds, and a write-back suppressed for an uncorrectable old word (``rp_wbkill``) always finds its instruction still in the unit, which then reports that EG as its stop point. This costs one cycle between two instructions in the same ALU and three in the multiply unit, against taking the next instruction once the last micro-op has left EX.
 
 A failed guard vote (a checked source read from the array whose ready bit is clear) is handled in the same way, without the scrub write.
 
