@@ -216,7 +216,7 @@ Each unit requests a grant in the GR stage. The arbiter (``rgv_vrf_arb``) grants
 
 Every request field comes from a register in the unit. While a unit runs an instruction, it computes during the cycle the request of the micro-op after the present one, from registered state alone, and the grant only selects whether the request register holds or advances. A rewind selects the request of the micro-op it rewinds to. An idle ALU or multiply unit presents its staged first micro-op with ``gr_first`` set. In the cycle the unit receives ``ds_valid``, the instruction's fields move into the sequencer, and the request register takes the staged first micro-op if it was not granted, or the micro-op after it if it was.
 
-A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs.
+A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register, which must be valid, and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs.
 
 When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs x to be ready, so the chain register of an older writer in the same unit, which the register is no longer tagged with, is never used by a checked read.
 
@@ -231,7 +231,7 @@ A micro-op is granted when all its reads are ready, the array reads fit in the r
 Grant order
 ~~~~~~~~~~~
 
-The arbiter keeps the order of the five units as a registered matrix, one bit per pair. It changes only at dispatch. The unit receiving an instruction is placed directly above the highest-placed unit named in ``ds_prod`` (which never names the receiving unit), or at the bottom when ``ds_prod`` is empty. Every other pair keeps its order. A consumer therefore stands above each of its producers, so it catches up with them, and otherwise the unit that received its instruction earlier stands higher, which is the older-first rule. The place of an idle unit does not matter, because an idle unit requests only with ``gr_first``, at the lowest rank. No ROB index is compared in the grant cycle.
+The arbiter keeps the order of the five units as a registered matrix, one bit per pair. Reset orders the units by index, ALU 0 highest, and the matrix changes only at dispatch. The unit receiving an instruction is placed directly above the highest-placed unit named in ``ds_prod`` (which never names the receiving unit), or at the bottom when ``ds_prod`` is empty. Every other pair keeps its order. A consumer therefore stands above each of its producers, so it catches up with them, and otherwise the unit that received its instruction earlier stands higher, which is the older-first rule. The place of an idle unit does not matter, because an idle unit requests only with ``gr_first``, at the lowest rank. No ROB index is compared in the grant cycle.
 
 A consumer above its producer cannot starve it: the consumer is granted only while its reads are ready, and it reaches the first EG its producer has not written within the producer's own progress, after which every grant goes past it to the producer.
 

@@ -7,6 +7,8 @@ rgv_secded_enc.v
 rgv_secded_dec.v
 rgv_vrf_lane.v
 rgv_vrf_wport.v
+rgv_vrf_resv.v
+rgv_vrf_grant.v
 rgv_vrf_arb.v
 rgv_vrf.v
 rgv_sb_copy.v

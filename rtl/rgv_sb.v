@@ -16,7 +16,6 @@ module rgv_sb #(
     cpl_valid_i,
     cpl_rob_i,
     ready_o,
-    set_o,
     busy_o,
     tag_o,
     fault_o
@@ -45,8 +44,7 @@ module rgv_sb #(
   input wire [RGV_NWR*RGV_ROB_W-1:0] wb_rob_i;
   input wire [RGV_NUNIT-1:0] cpl_valid_i;
   input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
-  output wire [NEG-1:0] ready_o;
-  output wire [NEG-1:0] set_o;  // ready bits that this cycle's write-backs set
+  output wire [NEG-1:0] ready_o;  // stored state, without this cycle's updates
   output wire [NREG-1:0] busy_o;
   output wire [NREG*RGV_ROB_W-1:0] tag_o;
   output wire fault_o;
@@ -98,26 +96,6 @@ module rgv_sb #(
       assign ready_o[reg_index*EGS+:EGS] = vote[0+:EGS];
       assign busy_o[reg_index] = vote[VALID_BIT];
       assign tag_o[reg_index*RGV_ROB_W+:RGV_ROB_W] = vote[TAG_LSB+:RGV_ROB_W];
-
-      // WRITE-BACK SETS
-      genvar eg_index;
-      for (eg_index = 0; eg_index < EGS; eg_index = eg_index + 1) begin : g_set
-        localparam integer SET_INDEX = reg_index * EGS + eg_index;
-        localparam [RGV_EGA_W-1:0] SET_ADDR = SET_INDEX[RGV_EGA_W-1:0];
-        reg set_hit;
-        integer port_index;
-        always @(*) begin
-          set_hit = 1'b0;
-          for (port_index = 0; port_index < RGV_NWR; port_index = port_index + 1) begin
-            if (wb_valid_i[port_index]
-                && wb_addr_i[port_index*RGV_EGA_W+:RGV_EGA_W] == SET_ADDR
-                && wb_rob_i[port_index*RGV_ROB_W+:RGV_ROB_W] == vote[TAG_LSB+:RGV_ROB_W]) begin
-              set_hit = vote[VALID_BIT];
-            end
-          end
-        end
-        assign set_o[reg_index*EGS+eg_index] = set_hit;
-      end
 
       wire fail_a = ^copy_a;
       wire fail_b = ^copy_b;

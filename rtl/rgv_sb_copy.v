@@ -107,7 +107,8 @@ module rgv_sb_copy #(
 
       wire cpl_hit = vote_valid && sb_cpl_tags[vote_tag];
 
-      // dispatch owns the register in its own cycle
+      // A dispatch that tags the register wins: the old writer's write-back or
+      // completion in the same cycle sets no ready bit that it has just cleared.
       wire ds_hit = ds_valid_i && ds_regs_i[reg_index];
       wire [EGS-1:0] ds_clear = {EGS{ds_valid_i}} & ds_clr_i[reg_index*EGS+:EGS];
       wire [EGS-1:0] set_ready = {EGS{!ds_hit}} & (wb_set | {EGS{cpl_hit}});

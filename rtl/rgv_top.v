@@ -148,8 +148,7 @@ module rgv_top (
   wire [            RGV_NREG-1:0] sb_ds_regs;
   wire [             RGV_NEG-1:0] sb_ds_clr;
   wire [             RGV_NEG-1:0] sb_ready;
-  wire [             RGV_NEG-1:0] sb_set;
-  wire [             RGV_NEG-1:0] sb_ready_now;  // ready, or set by this cycle's write-back
+  wire [            RGV_NREG-1:0] sb_retag;  // registers a dispatch tags in this cycle
   wire [            RGV_NREG-1:0] sb_busy;
   wire [  RGV_NREG*RGV_ROB_W-1:0] sb_tag;
   wire                            sb_fault;
@@ -163,6 +162,7 @@ module rgv_top (
   wire [        NU*RGV_EGA_W-1:0] gr_wr_addr;
   wire [        NU*RGV_ROB_W-1:0] gr_rob;
   wire [               NU*NU-1:0] gr_prod;
+  wire [                  NU-1:0] gr_first;
   wire [                  NU-1:0] gr_gnt;
 
   // OPERANDS AND WRITE-BACK
@@ -223,8 +223,11 @@ module rgv_top (
   wire [   RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
   wire [       RGV_NWR*OLD_W-1:0] ul_restore_old;
 
-  assign busy_o = iq_busy | rob_busy;
-  assign sb_ready_now = sb_ready | sb_set;
+  assign busy_o   = iq_busy | rob_busy;
+  assign sb_retag = {RGV_NREG{sb_ds_valid}} & sb_ds_regs;
+
+  // The units do not stage a first micro-op yet, so no request is marked first.
+  assign gr_first = {NU{1'b0}};
 
   // ISSUE AND CONFIGURATION
   rgv_issue u_issue (
@@ -301,10 +304,16 @@ module rgv_top (
       .req_wr_en_i      (gr_wr_en),
       .req_wr_addr_i    (gr_wr_addr),
       .req_rob_i        (gr_rob),
+      .req_first_i      (gr_first),
       .req_prod_i       (gr_prod),
+      .ds_valid_i       (ds_valid),
+      .ds_prod_i        (ds_prod),
       .gnt_o            (gr_gnt),
       .rob_head_i       (rob_head),
-      .sb_ready_i       (sb_ready_now),
+      .sb_ready_i       (sb_ready),
+      .sb_tag_i         (sb_tag),
+      .sb_busy_i        (sb_busy),
+      .sb_retag_i       (sb_retag),
       .opd_o            (ex_opd),
       .wb_data_i        (wb_data),
       .wb_bmask_i       (wb_bmask),
@@ -349,7 +358,6 @@ module rgv_top (
       .cpl_valid_i(cpl_valid),
       .cpl_rob_i  (cpl_rob),
       .ready_o    (sb_ready),
-      .set_o      (sb_set),
       .busy_o     (sb_busy),
       .tag_o      (sb_tag),
       .fault_o    (sb_fault)

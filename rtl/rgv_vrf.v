@@ -19,10 +19,16 @@ module rgv_vrf #(
     req_wr_en_i,
     req_wr_addr_i,
     req_rob_i,
+    req_first_i,
     req_prod_i,
+    ds_valid_i,
+    ds_prod_i,
     gnt_o,
     rob_head_i,
     sb_ready_i,
+    sb_tag_i,
+    sb_busy_i,
+    sb_retag_i,
     opd_o,
     wb_data_i,
     wb_bmask_i,
@@ -59,6 +65,7 @@ module rgv_vrf #(
   localparam integer CHECK_W = RGV_ECC_W;
   localparam integer OLD_W = LANES * WORD_W;  // raw words of one EG
   localparam integer UNIT_W = RGV_UNIT_W;
+  localparam integer NREG = NEG / RGV_EGS;
   localparam integer DEPTH = RGV_LAT_MAX;
   localparam integer NSRC = NRD + NWR;
   localparam integer NSLOT = NUNIT * NRD;
@@ -81,10 +88,16 @@ module rgv_vrf #(
   input wire [NUNIT-1:0] req_wr_en_i;
   input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
   input wire [NUNIT*ROB_W-1:0] req_rob_i;
+  input wire [NUNIT-1:0] req_first_i;
   input wire [NUNIT*NUNIT-1:0] req_prod_i;
+  input wire [NUNIT-1:0] ds_valid_i;
+  input wire [NUNIT-1:0] ds_prod_i;
   output wire [NUNIT-1:0] gnt_o;
   input wire [ROB_W-1:0] rob_head_i;
-  input wire [NEG-1:0] sb_ready_i;
+  input wire [NEG-1:0] sb_ready_i;  // stored ready bits
+  input wire [NREG*ROB_W-1:0] sb_tag_i;
+  input wire [NREG-1:0] sb_busy_i;
+  input wire [NREG-1:0] sb_retag_i;  // registers a dispatch tags in this cycle
 
   // operands and write-back
   output wire [NUNIT*NRD*EG_W-1:0] opd_o;
@@ -139,6 +152,7 @@ module rgv_vrf #(
       .NWR   (NWR),
       .NEG   (NEG),
       .EGA_W (EGA_W),
+      .EGS   (RGV_EGS),
       .ROB_W (ROB_W),
       .UNIT_W(UNIT_W),
       .DEPTH (DEPTH)
@@ -152,12 +166,18 @@ module rgv_vrf #(
       .req_wr_en_i  (req_wr_en_i),
       .req_wr_addr_i(req_wr_addr_i),
       .req_rob_i    (req_rob_i),
+      .req_first_i  (req_first_i),
       .req_prod_i   (req_prod_i),
+      .ds_valid_i   (ds_valid_i),
+      .ds_prod_i    (ds_prod_i),
       .gnt_o        (gnt_o),
       .gnt_hold_i   (gnt_hold),
       .clear_busy_i (clear_busy_q),
       .rob_head_i   (rob_head_i),
       .sb_ready_i   (sb_ready_i),
+      .sb_tag_i     (sb_tag_i),
+      .sb_busy_i    (sb_busy_i),
+      .sb_retag_i   (sb_retag_i),
       .ul_used_i    (ul_used_i),
       .kill_i       (rp_kill_o),
       .drain_i      (wbkill_q),

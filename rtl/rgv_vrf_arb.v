@@ -5,6 +5,7 @@ module rgv_vrf_arb #(
     parameter integer NWR    = 2,
     parameter integer NEG    = 128,
     parameter integer EGA_W  = 7,
+    parameter integer EGS    = 4,
     parameter integer ROB_W  = 3,
     parameter integer UNIT_W = 3,
     parameter integer DEPTH  = 5
@@ -18,12 +19,18 @@ module rgv_vrf_arb #(
     req_wr_en_i,
     req_wr_addr_i,
     req_rob_i,
+    req_first_i,
     req_prod_i,
+    ds_valid_i,
+    ds_prod_i,
     gnt_o,
     gnt_hold_i,
     clear_busy_i,
     rob_head_i,
     sb_ready_i,
+    sb_tag_i,
+    sb_busy_i,
+    sb_retag_i,
     ul_used_i,
     kill_i,
     drain_i,
@@ -45,7 +52,6 @@ module rgv_vrf_arb #(
 
   `include "rgv_defines.vh"
 
-  localparam integer LOG_DEPTH = RGV_UL_DEPTH;  // undo-log entries
   localparam integer LOG_W = RGV_UL_W;
   localparam integer NSRC = NRD + NWR;
   localparam integer NSLOT = NUNIT * NRD;
@@ -54,8 +60,8 @@ module rgv_vrf_arb #(
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
   localparam integer RANK_W = NUNIT + 1;  // thermometer, bit k: at least k units ahead
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
-  localparam integer RESV_W = $clog2(NWR * DEPTH + 1);
-  localparam integer TAKEN_W = LOG_W + 1;
+  localparam integer LIMIT_W = LOG_W + 2;  // two's complement
+  localparam integer NREG = NEG / EGS;
 
   input wire clk_i;
   input wire rst_ni;
@@ -68,12 +74,22 @@ module rgv_vrf_arb #(
   input wire [NUNIT-1:0] req_wr_en_i;
   input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
   input wire [NUNIT*ROB_W-1:0] req_rob_i;
+  input wire [NUNIT-1:0] req_first_i;
+  // The units still drive their producer fields, but the grant order now
+  // comes from ds_prod at dispatch, so they are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUNIT*NUNIT-1:0] req_prod_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NUNIT-1:0] ds_valid_i;
+  input wire [NUNIT-1:0] ds_prod_i;
   output reg [NUNIT-1:0] gnt_o;
   input wire gnt_hold_i;
   input wire clear_busy_i;
   input wire [ROB_W-1:0] rob_head_i;
-  input wire [NEG-1:0] sb_ready_i;
+  input wire [NEG-1:0] sb_ready_i;  // stored ready bits, without this cycle's write-backs
+  input wire [NREG*ROB_W-1:0] sb_tag_i;
+  input wire [NREG-1:0] sb_busy_i;
+  input wire [NREG-1:0] sb_retag_i;  // a dispatch tags the register in this cycle
   input wire [LOG_W-1:0] ul_used_i;  // undo-log entries in use, registered
 
   // replay and flush
@@ -108,54 +124,59 @@ module rgv_vrf_arb #(
     end
   endfunction
 
-  // RESERVATION STATE
-  // Beside the shift registers, a per-EG vector of the writes reserved for a
-  // later cycle is kept from the next state, so a read looks it up like the
-  // ready bits. The writes due in this cycle are only two, and comparing
-  // against them is shallower than selecting from a vector.
-  reg [NWR*DEPTH-1:0] res_valid_q;
-  reg [NWR*DEPTH*UNIT_W-1:0] res_unit_q;
-  reg [NWR*DEPTH*EGA_W-1:0] res_addr_q;
-  reg [NWR*DEPTH*ROB_W-1:0] res_rob_q;
-  reg [NEG-1:0] later_q;
+  // RESERVATIONS
+  wire [NWR*DEPTH-1:0] res_valid;
+  wire [NWR-1:0] due_ok;
+  wire [NEG-1:0] later;
+  wire [NUNIT*LIMIT_W-1:0] log_limit;
+  reg [NUNIT-1:0] new_write;
+  reg [NUNIT*NWR-1:0] unit_wport;  // one-hot write port of a granted write
+  wire [CREDIT_W-1:0] credits_taken;  // thermometer: credits this cycle's grants took
 
-  // CANCELLED RESERVATIONS
-  // A killed micro-op was granted two cycles ago and a squashed one in the
-  // last cycle, so each sits at a fixed entry given by its unit's latency.
-  // Entry 0 is never cancelled, because every latency is at least three.
-  // A drained unit loses every later write.
-  reg [NWR*DEPTH-1:0] res_live;
-  reg cancel;
-  integer cancel_port;
-  integer cancel_entry;
-  integer cancel_unit;
-
-  always @* begin
-    for (cancel_port = 0; cancel_port < NWR; cancel_port = cancel_port + 1) begin
-      for (cancel_entry = 0; cancel_entry < DEPTH; cancel_entry = cancel_entry + 1) begin
-        cancel = flush_i && cancel_entry > 0;
-        for (cancel_unit = 0; cancel_unit < NUNIT; cancel_unit = cancel_unit + 1) begin
-          if (res_unit_q[(cancel_port*DEPTH+cancel_entry)*UNIT_W+:UNIT_W]
-              == cancel_unit[UNIT_W-1:0]) begin
-            if (kill_i[cancel_unit] && cancel_entry == unit_latency(cancel_unit) - 2) cancel = 1'b1;
-            if (drain_i[cancel_unit] && cancel_entry > 0) cancel = 1'b1;
-            if (squash_i && cancel_entry == unit_latency(cancel_unit) - 1) cancel = 1'b1;
-          end
-        end
-        res_live[cancel_port*DEPTH+cancel_entry] = res_valid_q[cancel_port*DEPTH+cancel_entry]
-            && !cancel;
-      end
-    end
-  end
-
-  assign busy_o = |res_live;
+  rgv_vrf_resv #(
+      .NUNIT (NUNIT),
+      .NWR   (NWR),
+      .NEG   (NEG),
+      .EGA_W (EGA_W),
+      .EGS   (EGS),
+      .ROB_W (ROB_W),
+      .UNIT_W(UNIT_W),
+      .DEPTH (DEPTH),
+      .NEW_W (CREDIT_W)
+  ) u_resv (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .new_write_i (new_write),
+      .new_port_i  (unit_wport),
+      .new_addr_i  (req_wr_addr_i),
+      .new_rob_i   (req_rob_i),
+      .new_logged_i(credits_taken),
+      .rob_head_i  (rob_head_i),
+      .sb_tag_i    (sb_tag_i),
+      .sb_busy_i   (sb_busy_i),
+      .sb_retag_i  (sb_retag_i),
+      .kill_i      (kill_i),
+      .drain_i     (drain_i),
+      .squash_i    (squash_i),
+      .flush_i     (flush_i),
+      .busy_o      (busy_o),
+      .res_valid_o (res_valid),
+      .due_ok_o    (due_ok),
+      .later_o     (later),
+      .log_limit_o (log_limit),
+      .due_valid_o (due_valid_o),
+      .due_unit_o  (due_unit_o),
+      .due_addr_o  (due_addr_o),
+      .due_rob_o   (due_rob_o),
+      .next_valid_o(next_valid_o),
+      .next_addr_o (next_addr_o)
+  );
 
   // SLOT LOOKUPS
   // A read is served by a chain register when a port writes its EG in this
   // cycle, and stalls while a write to it is reserved for a later cycle. A
-  // checked read needs its writer's own write: the chain register of a port
-  // that writes this EG for an older writer of the same unit does not count,
-  // and sb_ready_i already holds this cycle's tagged writes.
+  // checked read also needs its EG ready: set in the stored state, or written
+  // now by the writer its register is tagged with.
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
   reg [NSLOT-1:0] slot_array;
@@ -163,6 +184,7 @@ module rgv_vrf_arb #(
   reg [EGA_W-1:0] slot_addr;
   reg port_hit;
   reg slot_hit;
+  reg slot_due_ready;
   integer lookup_slot;
   integer lookup_port;
 
@@ -173,37 +195,33 @@ module rgv_vrf_arb #(
     slot_ok = {NSLOT{1'b0}};
     for (lookup_slot = 0; lookup_slot < NSLOT; lookup_slot = lookup_slot + 1) begin
       slot_addr = req_rd_addr_i[lookup_slot*EGA_W+:EGA_W];
-      slot_hit  = 1'b0;
+      slot_hit = 1'b0;
+      slot_due_ready = 1'b0;
       for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
-        port_hit = res_valid_q[lookup_port*DEPTH]
-            && res_addr_q[lookup_port*DEPTH*EGA_W+:EGA_W] == slot_addr;
+        port_hit = due_valid_o[lookup_port] && due_addr_o[lookup_port*EGA_W+:EGA_W] == slot_addr;
         slot_chain_port[lookup_slot*NWR+lookup_port] = port_hit && !slot_hit;
         slot_hit = slot_hit || port_hit;
+        slot_due_ready = slot_due_ready || (port_hit && due_ok[lookup_port]);
       end
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
-      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot]
-          || (!later_q[slot_addr] && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr]));
+      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
+          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_due_ready));
     end
   end
 
   // UNDO-LOG CREDITS
-  // Every write of an instruction other than the oldest takes an undo-log
-  // entry when it lands. The entries in use and the reservations still to
-  // land are both registered, so the credits left for this cycle's grants are
-  // known before the requests settle.
-  reg [RESV_W-1:0] log_resv_q;  // reserved writes of instructions other than the oldest
+  // Credit k is left while the registered occupancy is within limit k, which
+  // already holds the reservations still to land.
   reg [CREDIT_W-1:0] log_credits;
-  reg [TAKEN_W-1:0] log_limit;
+  reg [LIMIT_W-1:0] credit_limit;
   integer credit_bit;
-
-  wire [TAKEN_W-1:0] log_taken = {1'b0, ul_used_i} + {{(TAKEN_W - RESV_W) {1'b0}}, log_resv_q};
 
   always @* begin
     log_credits[0] = 1'b1;
     for (credit_bit = 1; credit_bit < CREDIT_W; credit_bit = credit_bit + 1) begin
-      log_limit = LOG_DEPTH[TAKEN_W-1:0] - credit_bit[TAKEN_W-1:0];
-      log_credits[credit_bit] = log_taken <= log_limit;
+      credit_limit = log_limit[(credit_bit-1)*LIMIT_W+:LIMIT_W];
+      log_credits[credit_bit] = !credit_limit[LIMIT_W-1] && {2'b00, ul_used_i} <= credit_limit;
     end
   end
 
@@ -211,22 +229,26 @@ module rgv_vrf_arb #(
   wire grant_allowed = !gnt_hold_i && !clear_busy_i;
   reg [NUNIT-1:0] log_write;  // the micro-op writes for an instruction other than the oldest
   reg [NUNIT-1:0] unit_ok;
+  reg [NUNIT-1:0] first_ok;  // before the dispatch decision
   reg [NUNIT-1:0] unit_chain;
   reg [NUNIT*READS_W-1:0] unit_reads;
+  reg [NUNIT*NLAT-1:0] unit_write;
   reg [READS_W-1:0] reads_count;
+  reg reads_ready;
   integer summary_unit;
   integer summary_slot;
   integer summary_bit;
 
   always @* begin
-    unit_ok = {NUNIT{1'b0}};
-    unit_chain = {NUNIT{1'b0}};
     unit_reads = {NUNIT * READS_W{1'b0}};
+    unit_write = {NUNIT * NLAT{1'b0}};
     for (summary_unit = 0; summary_unit < NUNIT; summary_unit = summary_unit + 1) begin
       log_write[summary_unit] = req_wr_en_i[summary_unit]
           && req_rob_i[summary_unit*ROB_W+:ROB_W] != rob_head_i;
-      unit_ok[summary_unit] = grant_allowed && req_valid_i[summary_unit]
-          && (&slot_ok[summary_unit*NRD+:NRD]);
+      unit_write[summary_unit*NLAT+unit_latency(summary_unit)] = req_wr_en_i[summary_unit];
+      reads_ready = grant_allowed && req_valid_i[summary_unit] && (&slot_ok[summary_unit*NRD+:NRD]);
+      unit_ok[summary_unit] = reads_ready && !req_first_i[summary_unit];
+      first_ok[summary_unit] = reads_ready && req_first_i[summary_unit];
       unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
       reads_count = {{(READS_W - 1) {1'b0}}, 1'b1};
       for (summary_slot = 0; summary_slot < NRD; summary_slot = summary_slot + 1) begin
@@ -239,57 +261,42 @@ module rgv_vrf_arb #(
     end
   end
 
-  // ORDER FROM THE REQUEST FIELDS
-  // Units whose gr_prod names another requesting unit go ahead of the rest.
-  // Among them the youngest goes first, because a consumer is younger than
-  // its producer and this keeps every consumer ahead of every producer it
-  // names. Otherwise the older goes first, and equal keys go by unit index.
-  // Age is compared without subtracting the head: an index below the head
-  // has wrapped and is younger than every index that has not.
-  reg [NUNIT-1:0] catch_up;
-  reg [NUNIT-1:0] wrapped;
-  reg [NUNIT*NUNIT-1:0] order_ahead;  // bit v*NUNIT+u: unit v before unit u
-  reg [ROB_W-1:0] rob_u;
-  reg [ROB_W-1:0] rob_v;
-  reg older;
-  reg younger;
-  reg by_age;
-  integer order_unit;
-  integer order_other;
+  // GRANT ORDER
+  // Bit v*NUNIT+u is set when unit v stands above unit u. At dispatch the
+  // receiving unit goes directly above its highest-placed producer, that is
+  // above every unit at or below some producer, or to the bottom.
+  reg [NUNIT*NUNIT-1:0] order_q;
+  reg [NUNIT*NUNIT-1:0] order_d;
+  reg placed_above;
+  integer place_unit;
+  integer place_other;
+  integer place_prod;
 
   always @* begin
-    for (order_unit = 0; order_unit < NUNIT; order_unit = order_unit + 1) begin
-      catch_up[order_unit] = 1'b0;
-      for (order_other = 0; order_other < NUNIT; order_other = order_other + 1) begin
-        if (order_other != order_unit && req_prod_i[order_unit*NUNIT+order_other]
-            && req_valid_i[order_other])
-          catch_up[order_unit] = 1'b1;
-      end
-      wrapped[order_unit] = req_rob_i[order_unit*ROB_W+:ROB_W] < rob_head_i;
-    end
-
-    order_ahead = {NUNIT * NUNIT{1'b0}};
-    for (order_unit = 0; order_unit < NUNIT; order_unit = order_unit + 1) begin
-      rob_u = req_rob_i[order_unit*ROB_W+:ROB_W];
-      for (order_other = 0; order_other < NUNIT; order_other = order_other + 1) begin
-        rob_v = req_rob_i[order_other*ROB_W+:ROB_W];
-        older = (!wrapped[order_other] && wrapped[order_unit])
-            || (wrapped[order_other] == wrapped[order_unit] && rob_v < rob_u);
-        younger = (wrapped[order_other] && !wrapped[order_unit])
-            || (wrapped[order_other] == wrapped[order_unit] && rob_v > rob_u);
-        if (catch_up[order_unit]) by_age = younger || (rob_v == rob_u && order_other < order_unit);
-        else by_age = older || (rob_v == rob_u && order_other < order_unit);
-        if (order_other != order_unit)
-          order_ahead[order_other*NUNIT+order_unit] =
-              (catch_up[order_other] && !catch_up[order_unit])
-              || (catch_up[order_other] == catch_up[order_unit] && by_age);
+    order_d = order_q;
+    placed_above = 1'b0;
+    for (place_unit = 0; place_unit < NUNIT; place_unit = place_unit + 1) begin
+      if (ds_valid_i[place_unit]) begin
+        for (place_other = 0; place_other < NUNIT; place_other = place_other + 1) begin
+          if (place_other != place_unit) begin
+            placed_above = 1'b0;
+            for (place_prod = 0; place_prod < NUNIT; place_prod = place_prod + 1) begin
+              if (place_prod != place_unit && ds_prod_i[place_prod]
+                  && (place_prod == place_other || order_q[place_prod*NUNIT+place_other]))
+                placed_above = 1'b1;
+            end
+            order_d[place_unit*NUNIT+place_other] = placed_above;
+            order_d[place_other*NUNIT+place_unit] = !placed_above;
+          end
+        end
       end
     end
   end
 
   // RANKS
   // Chain readers go first, since a chain register holds its value for one
-  // cycle only. The ranks form a permutation, kept one-hot by rank.
+  // cycle only, then the registered order. The ranks form a permutation,
+  // kept one-hot by rank.
   reg [NUNIT*NUNIT-1:0] at_rank;  // bit r*NUNIT+u: unit u holds rank r
   reg [RANK_W-1:0] rank_count;
   reg unit_behind;
@@ -307,7 +314,7 @@ module rgv_vrf_arb #(
         if (rank_other != rank_unit) begin
           unit_behind = (unit_chain[rank_other] && !unit_chain[rank_unit])
               || (unit_chain[rank_other] == unit_chain[rank_unit]
-                  && order_ahead[rank_other*NUNIT+rank_unit]);
+                  && order_q[rank_other*NUNIT+rank_unit]);
           for (rank_bit = NUNIT; rank_bit > 0; rank_bit = rank_bit - 1) begin
             rank_count[rank_bit] = rank_count[rank_bit] || (rank_count[rank_bit-1] && unit_behind);
           end
@@ -315,6 +322,33 @@ module rgv_vrf_arb #(
       end
       for (rank_bit = 0; rank_bit < NUNIT; rank_bit = rank_bit + 1) begin
         at_rank[rank_bit*NUNIT+rank_unit] = rank_count[rank_bit] && !rank_count[rank_bit+1];
+      end
+    end
+  end
+
+  // DEMANDS BY RANK
+  reg [NUNIT-1:0] rank_ok;
+  reg [NUNIT-1:0] rank_log;
+  reg [NUNIT*READS_W-1:0] rank_reads;
+  reg [NUNIT*NLAT-1:0] rank_write;
+  integer pick_rank;
+  integer pick_unit;
+
+  always @* begin
+    rank_ok = {NUNIT{1'b0}};
+    rank_log = {NUNIT{1'b0}};
+    rank_reads = {NUNIT * READS_W{1'b0}};
+    rank_write = {NUNIT * NLAT{1'b0}};
+    for (pick_rank = 0; pick_rank < NUNIT; pick_rank = pick_rank + 1) begin
+      for (pick_unit = 0; pick_unit < NUNIT; pick_unit = pick_unit + 1) begin
+        if (at_rank[pick_rank*NUNIT+pick_unit]) begin
+          rank_ok[pick_rank] = rank_ok[pick_rank] || unit_ok[pick_unit];
+          rank_log[pick_rank] = rank_log[pick_rank] || log_write[pick_unit];
+          rank_reads[pick_rank*READS_W+:READS_W] = rank_reads[pick_rank*READS_W+:READS_W]
+              | unit_reads[pick_unit*READS_W+:READS_W];
+          rank_write[pick_rank*NLAT+:NLAT] = rank_write[pick_rank*NLAT+:NLAT]
+              | unit_write[pick_unit*NLAT+:NLAT];
+        end
       end
     end
   end
@@ -337,7 +371,7 @@ module rgv_vrf_arb #(
       free_below = {{(WRITES_W - 1) {1'b0}}, 1'b1};
       for (free_port = 0; free_port < NWR; free_port = free_port + 1) begin
         if (free_lat >= DEPTH) port_free[free_lat*NWR+free_port] = 1'b1;
-        else port_free[free_lat*NWR+free_port] = !res_valid_q[free_port*DEPTH+free_lat];
+        else port_free[free_lat*NWR+free_port] = !res_valid[free_port*DEPTH+free_lat];
         for (free_bit = 0; free_bit < NWR; free_bit = free_bit + 1) begin
           nth_free[(free_lat*NWR+free_bit)*NWR+free_port] = port_free[free_lat*NWR+free_port]
               && free_below[free_bit] && !free_below[free_bit+1];
@@ -351,114 +385,67 @@ module rgv_vrf_arb #(
     end
   end
 
-  // GRANTS IN RANK ORDER
-  // A micro-op that does not fit takes nothing and lower ranks may still be
-  // granted. Read ports and write ports used so far, and the log credits
-  // left, are thermometer counts. The oldest instruction needs no credit, so
-  // the log can never stop it.
-  reg [NUNIT-1:0] rank_gnt;
-  reg [NUNIT*READS_W-1:0] rank_base;  // array reads granted to higher ranks
-  reg [NUNIT*NLAT*WRITES_W-1:0] rank_writes;  // writes granted to higher ranks, by latency
-  reg [READS_W-1:0] reads_used;
-  reg [READS_W-1:0] reads_sum;
-  reg [NLAT*WRITES_W-1:0] writes_used;
-  reg [CREDIT_W-1:0] credits_left;
-  reg [CREDIT_W-1:0] credits_taken;  // one bit for each credit this cycle's grants took
-  reg [READS_W-1:0] pick_reads;
-  reg [NLAT-1:0] pick_write;
-  reg pick_log;
-  reg pick_ok;
-  reg reads_fit;
-  reg writes_fit;
-  reg log_fit;
-  integer chain_rank;
-  integer chain_unit;
-  integer chain_lat;
-  integer chain_bit;
-  integer chain_part;
+  // GRANT CHAIN
+  wire [NUNIT-1:0] rank_gnt;
+  wire [NUNIT*READS_W-1:0] rank_base;  // array reads granted to higher ranks
+  wire [NUNIT*NLAT*WRITES_W-1:0] rank_writes;  // writes granted to higher ranks, by latency
+  wire [READS_W-1:0] left_reads;
+  wire [NLAT*WRITES_W-1:0] left_writes;
+  wire [NUNIT-1:0] first_gnt;
 
-  always @* begin
-    rank_gnt = {NUNIT{1'b0}};
-    rank_base = {NUNIT * READS_W{1'b0}};
-    rank_writes = {NUNIT * NLAT * WRITES_W{1'b0}};
-    reads_used = {{(READS_W - 1) {1'b0}}, 1'b1};
-    writes_used = {NLAT{{(WRITES_W - 1) {1'b0}}, 1'b1}};
-    credits_left = log_credits;
-    for (chain_rank = 0; chain_rank < NUNIT; chain_rank = chain_rank + 1) begin
-      pick_ok = 1'b0;
-      pick_log = 1'b0;
-      pick_reads = {READS_W{1'b0}};
-      pick_write = {NLAT{1'b0}};
-      for (chain_unit = 0; chain_unit < NUNIT; chain_unit = chain_unit + 1) begin
-        if (at_rank[chain_rank*NUNIT+chain_unit]) begin
-          pick_ok = pick_ok || unit_ok[chain_unit];
-          pick_log = pick_log || log_write[chain_unit];
-          pick_reads = pick_reads | unit_reads[chain_unit*READS_W+:READS_W];
-          pick_write[unit_latency(chain_unit)] = pick_write[unit_latency(chain_unit)] ||
-              req_wr_en_i[chain_unit];
-        end
-      end
-
-      reads_fit = 1'b1;
-      for (chain_bit = 1; chain_bit <= NRD; chain_bit = chain_bit + 1) begin
-        if (reads_used[chain_bit] && pick_reads[NRD+1-chain_bit]) reads_fit = 1'b0;
-      end
-      writes_fit = 1'b1;
-      for (chain_lat = 0; chain_lat < NLAT; chain_lat = chain_lat + 1) begin
-        if (pick_write[chain_lat]
-            && !(|(free_count[chain_lat*WRITES_W+1+:NWR] & ~writes_used[chain_lat*WRITES_W+1+:NWR])))
-          writes_fit = 1'b0;
-      end
-      log_fit = !pick_log || credits_left[1];
-      rank_gnt[chain_rank] = pick_ok && reads_fit && writes_fit && log_fit;
-      rank_base[chain_rank*READS_W+:READS_W] = reads_used;
-      rank_writes[chain_rank*NLAT*WRITES_W+:NLAT*WRITES_W] = writes_used;
-
-      for (chain_bit = NRD; chain_bit > 0; chain_bit = chain_bit - 1) begin
-        reads_sum[chain_bit] = 1'b0;
-        for (chain_part = 0; chain_part <= chain_bit; chain_part = chain_part + 1) begin
-          if (reads_used[chain_part] && pick_reads[chain_bit-chain_part])
-            reads_sum[chain_bit] = 1'b1;
-        end
-      end
-      reads_sum[0] = 1'b1;
-      if (rank_gnt[chain_rank]) reads_used = reads_sum;
-      for (chain_lat = 0; chain_lat < NLAT; chain_lat = chain_lat + 1) begin
-        if (rank_gnt[chain_rank] && pick_write[chain_lat]) begin
-          writes_used[chain_lat*WRITES_W+:WRITES_W] = {
-            writes_used[chain_lat*WRITES_W+:WRITES_W-1], 1'b1
-          };
-        end
-      end
-      if (rank_gnt[chain_rank] && pick_log) begin
-        credits_left = {1'b0, credits_left[CREDIT_W-1:1]} | {{(CREDIT_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-    credits_taken = log_credits & ~credits_left;
-  end
+  rgv_vrf_grant #(
+      .NUNIT(NUNIT),
+      .NRD  (NRD),
+      .NWR  (NWR),
+      .DEPTH(DEPTH)
+  ) u_grant (
+      .rank_ok_i      (rank_ok),
+      .rank_reads_i   (rank_reads),
+      .rank_write_i   (rank_write),
+      .rank_log_i     (rank_log),
+      .first_ok_i     (first_ok),
+      .ds_valid_i     (ds_valid_i),
+      .unit_reads_i   (unit_reads),
+      .unit_write_i   (unit_write),
+      .unit_log_i     (log_write),
+      .free_count_i   (free_count),
+      .log_credits_i  (log_credits),
+      .rank_gnt_o     (rank_gnt),
+      .rank_base_o    (rank_base),
+      .rank_writes_o  (rank_writes),
+      .left_reads_o   (left_reads),
+      .left_writes_o  (left_writes),
+      .first_gnt_o    (first_gnt),
+      .credits_taken_o(credits_taken)
+  );
 
   // GRANTS AND PORTS BY UNIT
   reg [NUNIT*READS_W-1:0] unit_base;
   reg [NUNIT*WRITES_W-1:0] unit_writes;
-  reg [NUNIT*NWR-1:0] unit_wport;  // one-hot write port of a granted write
   reg [WRITES_W-1:0] writes_ahead;
   integer back_unit;
   integer back_rank;
   integer back_bit;
 
   always @* begin
-    gnt_o = {NUNIT{1'b0}};
-    unit_base = {NUNIT * READS_W{1'b0}};
+    unit_base   = {NUNIT * READS_W{1'b0}};
     unit_writes = {NUNIT * WRITES_W{1'b0}};
-    unit_wport = {NUNIT * NWR{1'b0}};
+    unit_wport  = {NUNIT * NWR{1'b0}};
     for (back_unit = 0; back_unit < NUNIT; back_unit = back_unit + 1) begin
+      gnt_o[back_unit] = first_gnt[back_unit];
+      if (req_first_i[back_unit]) begin
+        unit_base[back_unit*READS_W+:READS_W] = left_reads;
+        unit_writes[back_unit*WRITES_W+:WRITES_W] =
+            left_writes[unit_latency(back_unit)*WRITES_W+:WRITES_W];
+      end
       for (back_rank = 0; back_rank < NUNIT; back_rank = back_rank + 1) begin
         if (at_rank[back_rank*NUNIT+back_unit]) begin
           gnt_o[back_unit] = gnt_o[back_unit] || rank_gnt[back_rank];
-          unit_base[back_unit*READS_W+:READS_W] = unit_base[back_unit*READS_W+:READS_W]
-              | rank_base[back_rank*READS_W+:READS_W];
-          unit_writes[back_unit*WRITES_W+:WRITES_W] = unit_writes[back_unit*WRITES_W+:WRITES_W]
-              | rank_writes[(back_rank*NLAT+unit_latency(back_unit))*WRITES_W+:WRITES_W];
+          if (!req_first_i[back_unit]) begin
+            unit_base[back_unit*READS_W+:READS_W] = rank_base[back_rank*READS_W+:READS_W];
+            unit_writes[back_unit*WRITES_W+:WRITES_W] =
+                rank_writes[(back_rank*NLAT+unit_latency(back_unit))*WRITES_W+:WRITES_W];
+          end
         end
       end
       writes_ahead = unit_writes[back_unit*WRITES_W+:WRITES_W];
@@ -468,6 +455,7 @@ module rgv_vrf_arb #(
               nth_free[(unit_latency(back_unit)*NWR+back_bit)*NWR+:NWR];
         end
       end
+      new_write[back_unit] = gnt_o[back_unit] && req_wr_en_i[back_unit];
     end
   end
 
@@ -528,115 +516,31 @@ module rgv_vrf_arb #(
   end
 
   // ONE-HOT READ SELECTS
-  wire [NRD*NEG-1:0] rd_sel_d;
+  // Decoded from every slot's own address, so the grant reaches a select
+  // through one AND-OR instead of an address mux and a decoder.
+  wire [  NRD*NEG-1:0] rd_sel_d;
+  wire [NRD*NSLOT-1:0] port_slots;  // bit p*NSLOT+s: slot s reads through port p
 
   genvar sel_port;
+  genvar sel_slot;
   genvar sel_address;
   generate
-    for (sel_port = 0; sel_port < NRD; sel_port = sel_port + 1) begin : g_sel_port
-      for (sel_address = 0; sel_address < NEG; sel_address = sel_address + 1) begin : g_sel
-        localparam [EGA_W-1:0] ADDRESS = sel_address;
-        assign rd_sel_d[sel_port*NEG+sel_address] =
-            rd_valid_d[sel_port] && rd_addr_d[sel_port*EGA_W+:EGA_W] == ADDRESS;
+    for (sel_port = 0; sel_port < NRD; sel_port = sel_port + 1) begin : g_port_slots
+      for (sel_slot = 0; sel_slot < NSLOT; sel_slot = sel_slot + 1) begin : g_slot
+        assign port_slots[sel_port*NSLOT+sel_slot] = opd_src_d[sel_slot*NSRC+sel_port];
+      end
+    end
+    for (sel_address = 0; sel_address < NEG; sel_address = sel_address + 1) begin : g_sel
+      localparam [EGA_W-1:0] ADDRESS = sel_address;
+      wire [NSLOT-1:0] slot_at;
+      for (sel_slot = 0; sel_slot < NSLOT; sel_slot = sel_slot + 1) begin : g_slot
+        assign slot_at[sel_slot] = req_rd_addr_i[sel_slot*EGA_W+:EGA_W] == ADDRESS;
+      end
+      for (sel_port = 0; sel_port < NRD; sel_port = sel_port + 1) begin : g_port
+        assign rd_sel_d[sel_port*NEG+sel_address] = |(port_slots[sel_port*NSLOT+:NSLOT] & slot_at);
       end
     end
   endgenerate
-
-  // RESERVATION UPDATE
-  reg [NWR*DEPTH-1:0] res_valid_d;
-  reg [NWR*DEPTH*UNIT_W-1:0] res_unit_d;
-  reg [NWR*DEPTH*EGA_W-1:0] res_addr_d;
-  reg [NWR*DEPTH*ROB_W-1:0] res_rob_d;
-  integer shift_port;
-  integer shift_entry;
-  integer new_unit;
-  integer new_port;
-  integer new_entry;
-
-  always @* begin
-    res_valid_d = {NWR * DEPTH{1'b0}};
-    res_unit_d  = {NWR * DEPTH * UNIT_W{1'b0}};
-    res_addr_d  = {NWR * DEPTH * EGA_W{1'b0}};
-    res_rob_d   = {NWR * DEPTH * ROB_W{1'b0}};
-    new_entry   = 0;
-    for (shift_port = 0; shift_port < NWR; shift_port = shift_port + 1) begin
-      for (shift_entry = 0; shift_entry < DEPTH - 1; shift_entry = shift_entry + 1) begin
-        res_valid_d[shift_port*DEPTH+shift_entry] = res_live[shift_port*DEPTH+shift_entry+1];
-        res_unit_d[(shift_port*DEPTH+shift_entry)*UNIT_W+:UNIT_W] =
-            res_unit_q[(shift_port*DEPTH+shift_entry+1)*UNIT_W+:UNIT_W];
-        res_addr_d[(shift_port*DEPTH+shift_entry)*EGA_W+:EGA_W] =
-            res_addr_q[(shift_port*DEPTH+shift_entry+1)*EGA_W+:EGA_W];
-        res_rob_d[(shift_port*DEPTH+shift_entry)*ROB_W+:ROB_W] =
-            res_rob_q[(shift_port*DEPTH+shift_entry+1)*ROB_W+:ROB_W];
-      end
-    end
-    for (new_unit = 0; new_unit < NUNIT; new_unit = new_unit + 1) begin
-      for (new_port = 0; new_port < NWR; new_port = new_port + 1) begin
-        if (gnt_o[new_unit] && req_wr_en_i[new_unit] && unit_wport[new_unit*NWR+new_port]) begin
-          new_entry = new_port * DEPTH + unit_latency(new_unit) - 1;
-          res_valid_d[new_entry] = 1'b1;
-          res_unit_d[new_entry*UNIT_W+:UNIT_W] = new_unit[UNIT_W-1:0];
-          res_addr_d[new_entry*EGA_W+:EGA_W] = req_wr_addr_i[new_unit*EGA_W+:EGA_W];
-          res_rob_d[new_entry*ROB_W+:ROB_W] = req_rob_i[new_unit*ROB_W+:ROB_W];
-        end
-      end
-    end
-  end
-
-  // LATER-WRITE VECTOR
-  // Built from the shifted entries and the granted writes directly, not from
-  // res_addr_d, so the grant reaches it through one gate. Every unit's
-  // latency is at least two, so a new write always lands in a later entry.
-  reg [NEG-1:0] later_d;
-  integer later_port;
-  integer later_entry;
-  integer later_unit;
-  integer later_address;
-
-  always @* begin
-    later_d = {NEG{1'b0}};
-    for (later_address = 0; later_address < NEG; later_address = later_address + 1) begin
-      for (later_port = 0; later_port < NWR; later_port = later_port + 1) begin
-        for (later_entry = 2; later_entry < DEPTH; later_entry = later_entry + 1) begin
-          if (res_live[later_port*DEPTH+later_entry]
-              && res_addr_q[(later_port*DEPTH+later_entry)*EGA_W+:EGA_W]
-                 == later_address[EGA_W-1:0])
-            later_d[later_address] = 1'b1;
-        end
-      end
-      for (later_unit = 0; later_unit < NUNIT; later_unit = later_unit + 1) begin
-        if (gnt_o[later_unit] && req_wr_en_i[later_unit]
-            && req_wr_addr_i[later_unit*EGA_W+:EGA_W] == later_address[EGA_W-1:0])
-          later_d[later_address] = 1'b1;
-      end
-    end
-  end
-
-  // RESERVATIONS FOR THE LOG IN THE NEXT CYCLE
-  // The shifted entries are judged by their ROB index against this cycle's
-  // head. New grants are counted by the credits they took, which keeps the
-  // grant out of the comparators. A reservation cancelled in the next cycle
-  // is still counted for one cycle, which only withholds a credit.
-  reg [RESV_W-1:0] log_resv_shifted;
-  reg [RESV_W-1:0] log_resv_d;
-  integer resv_port;
-  integer resv_entry;
-  integer resv_bit;
-
-  always @* begin
-    log_resv_shifted = {RESV_W{1'b0}};
-    for (resv_port = 0; resv_port < NWR; resv_port = resv_port + 1) begin
-      for (resv_entry = 1; resv_entry < DEPTH; resv_entry = resv_entry + 1) begin
-        if (res_live[resv_port*DEPTH+resv_entry]
-            && res_rob_q[(resv_port*DEPTH+resv_entry)*ROB_W+:ROB_W] != rob_head_i)
-          log_resv_shifted = log_resv_shifted + 1'b1;
-      end
-    end
-    log_resv_d = log_resv_shifted;
-    for (resv_bit = 1; resv_bit < CREDIT_W; resv_bit = resv_bit + 1) begin
-      if (credits_taken[resv_bit]) log_resv_d = log_resv_d + 1'b1;
-    end
-  end
 
   // STATE
   reg [NRD-1:0] rd_valid_q;
@@ -645,26 +549,23 @@ module rgv_vrf_arb #(
   reg [NRD-1:0] rd_chk_q;
   reg [NSLOT*NSRC-1:0] opd_src_q;
 
+  integer reset_unit;
+  integer reset_other;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_q <= {NWR * DEPTH{1'b0}};
-      res_unit_q <= {NWR * DEPTH * UNIT_W{1'b0}};
-      res_addr_q <= {NWR * DEPTH * EGA_W{1'b0}};
-      res_rob_q <= {NWR * DEPTH * ROB_W{1'b0}};
-      later_q <= {NEG{1'b0}};
-      log_resv_q <= {RESV_W{1'b0}};
+      for (reset_unit = 0; reset_unit < NUNIT; reset_unit = reset_unit + 1) begin
+        for (reset_other = 0; reset_other < NUNIT; reset_other = reset_other + 1) begin
+          order_q[reset_unit*NUNIT+reset_other] <= reset_unit < reset_other;
+        end
+      end
       rd_valid_q <= {NRD{1'b0}};
-      rd_sel_q <= {NRD * NEG{1'b0}};
-      rd_addr_q <= {NRD * EGA_W{1'b0}};
-      rd_chk_q <= {NRD{1'b0}};
-      opd_src_q <= {NSLOT * NSRC{1'b0}};
+      rd_sel_q   <= {NRD * NEG{1'b0}};
+      rd_addr_q  <= {NRD * EGA_W{1'b0}};
+      rd_chk_q   <= {NRD{1'b0}};
+      opd_src_q  <= {NSLOT * NSRC{1'b0}};
     end else begin
-      res_valid_q <= res_valid_d;
-      res_unit_q <= res_unit_d;
-      res_addr_q <= res_addr_d;
-      res_rob_q <= res_rob_d;
-      later_q <= later_d;
-      log_resv_q <= log_resv_d;
+      order_q <= order_d;
       rd_valid_q <= rd_valid_d;
       rd_sel_q <= rd_sel_d;
       rd_addr_q <= rd_addr_d;
@@ -678,17 +579,5 @@ module rgv_vrf_arb #(
   assign rd_addr_o  = rd_addr_q;
   assign rd_chk_o   = rd_chk_q;
   assign opd_src_o  = opd_src_q;
-
-  genvar due_port;
-  generate
-    for (due_port = 0; due_port < NWR; due_port = due_port + 1) begin : g_due
-      assign due_valid_o[due_port] = res_valid_q[due_port*DEPTH];
-      assign due_unit_o[due_port*UNIT_W+:UNIT_W] = res_unit_q[due_port*DEPTH*UNIT_W+:UNIT_W];
-      assign due_addr_o[due_port*EGA_W+:EGA_W] = res_addr_q[due_port*DEPTH*EGA_W+:EGA_W];
-      assign due_rob_o[due_port*ROB_W+:ROB_W] = res_rob_q[due_port*DEPTH*ROB_W+:ROB_W];
-      assign next_valid_o[due_port] = res_live[due_port*DEPTH+1];
-      assign next_addr_o[due_port*EGA_W+:EGA_W] = res_addr_q[(due_port*DEPTH+1)*EGA_W+:EGA_W];
-    end
-  endgenerate
 
 endmodule

@@ -31,7 +31,10 @@ module rgv_vrf_chk #(
     input logic [            NWR-1:0] wr_valid_o,
     input logic [          LOG_W-1:0] ul_used_i,
     input logic [            NWR-1:0] ul_restore_i,
-    input logic [        NWR*NEG-1:0] lane_sel_wb
+    input logic [        NWR*NEG-1:0] lane_sel_wb,
+    input logic [          NUNIT-1:0] req_first_i,
+    input logic [          NUNIT-1:0] ds_valid_i,
+    input logic [    NUNIT*NUNIT-1:0] order_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -278,6 +281,34 @@ module rgv_vrf_chk #(
       ul_restore_i != '0 |-> trap_hold_i && vrf_idle_o)
   else $error("undo-log restore while writes or micro-ops are in flight");
 
+  // FIRST MICRO-OPS AND GRANT ORDER
+  logic order_total;
+
+  always_comb begin
+    order_total = 1'b1;
+    for (int v = 0; v < NUNIT; v++) begin
+      for (int u = 0; u < NUNIT; u++) begin
+        if (v != u && order_q[v*NUNIT+u] == order_q[u*NUNIT+v]) order_total = 1'b0;
+        for (int w = 0; w < NUNIT; w++) begin
+          if (v != w && order_q[v*NUNIT+u] && order_q[u*NUNIT+w] && !order_q[v*NUNIT+w])
+            order_total = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_first_with_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & req_first_i & ~ds_valid_i) == '0)
+  else $error("first micro-op granted without its dispatch");
+
+  a_first_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o & req_first_i))
+  else $error("two first micro-ops granted in one cycle");
+
+  a_order_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_total)
+  else $error("grant order is not a total order");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -314,5 +345,8 @@ bind rgv_vrf rgv_vrf_chk #(
     .wr_valid_o   (wr_valid_o),
     .ul_used_i    (ul_used_i),
     .ul_restore_i (ul_restore_i),
-    .lane_sel_wb  (lane_sel_wb)
+    .lane_sel_wb  (lane_sel_wb),
+    .req_first_i  (req_first_i),
+    .ds_valid_i   (ds_valid_i),
+    .order_q      (u_arb.order_q)
 );

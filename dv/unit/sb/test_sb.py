@@ -143,3 +143,32 @@ async def test_flush(dut):
             assert ready == (1 << (nreg * egs)) - 1, f"cycle {cycle}: ready bits clear after the flush"
     dut._log.info(f"{flushes} flushes, {busy_flushes} with registers in flight")
     assert busy_flushes > 30, "too few flushes with registers in flight"
+
+
+@cocotb.test()
+async def test_dispatch_wins(dut):
+    """An older writer's last write-back in the cycle a new writer tags the register sets no ready bit."""
+    nreg, egs = geometry(dut)
+    model = SbModel(nreg, egs)
+    rng = seeded_rng("dispatch_wins")
+    await start(dut, model, rng)
+    reg = 1
+    egs_of_reg = set(range(reg * egs, (reg + 1) * egs))
+    steps = [
+        (({reg}, egs_of_reg, 1), [None, None], []),  # older writer, ROB 1
+        (None, [(reg * egs, 1), None], []),  # its first write-back
+        (({reg}, egs_of_reg, 3), [None, (reg * egs + 1, 1)], [1]),  # new writer, ROB 3, with the last write and completion
+    ]
+    for ds, wbs, done in steps:
+        await FallingEdge(dut.clk_i)
+        cpls = done + [None] * (5 - len(done))
+        drive(dut, model, ds, wbs, cpls, rng)
+        await RisingEdge(dut.clk_i)
+        model.step(ds, *active(wbs, cpls))
+    await ReadOnly()
+    check_outputs(dut, model, "after the dispatch")
+    check_copies(dut, model, "after the dispatch")
+    ready = dut.ready_o.value.to_unsigned()
+    assert (ready >> (reg * egs)) & ((1 << egs) - 1) == 0, "a stale write-back set a ready bit"
+    assert (dut.busy_o.value.to_unsigned() >> reg) & 1 == 1
+    assert (dut.tag_o.value.to_unsigned() >> (reg * 3)) & 7 == 3

@@ -4,7 +4,7 @@ import cocotb
 
 from vrf_bench import Bench, bits_of, read_req, write_req
 from vrf_model import (ALL_UNITS, CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, LATENCY, NEG, NRD,
-                       NUNIT, Request, encode_eg)
+                       NREG, NUNIT, Request, encode_eg)
 
 ALU0, ALU1, MUL, RDP, LSU = range(5)
 
@@ -36,6 +36,18 @@ async def write(bench, unit, addr, data, mask=EG_MASK, rob=0):
     bench.wb_plan[(bench.t + LATENCY[unit], unit)] = (data, mask)
     gnt = await bench.cycle(reqs)
     assert gnt == 1 << unit
+
+
+def busy_reg(reg):
+    busy = [0] * NREG
+    busy[reg] = 1
+    return busy
+
+
+def tag_reg(reg, rob):
+    tags = [0] * NREG
+    tags[reg] = rob
+    return tags
 
 
 @cocotb.test()
@@ -81,6 +93,36 @@ async def chain_forwarding(dut):
         gnt = await bench.cycle(only(alu1=consumer), ready=ready)
         assert gnt == 0, "read granted while its write is still ahead"
     three_reads = read_req([1, 2, 3], rob=2)
+    # v2 is tagged with a younger writer, so the due write of EG 9 is stale and the checked read waits
+    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready, busy=busy_reg(2),
+                            tags=tag_reg(2, 5))
+    assert gnt == 0b01000
+    await write(bench, ALU0, 9, data)
+    gnt = await bench.cycle(only(alu1=consumer), ready=ready)
+    assert gnt == 0
+    # tagged with this writer in the cycle before the write, so the write counts as ready
+    gnt = await bench.cycle(only(alu1=consumer), ready=ready, tags=tag_reg(2, 0))
+    assert gnt == 0
+    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready)
+    assert gnt == 0b01010
+    await bench.idle(2)
+    assert operand(dut, ALU1, 0) == data
+    assert bench.opd_checks >= 1
+
+
+@cocotb.test()
+async def chain_forwarding(dut):
+    """A consumer granted in the producer's write cycle reads the chain register, using no read port."""
+    bench = await started(dut, 3)
+    data = bench.rng.getrandbits(EG_BITS)
+    ready = [1] * NEG
+    ready[9] = 0
+    await write(bench, ALU0, 9, data)
+    consumer = read_req([9], chk=(1, 0, 0), rob=1)
+    for _ in range(2):
+        gnt = await bench.cycle(only(alu1=consumer), ready=ready)
+        assert gnt == 0, "read granted while its write is still ahead"
+    three_reads = read_req([1, 2, 3], rob=2)
     # a stale writer's write of EG 9 sets no ready bit, so the checked read waits
     gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready)
     assert gnt == 0b01000
@@ -99,8 +141,9 @@ async def chain_forwarding(dut):
     await write(bench, ALU0, 11, data ^ EG_MASK)
     await bench.idle(2)
     late = read_req([11], chk=(1, 0, 0), rob=1)
+    ready[9] = 1
     ready[11] = 0
-    gnt = await bench.cycle(ready=ready)
+    gnt = await bench.cycle(ready=ready, busy=[0] * NREG)
     gnt = await bench.cycle(only(alu1=late), ready=ready)
     assert gnt == 0
     ready[11] = 1
@@ -128,15 +171,17 @@ async def stall_while_write_reserved(dut):
 @cocotb.test()
 async def write_port_conflicts(dut):
     bench = await started(dut, 5)
-    # three writes for one cycle: the two oldest win
+    # three writes for one cycle: the two dispatched first win
+    for unit in (RDP, ALU1, ALU0):
+        await bench.cycle(ds_valid=1 << unit)
     gnt = await bench.cycle(only(alu0=write_req(30, rob=2), alu1=write_req(31, rob=1),
                                  rdp=write_req(32, rob=0)))
     assert gnt == 0b01010
     await bench.idle(4)
     # a multiply write holds one port of the cycle the ALUs aim at two cycles later
-    gnt = await bench.cycle(only(mul=write_req(40, rob=3)))
+    gnt = await bench.cycle(only(mul=write_req(40, rob=3)), ds_valid=1 << ALU0)
     assert gnt == 0b00100
-    await bench.idle(1)
+    await bench.cycle(ds_valid=1 << ALU1)
     gnt = await bench.cycle(only(alu0=write_req(41, rob=4), alu1=write_req(42, rob=5)))
     assert gnt == 0b00001
     gnt = await bench.cycle(only(alu1=write_req(42, rob=5)))
@@ -168,8 +213,9 @@ async def merge_and_bypass(dut):
     await bench.idle(2)
     assert operand(dut, ALU1, 0) == expected
 
-    # other port: the older reduction write takes port 0, so ALU 1 lands on port 1
+    # other port: the reduction unit stands higher and takes port 0, so ALU 1 lands on port 1
     d3, m3, d4, m4 = (rng.getrandbits(EG_BITS) for _ in range(4))
+    await bench.cycle(ds_valid=1 << ALU1)
     await write(bench, ALU0, 60, d3, m3, rob=0)
     start = bench.t
     bench.wb_plan[(start + 3, ALU1)] = (d4, m4)
@@ -188,24 +234,17 @@ async def priority_rules(dut):
     bench = await started(dut, 7)
     three = lambda base, rob, prod=0: read_req([base, base + 1, base + 2], rob=rob, prod=prod)
 
-    # older first, ROB index taken relative to the head
+    # reset order by unit index, then the unit receiving an instruction goes to the bottom
     gnt = await bench.cycle(only(alu0=three(0, 7), alu1=three(3, 0), rdp=three(6, 6)), head=6)
-    assert gnt == 0b01000
+    assert gnt == 0b00001
+    gnt = await bench.cycle(only(alu0=three(0, 7), alu1=three(3, 0)), head=6, ds_valid=0b00001)
+    assert gnt == 0b00001
     gnt = await bench.cycle(only(alu0=three(0, 7), alu1=three(3, 0)), head=6)
-    assert gnt == 0b00001
-
-    # a consumer goes ahead of the producer its gr_prod names
-    gnt = await bench.cycle(only(alu0=three(0, 0), alu1=three(3, 1)))
-    assert gnt == 0b00001
-    gnt = await bench.cycle(only(alu0=three(0, 0), alu1=three(3, 1, prod=0b00001)))
     assert gnt == 0b00010
-    gnt = await bench.cycle(only(alu0=three(0, 0), alu1=three(3, 1, prod=0b00001),
-                                 rdp=three(6, 2, prod=0b00010)))
-    assert gnt == 0b01000
-    # a producer that is not requesting gives no precedence
-    gnt = await bench.cycle(only(alu0=three(0, 0), rdp=three(6, 2, prod=0b00010)))
-    assert gnt == 0b00001
 
+    # gr_prod and ROB indices no longer order the grants
+    gnt = await bench.cycle(only(alu0=three(0, 0, prod=0b00010), alu1=three(3, 1)))
+    assert gnt == 0b00010
     # a chain reader goes first, even when youngest
     await write(bench, LSU, 70, bench.rng.getrandbits(EG_BITS), rob=7)
     await bench.idle(2)
@@ -552,6 +591,98 @@ async def idle_report(dut):
         seen.append(bench.last.idle)
     assert seen == [0, 0, 0, 0, 0, 1]
 
+@cocotb.test()
+async def order_placement(dut):
+    """At dispatch a unit goes directly above its highest-placed producer, or to the bottom."""
+    bench = await started(dut, 21)
+    three = lambda base, rob: read_req([base, base + 1, base + 2], rob=rob)
+    await bench.cycle(ds_valid=1 << ALU0)
+    gnt = await bench.cycle(only(alu0=three(0, 0), alu1=three(3, 1)))
+    assert gnt == 1 << ALU1
+    await bench.cycle(ds_valid=1 << RDP, ds_prod=1 << ALU0)
+    gnt = await bench.cycle(only(alu0=three(0, 0), rdp=three(6, 2), lsu=three(9, 3)))
+    assert gnt == 1 << LSU
+    gnt = await bench.cycle(only(alu0=three(0, 0), rdp=three(6, 2)))
+    assert gnt == 1 << RDP
+    # producers ALU 0 and RDP: RDP stands higher, so ALU 1 goes directly above it
+    await bench.cycle(ds_valid=1 << ALU1, ds_prod=(1 << ALU0) | (1 << RDP))
+    gnt = await bench.cycle(only(alu1=three(3, 4), rdp=three(6, 2), lsu=three(9, 3)))
+    assert gnt == 1 << LSU
+    gnt = await bench.cycle(only(alu1=three(3, 4), rdp=three(6, 2), mul=three(12, 5)))
+    assert gnt == 1 << MUL
+    gnt = await bench.cycle(only(alu1=three(3, 4), rdp=three(6, 2)))
+    assert gnt == 1 << ALU1
+
+
+def first(req):
+    req.first = 1
+    return req
+
+
+@cocotb.test()
+async def first_micro_op(dut):
+    """A first micro-op is granted last, from what the others left, and only with its dispatch."""
+    bench = await started(dut, 22)
+    # loses: the multiply unit's three reads take every port
+    gnt = await bench.cycle(only(mul=read_req([1, 2, 3], rob=1),
+                                 alu0=first(read_req([4], rob=2, wr_addr=30))),
+                            ds_valid=1 << ALU0)
+    assert gnt == 1 << MUL
+    # wins the port that is left, even above the unit in the order
+    gnt = await bench.cycle(only(mul=read_req([1, 2], rob=1),
+                                 alu0=first(read_req([4], rob=2, wr_addr=30))),
+                            ds_valid=1 << ALU0)
+    assert gnt == (1 << MUL) | (1 << ALU0)
+    assert bench.last.sources[ALU0][0] == ["array", 2]
+    # both write ports at its latency taken by ordinary requests
+    gnt = await bench.cycle(only(alu1=write_req(40, rob=1), lsu=write_req(41, rob=3),
+                                 alu0=first(write_req(42, rob=2))), ds_valid=1 << ALU0)
+    assert gnt == (1 << ALU1) | (1 << LSU)
+    await bench.idle(4)
+    # no dispatch: no grant, no reservation and no log credit taken
+    gnt = await bench.cycle(only(alu1=first(write_req(44, rob=3))), head=2, ul_used=31)
+    assert gnt == 0
+    gnt = await bench.cycle(only(alu0=write_req(45, rob=4)), head=2, ul_used=31)
+    assert gnt == 1 << ALU0
+    await bench.idle(4)
+    assert all(addr != 44 for _, _, addr in bench.wp_log)
+
+
+@cocotb.test()
+async def due_write_retagged(dut):
+    """A dispatch that tags the register in the compare cycle makes the due write not ready."""
+    bench = await started(dut, 23)
+    ready = [1] * NEG
+    ready[9] = 0
+    consumer = read_req([9], chk=(1, 0, 0), rob=3)
+    await write(bench, ALU0, 9, 5, rob=1)
+    await bench.cycle(ready=ready, busy=busy_reg(2), tags=tag_reg(2, 1))
+    await bench.cycle(retag=1 << 2)
+    gnt = await bench.cycle(only(alu1=consumer))
+    assert gnt == 0
+    # without the dispatch the same write counts
+    await write(bench, ALU0, 9, 6, rob=1)
+    await bench.idle(2)
+    gnt = await bench.cycle(only(alu1=consumer))
+    assert gnt == 1 << ALU1
+    await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
+
+
+@cocotb.test()
+async def chain_refused_for_older_writer(dut):
+    """The chain register of an older writer in the same unit serves unchecked reads only."""
+    bench = await started(dut, 24)
+    ready = [1] * NEG
+    ready[9] = 0
+    await write(bench, ALU0, 9, 7, rob=1)
+    await bench.idle(2, ready=ready, busy=busy_reg(2), tags=tag_reg(2, 2))
+    gnt = await bench.cycle(only(alu1=read_req([9], chk=(1, 0, 0), rob=3),
+                                 rdp=read_req([9], rob=3)))
+    assert gnt == 1 << RDP
+    assert bench.last.sources[RDP][0][0] == "chain"
+    await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
+
+
 def random_request(rng, pool):
     def pick():
         return rng.choice(pool) if rng.random() < 0.85 else rng.randrange(NEG)
@@ -592,10 +723,16 @@ async def random_traffic(dut):
         for unit, req in enumerate(reqs):
             if req.valid:
                 req.rob = robs[unit]
+                req.first = int(rng.random() < 0.15)
         legal_writes(bench, reqs)
         ready = [int(rng.random() < 0.8) for _ in range(NEG)]
+        ds_valid = 1 << rng.randrange(NUNIT) if rng.random() < 0.3 else 0
+        ds_prod = rng.randrange(1 << NUNIT) & ~ds_valid
+        retag = sum(int(rng.random() < 0.05) << reg for reg in range(NREG))
         gnt = await bench.cycle(reqs, hold=int(rng.random() < 0.05), head=rng.randrange(8),
-                                ready=ready)
+                                ready=ready, busy=[int(rng.random() < 0.7) for _ in range(NREG)],
+                                tags=[rng.randrange(8) for _ in range(NREG)], retag=retag,
+                                ds_valid=ds_valid, ds_prod=ds_prod)
         grants += bin(gnt).count("1")
     await bench.idle(8)
     bench.check_array()

@@ -5,7 +5,7 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from vrf_model import (CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, NEG, NRD, NUNIT, NWR,
+from vrf_model import (CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, NEG, NRD, NREG, NUNIT, NWR,
                        Inputs, Request, VrfModel)
 
 ADDR_BITS = 7
@@ -42,6 +42,8 @@ class Bench:
         self.t = 0
         self.wb_plan = {}  # (cycle, unit) -> (data, mask)
         self.ready = [1] * NEG
+        self.tags = [0] * NREG
+        self.busy = [0] * NREG
         self.grants = []
         self.wp_log = []  # (cycle, port, addr) of every reported write
         self.log = []  # Expected of every cycle, checked
@@ -61,9 +63,10 @@ class Bench:
 
     def _drive(self, inp, wb):
         dut = self.dut
-        valid = rd_en = rd_addr = rd_chk = wr_en = wr_addr = rob = prod = 0
+        valid = rd_en = rd_addr = rd_chk = wr_en = wr_addr = rob = prod = first = 0
         for unit, req in enumerate(inp.reqs):
             valid |= req.valid << unit
+            first |= req.first << unit
             wr_en |= req.wr_en << unit
             wr_addr |= req.wr_addr << (unit * ADDR_BITS)
             rob |= req.rob << (unit * ROB_BITS)
@@ -81,12 +84,18 @@ class Bench:
         dut.req_wr_addr_i.value = wr_addr
         dut.req_rob_i.value = rob
         dut.req_prod_i.value = prod
+        dut.req_first_i.value = first
+        dut.ds_valid_i.value = inp.ds_valid
+        dut.ds_prod_i.value = inp.ds_prod
         dut.trap_hold_i.value = inp.trap_hold
         dut.flush_i.value = inp.flush
         dut.sb_fault_i.value = inp.sb_fault
         dut.ul_used_i.value = inp.ul_used
         dut.rob_head_i.value = inp.head
         dut.sb_ready_i.value = sum(bit << addr for addr, bit in enumerate(inp.ready))
+        dut.sb_tag_i.value = sum(tag << (reg * ROB_BITS) for reg, tag in enumerate(inp.tags))
+        dut.sb_busy_i.value = sum(bit << reg for reg, bit in enumerate(inp.busy))
+        dut.sb_retag_i.value = inp.retag
         restore = restore_addr = restore_old = 0
         for port, (addr, words) in inp.restore.items():
             restore |= 1 << port
@@ -118,15 +127,20 @@ class Bench:
         return 0
 
     async def cycle(self, reqs=None, hold=0, head=0, ready=None, flush=0, sb_fault=0, ul_used=0,
-                    restore=None):
+                    restore=None, tags=None, busy=None, retag=0, ds_valid=0, ds_prod=0):
         """One clock cycle: drive, check this cycle's outputs, advance. Returns the grant vector."""
         dut = self.dut
         model = self.model
         t = self.t
         if ready is not None:
             self.ready = list(ready)
+        if tags is not None:
+            self.tags = list(tags)
+        if busy is not None:
+            self.busy = list(busy)
         inp = Inputs(reqs, trap_hold=hold, flush=flush, sb_fault=sb_fault, head=head,
-                     ready=self.ready, ul_used=ul_used, restore=restore)
+                     ready=self.ready, ul_used=ul_used, restore=restore, tags=self.tags,
+                     busy=self.busy, retag=retag, ds_valid=ds_valid, ds_prod=ds_prod)
 
         # write-back data of the units whose writes fall due now
         wb = {}

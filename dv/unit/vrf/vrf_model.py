@@ -17,11 +17,13 @@ EG_MASK = (1 << EG_BITS) - 1
 ALL_UNITS = (1 << NUNIT) - 1
 TVAL_EG_SHIFT = 5
 LOG_DEPTH = 32  # undo-log entries
+EGS = 4  # element groups per register
+NREG = NEG // EGS
 
 
 class Request:
     def __init__(self, valid=0, rd_en=(0, 0, 0), rd_addr=(0, 0, 0), rd_chk=(0, 0, 0),
-                 wr_en=0, wr_addr=0, rob=0, prod=0):
+                 wr_en=0, wr_addr=0, rob=0, prod=0, first=0):
         self.valid = valid
         self.rd_en = list(rd_en)
         self.rd_addr = list(rd_addr)
@@ -29,7 +31,8 @@ class Request:
         self.wr_en = wr_en
         self.wr_addr = wr_addr
         self.rob = rob
-        self.prod = prod
+        self.prod = prod  # driven on gr_prod, which no longer orders the grants
+        self.first = first
 
 
 IDLE = Request()
@@ -39,13 +42,18 @@ class Inputs:
     """One cycle's inputs besides the write-back data."""
 
     def __init__(self, reqs=None, trap_hold=0, flush=0, sb_fault=0, head=0, ready=None,
-                 ul_used=0, restore=None):
+                 ul_used=0, restore=None, tags=None, busy=None, retag=0, ds_valid=0, ds_prod=0):
         self.reqs = reqs if reqs is not None else [IDLE] * NUNIT
         self.trap_hold = trap_hold
         self.flush = flush
         self.sb_fault = sb_fault
         self.head = head
-        self.ready = ready if ready is not None else [1] * NEG
+        self.ready = ready if ready is not None else [1] * NEG  # stored ready bits
+        self.tags = tags if tags is not None else [0] * NREG  # stored writer tags
+        self.busy = busy if busy is not None else [0] * NREG  # stored valid bits
+        self.retag = retag  # registers a dispatch tags in this cycle, one bit each
+        self.ds_valid = ds_valid  # one-hot unit receiving an instruction
+        self.ds_prod = ds_prod
         self.ul_used = ul_used  # undo-log entries in use, freed ones included
         self.restore = restore or {}  # port -> (addr, [four raw words])
 
@@ -101,6 +109,8 @@ class VrfModel:
         self.drain = 0  # units whose write-back was suppressed in the last cycle
         self.log_reserved = 0  # writes for instructions other than the oldest, counted last cycle
         self.log_refused = 0  # micro-ops that fitted but found no log credit
+        self.order = list(range(NUNIT))  # grant order, highest first
+        self.due_ok = {}  # (cycle, port) -> the due write is its register's tagged writer's
 
     # CONTENTS
     @property
@@ -128,8 +138,27 @@ class VrfModel:
         return self.due(t)
 
     # ARBITRATION
-    def arbitrate(self, cycle, reqs, hold, rob_head, ready, ul_used):
+    def _fits(self, cycle, unit, req, reads, used, claimed, credits, rob_head):
+        """Returns (fits, write port, takes a credit) against what higher requests left."""
+        if used + reads > NRD:
+            return False, None, False
+        logged = bool(req.wr_en and req.rob != rob_head)
+        if logged and credits == 0:
+            self.log_refused += 1
+            return False, None, False
+        port = None
+        if req.wr_en:
+            slot_cycle = cycle + LATENCY[unit]
+            free = [p for p in range(NWR)
+                    if (slot_cycle, p) not in self.writes and (slot_cycle, p) not in claimed]
+            if not free:
+                return False, None, False
+            port = free[0]
+        return True, port, logged
+
+    def arbitrate(self, cycle, inp, hold):
         """Returns ({unit: write port or None}, {unit: [source per slot]}) with read ports assigned."""
+        reqs = inp.reqs
         now = self.due(cycle)
         usable = {}
         sources = {}
@@ -151,14 +180,11 @@ class VrfModel:
                 else:
                     reads += 1
                     src[slot] = ["array", None]
-                # sb_ready_i includes the ready bits set by this cycle's write-backs
-                if req.rd_chk[slot] and not ready[addr]:
+                # ready: stored, or written now by the register's tagged writer
+                tagged_write = any(self.due_ok.get((cycle, p), False) for p in hits)
+                if req.rd_chk[slot] and not (inp.ready[addr] or tagged_write):
                     ok = False
-            catch_up = any((req.prod >> other) & 1 and reqs[other].valid
-                           for other in range(NUNIT) if other != unit)
-            age = (req.rob - rob_head) % ROB_ENTRIES
-            order = -age if catch_up else age
-            key = (0 if chain else 1, 0 if catch_up else 1, order, unit)
+            key = (0 if chain else 1, self.order.index(unit))
             usable[unit] = (key, ok, reads)
             sources[unit] = src
 
@@ -168,25 +194,21 @@ class VrfModel:
         used = 0
         claimed = set()
         # every write of an instruction other than the oldest will take a log entry
-        credits = max(0, min(NUNIT, LOG_DEPTH - ul_used - self.log_reserved))
-        for unit in sorted(range(NUNIT), key=lambda u: usable[u][0]):
+        credits = max(0, min(NUNIT, LOG_DEPTH - inp.ul_used - self.log_reserved))
+        ranked = sorted((u for u in range(NUNIT) if not reqs[u].first), key=lambda u: usable[u][0])
+        # a first micro-op comes last, only in its dispatch cycle
+        firsts = [u for u in range(NUNIT) if reqs[u].first and (inp.ds_valid >> u) & 1]
+        for unit in ranked + firsts:
             _, ok, reads = usable[unit]
             req = reqs[unit]
-            if not ok or used + reads > NRD:
+            if not ok:
                 continue
-            logged = bool(req.wr_en and req.rob != rob_head)
-            if logged and credits == 0:
-                self.log_refused += 1
+            fit, port, logged = self._fits(cycle, unit, req, reads, used, claimed, credits,
+                                           inp.head)
+            if not fit:
                 continue
-            port = None
-            if req.wr_en:
-                slot_cycle = cycle + LATENCY[unit]
-                free = [p for p in range(NWR)
-                        if (slot_cycle, p) not in self.writes and (slot_cycle, p) not in claimed]
-                if not free:
-                    continue
-                port = free[0]
-                claimed.add((slot_cycle, port))
+            if port is not None:
+                claimed.add((cycle + LATENCY[unit], port))
             for slot in range(NRD):
                 if sources[unit][slot] is not None and sources[unit][slot][0] == "array":
                     sources[unit][slot][1] = used
@@ -194,6 +216,28 @@ class VrfModel:
             grants[unit] = port
             credits -= logged
         return grants, sources
+
+    def place(self, ds_valid, ds_prod):
+        """Grant order at dispatch: directly above the highest-placed producer, or at the bottom."""
+        for unit in range(NUNIT):
+            if not (ds_valid >> unit) & 1:
+                continue
+            self.order.remove(unit)
+            producers = [u for u in self.order if (ds_prod >> u) & 1]
+            if producers:
+                self.order.insert(self.order.index(producers[0]), unit)
+            else:
+                self.order.append(unit)
+
+    def decide_due(self, t, inp):
+        """Compares each write due next cycle with its register's tag, one cycle ahead."""
+        for port in range(NWR):
+            entry = self.writes.get((t + 1, port))
+            if entry is None:
+                continue
+            reg = entry[1] // EGS
+            self.due_ok[(t + 1, port)] = bool(inp.busy[reg] and not (inp.retag >> reg) & 1
+                                               and inp.tags[reg] == entry[2])
 
     # ONE CYCLE
     def step(self, t, inp, wb):
@@ -224,7 +268,7 @@ class VrfModel:
         # grants
         hold = (inp.trap_hold or inp.flush or squash or (scrub_active and not scrub_done)
                 or out.clear)
-        grants, sources = self.arbitrate(t, inp.reqs, hold, inp.head, inp.ready, inp.ul_used)
+        grants, sources = self.arbitrate(t, inp, hold)
         out.grants = grants
         out.sources = sources
         out.gnt = sum(1 << u for u in grants)
@@ -342,5 +386,7 @@ class VrfModel:
         # judged against this cycle's head, including slots a kill or squash cancels next cycle
         self.log_reserved = sum(1 for _, _, rob in self.writes.values() if rob != inp.head)
         self.history = [out.gnt, self.history[0]]
+        self.decide_due(t, inp)
+        self.place(inp.ds_valid, inp.ds_prod)
         self.drain = 0 if inp.flush else out.wbkill
         return out
