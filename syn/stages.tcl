@@ -9,8 +9,24 @@ proc stage_report {name pattern} {
   report_checks -to $cells -format end -path_count 1
 }
 
+# Worst path between two groups of registers
+proc path_report {name from to} {
+  puts "== stage $name"
+  set starts [get_cells -quiet $from]
+  set ends [get_cells -quiet $to]
+  if {[llength $starts] == 0 || [llength $ends] == 0} {
+    puts "no registers match $from or $to"
+    return
+  }
+  report_checks -from $starts -to $ends -format end -path_count 1
+}
+
 stage_report "dispatch (DS)" u_issue.*
 stage_report "grant (GR)" u_vrf.u_arb.*
+path_report "grant from arbiter state" u_vrf.u_arb.* u_vrf.u_arb.*
+path_report "grant from scoreboard" u_sb.* u_vrf.u_arb.*
+path_report "grant from ROB" u_cmt.* u_vrf.u_arb.*
+path_report "grant to units" u_vrf.u_arb.* {g_alu* u_mul.* u_rdp.* u_lsu.*}
 stage_report "read stage (RD)" u_vrf.opd_q*
 stage_report "ALU execute (EX)" g_alu*
 stage_report "multiply (EX1 to EX3)" u_mul.*
