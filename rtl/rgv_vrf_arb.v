@@ -461,7 +461,8 @@ module rgv_vrf_arb #(
 
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
   // A unit's array reads take consecutive ports from the count granted to
-  // higher ranks, in slot order.
+  // higher ranks, in slot order. At most one slot takes a port, so the port
+  // fields are an AND-OR of the slots rather than a priority mux.
   reg [NRD-1:0] rd_valid_d;
   reg [NRD*EGA_W-1:0] rd_addr_d;
   reg [NRD-1:0] rd_chk_d;
@@ -495,12 +496,12 @@ module rgv_vrf_arb #(
         for (assign_port = 0; assign_port < NRD; assign_port = assign_port + 1) begin
           slot_onehot[assign_port] = gnt_o[assign_unit] && slot_array[assign_unit*NRD+assign_slot]
           && slot_port[assign_port] && !slot_port[assign_port+1];
-          if (slot_onehot[assign_port]) begin
-            rd_valid_d[assign_port] = 1'b1;
-            rd_addr_d[assign_port*EGA_W+:EGA_W] =
-                req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W];
-            rd_chk_d[assign_port] = req_rd_chk_i[assign_unit*NRD+assign_slot];
-          end
+          rd_valid_d[assign_port] = rd_valid_d[assign_port] || slot_onehot[assign_port];
+          rd_addr_d[assign_port*EGA_W+:EGA_W] = rd_addr_d[assign_port*EGA_W+:EGA_W]
+              | ({EGA_W{slot_onehot[assign_port]}}
+                 & req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W]);
+          rd_chk_d[assign_port] = rd_chk_d[assign_port]
+              || (slot_onehot[assign_port] && req_rd_chk_i[assign_unit*NRD+assign_slot]);
         end
         opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+:NSRC] = {
           slot_chain_port[(assign_unit*NRD+assign_slot)*NWR+:NWR]
