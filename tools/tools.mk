@@ -10,3 +10,11 @@ SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # design rule check of the whole design: no latch, loop, undriven or multiply driven net
 elab_check = gatesyn lint --top $(1) --rules chip --no-latches -F $(2)
+
+# LAYOUT AND NETLIST CHECKS
+# one block at the ASAP7 slow corner, with the reference and stages for the equivalence check
+block_synth = $(TOOLS_DIR)block-synth $(1) $(2) $(3) $(4)
+# place and route of a synthesized block under OpenROAD-flow-scripts
+block_layout = $(TOOLS_DIR)layout-block $(1) $(2) $(3) $(4) $(5)
+# equivalence of a routed netlist and its RTL: $(call block_equiv,BLOCK,SYNTH_DIR,NETLIST,OUT_DIR,WALL_SECONDS)
+block_equiv = $(TOOLS_DIR)equiv-block $(1) $(2) $(3) $(4) $(5)
