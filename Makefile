@@ -18,7 +18,7 @@ PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw synth test-verilator clean
+	cases mutants mutants-draw synth test-verilator clean pnr pnr-block pnr-summary pnr-equiv
 
 all: ci
 ci: lint test elab mutants
@@ -126,3 +126,35 @@ synth:
 	grep -A2 "^== stage" $(BUILD)/synth/$(TOP).log
 	@flops=$$(awk '/^module rgv_sb_copy/,/^endmodule/' $(BUILD)/synth/$(TOP).v | grep -cE '^ +DFF'); \
 	echo "scoreboard flops $$flops, expected 864"; test "$$flops" -eq 864
+
+# LAYOUT
+# Each unit is placed and routed on its own from one layout config and one block SDC. Blocks run
+# one after another, each on PNR_CORES threads; the summary fails on any missing report or violation.
+PNR_BLOCKS := rgv_vrf rgv_sb rgv_cmt rgv_issue rgv_alu rgv_mul rgv_rdp rgv_lsu
+PNR_BUILD := $(BUILD)/pnr
+PNR_CORES ?= 3
+BLOCK ?= rgv_sb
+
+pnr:
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-block BLOCK=$$block || echo "layout of $$block failed"; \
+	done
+	$(MAKE) --no-print-directory pnr-summary
+
+pnr-block:
+	$(call block_synth,$(BLOCK),$(RTL_DIR)/$(BLOCK).f,pnr/block.sdc,$(PNR_BUILD)/$(BLOCK)/synth)
+	$(call block_layout,$(BLOCK),$(PNR_BUILD)/$(BLOCK)/synth/$(BLOCK).v,pnr/config.mk,$(PNR_BUILD)/$(BLOCK)/layout,$(PNR_CORES))
+
+pnr-summary:
+	$(PYTHON) pnr/summary.py --build $(PNR_BUILD) $(PNR_BLOCKS)
+
+# Each routed netlist against its RTL, after make pnr, within EQUIV_WALL seconds a block
+EQUIV_WALL ?= 1800
+routed_netlist = $(PNR_BUILD)/$(1)/layout/results/asap7/$(1)/base/6_final.v
+
+pnr-equiv:
+	status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(call block_equiv,$$block,$(PNR_BUILD)/$$block/synth,$(call routed_netlist,$$block),$(PNR_BUILD)/$$block/equiv,$(EQUIV_WALL)) || status=1; \
+	done; \
+	exit $$status

@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Layout summary: one row per block from the flow's reports; fails on any gap or violation."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+DRC_DETAIL = ("srcs:", "bbox", "congestion information", "comment:")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    figures = {}
+    patterns = (
+        (re.compile(r"^nets (\d+)$"), lambda m: {"nets": int(m[1])}),
+        (re.compile(r"^unrouted (\d+)$"), lambda m: {"unrouted": int(m[1])}),
+        (re.compile(r"^cells (\d+)$"), lambda m: {"cells": int(m[1])}),
+        (re.compile(r"^area ([\d.]+)$"), lambda m: {"area": float(m[1])}),
+        (
+            re.compile(r"^corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$"),
+            lambda m: {f"setup {m[1]}": float(m[2]), f"hold {m[1]}": float(m[3])},
+        ),
+    )
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        for pattern, take in patterns:
+            match = pattern.match(line.strip())
+            if match:
+                figures.update(take(match))
+                break
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+    needed = ["nets", "unrouted", "cells", "area"]
+    needed += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    missing = [key for key in needed if key not in figures]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return figures
+
+
+def read_drc(path, metrics_path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    count = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text:
+            continue
+        if text.startswith("violation type:"):
+            count += 1
+        elif not text.startswith(DRC_DETAIL):
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+    if not metrics_path.is_file():
+        raise ReportError(f"missing report {metrics_path}")
+    metrics = json.loads(metrics_path.read_text())
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"{metrics_path}: no {key}")
+    if int(metrics[key]) != count:
+        raise ReportError(f"{path}: {count} violations listed, {metrics[key]} counted by the router")
+    return count
+
+
+def read_seconds(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    text = path.read_text().strip()
+    if not text.isdigit():
+        raise ReportError(f"{path}: unparsed line: {text!r}")
+    return int(text)
+
+
+def block_row(build, block):
+    layout = build / block / "layout"
+    reports = layout / "reports" / "asap7" / block / "base"
+    logs = layout / "logs" / "asap7" / block / "base"
+    figures = read_signoff(reports / "6_signoff.rpt")
+    figures["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")
+    figures["seconds"] = read_seconds(layout / "run_seconds")
+    faults = []
+    if figures["unrouted"]:
+        faults.append(f"{figures['unrouted']} unrouted")
+    if figures["drc"]:
+        faults.append(f"{figures['drc']} DRC")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = figures[f"{kind} {corner}"]
+            if slack < 0:
+                faults.append(f"{kind} {corner} {slack:.1f} ps")
+    return figures, faults
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("blocks", nargs="+")
+    args = parser.parse_args()
+
+    header = ["block", "cells", "area um2"]
+    header += [f"{kind} {corner} ps" for corner in CORNERS for kind in ("setup", "hold")]
+    header += ["nets", "unrouted", "DRC", "run s", "result"]
+    print(" | ".join(header))
+    failed = 0
+    for block in args.blocks:
+        try:
+            figures, faults = block_row(args.build, block)
+        except (ReportError, ValueError) as error:
+            print(f"{block} | report error: {error}")
+            failed += 1
+            continue
+        row = [block, str(figures["cells"]), f"{figures['area']:.1f}"]
+        row += [f"{figures[f'{kind} {corner}']:.1f}" for corner in CORNERS for kind in ("setup", "hold")]
+        row += [str(figures[key]) for key in ("nets", "unrouted", "drc", "seconds")]
+        row.append("miss: " + ", ".join(faults) if faults else "pass")
+        print(" | ".join(row))
+        failed += bool(faults)
+    if failed:
+        print(f"{failed} of {len(args.blocks)} blocks fail")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
