@@ -18,3 +18,5 @@ block_synth = $(TOOLS_DIR)block-synth $(1) $(2) $(3) $(4)
 block_layout = $(TOOLS_DIR)layout-block $(1) $(2) $(3) $(4) $(5)
 # equivalence of a routed netlist and its RTL: $(call block_equiv,BLOCK,SYNTH_DIR,NETLIST,OUT_DIR,WALL_SECONDS)
 block_equiv = $(TOOLS_DIR)equiv-block $(1) $(2) $(3) $(4) $(5)
+# a netlist on the simulator: four-state from X with the kit's cell models, no timing checks
+GATE_SIM_OPTIONS = -nospecify
