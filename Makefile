@@ -18,7 +18,7 @@ PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw synth test-verilator clean pnr pnr-block pnr-summary pnr-equiv
+	cases mutants mutants-draw synth test-verilator clean pnr pnr-block pnr-summary pnr-equiv gate-test gate-reset
 
 all: ci
 ci: lint test elab mutants
@@ -158,3 +158,21 @@ pnr-equiv:
 	  $(call block_equiv,$$block,$(PNR_BUILD)/$$block/synth,$(call routed_netlist,$$block),$(PNR_BUILD)/$$block/equiv,$(EQUIV_WALL)) || status=1; \
 	done; \
 	exit $$status
+
+# GATE-LEVEL SIMULATION
+# The full-size netlist of make synth with the ASAP7 cell models, started from X.
+GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_run = GATE_NETLIST=$(abspath $(GATE_NETLIST)) $(call cocotb_run,$(BUILD)/gate/$(1),$(TOP),$(2),$(PYPATH),$(GATE_NETLIST) $(GATE_CELLS),$(GATE_SIM_OPTIONS))
+
+$(GATE_NETLIST):
+	$(MAKE) --no-print-directory synth
+
+gate-reset: $(GATE_NETLIST)
+	$(call gate_run,reset,test_gate_reset)
+
+# the smoke test, then the first single-upset replay case, on the netlist
+gate-test: $(GATE_NETLIST)
+	$(call gate_run,smoke,test_gate_smoke)
+	$(call gate_run,radiation,test_gate_radiation)

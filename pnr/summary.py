@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Layout summary: one row per block from the flow's reports; fails on any gap or violation."""
-
 import argparse
 import json
 import re
@@ -98,7 +96,8 @@ def block_row(build, block):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="One row per laid-out block from the flow's reports; fails on any gap or violation.")
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
