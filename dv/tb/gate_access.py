@@ -2,7 +2,7 @@ import os
 import re
 
 import cocotb
-from cocotb.handle import Force, Release
+from cocotb.handle import Force, HierarchyObject, Release
 from cocotb.triggers import RisingEdge, Timer
 from cocotb.types import LogicArray
 
@@ -63,6 +63,19 @@ class InvertedOutput:
         return LogicArray(FlopBit(self.cell).read())
 
 
+def cell(dut, name):
+    # The simulator files an escaped name with brackets under the escape and closing space, and one
+    # without brackets under the plain name; the other spellings give array objects.
+    for key in ("\\" + name + " ", name):
+        try:
+            handle = dut[key]
+        except (AttributeError, KeyError):
+            continue
+        if isinstance(handle, HierarchyObject):
+            return handle
+    raise AssertionError(f"netlist cell {name} not found in the simulation")
+
+
 def netlist_flops(path):
     words = {}
     probes = {}
@@ -96,8 +109,7 @@ def attach(dut):
         handle = self._words.get(key)
         if handle is None:
             names = words[key]
-            handle = GateWord(self.dut, [FlopBit(self.dut._id(names[bit], extended=False))
-                                         for bit in range(WORD_BITS)])
+            handle = GateWord(self.dut, [FlopBit(cell(self.dut, names[bit])) for bit in range(WORD_BITS)])
             self._words[key] = handle
         return handle
 
@@ -107,7 +119,7 @@ def attach(dut):
 
     def probes_init(self, probe_dut, env):
         original_probes(self, probe_dut, env)
-        for name, cell in probes.items():
-            self.handles[name] = InvertedOutput(probe_dut._id(cell, extended=False))
+        for name, cell_name in probes.items():
+            self.handles[name] = InvertedOutput(cell(probe_dut, cell_name))
 
     radiation.Probes.__init__ = probes_init
