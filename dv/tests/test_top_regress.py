@@ -64,6 +64,18 @@ def memory_groups(insn, sew, lmul):
     return [g for g in groups if g.regs <= 8 and g.base % g.regs == 0 and g.base + g.regs <= REGS]
 
 
+def reading_elements(decoded, group, first, rs1, vl):
+    """Destination elements [low, high) that read the source elements held in one word from first on."""
+    low, high = first, first + max(1, 32 // group.eew)
+    if group.role == "vs2" and decoded.name in ("vslideup", "vslidedown"):
+        offset = decoded.rs1 if decoded.form == "vi" else rs1 & 0xFFFF_FFFF
+        if decoded.name == "vslideup":
+            low, high = low + offset, high + offset
+        else:
+            low, high = max(0, low - offset), max(0, high - offset)
+    return low, min(high, vl)
+
+
 def split_store(pending):
     """A unit-stride store whose elements can span two beats."""
     plan = getattr(pending, "plan", None)
@@ -184,6 +196,7 @@ class RegressHarness(RadiationHarness):
         self.rng = rng
         self.loose = {}
         self.unit_faults = True
+        self.split_faults = True
         self.memory_upsets = True
         self.signature = None
         self.recent = deque(maxlen=40)
@@ -301,9 +314,11 @@ class RegressHarness(RadiationHarness):
         if plan is not None and plan.store:
             loose = conflicts(plan, response.vstart)
             if response.cause == CAUSE_STORE_FAULT:
-                # writes of later elements already on the bus may have been performed
+                # writes of later elements already on the bus may have been performed, and at an
+                # unaligned base so may the bytes of the faulting element in the beat before
+                split = plan.mode == "unit" and pending.op.rs1 % plan.width != 0
                 for element in plan.elements:
-                    if element.index > response.vstart:
+                    if element.index > response.vstart or (split and element.index == response.vstart):
                         for k, address in enumerate(element.byte_addresses()):
                             loose.setdefault(address, set()).add(element.data[k])
         self.check_memory(where, loose)
@@ -369,8 +384,9 @@ class RegressHarness(RadiationHarness):
                 first = group.first_element(address, lane)
                 if first is None:
                     continue
-                needed = max(first, before.vstart)
-                if needed < first + max(1, 32 // group.eew) and vstart > needed:
+                low, high = reading_elements(decoded, group, first, pending.op.rs1, before.vl)
+                needed = max(low, before.vstart)
+                if needed < high and vstart > needed:
                     raise MismatchError(f"{where}: vstart {vstart} is past element {needed}, which reads "
                                         f"the bad word as {group.role}")
 
@@ -484,8 +500,7 @@ class RegressHarness(RadiationHarness):
         decoded = decode(op.insn)
         if plan.mode == "unit" and not self.unit_faults:
             return
-        if plan.mode == "unit" and op.rs1 % plan.width:
-            # the retry of an element that spans two beats is not specified, so none is placed there
+        if plan.mode == "unit" and op.rs1 % plan.width and not self.split_faults:
             return
         self.model.fault_addresses.clear()
         if plan.mode == "unit" and decoded.vm == 0 and self.rng.random() < 0.25:
@@ -524,10 +539,11 @@ class RegressHarness(RadiationHarness):
                     generated += len(chunk)
                     ops.extend(chunk)
                 elif not swept:
-                    swept = True
+                    # a trap taken while settling puts its restart at the end, so the sweep waits
                     await self.settle()
                     if self.trap_pending is not None:
                         continue
+                    swept = True
                     self.injector.sources.clear()
                     self.model.fault_addresses.clear()
                     ops.extend(sweep_ops())
@@ -552,7 +568,8 @@ class RegressHarness(RadiationHarness):
                     continue
                 self.scrub_open_upsets()
             if is_memory(op.insn) and not swept:
-                unaligned = decode(op.insn).name == "unit" and op.rs1 % 4 and self.model.fault_addresses
+                unaligned = (decode(op.insn).name == "unit" and op.rs1 % 4 and self.model.fault_addresses
+                             and not self.split_faults)
                 if self.rng.random() < fault_rate or unaligned:
                     await self.settle()
                     if self.trap_pending is not None:
@@ -641,11 +658,13 @@ class RegressHarness(RadiationHarness):
 
 # TEST
 
-async def regression(dut, seed, unit_faults=True, memory_operands=True, split_stores=True, signature=None):
+async def regression(dut, seed, unit_faults=True, split_faults=True, memory_operands=True, split_stores=True,
+                     signature=None):
     rng = random.Random(f"regress {seed}")
     harness = RegressHarness(dut, seed, rng)
     harness.signature = signature
     harness.unit_faults = unit_faults
+    harness.split_faults = split_faults
     harness.memory_upsets = memory_operands
     await harness.start()
     max_latency = rng.choice((0, 3, 10, 30))
@@ -680,38 +699,43 @@ async def regression(dut, seed, unit_faults=True, memory_operands=True, split_st
                      f"{flips.flips} copy flips, {harness.counts}")
 
 
-# stimulus that the default seeds leave out, because it meets a known design fault
-EXCLUDED = ("unit_faults", "memory_operands", "split_stores")
-ENABLED = [name for name in os.environ.get("REGRESS_ENABLE", "").split(",") if name]
+# kinds of stimulus; the default seeds leave out those that meet a known design fault, and
+# REGRESS_ENABLE turns them on
+KINDS = ("unit_faults", "split_faults", "memory_operands", "split_stores")
+DEFAULT = ("unit_faults", "split_faults")
+ENABLED = DEFAULT + tuple(name for name in os.environ.get("REGRESS_ENABLE", "").split(",") if name)
 
 
 @cocotb.test()
 @cocotb.parametrize(seed=tuple(range(FIRST_SEED, FIRST_SEED + SEEDS)))
 async def random_regression(dut, seed):
-    await regression(dut, salted(seed), **{name: name in ENABLED for name in EXCLUDED})
+    await regression(dut, salted(seed), **{name: name in ENABLED for name in KINDS})
 
 
 # KNOWN FAILURES
 # Seeds that fail on a design fault of the known-issues list, each with the stimulus that meets it.
+# Names are kept to ten characters, so that they appear in the results file.
 # The case passes only when the run fails with the fault's own message, so a fix or another fault
 # fails it.
 
 MEMORY_UPSETS = ("memory_operands", "split_stores")
+FULL_MIX = ("unit_faults", "memory_operands", "split_stores")
 KNOWN_FAILURES = {
-    # a unit-stride beat is sent again after an error response on an earlier beat
-    "unit_stride_beat_sent_again": (1, ("unit_faults",), r"beat already issued"),
-    # after replays of its index reads, an indexed load sends a read that no load in flight owns
-    "indexed_read_after_close": (7, MEMORY_UPSETS, r"size 0 belongs to no load in flight"),
-    # a load write suppressed for an uncorrectable old word is counted as written
-    "load_suppressed_write_counted": (2, MEMORY_UPSETS,
-                                      r"at #\d+ vl\S+ .*register file at the trap differs"),
-    # a register-file error is reported over an access fault at an earlier element of a store
-    "store_access_fault_loses": (13, MEMORY_UPSETS, r"an earlier memory fault wins"),
-    # a store stopped by a register-file trap has written part of the element at vstart
-    "store_stop_splits_element": (4, MEMORY_UPSETS, r"at or above vstart, was written with 0x[0-9a-f]+, its own data"),
+    # a load whose last write-back is suppressed for an uncorrectable old word still completes
+    "suppressed": (4, MEMORY_UPSETS, r"at #\d+ vmsle\.vi v0, .*register file at the trap differs"),
+    # with single upsets in its mask or index operands, a load sends a read after it has completed
+    "late_read": (2, MEMORY_UPSETS, r"read addr 0x00207d6c size 2 belongs to no load in flight"),
+    # a store that has sent every write when a register-file error is found traps with vstart equal to vl
+    "vstart_vl": (9, FULL_MIX, r"vstart 64 at #\d+ vse16\.v .*vstart outside \[0, 64\)"),
+    # a register-file trap stops an unaligned store with part of the element at vstart written
+    "split_stop": (15, FULL_MIX,
+                   r"vstart 239 at #\d+ vse16\.v .*element 239, at or above vstart, was written"),
+    # a data error of a store wins over an access fault on an earlier beat, whose retry is lost
+    "retry_lost": (19, FULL_MIX + ("split_faults",),
+                   r"vstart 56 at #\d+ vse8\.v .*element 72, at or above vstart, was written"),
     # a strided load restarted after an access fault leaves elements below the next fault unwritten
-    "load_fault_elements_unwritten": (16, MEMORY_UPSETS,
-                                      r"trap cause 5 at #\d+ vlse32.*register file differs from the model at the trap"),
+    "unwritten": (16, MEMORY_UPSETS,
+                  r"trap cause 5 at #\d+ vlse32.*register file differs from the model at the trap"),
 }
 
 
@@ -720,4 +744,4 @@ KNOWN_FAILURES = {
 async def known_failure(dut, case):
     seed, enabled, signature = KNOWN_FAILURES[case]
     dut._log.info(f"known failure {case}: seed {seed} with {', '.join(enabled)}")
-    await regression(dut, seed, signature=signature, **{name: name in enabled for name in EXCLUDED})
+    await regression(dut, seed, signature=signature, **{name: name in enabled for name in KINDS})
