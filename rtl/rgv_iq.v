@@ -1,4 +1,4 @@
-// Issue queue: handshake, 8-entry queue of predecoded instructions and dispatch-stage register.
+// Issue queue: handshake and 8-entry queue of predecoded instructions.
 module rgv_iq (
     clk_i,
     rst_ni,
@@ -11,38 +11,38 @@ module rgv_iq (
     vrf_clear_busy_i,
     hold_i,
     flush_i,
-    ds_fire_i,
-    ds_valid_o,
-    ds_insn_o,
-    ds_scalar_o,
-    ds_rs2_o,
-    ds_tag_o,
-    ds_illegal_o,
-    ds_unit_o,
-    ds_op_o,
-    ds_opnd_o,
-    ds_vset_o,
-    ds_csr_o,
-    ds_uses_vs1_o,
-    ds_uses_vs2_o,
-    ds_reads_vd_o,
-    ds_writes_vd_o,
-    ds_wide_d_o,
-    ds_wide_vs2_o,
-    ds_mask_d_o,
-    ds_single_d_o,
-    ds_single_vs1_o,
-    ds_single_vs2_o,
-    ds_red_o,
-    ds_slideup_o,
-    ds_mem_o,
-    ds_mop_o,
-    ds_eew_o,
-    ds_csr_sync_o,
-    ds_csr_write_o,
-    ds_vset_keep_o,
-    ds_vset_max_o,
-    iq_busy_o
+    ds_free_i,
+    in_valid_o,
+    in_insn_o,
+    in_scalar_o,
+    in_rs2_o,
+    in_tag_o,
+    in_illegal_o,
+    in_unit_o,
+    in_op_o,
+    in_opnd_o,
+    in_vset_o,
+    in_csr_o,
+    in_uses_vs1_o,
+    in_uses_vs2_o,
+    in_reads_vd_o,
+    in_writes_vd_o,
+    in_wide_d_o,
+    in_wide_vs2_o,
+    in_mask_d_o,
+    in_single_d_o,
+    in_single_vs1_o,
+    in_single_vs2_o,
+    in_red_o,
+    in_slideup_o,
+    in_mem_o,
+    in_mop_o,
+    in_eew_o,
+    in_csr_sync_o,
+    in_csr_write_o,
+    in_vset_keep_o,
+    in_vset_max_o,
+    queue_busy_o
 );
 
   `include "rgv_defines.vh"
@@ -66,41 +66,41 @@ module rgv_iq (
   input wire vrf_clear_busy_i;
   input wire hold_i;
   input wire flush_i;
-  input wire ds_fire_i;
+  input wire ds_free_i;  // the dispatch stage is empty or dispatches
 
-  // dispatch-stage register
-  output wire ds_valid_o;
-  output wire [RGV_INSN_W-1:0] ds_insn_o;
-  output wire [RGV_XLEN-1:0] ds_scalar_o;
-  output wire [RGV_XLEN-1:0] ds_rs2_o;
-  output wire [RGV_TAG_W-1:0] ds_tag_o;
-  output wire ds_illegal_o;
-  output wire [RGV_UNIT_W-1:0] ds_unit_o;
-  output wire [RGV_OP_W-1:0] ds_op_o;
-  output wire [RGV_OPND_W-1:0] ds_opnd_o;
-  output wire ds_vset_o;
-  output wire ds_csr_o;
-  output wire ds_uses_vs1_o;
-  output wire ds_uses_vs2_o;
-  output wire ds_reads_vd_o;
-  output wire ds_writes_vd_o;
-  output wire ds_wide_d_o;
-  output wire ds_wide_vs2_o;
-  output wire ds_mask_d_o;
-  output wire ds_single_d_o;
-  output wire ds_single_vs1_o;
-  output wire ds_single_vs2_o;
-  output wire ds_red_o;
-  output wire ds_slideup_o;
-  output wire ds_mem_o;
-  output wire [RGV_MOP_W-1:0] ds_mop_o;
-  output wire [RGV_EEW_W-1:0] ds_eew_o;
-  output wire ds_csr_sync_o;
-  output wire ds_csr_write_o;
-  output wire ds_vset_keep_o;
-  output wire ds_vset_max_o;
+  // instruction entering the dispatch stage
+  output wire in_valid_o;
+  output wire [RGV_INSN_W-1:0] in_insn_o;
+  output wire [RGV_XLEN-1:0] in_scalar_o;
+  output wire [RGV_XLEN-1:0] in_rs2_o;
+  output wire [RGV_TAG_W-1:0] in_tag_o;
+  output wire in_illegal_o;
+  output wire [RGV_UNIT_W-1:0] in_unit_o;
+  output wire [RGV_OP_W-1:0] in_op_o;
+  output wire [RGV_OPND_W-1:0] in_opnd_o;
+  output wire in_vset_o;
+  output wire in_csr_o;
+  output wire in_uses_vs1_o;
+  output wire in_uses_vs2_o;
+  output wire in_reads_vd_o;
+  output wire in_writes_vd_o;
+  output wire in_wide_d_o;
+  output wire in_wide_vs2_o;
+  output wire in_mask_d_o;
+  output wire in_single_d_o;
+  output wire in_single_vs1_o;
+  output wire in_single_vs2_o;
+  output wire in_red_o;
+  output wire in_slideup_o;
+  output wire in_mem_o;
+  output wire [RGV_MOP_W-1:0] in_mop_o;
+  output wire [RGV_EEW_W-1:0] in_eew_o;
+  output wire in_csr_sync_o;
+  output wire in_csr_write_o;
+  output wire in_vset_keep_o;
+  output wire in_vset_max_o;
 
-  output wire iq_busy_o;
+  output wire queue_busy_o;
 
   // PREDECODE
   wire iq_illegal;
@@ -197,14 +197,12 @@ module rgv_iq (
     iq_vset_max
   };
 
-  // QUEUE AND DISPATCH REGISTER
+  // QUEUE
   reg [ENTRY_W-1:0] queue_q[0:RGV_IQ_DEPTH-1];
   reg [PTR_W-1:0] head_q;
   reg [PTR_W-1:0] tail_q;
   reg [COUNT_W-1:0] count_q;
   reg run_q;
-  reg ds_valid_q;
-  reg [ENTRY_W-1:0] ds_entry_q;
 
   wire queue_empty = (count_q == {COUNT_W{1'b0}});
   wire queue_full = (count_q == RGV_IQ_DEPTH[COUNT_W-1:0]);
@@ -214,9 +212,8 @@ module rgv_iq (
   assign issue_ready_o = run_q && !vrf_clear_busy_i && !queue_full && !hold_i;
 
   wire accept = issue_valid_i && issue_ready_o && !flush_i;
-  wire ds_free = !ds_valid_q || ds_fire_i;
-  wire pop = ds_free && !queue_empty;
-  wire push = accept && !(ds_free && queue_empty);
+  wire pop = ds_free_i && !queue_empty && !flush_i;
+  wire push = accept && !(ds_free_i && queue_empty);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,56 +253,43 @@ module rgv_iq (
     end
   end
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ds_valid_q <= 1'b0;
-      ds_entry_q <= {ENTRY_W{1'b0}};
-    end else if (flush_i) begin
-      ds_valid_q <= 1'b0;
-    end else if (ds_free) begin
-      ds_valid_q <= !queue_empty || accept;
-      if (!queue_empty) begin
-        ds_entry_q <= queue_q[head_q];
-      end else if (accept) begin
-        ds_entry_q <= iq_entry;
-      end
-    end
-  end
+  // ENTERING INSTRUCTION
+  // The queue head goes first. The port feeds the dispatch stage only past an empty queue.
+  wire [ENTRY_W-1:0] in_entry = queue_empty ? iq_entry : queue_q[head_q];
 
-  // DISPATCH-STAGE FIELDS
   assign {
-    ds_insn_o,
-    ds_scalar_o,
-    ds_rs2_o,
-    ds_tag_o,
-    ds_illegal_o,
-    ds_unit_o,
-    ds_op_o,
-    ds_opnd_o,
-    ds_vset_o,
-    ds_csr_o,
-    ds_uses_vs1_o,
-    ds_uses_vs2_o,
-    ds_reads_vd_o,
-    ds_writes_vd_o,
-    ds_wide_d_o,
-    ds_wide_vs2_o,
-    ds_mask_d_o,
-    ds_single_d_o,
-    ds_single_vs1_o,
-    ds_single_vs2_o,
-    ds_red_o,
-    ds_slideup_o,
-    ds_mem_o,
-    ds_mop_o,
-    ds_eew_o,
-    ds_csr_sync_o,
-    ds_csr_write_o,
-    ds_vset_keep_o,
-    ds_vset_max_o
-  } = ds_entry_q;
+    in_insn_o,
+    in_scalar_o,
+    in_rs2_o,
+    in_tag_o,
+    in_illegal_o,
+    in_unit_o,
+    in_op_o,
+    in_opnd_o,
+    in_vset_o,
+    in_csr_o,
+    in_uses_vs1_o,
+    in_uses_vs2_o,
+    in_reads_vd_o,
+    in_writes_vd_o,
+    in_wide_d_o,
+    in_wide_vs2_o,
+    in_mask_d_o,
+    in_single_d_o,
+    in_single_vs1_o,
+    in_single_vs2_o,
+    in_red_o,
+    in_slideup_o,
+    in_mem_o,
+    in_mop_o,
+    in_eew_o,
+    in_csr_sync_o,
+    in_csr_write_o,
+    in_vset_keep_o,
+    in_vset_max_o
+  } = in_entry;
 
-  assign ds_valid_o = ds_valid_q;
-  assign iq_busy_o = ds_valid_q || !queue_empty;
+  assign in_valid_o = ds_free_i && !flush_i && (!queue_empty || accept);
+  assign queue_busy_o = !queue_empty;
 
 endmodule

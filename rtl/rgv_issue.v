@@ -29,6 +29,24 @@ module rgv_issue (
     ds_prod_o,
     ds_mop_o,
     ds_eew_o,
+    st_valid_o,
+    st_op_o,
+    st_masked_o,
+    st_opnd_o,
+    st_wide_vs2_o,
+    st_vd_o,
+    st_vs1_o,
+    st_vs2_o,
+    st_scalar_o,
+    st_rs2_o,
+    st_sew_o,
+    st_lmul_o,
+    st_vl_o,
+    st_vstart_o,
+    st_vxrm_o,
+    st_chk_o,
+    st_mop_o,
+    st_eew_o,
     alloc_valid_o,
     alloc_tag_o,
     alloc_unit_o,
@@ -45,8 +63,6 @@ module rgv_issue (
     sb_ds_valid_o,
     sb_ds_regs_o,
     sb_ds_clr_o,
-    sb_busy_i,
-    sb_tag_i,
     cpl_valid_i,
     cpl_rob_i,
     cmt_valid_i,
@@ -57,6 +73,7 @@ module rgv_issue (
     cmt_trap_vl_i,
     cmt_restore_i,
     cmt_err_i,
+    trap_hold_i,
     flush_i,
     vrf_clear_busy_i,
     iq_busy_o
@@ -105,6 +122,26 @@ module rgv_issue (
   output wire [RGV_MOP_W-1:0] ds_mop_o;
   output wire [RGV_EEW_W-1:0] ds_eew_o;
 
+  // staging bus
+  output wire st_valid_o;
+  output wire [RGV_OP_W-1:0] st_op_o;
+  output wire st_masked_o;
+  output wire [RGV_OPND_W-1:0] st_opnd_o;
+  output wire st_wide_vs2_o;
+  output wire [RGV_REG_W-1:0] st_vd_o;
+  output wire [RGV_REG_W-1:0] st_vs1_o;
+  output wire [RGV_REG_W-1:0] st_vs2_o;
+  output wire [RGV_XLEN-1:0] st_scalar_o;
+  output wire [RGV_XLEN-1:0] st_rs2_o;
+  output wire [RGV_SEW_W-1:0] st_sew_o;
+  output wire [RGV_LMUL_W-1:0] st_lmul_o;
+  output wire [RGV_VL_W-1:0] st_vl_o;
+  output wire [RGV_VSTART_W-1:0] st_vstart_o;
+  output wire [RGV_VXRM_W-1:0] st_vxrm_o;
+  output wire [RGV_CHK_W-1:0] st_chk_o;
+  output wire [RGV_MOP_W-1:0] st_mop_o;
+  output wire [RGV_EEW_W-1:0] st_eew_o;
+
   // ROB allocation
   output wire alloc_valid_o;
   output wire [RGV_TAG_W-1:0] alloc_tag_o;
@@ -124,8 +161,6 @@ module rgv_issue (
   output wire sb_ds_valid_o;
   output wire [RGV_NREG-1:0] sb_ds_regs_o;
   output wire [RGV_NEG-1:0] sb_ds_clr_o;
-  input wire [RGV_NREG-1:0] sb_busy_i;
-  input wire [RGV_NREG*RGV_ROB_W-1:0] sb_tag_i;
 
   // completion, commit and traps
   input wire [RGV_NUNIT-1:0] cpl_valid_i;
@@ -138,6 +173,7 @@ module rgv_issue (
   input wire [RGV_VL_W-1:0] cmt_trap_vl_i;
   input wire cmt_restore_i;
   input wire cmt_err_i;
+  input wire trap_hold_i;
   input wire flush_i;
 
   input wire vrf_clear_busy_i;
@@ -150,40 +186,39 @@ module rgv_issue (
     end
   endfunction
 
-  // QUEUE AND DISPATCH REGISTER
-  wire                  ds_fire;
-  wire                  ds_issue;
-  wire [RGV_UNIT_W-1:0] target_index;
-  wire                  ds_valid;
-  wire [          31:0] ds_insn;
-  wire [          31:0] ds_scalar;
-  wire [          31:0] ds_rs2;
-  wire [ RGV_TAG_W-1:0] ds_tag;
-  wire                  ds_pre_illegal;
-  wire [RGV_UNIT_W-1:0] ds_unit;
-  wire [  RGV_OP_W-1:0] ds_op;
-  wire [           1:0] ds_opnd;
-  wire                  ds_vset;
-  wire                  ds_csr;
-  wire                  ds_uses_vs1;
-  wire                  ds_uses_vs2;
-  wire                  ds_reads_vd;
-  wire                  ds_writes_vd;
-  wire                  ds_wide_d;
-  wire                  ds_wide_vs2;
-  wire                  ds_mask_d;
-  wire                  ds_single_d;
-  wire                  ds_single_vs1;
-  wire                  ds_single_vs2;
-  wire                  ds_red;
-  wire                  ds_slideup;
-  wire                  ds_mem;
-  wire [           1:0] ds_mop;
-  wire [           1:0] ds_eew;
-  wire                  ds_csr_sync;
-  wire                  ds_csr_write;
-  wire                  ds_vset_keep;
-  wire                  ds_vset_max;
+  // QUEUE
+  wire                  ds_free;
+  wire                  in_valid;
+  wire [          31:0] in_insn;
+  wire [          31:0] in_scalar;
+  wire [          31:0] in_rs2;
+  wire [ RGV_TAG_W-1:0] in_tag;
+  wire                  in_pre_illegal;
+  wire [RGV_UNIT_W-1:0] in_unit;
+  wire [  RGV_OP_W-1:0] in_op;
+  wire [           1:0] in_opnd;
+  wire                  in_vset;
+  wire                  in_csr;
+  wire                  in_uses_vs1;
+  wire                  in_uses_vs2;
+  wire                  in_reads_vd;
+  wire                  in_writes_vd;
+  wire                  in_wide_d;
+  wire                  in_wide_vs2;
+  wire                  in_mask_d;
+  wire                  in_single_d;
+  wire                  in_single_vs1;
+  wire                  in_single_vs2;
+  wire                  in_red;
+  wire                  in_slideup;
+  wire                  in_mem;
+  wire [           1:0] in_mop;
+  wire [           1:0] in_eew;
+  wire                  in_csr_sync;
+  wire                  in_csr_write;
+  wire                  in_vset_keep;
+  wire                  in_vset_max;
+  wire                  queue_busy;
 
   rgv_iq u_iq (
       .clk_i           (clk_i),
@@ -197,38 +232,38 @@ module rgv_issue (
       .vrf_clear_busy_i(vrf_clear_busy_i),
       .hold_i          (cmt_restore_i),
       .flush_i         (flush_i),
-      .ds_fire_i       (ds_fire),
-      .ds_valid_o      (ds_valid),
-      .ds_insn_o       (ds_insn),
-      .ds_scalar_o     (ds_scalar),
-      .ds_rs2_o        (ds_rs2),
-      .ds_tag_o        (ds_tag),
-      .ds_illegal_o    (ds_pre_illegal),
-      .ds_unit_o       (ds_unit),
-      .ds_op_o         (ds_op),
-      .ds_opnd_o       (ds_opnd),
-      .ds_vset_o       (ds_vset),
-      .ds_csr_o        (ds_csr),
-      .ds_uses_vs1_o   (ds_uses_vs1),
-      .ds_uses_vs2_o   (ds_uses_vs2),
-      .ds_reads_vd_o   (ds_reads_vd),
-      .ds_writes_vd_o  (ds_writes_vd),
-      .ds_wide_d_o     (ds_wide_d),
-      .ds_wide_vs2_o   (ds_wide_vs2),
-      .ds_mask_d_o     (ds_mask_d),
-      .ds_single_d_o   (ds_single_d),
-      .ds_single_vs1_o (ds_single_vs1),
-      .ds_single_vs2_o (ds_single_vs2),
-      .ds_red_o        (ds_red),
-      .ds_slideup_o    (ds_slideup),
-      .ds_mem_o        (ds_mem),
-      .ds_mop_o        (ds_mop),
-      .ds_eew_o        (ds_eew),
-      .ds_csr_sync_o   (ds_csr_sync),
-      .ds_csr_write_o  (ds_csr_write),
-      .ds_vset_keep_o  (ds_vset_keep),
-      .ds_vset_max_o   (ds_vset_max),
-      .iq_busy_o       (iq_busy_o)
+      .ds_free_i       (ds_free),
+      .in_valid_o      (in_valid),
+      .in_insn_o       (in_insn),
+      .in_scalar_o     (in_scalar),
+      .in_rs2_o        (in_rs2),
+      .in_tag_o        (in_tag),
+      .in_illegal_o    (in_pre_illegal),
+      .in_unit_o       (in_unit),
+      .in_op_o         (in_op),
+      .in_opnd_o       (in_opnd),
+      .in_vset_o       (in_vset),
+      .in_csr_o        (in_csr),
+      .in_uses_vs1_o   (in_uses_vs1),
+      .in_uses_vs2_o   (in_uses_vs2),
+      .in_reads_vd_o   (in_reads_vd),
+      .in_writes_vd_o  (in_writes_vd),
+      .in_wide_d_o     (in_wide_d),
+      .in_wide_vs2_o   (in_wide_vs2),
+      .in_mask_d_o     (in_mask_d),
+      .in_single_d_o   (in_single_d),
+      .in_single_vs1_o (in_single_vs1),
+      .in_single_vs2_o (in_single_vs2),
+      .in_red_o        (in_red),
+      .in_slideup_o    (in_slideup),
+      .in_mem_o        (in_mem),
+      .in_mop_o        (in_mop),
+      .in_eew_o        (in_eew),
+      .in_csr_sync_o   (in_csr_sync),
+      .in_csr_write_o  (in_csr_write),
+      .in_vset_keep_o  (in_vset_keep),
+      .in_vset_max_o   (in_vset_max),
+      .queue_busy_o    (queue_busy)
   );
 
   // VECTOR STATE
@@ -240,60 +275,343 @@ module rgv_issue (
   reg                     vxsat_q;
   reg                     stop_q;
 
-  wire [             1:0] cur_sew = vtype_q[4:3];
-  wire [             1:0] cur_lmul = vtype_q[1:0];
+  // DISPATCH-STAGE REGISTERS
+  reg                     ds_valid_q;
+  reg                     ds_stale_q;  // decoded against a vstart or vxrm since rewritten
+  reg  [            31:0] ds_insn_q;
+  reg  [            31:0] ds_scalar_q;
+  reg  [            31:0] ds_rs2_q;
+  reg  [   RGV_TAG_W-1:0] ds_tag_q;
+  reg  [  RGV_UNIT_W-1:0] ds_unit_q;
+  reg  [    RGV_OP_W-1:0] ds_op_q;
+  reg  [             1:0] ds_opnd_q;
+  reg                     ds_vset_q;
+  reg                     ds_csr_q;
+  reg                     ds_vector_q;  // neither vset, CSR access nor predecode-illegal
+  reg                     ds_pre_illegal_q;
+  reg                     ds_uses_vs1_q;
+  reg                     ds_uses_vs2_q;
+  reg                     ds_reads_vd_q;
+  reg                     ds_writes_vd_q;
+  reg                     ds_wide_d_q;
+  reg                     ds_wide_vs2_q;
+  reg                     ds_mask_d_q;
+  reg                     ds_single_d_q;
+  reg                     ds_single_vs1_q;
+  reg                     ds_single_vs2_q;
+  reg                     ds_red_q;
+  reg                     ds_slideup_q;
+  reg                     ds_mem_q;
+  reg  [             1:0] ds_mop_q;
+  reg  [             1:0] ds_eew_q;
+  reg                     ds_csr_sync_q;
+  reg                     ds_csr_write_q;
+  reg                     ds_vset_keep_q;
+  reg                     ds_vset_max_q;
 
-  // DISPATCH-STAGE DECODE
+  // decode results
+  reg                     ds_illegal_q;
+  reg  [    RGV_NREG-1:0] ds_dst_q;
+  reg  [    RGV_NREG-1:0] ds_src_q;
+  reg  [   RGV_CHK_W-1:0] ds_chk_q;
+  reg  [     RGV_NEG-1:0] ds_clr_q;
+  reg  [    RGV_NREG-1:0] ds_sb_regs_q;
+  reg  [   RGV_SEW_W-1:0] ds_sew_q;
+  reg  [  RGV_LMUL_W-1:0] ds_lmul_q;
+  reg  [    RGV_VL_W-1:0] ds_vl_q;
+  reg  [RGV_VSTART_W-1:0] ds_vstart_q;
+  reg  [             1:0] ds_vxrm_q;
+  reg                     ds_vset_vill_q;
+  reg  [             7:0] ds_vset_vtype_q;
+  reg  [    RGV_VL_W-1:0] ds_vset_vl_q;
+
+  // DECODE SOURCE
+  // A stale instruction is decoded again in place, from its own predecoded fields.
+  wire                    redecode = ds_valid_q && ds_stale_q && !flush_i;
+  wire                    ds_load = in_valid || redecode;
+
+  wire [            31:0] dec_insn = redecode ? ds_insn_q : in_insn;
+  wire [            31:0] dec_scalar = redecode ? ds_scalar_q : in_scalar;
+  wire [            31:0] dec_rs2 = redecode ? ds_rs2_q : in_rs2;
+  wire [  RGV_UNIT_W-1:0] dec_unit = redecode ? ds_unit_q : in_unit;
+  wire [    RGV_OP_W-1:0] dec_op = redecode ? ds_op_q : in_op;
+  wire [             1:0] dec_opnd = redecode ? ds_opnd_q : in_opnd;
+  wire                    dec_pre_illegal = redecode ? ds_pre_illegal_q : in_pre_illegal;
+  wire                    dec_vset = redecode ? ds_vset_q : in_vset;
+  wire                    dec_csr = redecode ? ds_csr_q : in_csr;
+  wire                    dec_uses_vs1 = redecode ? ds_uses_vs1_q : in_uses_vs1;
+  wire                    dec_uses_vs2 = redecode ? ds_uses_vs2_q : in_uses_vs2;
+  wire                    dec_reads_vd = redecode ? ds_reads_vd_q : in_reads_vd;
+  wire                    dec_writes_vd = redecode ? ds_writes_vd_q : in_writes_vd;
+  wire                    dec_wide_d = redecode ? ds_wide_d_q : in_wide_d;
+  wire                    dec_wide_vs2 = redecode ? ds_wide_vs2_q : in_wide_vs2;
+  wire                    dec_mask_d = redecode ? ds_mask_d_q : in_mask_d;
+  wire                    dec_single_d = redecode ? ds_single_d_q : in_single_d;
+  wire                    dec_single_vs1 = redecode ? ds_single_vs1_q : in_single_vs1;
+  wire                    dec_single_vs2 = redecode ? ds_single_vs2_q : in_single_vs2;
+  wire                    dec_red = redecode ? ds_red_q : in_red;
+  wire                    dec_slideup = redecode ? ds_slideup_q : in_slideup;
+  wire                    dec_mem = redecode ? ds_mem_q : in_mem;
+  wire [             1:0] dec_mop = redecode ? ds_mop_q : in_mop;
+  wire [             1:0] dec_eew = redecode ? ds_eew_q : in_eew;
+  wire                    dec_vset_keep = redecode ? ds_vset_keep_q : in_vset_keep;
+  wire                    dec_vset_max = redecode ? ds_vset_max_q : in_vset_max;
+
+  // FORWARDED VECTOR STATE
+  // An instruction enters a full stage only in the cycle the one ahead of it
+  // dispatches, so it is decoded with the state that dispatch leaves behind: a
+  // vset's own result, or vstart 0 after any legal vector instruction.
+  wire                    ds_err = cmt_err_i;
+  // The select uses registered state alone: when the stage holds an instruction
+  // that does not dispatch, nothing enters and the decode is discarded.
+  wire                    ahead_takes = ds_valid_q && !ds_stale_q && !ds_err && !ds_illegal_q;
+  wire                    ahead_vset = ahead_takes && ds_vset_q;
+  wire                    ahead_zero = ahead_takes && !ds_csr_q;
+
+  wire                    fwd_vill = ahead_vset ? ds_vset_vill_q : vill_q;
+  wire [    RGV_VL_W-1:0] fwd_vl = ahead_vset ? ds_vset_vl_q : vl_q;
+  wire [RGV_VSTART_W-1:0] fwd_vstart = ahead_zero ? {RGV_VSTART_W{1'b0}} : vstart_q;
+  wire [             1:0] fwd_sew = ahead_vset ? ds_vset_vtype_q[4:3] : vtype_q[4:3];
+  wire [             1:0] fwd_lmul = ahead_vset ? ds_vset_vtype_q[1:0] : vtype_q[1:0];
+
+  // DECODE
   wire                    dec_illegal;
-  wire [    RGV_NREG-1:0] dst_regs;
-  wire [    RGV_NREG-1:0] src_regs;
+  wire [    RGV_NREG-1:0] dec_dst;
+  wire [    RGV_NREG-1:0] dec_src;
   wire [             3:0] dec_chk;
   wire [     RGV_NEG-1:0] dec_clr;
 
   rgv_issue_dec u_dec (
-      .masked_i    (!ds_insn[25]),
-      .vd_i        (ds_insn[11:7]),
-      .vs1_i       (ds_insn[19:15]),
-      .vs2_i       (ds_insn[24:20]),
-      .uses_vs1_i  (ds_uses_vs1),
-      .uses_vs2_i  (ds_uses_vs2),
-      .reads_vd_i  (ds_reads_vd),
-      .writes_vd_i (ds_writes_vd),
-      .wide_d_i    (ds_wide_d),
-      .wide_vs2_i  (ds_wide_vs2),
-      .mask_d_i    (ds_mask_d),
-      .single_d_i  (ds_single_d),
-      .single_vs1_i(ds_single_vs1),
-      .single_vs2_i(ds_single_vs2),
-      .red_i       (ds_red),
-      .slideup_i   (ds_slideup),
-      .mem_i       (ds_mem),
-      .mop_i       (ds_mop),
-      .eew_i       (ds_eew),
-      .vill_i      (vill_q),
-      .sew_i       (cur_sew),
-      .lmul_i      (cur_lmul),
-      .vl_i        (vl_q),
-      .vstart_i    (vstart_q),
+      .masked_i    (!dec_insn[25]),
+      .vd_i        (dec_insn[11:7]),
+      .vs1_i       (dec_insn[19:15]),
+      .vs2_i       (dec_insn[24:20]),
+      .uses_vs1_i  (dec_uses_vs1),
+      .uses_vs2_i  (dec_uses_vs2),
+      .reads_vd_i  (dec_reads_vd),
+      .writes_vd_i (dec_writes_vd),
+      .wide_d_i    (dec_wide_d),
+      .wide_vs2_i  (dec_wide_vs2),
+      .mask_d_i    (dec_mask_d),
+      .single_d_i  (dec_single_d),
+      .single_vs1_i(dec_single_vs1),
+      .single_vs2_i(dec_single_vs2),
+      .red_i       (dec_red),
+      .slideup_i   (dec_slideup),
+      .mem_i       (dec_mem),
+      .mop_i       (dec_mop),
+      .eew_i       (dec_eew),
+      .vill_i      (fwd_vill),
+      .sew_i       (fwd_sew),
+      .lmul_i      (fwd_lmul),
+      .vl_i        (fwd_vl),
+      .vstart_i    (fwd_vstart),
       .illegal_o   (dec_illegal),
-      .dst_regs_o  (dst_regs),
-      .src_regs_o  (src_regs),
+      .dst_regs_o  (dec_dst),
+      .src_regs_o  (dec_src),
       .chk_o       (dec_chk),
       .clr_o       (dec_clr)
   );
 
-  // ILLEGAL INSTRUCTIONS
-  wire ds_alu = (ds_unit == UNIT_ALU0);
-  wire ds_vector = !ds_pre_illegal && !ds_vset && !ds_csr;
-  wire ds_illegal = ds_pre_illegal || (ds_vector && dec_illegal);
+  wire dec_vector = !dec_pre_illegal && !dec_vset && !dec_csr;
+  wire dec_illegal_all = dec_pre_illegal || (dec_vector && dec_illegal);
+
+  // Only registers that hold an EG the instruction writes take its tag. A register
+  // it leaves alone keeps its older writer, which a same-unit successor may share.
+  wire [RGV_NREG-1:0] dec_sb_regs;
+
+  genvar sb_reg;
+  generate
+    for (sb_reg = 0; sb_reg < RGV_NREG; sb_reg = sb_reg + 1) begin : g_sb_reg
+      assign dec_sb_regs[sb_reg] = (dec_clr[sb_reg*RGV_EGS+:RGV_EGS] != {RGV_EGS{1'b0}});
+    end
+  endgenerate
+
+  // VSET RESULT
+  wire new_vill = dec_rs2[31];
+  wire [7:0] new_vtype = dec_rs2[7:0];
+  wire [3:0] new_ratio = 4'd6 + {2'd0, new_vtype[1:0]} - {1'b0, new_vtype[5:3]};
+  wire [3:0] fwd_ratio = 4'd6 + {2'd0, fwd_lmul} - {2'd0, fwd_sew};
+  wire [RGV_VL_W-1:0] new_vlmax = (10'd64 << new_vtype[1:0]) >> new_vtype[4:3];
+
+  // keeping vl needs an unchanged VLMAX; a vill vtype has none
+  wire dec_vset_vill = new_vill || (dec_vset_keep && (fwd_vill || (new_ratio != fwd_ratio)));
+  wire [RGV_VL_W-1:0] dec_vset_vl = dec_vset_vill ? {RGV_VL_W{1'b0}} :
+                                    dec_vset_keep ? fwd_vl :
+                                    dec_vset_max ? new_vlmax : dec_scalar[RGV_VL_W-1:0];
+
+  // CSR ACCESS
+  wire [11:0] csr_num = ds_insn_q[31:20];
+  wire [1:0] csr_func = ds_insn_q[13:12];
+  reg [RGV_XLEN-1:0] csr_old;
+
+  always @(*) begin
+    case (csr_num)
+      RGV_CSR_VSTART: csr_old = {{(RGV_XLEN - RGV_VSTART_W) {1'b0}}, vstart_q};
+      RGV_CSR_VXSAT: csr_old = {{(RGV_XLEN - 1) {1'b0}}, vxsat_q};
+      RGV_CSR_VXRM: csr_old = {{(RGV_XLEN - 2) {1'b0}}, vxrm_q};
+      RGV_CSR_VCSR: csr_old = {{(RGV_XLEN - 3) {1'b0}}, vxrm_q, vxsat_q};
+      RGV_CSR_VL: csr_old = {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vl_q};
+      RGV_CSR_VTYPE: csr_old = {vill_q, 23'd0, vtype_q};
+      RGV_CSR_VLENB: csr_old = VLENB;
+      default: csr_old = {RGV_XLEN{1'b0}};
+    endcase
+  end
+
+  wire [RGV_VSTART_W-1:0] csr_src = ds_scalar_q[RGV_VSTART_W-1:0];
+  wire [RGV_VSTART_W-1:0] csr_cur = csr_old[RGV_VSTART_W-1:0];
+  wire [RGV_VSTART_W-1:0] csr_new = (csr_func == 2'b01) ? csr_src :
+                                    (csr_func == 2'b10) ? (csr_cur | csr_src) : (csr_cur & ~csr_src);
+  wire csr_we;
+  wire csr_we_vstart = csr_we && (csr_num == RGV_CSR_VSTART);
+  wire csr_we_vxsat = csr_we && ((csr_num == RGV_CSR_VXSAT) || (csr_num == RGV_CSR_VCSR));
+  wire csr_we_vxrm = csr_we && ((csr_num == RGV_CSR_VXRM) || (csr_num == RGV_CSR_VCSR));
+  wire [1:0] csr_vxrm = (csr_num == RGV_CSR_VCSR) ? csr_new[2:1] : csr_new[1:0];
+
+  // An instruction decoded while a CSR write or a trap changes the state it was
+  // decoded with is decoded again in the next cycle instead of dispatching.
+  wire state_moves = csr_we_vstart || csr_we_vxrm || cmt_trap_i;
+
+  // DISPATCH-STAGE LOAD
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_valid_q <= 1'b0;
+      ds_stale_q <= 1'b0;
+    end else if (flush_i) begin
+      ds_valid_q <= 1'b0;
+      ds_stale_q <= 1'b0;
+    end else if (ds_load) begin
+      ds_valid_q <= 1'b1;
+      ds_stale_q <= state_moves;
+    end else if (ds_free) begin
+      ds_valid_q <= 1'b0;
+      ds_stale_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_insn_q        <= 32'd0;
+      ds_scalar_q      <= 32'd0;
+      ds_rs2_q         <= 32'd0;
+      ds_tag_q         <= {RGV_TAG_W{1'b0}};
+      ds_unit_q        <= UNIT_NONE;
+      ds_op_q          <= {RGV_OP_W{1'b0}};
+      ds_opnd_q        <= RGV_OPND_VV;
+      ds_vset_q        <= 1'b0;
+      ds_csr_q         <= 1'b0;
+      ds_vector_q      <= 1'b0;
+      ds_pre_illegal_q <= 1'b0;
+      ds_uses_vs1_q    <= 1'b0;
+      ds_uses_vs2_q    <= 1'b0;
+      ds_reads_vd_q    <= 1'b0;
+      ds_writes_vd_q   <= 1'b0;
+      ds_wide_d_q      <= 1'b0;
+      ds_wide_vs2_q    <= 1'b0;
+      ds_mask_d_q      <= 1'b0;
+      ds_single_d_q    <= 1'b0;
+      ds_single_vs1_q  <= 1'b0;
+      ds_single_vs2_q  <= 1'b0;
+      ds_red_q         <= 1'b0;
+      ds_slideup_q     <= 1'b0;
+      ds_mem_q         <= 1'b0;
+      ds_mop_q         <= 2'd0;
+      ds_eew_q         <= 2'd0;
+      ds_csr_sync_q    <= 1'b0;
+      ds_csr_write_q   <= 1'b0;
+      ds_vset_keep_q   <= 1'b0;
+      ds_vset_max_q    <= 1'b0;
+      ds_illegal_q     <= 1'b0;
+      ds_dst_q         <= {RGV_NREG{1'b0}};
+      ds_src_q         <= {RGV_NREG{1'b0}};
+      ds_chk_q         <= {RGV_CHK_W{1'b0}};
+      ds_clr_q         <= {RGV_NEG{1'b0}};
+      ds_sb_regs_q     <= {RGV_NREG{1'b0}};
+      ds_sew_q         <= RGV_SEW_8;
+      ds_lmul_q        <= RGV_LMUL_1;
+      ds_vl_q          <= {RGV_VL_W{1'b0}};
+      ds_vstart_q      <= {RGV_VSTART_W{1'b0}};
+      ds_vxrm_q        <= RGV_VXRM_RNU;
+      ds_vset_vill_q   <= 1'b1;
+      ds_vset_vtype_q  <= 8'd0;
+      ds_vset_vl_q     <= {RGV_VL_W{1'b0}};
+    end else if (ds_load) begin
+      ds_insn_q        <= dec_insn;
+      ds_scalar_q      <= dec_scalar;
+      ds_rs2_q         <= dec_rs2;
+      ds_tag_q         <= redecode ? ds_tag_q : in_tag;
+      ds_unit_q        <= dec_unit;
+      ds_op_q          <= dec_op;
+      ds_opnd_q        <= dec_opnd;
+      ds_vset_q        <= dec_vset;
+      ds_csr_q         <= dec_csr;
+      ds_vector_q      <= dec_vector;
+      ds_pre_illegal_q <= dec_pre_illegal;
+      ds_uses_vs1_q    <= dec_uses_vs1;
+      ds_uses_vs2_q    <= dec_uses_vs2;
+      ds_reads_vd_q    <= dec_reads_vd;
+      ds_writes_vd_q   <= dec_writes_vd;
+      ds_wide_d_q      <= dec_wide_d;
+      ds_wide_vs2_q    <= dec_wide_vs2;
+      ds_mask_d_q      <= dec_mask_d;
+      ds_single_d_q    <= dec_single_d;
+      ds_single_vs1_q  <= dec_single_vs1;
+      ds_single_vs2_q  <= dec_single_vs2;
+      ds_red_q         <= dec_red;
+      ds_slideup_q     <= dec_slideup;
+      ds_mem_q         <= dec_mem;
+      ds_mop_q         <= dec_mop;
+      ds_eew_q         <= dec_eew;
+      ds_csr_sync_q    <= redecode ? ds_csr_sync_q : in_csr_sync;
+      ds_csr_write_q   <= redecode ? ds_csr_write_q : in_csr_write;
+      ds_vset_keep_q   <= dec_vset_keep;
+      ds_vset_max_q    <= dec_vset_max;
+      ds_illegal_q     <= dec_illegal_all;
+      ds_dst_q         <= dec_dst;
+      ds_src_q         <= dec_src;
+      ds_chk_q         <= dec_chk;
+      ds_clr_q         <= dec_clr;
+      ds_sb_regs_q     <= dec_sb_regs;
+      ds_sew_q         <= fwd_sew;
+      ds_lmul_q        <= fwd_lmul;
+      ds_vl_q          <= fwd_vl;
+      ds_vstart_q      <= fwd_vstart;
+      ds_vxrm_q        <= vxrm_q;
+      ds_vset_vill_q   <= dec_vset_vill;
+      ds_vset_vtype_q  <= dec_vset_vill ? 8'd0 : new_vtype;
+      ds_vset_vl_q     <= dec_vset_vl;
+    end
+  end
+
+  // STAGING BUS
+  assign st_valid_o = ds_load;
+  assign st_op_o = dec_op;
+  assign st_masked_o = !dec_insn[25];
+  assign st_opnd_o = dec_opnd;
+  assign st_wide_vs2_o = dec_wide_vs2;
+  assign st_vd_o = dec_insn[11:7];
+  assign st_vs1_o = dec_insn[19:15];
+  assign st_vs2_o = dec_insn[24:20];
+  assign st_scalar_o = dec_scalar;
+  assign st_rs2_o = dec_rs2;
+  assign st_sew_o = fwd_sew;
+  assign st_lmul_o = fwd_lmul;
+  assign st_vl_o = fwd_vl;
+  assign st_vstart_o = fwd_vstart;
+  assign st_vxrm_o = vxrm_q;
+  assign st_chk_o = dec_chk;
+  assign st_mop_o = dec_mop;
+  assign st_eew_o = dec_eew;
 
   // IN-FLIGHT TABLE
-  wire [RGV_ROB_DEPTH-1:0] fly_valid;
-  wire [RGV_UNIT_W-1:0] fly_unit[0:RGV_ROB_DEPTH-1];
+  wire                  ds_issue;
+  wire [RGV_UNIT_W-1:0] target_index;
   wire [RGV_ROB_DEPTH-1:0] war_hit;
   wire [NU-1:0] waw_unit_hit[0:RGV_ROB_DEPTH];
+  wire [NU-1:0] prod_unit_hit[0:RGV_ROB_DEPTH];
 
-  assign waw_unit_hit[0] = {NU{1'b0}};
+  assign waw_unit_hit[0]  = {NU{1'b0}};
+  assign prod_unit_hit[0] = {NU{1'b0}};
 
   genvar slot;
   generate
@@ -306,6 +624,7 @@ module rgv_issue (
       wire                  set = ds_issue && (rob_tail_i == SLOT_INDEX);
       wire [        NU-1:0] done_hit;
       wire                  waw_hit;
+      wire                  prod_hit;
 
       genvar unit;
       for (unit = 0; unit < NU; unit = unit + 1) begin : g_cpl
@@ -323,19 +642,21 @@ module rgv_issue (
         end else if (set) begin
           valid_q <= 1'b1;
           unit_q  <= target_index;
-          dst_q   <= dst_regs;
-          src_q   <= src_regs;
+          dst_q   <= ds_dst_q;
+          src_q   <= ds_src_q;
         end else if (done_hit != {NU{1'b0}}) begin
           valid_q <= 1'b0;
         end
       end
 
       // hazards against this entry
-      assign fly_valid[slot] = valid_q;
-      assign fly_unit[slot] = unit_q;
-      assign war_hit[slot] = valid_q && ((src_q & dst_regs) != {RGV_NREG{1'b0}});
-      assign waw_hit = valid_q && ((dst_q & dst_regs) != {RGV_NREG{1'b0}});
+      assign war_hit[slot] = valid_q && ((src_q & ds_dst_q) != {RGV_NREG{1'b0}});
+      assign waw_hit = valid_q && ((dst_q & ds_dst_q) != {RGV_NREG{1'b0}});
+      assign prod_hit = valid_q && ((dst_q & ds_src_q) != {RGV_NREG{1'b0}});
       assign waw_unit_hit[slot+1] = waw_unit_hit[slot] | (waw_hit ? unit_onehot(
+          unit_q
+      ) : {NU{1'b0}});
+      assign prod_unit_hit[slot+1] = prod_unit_hit[slot] | (prod_hit ? unit_onehot(
           unit_q
       ) : {NU{1'b0}});
     end
@@ -343,26 +664,12 @@ module rgv_issue (
 
   wire          war = (war_hit != {RGV_ROB_DEPTH{1'b0}});
   wire [NU-1:0] waw_units = waw_unit_hit[RGV_ROB_DEPTH];
-
-  // PRODUCERS OF THE SOURCES
-  wire [NU-1:0] prod_hit                                 [0:RGV_NREG];
-
-  assign prod_hit[0] = {NU{1'b0}};
-
-  genvar reg_index;
-  generate
-    for (reg_index = 0; reg_index < RGV_NREG; reg_index = reg_index + 1) begin : g_prod
-      wire [RGV_ROB_W-1:0] writer = sb_tag_i[reg_index*RGV_ROB_W+:RGV_ROB_W];
-      wire live = src_regs[reg_index] && sb_busy_i[reg_index] && fly_valid[writer];
-      assign prod_hit[reg_index+1] = prod_hit[reg_index] | (live ? unit_onehot(
-          fly_unit[writer]
-      ) : {NU{1'b0}});
-    end
-  endgenerate
+  wire [NU-1:0] prod_units = prod_unit_hit[RGV_ROB_DEPTH];
 
   // UNIT SELECTION
   // An ALU instruction follows an older in-flight writer of its destination to that
   // ALU, since write-backs stay in order only within one unit.
+  wire ds_alu = (ds_unit_q == UNIT_ALU0);
   wire [NU-1:0] unit_free = ~ex_busy_i;
   wire alu0_pick = waw_units[RGV_UNIT_ALU0] ? unit_free[RGV_UNIT_ALU0] :
                    (!waw_units[RGV_UNIT_ALU1] && unit_free[RGV_UNIT_ALU0]);
@@ -373,7 +680,7 @@ module rgv_issue (
   wire alu_waw_block = ((waw_units & alu_others) != {NU{1'b0}}) ||
                        (waw_units[RGV_UNIT_ALU0] && waw_units[RGV_UNIT_ALU1]);
 
-  wire [NU-1:0] own_unit = unit_onehot(ds_unit);
+  wire [NU-1:0] own_unit = unit_onehot(ds_unit_q);
   wire [NU-1:0] target = ds_alu ? alu_target : (own_unit & unit_free);
   wire waw_block = ds_alu ? alu_waw_block : ((waw_units & ~own_unit) != {NU{1'b0}});
   wire unit_go = !war && !waw_block && (target != {NU{1'b0}});
@@ -384,63 +691,22 @@ module rgv_issue (
   // While an internal error waits for an instruction to trap at, the next one is
   // allocated into the empty ROB without a unit and changes no state, and the
   // commit unit turns it into the trap.
-  wire ds_err = cmt_err_i;
-  wire ds_base = ds_valid && !stop_q && !rob_full_i && !flush_i && !cmt_restore_i &&
-                 (!ds_err || rob_empty_i);
-  wire csr_go = !ds_csr_sync || rob_empty_i;
-  wire kind_go = (ds_illegal || ds_err) ? 1'b1 : ds_vset ? 1'b1 : ds_csr ? csr_go : unit_go;
+  wire ds_base = ds_valid_q && !ds_stale_q && !stop_q && !rob_full_i && !flush_i && !cmt_restore_i &&
+                 (ds_err ? rob_empty_i : !trap_hold_i);
+  wire csr_go = !ds_csr_sync_q || rob_empty_i;
+  wire kind_go = (ds_illegal_q || ds_err) ? 1'b1 : ds_vset_q ? 1'b1 : ds_csr_q ? csr_go : unit_go;
   wire ds_go = ds_base && kind_go;
   wire ds_run = ds_go && !ds_err;
-  assign ds_issue = ds_run && !ds_illegal && ds_vector;
+  assign ds_issue = ds_run && !ds_illegal_q && ds_vector_q;
   wire [NU-1:0] ds_target = ds_issue ? target : {NU{1'b0}};
-  assign target_index = target[RGV_UNIT_ALU1] ? UNIT_ALU1 : ds_unit;
+  assign target_index = target[RGV_UNIT_ALU1] ? UNIT_ALU1 : ds_unit_q;
+  assign csr_we = ds_run && !ds_illegal_q && ds_csr_q && ds_csr_write_q;
 
-  assign ds_fire = ds_go;
-
-  // VSET
-  wire new_vill = ds_rs2[31];
-  wire [7:0] new_vtype = ds_rs2[7:0];
-  wire [3:0] new_ratio = 4'd6 + {2'd0, new_vtype[1:0]} - {1'b0, new_vtype[5:3]};
-  wire [3:0] cur_ratio = 4'd6 + {2'd0, cur_lmul} - {2'd0, cur_sew};
-  wire [RGV_VL_W-1:0] new_vlmax = (10'd64 << new_vtype[1:0]) >> new_vtype[4:3];
-
-  // keeping vl needs an unchanged VLMAX; a vill vtype has none
-  wire vset_vill = new_vill || (ds_vset_keep && (vill_q || (new_ratio != cur_ratio)));
-  wire [RGV_VL_W-1:0] vset_vl = vset_vill ? {RGV_VL_W{1'b0}} :
-                                ds_vset_keep ? vl_q :
-                                ds_vset_max ? new_vlmax : ds_scalar[RGV_VL_W-1:0];
-
-  // CSR ACCESS
-  wire [11:0] csr_num = ds_insn[31:20];
-  wire [1:0] csr_func = ds_insn[13:12];
-  reg [RGV_XLEN-1:0] csr_old;
-
-  always @(*) begin
-    case (csr_num)
-      RGV_CSR_VSTART: csr_old = {{(RGV_XLEN - RGV_VSTART_W) {1'b0}}, vstart_q};
-      RGV_CSR_VXSAT: csr_old = {{(RGV_XLEN - 1) {1'b0}}, vxsat_q};
-      RGV_CSR_VXRM: csr_old = {{(RGV_XLEN - 2) {1'b0}}, vxrm_q};
-      RGV_CSR_VCSR: csr_old = {{(RGV_XLEN - 3) {1'b0}}, vxrm_q, vxsat_q};
-      RGV_CSR_VL: csr_old = {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vl_q};
-      RGV_CSR_VTYPE: csr_old = {vill_q, 23'd0, vtype_q};
-      RGV_CSR_VLENB: csr_old = VLENB;
-      default: csr_old = {RGV_XLEN{1'b0}};
-    endcase
-  end
-
-  wire [RGV_VSTART_W-1:0] csr_src = ds_scalar[RGV_VSTART_W-1:0];
-  wire [RGV_VSTART_W-1:0] csr_cur = csr_old[RGV_VSTART_W-1:0];
-  wire [RGV_VSTART_W-1:0] csr_new = (csr_func == 2'b01) ? csr_src :
-                                    (csr_func == 2'b10) ? (csr_cur | csr_src) : (csr_cur & ~csr_src);
-  wire csr_we = ds_run && !ds_illegal && ds_csr && ds_csr_write;
-  wire csr_we_vstart = csr_we && (csr_num == RGV_CSR_VSTART);
-  wire csr_we_vxsat = csr_we && ((csr_num == RGV_CSR_VXSAT) || (csr_num == RGV_CSR_VCSR));
-  wire csr_we_vxrm = csr_we && ((csr_num == RGV_CSR_VXRM) || (csr_num == RGV_CSR_VCSR));
-  wire [1:0] csr_vxrm = (csr_num == RGV_CSR_VCSR) ? csr_new[2:1] : csr_new[1:0];
+  assign ds_free = !ds_valid_q || ds_go;
 
   // STATE UPDATE
-  wire vset_we = ds_run && !ds_illegal && ds_vset;
-  wire vector_done = ds_run && !ds_illegal && !ds_csr;
+  wire vset_we = ds_run && !ds_illegal_q && ds_vset_q;
+  wire vector_done = ds_run && !ds_illegal_q && !ds_csr_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,9 +718,9 @@ module rgv_issue (
       vtype_q <= cmt_trap_vtype_i[7:0];
       vl_q    <= cmt_trap_vl_i;
     end else if (vset_we) begin
-      vill_q  <= vset_vill;
-      vtype_q <= vset_vill ? 8'd0 : new_vtype;
-      vl_q    <= vset_vl;
+      vill_q  <= ds_vset_vill_q;
+      vtype_q <= ds_vset_vtype_q;
+      vl_q    <= ds_vset_vl_q;
     end
   end
 
@@ -492,62 +758,54 @@ module rgv_issue (
       stop_q <= 1'b0;
     end else if (flush_i) begin
       stop_q <= 1'b0;
-    end else if (ds_go && (ds_illegal || ds_err)) begin
+    end else if (ds_go && (ds_illegal_q || ds_err)) begin
       stop_q <= 1'b1;
     end
   end
 
   // DISPATCH BUS
+  // The producer units leave out the receiving unit, whose older writes stay in order.
   assign ds_valid_o = ds_target;
-  assign ds_op_o = ds_op;
-  assign ds_masked_o = !ds_insn[25];
-  assign ds_opnd_o = ds_opnd;
-  assign ds_wide_vs2_o = ds_wide_vs2;
-  assign ds_vd_o = ds_insn[11:7];
-  assign ds_vs1_o = ds_insn[19:15];
-  assign ds_vs2_o = ds_insn[24:20];
-  assign ds_scalar_o = ds_scalar;
-  assign ds_rs2_o = ds_rs2;
-  assign ds_sew_o = cur_sew;
-  assign ds_lmul_o = cur_lmul;
-  assign ds_vl_o = vl_q;
-  assign ds_vstart_o = vstart_q;
-  assign ds_vxrm_o = vxrm_q;
+  assign ds_op_o = ds_op_q;
+  assign ds_masked_o = !ds_insn_q[25];
+  assign ds_opnd_o = ds_opnd_q;
+  assign ds_wide_vs2_o = ds_wide_vs2_q;
+  assign ds_vd_o = ds_insn_q[11:7];
+  assign ds_vs1_o = ds_insn_q[19:15];
+  assign ds_vs2_o = ds_insn_q[24:20];
+  assign ds_scalar_o = ds_scalar_q;
+  assign ds_rs2_o = ds_rs2_q;
+  assign ds_sew_o = ds_sew_q;
+  assign ds_lmul_o = ds_lmul_q;
+  assign ds_vl_o = ds_vl_q;
+  assign ds_vstart_o = ds_vstart_q;
+  assign ds_vxrm_o = ds_vxrm_q;
   assign ds_rob_o = rob_tail_i;
-  assign ds_chk_o = dec_chk;
-  assign ds_prod_o = prod_hit[RGV_NREG];
-  assign ds_mop_o = ds_mop;
-  assign ds_eew_o = ds_eew;
+  assign ds_chk_o = ds_chk_q;
+  assign ds_prod_o = prod_units & ~target;
+  assign ds_mop_o = ds_mop_q;
+  assign ds_eew_o = ds_eew_q;
 
   // ROB ALLOCATION
   assign alloc_valid_o = ds_go;
-  assign alloc_tag_o = ds_tag;
+  assign alloc_tag_o = ds_tag_q;
   assign alloc_unit_o = ds_issue ? target_index : UNIT_NONE;
   assign alloc_done_o = !ds_issue;
-  assign alloc_trap_o = ds_illegal && !ds_err;
+  assign alloc_trap_o = ds_illegal_q && !ds_err;
   assign alloc_cause_o = alloc_trap_o ? RGV_CAUSE_ILLEGAL : {RGV_CAUSE_W{1'b0}};
   assign alloc_data_o   = ds_err ? {RGV_XLEN{1'b0}} :
-                          ds_illegal ? ds_insn :
-                          ds_vset ? {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vset_vl} :
-                          ds_csr ? csr_old : {RGV_XLEN{1'b0}};
+                          ds_illegal_q ? ds_insn_q :
+                          ds_vset_q ? {{(RGV_XLEN - RGV_VL_W) {1'b0}}, ds_vset_vl_q} :
+                          ds_csr_q ? csr_old : {RGV_XLEN{1'b0}};
   assign alloc_vstart_o = vstart_q;
   assign alloc_vtype_o = {vill_q, vtype_q};
   assign alloc_vl_o = vl_q;
 
   // SCOREBOARD DISPATCH
-  // Only registers that hold an EG the instruction writes take its tag. A register
-  // it leaves alone keeps its older writer, which a same-unit successor may share.
-  wire [RGV_NREG-1:0] sb_regs;
+  assign sb_ds_valid_o = ds_issue && ds_writes_vd_q;
+  assign sb_ds_regs_o = ds_sb_regs_q;
+  assign sb_ds_clr_o = ds_clr_q;
 
-  genvar sb_reg;
-  generate
-    for (sb_reg = 0; sb_reg < RGV_NREG; sb_reg = sb_reg + 1) begin : g_sb_reg
-      assign sb_regs[sb_reg] = (dec_clr[sb_reg*RGV_EGS+:RGV_EGS] != {RGV_EGS{1'b0}});
-    end
-  endgenerate
-
-  assign sb_ds_valid_o = ds_issue && ds_writes_vd;
-  assign sb_ds_regs_o  = sb_regs;
-  assign sb_ds_clr_o   = dec_clr;
+  assign iq_busy_o = ds_valid_q || queue_busy;
 
 endmodule

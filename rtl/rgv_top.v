@@ -127,6 +127,26 @@ module rgv_top (
   wire [           RGV_MOP_W-1:0] ds_mop;
   wire [           RGV_EEW_W-1:0] ds_eew;
 
+  // staging bus
+  wire                            st_valid;
+  wire [            RGV_OP_W-1:0] st_op;
+  wire                            st_masked;
+  wire [          RGV_OPND_W-1:0] st_opnd;
+  wire                            st_wide_vs2;
+  wire [           RGV_REG_W-1:0] st_vd;
+  wire [           RGV_REG_W-1:0] st_vs1;
+  wire [           RGV_REG_W-1:0] st_vs2;
+  wire [            RGV_XLEN-1:0] st_scalar;
+  wire [            RGV_XLEN-1:0] st_rs2;
+  wire [           RGV_SEW_W-1:0] st_sew;
+  wire [          RGV_LMUL_W-1:0] st_lmul;
+  wire [            RGV_VL_W-1:0] st_vl;
+  wire [        RGV_VSTART_W-1:0] st_vstart;
+  wire [          RGV_VXRM_W-1:0] st_vxrm;
+  wire [           RGV_CHK_W-1:0] st_chk;
+  wire [           RGV_MOP_W-1:0] st_mop;
+  wire [           RGV_EEW_W-1:0] st_eew;
+
   // ROB ALLOCATION
   wire                            alloc_valid;
   wire [           RGV_TAG_W-1:0] alloc_tag;
@@ -273,8 +293,24 @@ module rgv_top (
       .sb_ds_valid_o    (sb_ds_valid),
       .sb_ds_regs_o     (sb_ds_regs),
       .sb_ds_clr_o      (sb_ds_clr),
-      .sb_busy_i        (sb_busy),
-      .sb_tag_i         (sb_tag),
+      .st_valid_o       (st_valid),
+      .st_op_o          (st_op),
+      .st_masked_o      (st_masked),
+      .st_opnd_o        (st_opnd),
+      .st_wide_vs2_o    (st_wide_vs2),
+      .st_vd_o          (st_vd),
+      .st_vs1_o         (st_vs1),
+      .st_vs2_o         (st_vs2),
+      .st_scalar_o      (st_scalar),
+      .st_rs2_o         (st_rs2),
+      .st_sew_o         (st_sew),
+      .st_lmul_o        (st_lmul),
+      .st_vl_o          (st_vl),
+      .st_vstart_o      (st_vstart),
+      .st_vxrm_o        (st_vxrm),
+      .st_chk_o         (st_chk),
+      .st_mop_o         (st_mop),
+      .st_eew_o         (st_eew),
       .cpl_valid_i      (cpl_valid),
       .cpl_rob_i        (cpl_rob),
       .cmt_valid_i      (cmt_valid),
@@ -285,6 +321,7 @@ module rgv_top (
       .cmt_trap_vl_i    (cmt_trap_vl),
       .cmt_restore_i    (cmt_restore),
       .cmt_err_i        (cmt_err),
+      .trap_hold_i      (trap_hold),
       .flush_i          (flush),
       .vrf_clear_busy_i (vrf_clear_busy),
       .iq_busy_o        (iq_busy)
@@ -354,6 +391,32 @@ module rgv_top (
       .tag_o      (sb_tag),
       .fault_o    (sb_fault)
   );
+
+  // The scoreboard's voted tags are not read at dispatch.
+  wire unused_tags = &{1'b0, sb_busy, sb_tag};
+
+  // Nothing stages from the bus yet.
+  wire unused_staging = &{
+    1'b0,
+    st_valid,
+    st_op,
+    st_masked,
+    st_opnd,
+    st_wide_vs2,
+    st_vd,
+    st_vs1,
+    st_vs2,
+    st_scalar,
+    st_rs2,
+    st_sew,
+    st_lmul,
+    st_vl,
+    st_vstart,
+    st_vxrm,
+    st_chk,
+    st_mop,
+    st_eew
+  };
 
   // ALU 0 AND ALU 1
   genvar alu_index;

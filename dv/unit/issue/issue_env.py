@@ -11,6 +11,9 @@ import rvv_ref
 NU = 5
 ROB_DEPTH = 8
 IQ_CAPACITY = 9  # 8 queue entries and the dispatch register
+# fields that the staging bus carries ahead of the dispatch bus
+STAGED = ("op", "masked", "opnd", "wide_vs2", "vd", "vs1", "vs2", "scalar", "rs2", "sew", "lmul", "vl", "vstart",
+          "vxrm", "chk", "mop", "eew")
 
 
 def mask_of(regs):
@@ -233,8 +236,7 @@ class IssueEnv:
         self.unit_busy = [0] * NU
         self.unit_jobs = [deque() for _ in range(NU)]
         self.fly = {}  # rob index -> (unit, dst set, src set)
-        self.sb_busy = [False] * 32
-        self.sb_tag = [0] * 32
+        self.staged = None  # staging bus at its last st_valid
 
         # issue port
         self.offer = None
@@ -332,8 +334,8 @@ class IssueEnv:
         dut.rob_tail_i.value = self.rob_tail
         dut.rob_full_i.value = int(d["rob_full"])
         dut.rob_empty_i.value = int(d["rob_empty"])
-        dut.sb_busy_i.value = mask_of(r for r in range(32) if self.sb_busy[r])
-        dut.sb_tag_i.value = sum(self.sb_tag[r] << (3 * r) for r in range(32))
+        d["trap_hold"] = int(d["cmt_err"] or d["cmt_restore"] or rng.random() < 0.03)
+        dut.trap_hold_i.value = d["trap_hold"]
         dut.cpl_valid_i.value = cpl_valid
         dut.cpl_rob_i.value = cpl_rob
         dut.cmt_valid_i.value = d["cmt_valid"]
@@ -358,7 +360,7 @@ class IssueEnv:
                  "ds_eew_o", "alloc_valid_o", "alloc_tag_o", "alloc_unit_o", "alloc_done_o", "alloc_trap_o",
                  "alloc_cause_o", "alloc_data_o", "alloc_vstart_o", "alloc_vtype_o", "alloc_vl_o",
                  "sb_ds_valid_o", "sb_ds_regs_o",
-                 "sb_ds_clr_o", "iq_busy_o"]
+                 "sb_ds_clr_o", "iq_busy_o"] + ["st_valid_o"] + [f"st_{f}_o" for f in STAGED]
         s = {}
         for name in names:
             value = getattr(dut, name).value
@@ -379,9 +381,13 @@ class IssueEnv:
             self.error("allocation behind a pending error")
 
         if s["alloc_valid_o"]:
+            if d["trap_hold"] and not d["cmt_err"]:
+                self.error("allocation under trap_hold")
             self.check_alloc(s)
         elif s["ds_valid_o"] or s["sb_ds_valid_o"]:
             self.error("dispatch without allocation")
+        if s["st_valid_o"] and not d["cmt_trap"]:
+            self.staged = {f: s[f"st_{f}_o"] for f in STAGED}
 
         # completions take effect
         for u in range(NU):
@@ -391,9 +397,6 @@ class IssueEnv:
                     if entry["index"] == index:
                         entry["done"] = True
                 self.fly.pop(index, None)
-                for r in range(32):
-                    if self.sb_busy[r] and self.sb_tag[r] == index:
-                        self.sb_busy[r] = False
 
         # dispatch side effects
         if s["alloc_valid_o"]:
@@ -414,7 +417,7 @@ class IssueEnv:
             self.unit_jobs = [deque() for _ in range(NU)]
             self.unit_busy = [0] * NU
             self.fly.clear()
-            self.sb_busy = [False] * 32
+            self.staged = None
             state = self.ref.state
             state.vill, state.vtype, state.vl = d["cmt_state"]
             state.vstart = d["cmt_vstart"]
@@ -561,11 +564,20 @@ class IssueEnv:
             if name in exp.used:
                 expect(f"ds_chk.{name}", (chk >> bit) & 1, int(not (groups[name] & exp.dst)))
 
+        # producer units: in-flight writers of a source, without the receiving unit
         prod = 0
-        for r in exp.src:
-            if self.sb_busy[r] and self.sb_tag[r] in self.fly:
-                prod |= 1 << self.fly[self.sb_tag[r]][0]
+        for fly_unit, fly_dst, _ in self.fly.values():
+            if fly_dst & exp.src and fly_unit != unit:
+                prod |= 1 << fly_unit
         expect("ds_prod", s["ds_prod_o"], prod)
+
+        # the staged copy that the units took ahead of dispatch
+        if self.staged is None:
+            self.error(f"{where}: dispatch with nothing staged")
+        else:
+            for name in STAGED:
+                expect(f"st_{name}", self.staged[name], s[f"ds_{name}_o"])
+        self.staged = None
 
         expect("sb_ds_valid", s["sb_ds_valid_o"], int(bool(exp.dst)))
         if exp.dst:
@@ -599,10 +611,6 @@ class IssueEnv:
             self.unit_busy[unit] = self.rng.randint(1, cycles)
             self.unit_jobs[unit].append([index, cycles])
             self.fly[index] = (unit, set(exp.dst), set(exp.src))
-            if s["sb_ds_valid_o"]:
-                for r in regs_of(s["sb_ds_regs_o"]):
-                    self.sb_busy[r] = True
-                    self.sb_tag[r] = index
 
     async def step(self):
         await FallingEdge(self.dut.clk_i)

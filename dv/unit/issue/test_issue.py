@@ -15,7 +15,7 @@ CONSTS = rvv_ref.read_defines()
 SEED = int(os.environ.get("RGV_SEED", "1"))
 
 INPUTS = ["issue_valid_i", "issue_insn_i", "issue_rs1_i", "issue_rs2_i", "issue_tag_i", "ex_busy_i",
-          "rob_tail_i", "rob_full_i", "rob_empty_i", "sb_busy_i", "sb_tag_i", "cpl_valid_i", "cpl_rob_i",
+          "rob_tail_i", "rob_full_i", "rob_empty_i", "trap_hold_i", "cpl_valid_i", "cpl_rob_i",
           "cmt_valid_i", "cmt_vxsat_i", "cmt_trap_i", "cmt_trap_vstart_i", "cmt_trap_vtype_i", "cmt_trap_vl_i",
           "cmt_restore_i", "cmt_err_i", "flush_i", "vrf_clear_busy_i"]
 

@@ -25,7 +25,7 @@ GROUP_UNITS = {"alu": 0b00011, "mul": 0b00100, "rdp": 0b01000, "lsu": 0b10000}
 GROUP_OF_UNIT = {0: "alu", 1: "alu", 2: "mul", 3: "rdp", 4: "lsu"}
 MAX_ERRORS = 40
 
-CONSTANT_INPUTS = {"ex_busy_i": 0, "sb_busy_i": 0, "sb_tag_i": 0, "cmt_err_i": 0, "vrf_clear_busy_i": 0}
+CONSTANT_INPUTS = {"ex_busy_i": 0, "trap_hold_i": 0, "cmt_err_i": 0, "vrf_clear_busy_i": 0}
 
 
 class NullMemory:
