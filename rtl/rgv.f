@@ -14,6 +14,7 @@ rgv_sb.v
 rgv_stop.v
 rgv_alu_add.v
 rgv_alu_dp.v
+rgv_alu_uop.v
 rgv_alu_pipe.v
 rgv_alu.v
 rgv_mul_dp.v

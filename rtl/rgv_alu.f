@@ -1,6 +1,7 @@
 +incdir+.
 rgv_alu_add.v
 rgv_alu_dp.v
+rgv_alu_uop.v
 rgv_alu_pipe.v
 rgv_stop.v
 rgv_alu.v

@@ -22,7 +22,23 @@ module rgv_alu #(
     ds_rob_i,
     ds_chk_i,
     ds_prod_i,
+    st_valid_i,
+    st_op_i,
+    st_masked_i,
+    st_opnd_i,
+    st_wide_vs2_i,
+    st_vd_i,
+    st_vs1_i,
+    st_vs2_i,
+    st_scalar_i,
+    st_sew_i,
+    st_lmul_i,
+    st_vl_i,
+    st_vstart_i,
+    st_vxrm_i,
+    st_chk_i,
     gr_req_o,
+    gr_first_o,
     gr_rd_en_o,
     gr_rd_addr_o,
     gr_rd_chk_o,
@@ -52,7 +68,6 @@ module rgv_alu #(
   localparam integer ELEMS_W = 16;  // most elements in one micro-op
   localparam integer IDX_W = RGV_GEG_W;  // element group index within a register group
   localparam integer BASE_W = 9;  // element index of a micro-op's first element
-  localparam integer POS_W = 7;  // element index within one mask element group
   localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
 
   input wire clk_i;
@@ -78,8 +93,26 @@ module rgv_alu #(
   input wire [RGV_CHK_W-1:0] ds_chk_i;
   input wire [RGV_NUNIT-1:0] ds_prod_i;
 
+  // staging
+  input wire st_valid_i;
+  input wire [RGV_OP_W-1:0] st_op_i;
+  input wire st_masked_i;
+  input wire [RGV_OPND_W-1:0] st_opnd_i;
+  input wire st_wide_vs2_i;
+  input wire [RGV_REG_W-1:0] st_vd_i;
+  input wire [RGV_REG_W-1:0] st_vs1_i;
+  input wire [RGV_REG_W-1:0] st_vs2_i;
+  input wire [RGV_XLEN-1:0] st_scalar_i;
+  input wire [RGV_SEW_W-1:0] st_sew_i;
+  input wire [RGV_LMUL_W-1:0] st_lmul_i;
+  input wire [RGV_VL_W-1:0] st_vl_i;
+  input wire [RGV_VSTART_W-1:0] st_vstart_i;
+  input wire [RGV_VXRM_W-1:0] st_vxrm_i;
+  input wire [RGV_CHK_W-1:0] st_chk_i;
+
   // micro-op request and grant
   output wire gr_req_o;
+  output wire gr_first_o;
   output wire [RGV_NRD-1:0] gr_rd_en_o;
   output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
   output wire [RGV_NRD-1:0] gr_rd_chk_o;
@@ -107,60 +140,189 @@ module rgv_alu #(
   output wire [RGV_ROB_W-1:0] stop_rob_o;
   output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
-  // Unused inputs: vl never exceeds VLMAX, so the group size is not needed, and
-  // the ALU never reads its destination, so the vd check bit is not either.
-  wire unused_inputs = &{1'b0, ds_lmul_i, ds_chk_i[RGV_CHK_VD], UNIT[0]};
+  // The instruction's fields come from the staging bus, so the dispatch bus gives
+  // only the valid, the ROB index and the producer units. vl never exceeds VLMAX,
+  // so the group size is not needed.
+  wire unused_inputs = &{
+    1'b0,
+    ds_op_i,
+    ds_masked_i,
+    ds_opnd_i,
+    ds_wide_vs2_i,
+    ds_vd_i,
+    ds_vs1_i,
+    ds_vs2_i,
+    ds_scalar_i,
+    ds_sew_i,
+    ds_lmul_i,
+    ds_vl_i,
+    ds_vstart_i,
+    ds_vxrm_i,
+    ds_chk_i,
+    st_lmul_i,
+    UNIT[0]
+  };
 
   // For the same reason the group index of a body element fits in five bits.
   wire unused_index_bits;
 
-  // DISPATCH DECODE
-  wire ds_widen = (ds_op_i == RGV_ALU_WADDU) || (ds_op_i == RGV_ALU_WADD) ||
-                  (ds_op_i == RGV_ALU_WSUBU) || (ds_op_i == RGV_ALU_WSUB);
-  wire ds_narrow = (ds_op_i == RGV_ALU_NSRL) || (ds_op_i == RGV_ALU_NSRA) ||
-                   (ds_op_i == RGV_ALU_NCLIPU) || (ds_op_i == RGV_ALU_NCLIP);
-  wire ds_cmp = ds_op_i[5];
-  wire [2:0] ds_lg = 3'd4 - {1'b0, ds_sew_i};  // log2 of elements per group at SEW
-  wire [2:0] ds_lg_dst = ds_widen ? ds_lg - 3'd1 : ds_lg;
-  wire [RGV_VL_W-1:0] ds_vl_last = ds_vl_i - 10'd1;
-  wire ds_empty = (ds_vl_i == 10'd0) || ({1'b0, ds_vstart_i} >= ds_vl_i);
-  wire [RGV_VSTART_W-1:0] ds_first_wide = ds_vstart_i >> ds_lg_dst;
-  wire [RGV_VL_W-1:0] ds_last_wide = ds_vl_last >> ds_lg_dst;
-  wire [IDX_W-1:0] ds_first_idx = ds_first_wide[IDX_W-1:0];
-  wire [IDX_W-1:0] ds_last_idx = ds_last_wide[IDX_W-1:0];
-  assign unused_index_bits = &{1'b0, ds_first_wide[RGV_VSTART_W-1:IDX_W], ds_last_wide[RGV_VL_W-1:IDX_W]};
+  // STAGING DECODE
+  wire st_widen = (st_op_i == RGV_ALU_WADDU) || (st_op_i == RGV_ALU_WADD) ||
+                  (st_op_i == RGV_ALU_WSUBU) || (st_op_i == RGV_ALU_WSUB);
+  wire st_narrow = (st_op_i == RGV_ALU_NSRL) || (st_op_i == RGV_ALU_NSRA) ||
+                   (st_op_i == RGV_ALU_NCLIPU) || (st_op_i == RGV_ALU_NCLIP);
+  wire st_cmp = st_op_i[5];
+  wire [2:0] st_lg = 3'd4 - {1'b0, st_sew_i};  // log2 of elements per group at SEW
+  wire [2:0] st_lg_dst = st_widen ? st_lg - 3'd1 : st_lg;
+  wire [RGV_VL_W-1:0] st_vl_last = st_vl_i - 10'd1;
+  wire st_empty = (st_vl_i == 10'd0) || ({1'b0, st_vstart_i} >= st_vl_i);
+  wire [RGV_VSTART_W-1:0] st_first_wide = st_vstart_i >> st_lg_dst;
+  wire [RGV_VL_W-1:0] st_last_wide = st_vl_last >> st_lg_dst;
+  wire [IDX_W-1:0] st_first_idx = st_first_wide[IDX_W-1:0];
+  wire [IDX_W-1:0] st_last_idx = st_last_wide[IDX_W-1:0];
+  assign unused_index_bits = &{1'b0, st_first_wide[RGV_VSTART_W-1:IDX_W], st_last_wide[RGV_VL_W-1:IDX_W]};
 
-  // FIRST MICRO-OP
-  // An idle unit requests it from the dispatch bus in the dispatch cycle. The path is
-  // kept apart from the sequencer's to stay short: a masked instruction always starts
-  // with the mask load, and the mask group is that of vstart.
-  wire [2:0] first_lg = ds_narrow ? ds_lg - 3'd1 : ds_lg_dst;
-  wire [BASE_W-1:0] first_base = {{(BASE_W - IDX_W) {1'b0}}, ds_first_idx} << ds_lg_dst;
-  wire [BASE_W-1:0] first_count = {{(BASE_W - 1) {1'b0}}, 1'b1} << first_lg;
-  wire [1:0] first_mask_group = first_base[BASE_W-1:POS_W];
-  wire first_last = !ds_narrow && (ds_first_idx == ds_last_idx);
-  wire first_single = !ds_masked_i && first_last;
-  wire first_mask_full = ((first_base[POS_W-1:0] | (first_count[POS_W-1:0] - 7'd1)) == 7'h7f);
-  wire first_write = !ds_masked_i && !ds_narrow && (!ds_cmp || first_mask_full || first_last);
-  wire first_read_vs2 = ds_masked_i || (ds_op_i != RGV_ALU_MERGE);
-  wire first_read_vs1 = !ds_masked_i && (ds_opnd_i == RGV_OPND_VV);
+  // FIRST MICRO-OP OF THE STAGED INSTRUCTION
+  // A masked instruction always starts with the mask load, and the mask group is that of vstart.
+  wire                      st_mload;
+  wire                      st_last;
+  wire                      st_write;
+  wire [       RGV_NRD-1:0] st_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] st_rd_addr;
+  wire [       RGV_NRD-1:0] st_rd_chk;
+  wire [     RGV_EGA_W-1:0] st_wr_addr;
+  wire [        BASE_W-1:0] st_base;
+  wire [         END_W-1:0] st_end;
+  wire [       ELEMS_W-1:0] st_body;
+  wire [               1:0] st_group;
 
-  reg [IDX_W-1:0] first_vs2_index;
-  always @* begin
-    if (ds_narrow) first_vs2_index = {ds_first_idx[IDX_W-2:0], 1'b0};
-    else if (ds_widen && !ds_wide_vs2_i) first_vs2_index = ds_first_idx >> 1;
-    else first_vs2_index = ds_first_idx;
+  rgv_alu_uop u_first (
+      .widen_i   (st_widen),
+      .narrow_i  (st_narrow),
+      .cmp_i     (st_cmp),
+      .merge_i   (st_op_i == RGV_ALU_MERGE),
+      .masked_i  (st_masked_i),
+      .vv_i      (st_opnd_i == RGV_OPND_VV),
+      .wide_vs2_i(st_wide_vs2_i),
+      .vd_i      (st_vd_i),
+      .vs1_i     (st_vs1_i),
+      .vs2_i     (st_vs2_i),
+      .sew_i     (st_sew_i),
+      .chk_i     (st_chk_i),
+      .vstart_i  (st_vstart_i),
+      .vl_i      (st_vl_i),
+      .last_idx_i(st_last_idx),
+      .idx_i     (st_first_idx),
+      .half_i    (1'b0),
+      .loaded_i  (1'b0),
+      .group_i   (2'd0),
+      .mload_o   (st_mload),
+      .last_o    (st_last),
+      .write_o   (st_write),
+      .rd_en_o   (st_rd_en),
+      .rd_addr_o (st_rd_addr),
+      .rd_chk_o  (st_rd_chk),
+      .wr_addr_o (st_wr_addr),
+      .base_o    (st_base),
+      .end_o     (st_end),
+      .body_o    (st_body),
+      .group_o   (st_group)
+  );
+
+  // STAGED INSTRUCTION
+  reg [RGV_OP_W-1:0] stg_op_q;
+  reg stg_widen_q;
+  reg stg_narrow_q;
+  reg stg_cmp_q;
+  reg stg_masked_q;
+  reg [RGV_OPND_W-1:0] stg_opnd_q;
+  reg stg_wide_vs2_q;
+  reg [RGV_REG_W-1:0] stg_vd_q;
+  reg [RGV_REG_W-1:0] stg_vs1_q;
+  reg [RGV_REG_W-1:0] stg_vs2_q;
+  reg [RGV_XLEN-1:0] stg_scalar_q;
+  reg [RGV_SEW_W-1:0] stg_sew_q;
+  reg [RGV_VL_W-1:0] stg_vl_q;
+  reg [RGV_VSTART_W-1:0] stg_vstart_q;
+  reg [RGV_VXRM_W-1:0] stg_vxrm_q;
+  reg [RGV_CHK_W-1:0] stg_chk_q;
+  reg stg_empty_q;
+  reg [IDX_W-1:0] stg_first_idx_q;
+  reg [IDX_W-1:0] stg_last_idx_q;
+  reg stg_single_q;
+  reg stg_write_q;
+  reg [RGV_NRD-1:0] stg_rd_en_q;
+  reg [RGV_RD_ADDRS_W-1:0] stg_rd_addr_q;
+  reg [RGV_NRD-1:0] stg_rd_chk_q;
+  reg [RGV_EGA_W-1:0] stg_wr_addr_q;
+  reg [BASE_W-1:0] stg_base_q;
+  reg [END_W-1:0] stg_end_q;
+  reg [ELEMS_W-1:0] stg_body_q;
+  reg [1:0] stg_group_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_op_q <= {RGV_OP_W{1'b0}};
+      stg_widen_q <= 1'b0;
+      stg_narrow_q <= 1'b0;
+      stg_cmp_q <= 1'b0;
+      stg_masked_q <= 1'b0;
+      stg_opnd_q <= RGV_OPND_VV;
+      stg_wide_vs2_q <= 1'b0;
+      stg_vd_q <= {RGV_REG_W{1'b0}};
+      stg_vs1_q <= {RGV_REG_W{1'b0}};
+      stg_vs2_q <= {RGV_REG_W{1'b0}};
+      stg_scalar_q <= {RGV_XLEN{1'b0}};
+      stg_sew_q <= RGV_SEW_8;
+      stg_vl_q <= {RGV_VL_W{1'b0}};
+      stg_vstart_q <= {RGV_VSTART_W{1'b0}};
+      stg_vxrm_q <= RGV_VXRM_RNU;
+      stg_chk_q <= {RGV_CHK_W{1'b0}};
+      stg_empty_q <= 1'b1;
+      stg_first_idx_q <= {IDX_W{1'b0}};
+      stg_last_idx_q <= {IDX_W{1'b0}};
+      stg_single_q <= 1'b0;
+      stg_write_q <= 1'b0;
+      stg_rd_en_q <= {RGV_NRD{1'b0}};
+      stg_rd_addr_q <= {RGV_RD_ADDRS_W{1'b0}};
+      stg_rd_chk_q <= {RGV_NRD{1'b0}};
+      stg_wr_addr_q <= {RGV_EGA_W{1'b0}};
+      stg_base_q <= {BASE_W{1'b0}};
+      stg_end_q <= {END_W{1'b0}};
+      stg_body_q <= {ELEMS_W{1'b0}};
+      stg_group_q <= 2'd0;
+    end else if (st_valid_i) begin
+      stg_op_q <= st_op_i;
+      stg_widen_q <= st_widen;
+      stg_narrow_q <= st_narrow;
+      stg_cmp_q <= st_cmp;
+      stg_masked_q <= st_masked_i;
+      stg_opnd_q <= st_opnd_i;
+      stg_wide_vs2_q <= st_wide_vs2_i;
+      stg_vd_q <= st_vd_i;
+      stg_vs1_q <= st_vs1_i;
+      stg_vs2_q <= st_vs2_i;
+      stg_scalar_q <= st_scalar_i;
+      stg_sew_q <= st_sew_i;
+      stg_vl_q <= st_vl_i;
+      stg_vstart_q <= st_vstart_i;
+      stg_vxrm_q <= st_vxrm_i;
+      stg_chk_q <= st_chk_i;
+      stg_empty_q <= st_empty;
+      stg_first_idx_q <= st_first_idx;
+      stg_last_idx_q <= st_last_idx;
+      stg_single_q <= st_last && !st_mload;
+      stg_write_q <= st_write;
+      stg_rd_en_q <= st_rd_en;
+      stg_rd_addr_q <= st_rd_addr;
+      stg_rd_chk_q <= st_rd_chk;
+      stg_wr_addr_q <= st_wr_addr;
+      stg_base_q <= st_base;
+      stg_end_q <= st_end;
+      stg_body_q <= st_body;
+      stg_group_q <= st_group;
+    end
   end
-  wire [IDX_W-1:0] first_vs1_index = ds_widen ? ds_first_idx >> 1 : ds_first_idx;
-
-  wire [RGV_EGA_W-1:0] first_vs2_addr = {ds_vs2_i, 2'b00} + {2'b00, first_vs2_index};
-  wire [RGV_EGA_W-1:0] first_vs1_addr = {ds_vs1_i, 2'b00} + {2'b00, first_vs1_index};
-  wire [RGV_EGA_W-1:0] first_mask_addr = {5'd0, first_mask_group};
-  wire [RGV_EGA_W-1:0] first_vd_addr = ds_cmp ? {ds_vd_i, first_mask_group}
-                                                  : {ds_vd_i, 2'b00} + {2'b00, ds_first_idx};
-
-  wire [END_W-1:0] first_end = ds_cmp ? {{1'b0, first_mask_group} + 3'd1, 7'd0}
-                                     : ({{(END_W - IDX_W) {1'b0}}, ds_first_idx} + 10'd1) << ds_lg_dst;
 
   // SEQUENCER STATE
   reg busy_q;
@@ -191,93 +353,174 @@ module rgv_alu #(
   reg [1:0] mask_group_q;
   wire wb_last_q;  // last write-back of an instruction
 
-  // NEXT MICRO-OP
-  wire [2:0] seq_lg = 3'd4 - {1'b0, seq_sew_q};
-  wire [2:0] seq_lg_dst = seq_widen_q ? seq_lg - 3'd1 : seq_lg;
-  wire [2:0] uop_lg = seq_narrow_q ? seq_lg - 3'd1 : seq_lg_dst;
-  wire [BASE_W-1:0] idx_wide = {{(BASE_W - IDX_W) {1'b0}}, seq_idx_q};
-  wire [BASE_W-1:0] half_wide = {{(BASE_W - 1) {1'b0}}, seq_half_q};
-  wire [     BASE_W-1:0] uop_base = seq_narrow_q ? (idx_wide << seq_lg) | (half_wide << uop_lg)
-                                                 : idx_wide << seq_lg_dst;
-  wire [BASE_W-1:0] uop_count = {{(BASE_W - 1) {1'b0}}, 1'b1} << uop_lg;
-  wire [1:0] uop_mask_group = uop_base[BASE_W-1:POS_W];
-  wire uop_mload = seq_masked_q && (!mask_loaded_q || (mask_group_q != uop_mask_group));
-  wire uop_last = (seq_idx_q == seq_last_q) && (!seq_narrow_q || seq_half_q);
-  wire uop_mask_full = ((uop_base[POS_W-1:0] | (uop_count[POS_W-1:0] - 7'd1)) == 7'h7f);
-  wire uop_write = !uop_mload && (seq_narrow_q ? seq_half_q :
-                                  seq_cmp_q ? (uop_mask_full || uop_last) : 1'b1);
-  wire uop_read_vs2 = uop_mload || seq_masked_q || (seq_op_q != RGV_ALU_MERGE);
-  wire uop_read_vs1 = !uop_mload && (seq_opnd_q == RGV_OPND_VV);
+  // request registers of the present micro-op
+  reg [RGV_NRD-1:0] req_rd_en_q;
+  reg [RGV_RD_ADDRS_W-1:0] req_rd_addr_q;
+  reg [RGV_NRD-1:0] req_rd_chk_q;
+  reg req_write_q;
+  reg [RGV_EGA_W-1:0] req_wr_addr_q;
 
-  reg [IDX_W-1:0] vs2_index;
-  always @* begin
-    if (seq_narrow_q) vs2_index = {seq_idx_q[IDX_W-2:0], seq_half_q};
-    else if (seq_widen_q && !seq_wide_vs2_q) vs2_index = seq_idx_q >> 1;
-    else vs2_index = seq_idx_q;
-  end
-  wire [IDX_W-1:0] vs1_index = seq_widen_q ? seq_idx_q >> 1 : seq_idx_q;
+  // PRESENT MICRO-OP
+  wire uop_mload;
+  wire uop_last;
+  wire uop_write;
+  wire [RGV_NRD-1:0] unused_cur_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] unused_cur_rd_addr;
+  wire [RGV_NRD-1:0] unused_cur_rd_chk;
+  wire [RGV_EGA_W-1:0] unused_cur_wr_addr;
+  wire [BASE_W-1:0] uop_base;
+  wire [END_W-1:0] uop_end;
+  wire [ELEMS_W-1:0] uop_body;
+  wire [1:0] uop_mask_group;
 
-  wire [RGV_EGA_W-1:0] vs2_addr = {seq_vs2_q, 2'b00} + {2'b00, vs2_index};
-  wire [RGV_EGA_W-1:0] vs1_addr = {seq_vs1_q, 2'b00} + {2'b00, vs1_index};
-  wire [RGV_EGA_W-1:0] mask_addr = {5'd0, uop_mask_group};
-  wire [  RGV_EGA_W-1:0] vd_addr = seq_cmp_q ? {seq_vd_q, uop_mask_group}
-                                             : {seq_vd_q, 2'b00} + {2'b00, seq_idx_q};
-  wire [END_W-1:0] uop_end = seq_cmp_q ? {{1'b0, uop_mask_group} + 3'd1, 7'd0}
-                                       : ({{(END_W - IDX_W) {1'b0}}, seq_idx_q} + 10'd1) << seq_lg_dst;
+  rgv_alu_uop u_cur (
+      .widen_i   (seq_widen_q),
+      .narrow_i  (seq_narrow_q),
+      .cmp_i     (seq_cmp_q),
+      .merge_i   (seq_op_q == RGV_ALU_MERGE),
+      .masked_i  (seq_masked_q),
+      .vv_i      (seq_opnd_q == RGV_OPND_VV),
+      .wide_vs2_i(seq_wide_vs2_q),
+      .vd_i      (seq_vd_q),
+      .vs1_i     (seq_vs1_q),
+      .vs2_i     (seq_vs2_q),
+      .sew_i     (seq_sew_q),
+      .chk_i     (seq_chk_q),
+      .vstart_i  (seq_vstart_q),
+      .vl_i      (seq_vl_q),
+      .last_idx_i(seq_last_q),
+      .idx_i     (seq_idx_q),
+      .half_i    (seq_half_q),
+      .loaded_i  (mask_loaded_q),
+      .group_i   (mask_group_q),
+      .mload_o   (uop_mload),
+      .last_o    (uop_last),
+      .write_o   (uop_write),
+      .rd_en_o   (unused_cur_rd_en),
+      .rd_addr_o (unused_cur_rd_addr),
+      .rd_chk_o  (unused_cur_rd_chk),
+      .wr_addr_o (unused_cur_wr_addr),
+      .base_o    (uop_base),
+      .end_o     (uop_end),
+      .body_o    (uop_body),
+      .group_o   (uop_mask_group)
+  );
 
-  // body elements of the granted micro-op, before masking
-  wire [RGV_VSTART_W-1:0] body_vstart = busy_q ? seq_vstart_q : ds_vstart_i;
-  wire [RGV_VL_W-1:0] body_vl = busy_q ? seq_vl_q : ds_vl_i;
-  wire [BASE_W-1:0] body_base = busy_q ? uop_base : first_base;
-  wire [BASE_W-1:0] body_count = busy_q ? uop_count : first_count;
-  wire signed [BASE_W+1:0] body_lo = $signed({2'b00, body_vstart}) - $signed({2'b00, body_base});
-  wire signed [BASE_W+1:0] body_hi = $signed({1'b0, body_vl}) - $signed({2'b00, body_base});
-  reg [ELEMS_W-1:0] uop_body;
-  integer j;
-  always @* begin
-    for (j = 0; j < ELEMS_W; j = j + 1) begin
-      uop_body[j] = ($signed(j[BASE_W+1:0]) >= body_lo) && ($signed(j[BASE_W+1:0]) < body_hi) &&
-          (j[BASE_W-1:0] < body_count);
-    end
-  end
+  // FOLLOWING MICRO-OP
+  // Computed from registered state ahead of the grant, which only picks it.
+  wire [IDX_W-1:0] adv_idx = (!uop_mload && (!seq_narrow_q || seq_half_q)) ? seq_idx_q + 5'd1 : seq_idx_q;
+  wire adv_half = (!uop_mload && seq_narrow_q) ? !seq_half_q : seq_half_q;
+  wire adv_loaded = uop_mload || mask_loaded_q;
+  wire [1:0] adv_group = uop_mload ? uop_mask_group : mask_group_q;
+
+  wire [RGV_NRD-1:0] adv_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] adv_rd_addr;
+  wire [RGV_NRD-1:0] adv_rd_chk;
+  wire adv_write;
+  wire [RGV_EGA_W-1:0] adv_wr_addr;
+
+  wire unused_adv_mload;
+  wire unused_adv_last;
+  wire [BASE_W-1:0] unused_adv_base;
+  wire [END_W-1:0] unused_adv_end;
+  wire [ELEMS_W-1:0] unused_adv_body;
+  wire [1:0] unused_adv_group;
+
+  rgv_alu_uop u_adv (
+      .widen_i   (seq_widen_q),
+      .narrow_i  (seq_narrow_q),
+      .cmp_i     (seq_cmp_q),
+      .merge_i   (seq_op_q == RGV_ALU_MERGE),
+      .masked_i  (seq_masked_q),
+      .vv_i      (seq_opnd_q == RGV_OPND_VV),
+      .wide_vs2_i(seq_wide_vs2_q),
+      .vd_i      (seq_vd_q),
+      .vs1_i     (seq_vs1_q),
+      .vs2_i     (seq_vs2_q),
+      .sew_i     (seq_sew_q),
+      .chk_i     (seq_chk_q),
+      .vstart_i  (seq_vstart_q),
+      .vl_i      (seq_vl_q),
+      .last_idx_i(seq_last_q),
+      .idx_i     (adv_idx),
+      .half_i    (adv_half),
+      .loaded_i  (adv_loaded),
+      .group_i   (adv_group),
+      .mload_o   (unused_adv_mload),
+      .last_o    (unused_adv_last),
+      .write_o   (adv_write),
+      .rd_en_o   (adv_rd_en),
+      .rd_addr_o (adv_rd_addr),
+      .rd_chk_o  (adv_rd_chk),
+      .wr_addr_o (adv_wr_addr),
+      .base_o    (unused_adv_base),
+      .end_o     (unused_adv_end),
+      .body_o    (unused_adv_body),
+      .group_o   (unused_adv_group)
+  );
+
+  // SECOND MICRO-OP AFTER A FIRST GRANTED AT DISPATCH
+  wire [IDX_W-1:0] second_idx = (!stg_masked_q && !stg_narrow_q) ? stg_first_idx_q + 5'd1 : stg_first_idx_q;
+  wire second_half = !stg_masked_q && stg_narrow_q;
+  wire second_loaded = stg_masked_q;
+
+  wire [RGV_NRD-1:0] second_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] second_rd_addr;
+  wire [RGV_NRD-1:0] second_rd_chk;
+  wire second_write;
+  wire [RGV_EGA_W-1:0] second_wr_addr;
+
+  wire unused_second_mload;
+  wire unused_second_last;
+  wire [BASE_W-1:0] unused_second_base;
+  wire [END_W-1:0] unused_second_end;
+  wire [ELEMS_W-1:0] unused_second_body;
+  wire [1:0] unused_second_group;
+
+  rgv_alu_uop u_second (
+      .widen_i   (stg_widen_q),
+      .narrow_i  (stg_narrow_q),
+      .cmp_i     (stg_cmp_q),
+      .merge_i   (stg_op_q == RGV_ALU_MERGE),
+      .masked_i  (stg_masked_q),
+      .vv_i      (stg_opnd_q == RGV_OPND_VV),
+      .wide_vs2_i(stg_wide_vs2_q),
+      .vd_i      (stg_vd_q),
+      .vs1_i     (stg_vs1_q),
+      .vs2_i     (stg_vs2_q),
+      .sew_i     (stg_sew_q),
+      .chk_i     (stg_chk_q),
+      .vstart_i  (stg_vstart_q),
+      .vl_i      (stg_vl_q),
+      .last_idx_i(stg_last_idx_q),
+      .idx_i     (second_idx),
+      .half_i    (second_half),
+      .loaded_i  (second_loaded),
+      .group_i   (stg_group_q),
+      .mload_o   (unused_second_mload),
+      .last_o    (unused_second_last),
+      .write_o   (second_write),
+      .rd_en_o   (second_rd_en),
+      .rd_addr_o (second_rd_addr),
+      .rd_chk_o  (second_rd_chk),
+      .wr_addr_o (second_wr_addr),
+      .base_o    (unused_second_base),
+      .end_o     (unused_second_end),
+      .body_o    (unused_second_body),
+      .group_o   (unused_second_group)
+  );
 
   // REQUEST
-  // ds_valid_i comes late in the cycle, so it only gates the request and write enable.
-  // The other fields follow busy_q and are don't-care while no request is raised.
-  wire first_ready = !busy_q && !ds_empty;
-  wire first_req = first_ready && ds_valid_i;
-
-  wire [2:0] seq_rd_en = {1'b0, uop_read_vs1, uop_read_vs2};
-  wire [3*RGV_EGA_W-1:0] seq_rd_addr = {
-    {RGV_EGA_W{1'b0}},
-    uop_read_vs1 ? vs1_addr : {RGV_EGA_W{1'b0}},
-    uop_mload ? mask_addr : (uop_read_vs2 ? vs2_addr : {RGV_EGA_W{1'b0}})
-  };
-  wire [2:0] seq_rd_chk = {
-    1'b0,
-    uop_read_vs1 & seq_chk_q[RGV_CHK_VS1],
-    uop_mload ? seq_chk_q[RGV_CHK_V0] : (uop_read_vs2 & seq_chk_q[RGV_CHK_VS2])
-  };
-
-  wire [2:0] first_rd_en = {1'b0, first_read_vs1, first_read_vs2};
-  wire [3*RGV_EGA_W-1:0] first_rd_addr = {
-    {RGV_EGA_W{1'b0}},
-    first_read_vs1 ? first_vs1_addr : {RGV_EGA_W{1'b0}},
-    ds_masked_i ? first_mask_addr : (first_read_vs2 ? first_vs2_addr : {RGV_EGA_W{1'b0}})
-  };
-  wire [2:0] first_rd_chk = {
-    1'b0,
-    first_read_vs1 & ds_chk_i[RGV_CHK_VS1],
-    ds_masked_i ? ds_chk_i[RGV_CHK_V0] : (first_read_vs2 & ds_chk_i[RGV_CHK_VS2])
-  };
+  // An idle unit presents its staged first micro-op, which ds_valid_i alone gates.
+  wire first_req = !busy_q && !stg_empty_q && ds_valid_i;
 
   assign gr_req_o = seq_valid_q || first_req;
-  assign gr_rd_en_o = busy_q ? seq_rd_en : first_rd_en;
-  assign gr_rd_addr_o = busy_q ? seq_rd_addr : first_rd_addr;
-  assign gr_rd_chk_o = busy_q ? seq_rd_chk : first_rd_chk;
-  assign gr_wr_en_o = (seq_valid_q && uop_write) || (first_ready && first_write && ds_valid_i);
-  assign gr_wr_addr_o = busy_q ? (uop_write ? vd_addr : {RGV_EGA_W{1'b0}})
-                               : (first_write ? first_vd_addr : {RGV_EGA_W{1'b0}});
+  assign gr_first_o = !busy_q;
+  assign gr_rd_en_o = busy_q ? req_rd_en_q : stg_rd_en_q;
+  assign gr_rd_addr_o = busy_q ? req_rd_addr_q : stg_rd_addr_q;
+  assign gr_rd_chk_o = busy_q ? req_rd_chk_q : stg_rd_chk_q;
+  assign gr_wr_en_o = (seq_valid_q && req_write_q) || (first_req && stg_write_q);
+  assign gr_wr_addr_o = busy_q ? req_wr_addr_q : stg_wr_addr_q;
   assign gr_rob_o = busy_q ? seq_rob_q : ds_rob_i;
   assign gr_prod_o = busy_q ? seq_prod_q : ds_prod_i;
   assign ex_busy_o = busy_q;
@@ -315,9 +558,55 @@ module rgv_alu #(
   wire             back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
   wire [      1:0] back_group = rewind_ex ? ex_seq_group_q : rd_seq_group_q;
 
+  wire [RGV_NRD-1:0] back_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] back_rd_addr;
+  wire [RGV_NRD-1:0] back_rd_chk;
+  wire back_write;
+  wire [RGV_EGA_W-1:0] back_wr_addr;
+
+  wire unused_back_mload;
+  wire unused_back_last;
+  wire [BASE_W-1:0] unused_back_base;
+  wire [END_W-1:0] unused_back_end;
+  wire [ELEMS_W-1:0] unused_back_body;
+  wire [1:0] unused_back_group;
+
+  rgv_alu_uop u_back (
+      .widen_i   (seq_widen_q),
+      .narrow_i  (seq_narrow_q),
+      .cmp_i     (seq_cmp_q),
+      .merge_i   (seq_op_q == RGV_ALU_MERGE),
+      .masked_i  (seq_masked_q),
+      .vv_i      (seq_opnd_q == RGV_OPND_VV),
+      .wide_vs2_i(seq_wide_vs2_q),
+      .vd_i      (seq_vd_q),
+      .vs1_i     (seq_vs1_q),
+      .vs2_i     (seq_vs2_q),
+      .sew_i     (seq_sew_q),
+      .chk_i     (seq_chk_q),
+      .vstart_i  (seq_vstart_q),
+      .vl_i      (seq_vl_q),
+      .last_idx_i(seq_last_q),
+      .idx_i     (back_idx),
+      .half_i    (back_half),
+      .loaded_i  (back_loaded),
+      .group_i   (back_group),
+      .mload_o   (unused_back_mload),
+      .last_o    (unused_back_last),
+      .write_o   (back_write),
+      .rd_en_o   (back_rd_en),
+      .rd_addr_o (back_rd_addr),
+      .rd_chk_o  (back_rd_chk),
+      .wr_addr_o (back_wr_addr),
+      .base_o    (unused_back_base),
+      .end_o     (unused_back_end),
+      .body_o    (unused_back_body),
+      .group_o   (unused_back_group)
+  );
+
   // SEQUENCER
-  // The unit stays busy until the last micro-op has left EX, so a rewind always
-  // targets the instruction it holds.
+  // The unit stays busy until the last micro-op has written back, so a rewind always
+  // targets the instruction it holds and a suppressed write-back finds it.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -346,6 +635,11 @@ module rgv_alu #(
       seq_half_q <= 1'b0;
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
+      req_rd_en_q <= {RGV_NRD{1'b0}};
+      req_rd_addr_q <= {RGV_RD_ADDRS_W{1'b0}};
+      req_rd_chk_q <= {RGV_NRD{1'b0}};
+      req_write_q <= 1'b0;
+      req_wr_addr_q <= {RGV_EGA_W{1'b0}};
     end else if (flush_i) begin
       busy_q <= 1'b0;
       seq_valid_q <= 1'b0;
@@ -357,50 +651,74 @@ module rgv_alu #(
       seq_half_q <= back_half;
       mask_loaded_q <= back_loaded;
       mask_group_q <= back_group;
+      req_rd_en_q <= back_rd_en;
+      req_rd_addr_q <= back_rd_addr;
+      req_rd_chk_q <= back_rd_chk;
+      req_write_q <= back_write;
+      req_wr_addr_q <= back_wr_addr;
     end else if (ds_valid_i) begin
       busy_q <= 1'b1;
-      seq_valid_q <= !ds_empty && !(first_grant && first_single);
-      seq_zero_q <= ds_empty;
-      seq_op_q <= ds_op_i;
-      seq_widen_q <= ds_widen;
-      seq_narrow_q <= ds_narrow;
-      seq_cmp_q <= ds_cmp;
-      seq_masked_q <= ds_masked_i;
-      seq_opnd_q <= ds_opnd_i;
-      seq_wide_vs2_q <= ds_wide_vs2_i;
-      seq_vd_q <= ds_vd_i;
-      seq_vs1_q <= ds_vs1_i;
-      seq_vs2_q <= ds_vs2_i;
-      seq_scalar_q <= ds_scalar_i;
-      seq_sew_q <= ds_sew_i;
-      seq_vl_q <= ds_vl_i;
-      seq_vstart_q <= ds_vstart_i;
-      seq_vxrm_q <= ds_vxrm_i;
+      seq_valid_q <= !stg_empty_q && !(first_grant && stg_single_q);
+      seq_zero_q <= stg_empty_q;
+      seq_op_q <= stg_op_q;
+      seq_widen_q <= stg_widen_q;
+      seq_narrow_q <= stg_narrow_q;
+      seq_cmp_q <= stg_cmp_q;
+      seq_masked_q <= stg_masked_q;
+      seq_opnd_q <= stg_opnd_q;
+      seq_wide_vs2_q <= stg_wide_vs2_q;
+      seq_vd_q <= stg_vd_q;
+      seq_vs1_q <= stg_vs1_q;
+      seq_vs2_q <= stg_vs2_q;
+      seq_scalar_q <= stg_scalar_q;
+      seq_sew_q <= stg_sew_q;
+      seq_vl_q <= stg_vl_q;
+      seq_vstart_q <= stg_vstart_q;
+      seq_vxrm_q <= stg_vxrm_q;
       seq_rob_q <= ds_rob_i;
-      seq_chk_q <= ds_chk_i;
+      seq_chk_q <= stg_chk_q;
       seq_prod_q <= ds_prod_i;
-      seq_last_q <= ds_last_idx;
-      mask_group_q <= first_mask_group;
+      seq_last_q <= stg_last_idx_q;
+      mask_group_q <= stg_group_q;
 
       // the sequencer starts at the second micro-op when the first won its grant
-      if (first_grant && !ds_masked_i && !ds_narrow) seq_idx_q <= ds_first_idx + 5'd1;
-      else seq_idx_q <= ds_first_idx;
-      seq_half_q <= first_grant && !ds_masked_i && ds_narrow;
-      mask_loaded_q <= first_grant && ds_masked_i;
+      if (first_grant) begin
+        seq_idx_q <= second_idx;
+        seq_half_q <= second_half;
+        mask_loaded_q <= second_loaded;
+        req_rd_en_q <= second_rd_en;
+        req_rd_addr_q <= second_rd_addr;
+        req_rd_chk_q <= second_rd_chk;
+        req_write_q <= second_write;
+        req_wr_addr_q <= second_wr_addr;
+      end else begin
+        seq_idx_q <= stg_first_idx_q;
+        seq_half_q <= 1'b0;
+        mask_loaded_q <= 1'b0;
+        req_rd_en_q <= stg_rd_en_q;
+        req_rd_addr_q <= stg_rd_addr_q;
+        req_rd_chk_q <= stg_rd_chk_q;
+        req_write_q <= stg_write_q;
+        req_wr_addr_q <= stg_wr_addr_q;
+      end
     end else begin
       if (seq_zero_q && !wb_last_q) begin
         seq_zero_q <= 1'b0;
         busy_q <= 1'b0;
       end
-      if (seq_grant && uop_mload) begin
-        mask_loaded_q <= 1'b1;
-        mask_group_q  <= uop_mask_group;
-      end else if (seq_grant) begin
-        if (uop_last) seq_valid_q <= 1'b0;
-        if (seq_narrow_q) seq_half_q <= !seq_half_q;
-        if (!seq_narrow_q || seq_half_q) seq_idx_q <= seq_idx_q + 5'd1;
+      if (seq_grant) begin
+        if (uop_last && !uop_mload) seq_valid_q <= 1'b0;
+        seq_idx_q <= adv_idx;
+        seq_half_q <= adv_half;
+        mask_loaded_q <= adv_loaded;
+        mask_group_q <= adv_group;
+        req_rd_en_q <= adv_rd_en;
+        req_rd_addr_q <= adv_rd_addr;
+        req_rd_chk_q <= adv_rd_chk;
+        req_write_q <= adv_write;
+        req_wr_addr_q <= adv_wr_addr;
       end
-      if (!seq_valid_q && !seq_zero_q && !rd_valid_q) busy_q <= 1'b0;
+      if (!seq_valid_q && !seq_zero_q && !rd_valid_q && !ex_valid_q) busy_q <= 1'b0;
     end
   end
 
@@ -412,24 +730,24 @@ module rgv_alu #(
   rgv_alu_pipe u_pipe (
       .clk_i(clk_i),
       .drop_rd(drop_rd),
-      .ds_first_idx(ds_first_idx),
-      .ds_masked_i(ds_masked_i),
-      .ds_op_i(ds_op_i),
-      .ds_opnd_i(ds_opnd_i),
+      .ds_first_idx(stg_first_idx_q),
+      .ds_masked_i(stg_masked_q),
+      .ds_op_i(stg_op_q),
+      .ds_opnd_i(stg_opnd_q),
       .ds_rob_i(ds_rob_i),
-      .ds_scalar_i(ds_scalar_i),
-      .ds_sew_i(ds_sew_i),
-      .ds_vxrm_i(ds_vxrm_i),
-      .ds_wide_vs2_i(ds_wide_vs2_i),
-      .ds_widen(ds_widen),
+      .ds_scalar_i(stg_scalar_q),
+      .ds_sew_i(stg_sew_q),
+      .ds_vxrm_i(stg_vxrm_q),
+      .ds_wide_vs2_i(stg_wide_vs2_q),
+      .ds_widen(stg_widen_q),
       .ex_live(ex_live),
       .ex_opd_i(ex_opd_i),
-      .first_base(first_base),
-      .first_end(first_end),
+      .first_base(stg_base_q),
+      .first_end(stg_end_q),
       .first_grant(first_grant),
-      .first_mask_group(first_mask_group),
-      .first_single(first_single),
-      .first_write(first_write),
+      .first_mask_group(stg_group_q),
+      .first_single(stg_single_q),
+      .first_write(stg_write_q),
       .flush_i(flush_i),
       .grant(grant),
       .mask_group_q(mask_group_q),
@@ -453,7 +771,7 @@ module rgv_alu #(
       .stop_frozen(stop_frozen),
       .stop_rob_o(stop_rob_o),
       .uop_base(uop_base),
-      .uop_body(uop_body),
+      .uop_body(busy_q ? uop_body : stg_body_q),
       .uop_end(uop_end),
       .uop_last(uop_last),
       .uop_mload(uop_mload),
@@ -485,9 +803,9 @@ module rgv_alu #(
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
       .ds_valid_i   (ds_valid_i),
-      .ds_work_i    (!ds_empty),
+      .ds_work_i    (!stg_empty_q),
       .ds_rob_i     (ds_rob_i),
-      .ds_vstart_i  (ds_vstart_i),
+      .ds_vstart_i  (stg_vstart_q),
       .ds_zero_i    (1'b0),
       .held_rob_i   (seq_rob_q),
       .held_vstart_i(seq_vstart_q),

@@ -20,7 +20,23 @@ module rgv_mul (
     ds_rob_i,
     ds_chk_i,
     ds_prod_i,
+    st_valid_i,
+    st_op_i,
+    st_masked_i,
+    st_opnd_i,
+    st_wide_vs2_i,
+    st_vd_i,
+    st_vs1_i,
+    st_vs2_i,
+    st_scalar_i,
+    st_sew_i,
+    st_lmul_i,
+    st_vl_i,
+    st_vstart_i,
+    st_vxrm_i,
+    st_chk_i,
     gr_req_o,
+    gr_first_o,
     gr_rd_en_o,
     gr_rd_addr_o,
     gr_rd_chk_o,
@@ -83,8 +99,26 @@ module rgv_mul (
   input wire [RGV_CHK_W-1:0] ds_chk_i;
   input wire [RGV_NUNIT-1:0] ds_prod_i;
 
+  // staging
+  input wire st_valid_i;
+  input wire [RGV_OP_W-1:0] st_op_i;
+  input wire st_masked_i;
+  input wire [RGV_OPND_W-1:0] st_opnd_i;
+  input wire st_wide_vs2_i;
+  input wire [RGV_REG_W-1:0] st_vd_i;
+  input wire [RGV_REG_W-1:0] st_vs1_i;
+  input wire [RGV_REG_W-1:0] st_vs2_i;
+  input wire [RGV_XLEN-1:0] st_scalar_i;
+  input wire [RGV_SEW_W-1:0] st_sew_i;
+  input wire [RGV_LMUL_W-1:0] st_lmul_i;
+  input wire [RGV_VL_W-1:0] st_vl_i;
+  input wire [RGV_VSTART_W-1:0] st_vstart_i;
+  input wire [RGV_VXRM_W-1:0] st_vxrm_i;
+  input wire [RGV_CHK_W-1:0] st_chk_i;
+
   // micro-op request
   output wire gr_req_o;
+  output wire gr_first_o;
   output wire [RGV_NRD-1:0] gr_rd_en_o;
   output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
   output wire [RGV_NRD-1:0] gr_rd_chk_o;
@@ -112,57 +146,185 @@ module rgv_mul (
   output wire [RGV_ROB_W-1:0] stop_rob_o;
   output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
-  // The multiply unit has no .wv form and finds its element groups from vl, not LMUL.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ds_wide_vs2_i ^ (^ds_lmul_i);
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The instruction's fields come from the staging bus, so the dispatch bus gives only
+  // the valid, the ROB index and the producer units. The multiply unit has no .wv form
+  // and finds its element groups from vl, not LMUL.
+  wire unused_inputs = &{
+    1'b0,
+    ds_op_i,
+    ds_masked_i,
+    ds_opnd_i,
+    ds_wide_vs2_i,
+    ds_vd_i,
+    ds_vs1_i,
+    ds_vs2_i,
+    ds_scalar_i,
+    ds_sew_i,
+    ds_lmul_i,
+    ds_vl_i,
+    ds_vstart_i,
+    ds_vxrm_i,
+    ds_chk_i,
+    st_wide_vs2_i,
+    st_lmul_i
+  };
 
-  // DISPATCH DECODE
-  wire ds_wide = (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_WMULU) | (ds_op_i == RGV_MUL_WMULSU);
-  wire ds_acc = (ds_op_i == RGV_MUL_MACC) | (ds_op_i == RGV_MUL_NMSAC);
-  wire ds_a_signed = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_MULHSU) |
-      (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_WMULSU) | (ds_op_i == RGV_MUL_SMUL);
-  wire ds_b_signed = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_WMUL) | (ds_op_i == RGV_MUL_SMUL);
-  wire ds_high = (ds_op_i == RGV_MUL_MULH) | (ds_op_i == RGV_MUL_MULHU) | (ds_op_i == RGV_MUL_MULHSU);
-  wire ds_sub = (ds_op_i == RGV_MUL_NMSAC);
-  wire ds_smul = (ds_op_i == RGV_MUL_SMUL);
-  wire ds_vx = (ds_opnd_i == RGV_OPND_VX);
-  wire [1:0] ds_eew = ds_wide ? ds_sew_i + 2'd1 : ds_sew_i;
-  wire ds_work = (ds_vl_i != {VL_W{1'b0}}) & ({1'b0, ds_vstart_i} < ds_vl_i);
+  // REQUEST FIELDS OF ONE MICRO-OP
+  localparam integer REQ_W = 3 + 3 + 3 * EGA_W + 1 + EGA_W;
+
+  function [REQ_W-1:0] uop_request;
+    input [GEG_W-1:0] eg;
+    input mload;
+    input [1:0] eew;
+    input wide;
+    input acc;
+    input vx;
+    input [3:0] chk;
+    input [REG_W-1:0] vs2;
+    input [REG_W-1:0] vs1;
+    input [REG_W-1:0] vd;
+    reg [GEG_W-1:0] src_eg;
+    reg [EGA_W-1:0] vd_addr;
+    reg [EGA_W-1:0] slot0_addr;
+    reg [2:0] rd_en;
+    reg [2:0] rd_chk;
+    reg [MEG_W-1:0] mask_eg;
+    begin
+      src_eg = wide ? {1'b0, eg[GEG_W-1:1]} : eg;
+      vd_addr = {vd, 2'b00} + {2'b00, eg};
+      mask_eg = (eew == RGV_SEW_8) ? eg[4:3] : (eew == RGV_SEW_16) ? {1'b0, eg[4]} : 2'd0;
+      slot0_addr = mload ? {{(EGA_W - MEG_W) {1'b0}}, mask_eg} : {vs2, 2'b00} + {2'b00, src_eg};
+      rd_en = mload ? 3'b001 : {acc, ~vx, 1'b1};
+      rd_chk = (mload ? {2'b00, chk[RGV_CHK_V0]} : {chk[RGV_CHK_VD], chk[RGV_CHK_VS1], chk[RGV_CHK_VS2]}) & rd_en;
+      uop_request = {rd_en, rd_chk, vd_addr, {vs1, 2'b00} + {2'b00, src_eg}, slot0_addr, ~mload, vd_addr};
+    end
+  endfunction
+
+  // STAGING DECODE
+  wire st_wide = (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_WMULU) | (st_op_i == RGV_MUL_WMULSU);
+  wire st_acc = (st_op_i == RGV_MUL_MACC) | (st_op_i == RGV_MUL_NMSAC);
+  wire st_a_signed = (st_op_i == RGV_MUL_MULH) | (st_op_i == RGV_MUL_MULHSU) |
+      (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_WMULSU) | (st_op_i == RGV_MUL_SMUL);
+  wire st_b_signed = (st_op_i == RGV_MUL_MULH) | (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_SMUL);
+  wire st_high = (st_op_i == RGV_MUL_MULH) | (st_op_i == RGV_MUL_MULHU) | (st_op_i == RGV_MUL_MULHSU);
+  wire st_sub = (st_op_i == RGV_MUL_NMSAC);
+  wire st_smul = (st_op_i == RGV_MUL_SMUL);
+  wire st_vx = (st_opnd_i == RGV_OPND_VX);
+  wire [1:0] st_eew = st_wide ? st_sew_i + 2'd1 : st_sew_i;
+  wire st_work = (st_vl_i != {VL_W{1'b0}}) & ({1'b0, st_vstart_i} < st_vl_i);
   // The low bits of vl-1 pick an element inside the last element group.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [VL_W-1:0] ds_vl_last = ds_vl_i - {{(VL_W - 1) {1'b0}}, 1'b1};
+  wire [VL_W-1:0] st_vl_last = st_vl_i - {{(VL_W - 1) {1'b0}}, 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [GEG_W-1:0] ds_first_eg;
-  reg [GEG_W-1:0] ds_last_eg;
+  reg [GEG_W-1:0] st_first_eg;
+  reg [GEG_W-1:0] st_last_eg;
 
   // element groups of the body, by destination EEW
   always @(*) begin
-    case (ds_eew)
+    case (st_eew)
       RGV_SEW_8: begin
-        ds_first_eg = ds_vstart_i[8:4];
-        ds_last_eg  = ds_vl_last[8:4];
+        st_first_eg = st_vstart_i[8:4];
+        st_last_eg  = st_vl_last[8:4];
       end
       RGV_SEW_16: begin
-        ds_first_eg = ds_vstart_i[7:3];
-        ds_last_eg  = ds_vl_last[7:3];
+        st_first_eg = st_vstart_i[7:3];
+        st_last_eg  = st_vl_last[7:3];
       end
       default: begin
-        ds_first_eg = ds_vstart_i[6:2];
-        ds_last_eg  = ds_vl_last[6:2];
+        st_first_eg = st_vstart_i[6:2];
+        st_last_eg  = st_vl_last[6:2];
       end
     endcase
   end
 
-  reg [XLEN-1:0] ds_scalar_rep;
+  reg [XLEN-1:0] st_scalar_rep;
 
   always @(*) begin
-    case (ds_sew_i)
-      RGV_SEW_8: ds_scalar_rep = {4{ds_scalar_i[7:0]}};
-      RGV_SEW_16: ds_scalar_rep = {2{ds_scalar_i[15:0]}};
-      default: ds_scalar_rep = ds_scalar_i;
+    case (st_sew_i)
+      RGV_SEW_8: st_scalar_rep = {4{st_scalar_i[7:0]}};
+      RGV_SEW_16: st_scalar_rep = {2{st_scalar_i[15:0]}};
+      default: st_scalar_rep = st_scalar_i;
     endcase
+  end
+
+  // STAGED INSTRUCTION AND FIRST MICRO-OP
+  reg [REG_W-1:0] stg_vd_q;
+  reg [REG_W-1:0] stg_vs1_q;
+  reg [REG_W-1:0] stg_vs2_q;
+  reg [1:0] stg_sew_q;
+  reg [VL_W-1:0] stg_vl_q;
+  reg [VSTART_W-1:0] stg_vstart_q;
+  reg [1:0] stg_vxrm_q;
+  reg [3:0] stg_chk_q;
+  reg stg_masked_q;
+  reg stg_wide_q;
+  reg stg_acc_q;
+  reg stg_a_signed_q;
+  reg stg_b_signed_q;
+  reg stg_high_q;
+  reg stg_sub_q;
+  reg stg_smul_q;
+  reg stg_vx_q;
+  reg [1:0] stg_eew_q;
+  reg stg_work_q;
+  reg [GEG_W-1:0] stg_first_eg_q;
+  reg [GEG_W-1:0] stg_last_eg_q;
+  reg [XLEN-1:0] stg_scalar_rep_q;
+  reg [REQ_W-1:0] stg_request_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_vd_q <= {REG_W{1'b0}};
+      stg_vs1_q <= {REG_W{1'b0}};
+      stg_vs2_q <= {REG_W{1'b0}};
+      stg_sew_q <= RGV_SEW_8;
+      stg_vl_q <= {VL_W{1'b0}};
+      stg_vstart_q <= {VSTART_W{1'b0}};
+      stg_vxrm_q <= RGV_VXRM_RNU;
+      stg_chk_q <= 4'd0;
+      stg_masked_q <= 1'b0;
+      stg_wide_q <= 1'b0;
+      stg_acc_q <= 1'b0;
+      stg_a_signed_q <= 1'b0;
+      stg_b_signed_q <= 1'b0;
+      stg_high_q <= 1'b0;
+      stg_sub_q <= 1'b0;
+      stg_smul_q <= 1'b0;
+      stg_vx_q <= 1'b0;
+      stg_eew_q <= RGV_SEW_8;
+      stg_work_q <= 1'b0;
+      stg_first_eg_q <= {GEG_W{1'b0}};
+      stg_last_eg_q <= {GEG_W{1'b0}};
+      stg_scalar_rep_q <= {XLEN{1'b0}};
+      stg_request_q <= {REQ_W{1'b0}};
+    end else if (st_valid_i) begin
+      stg_vd_q <= st_vd_i;
+      stg_vs1_q <= st_vs1_i;
+      stg_vs2_q <= st_vs2_i;
+      stg_sew_q <= st_sew_i;
+      stg_vl_q <= st_vl_i;
+      stg_vstart_q <= st_vstart_i;
+      stg_vxrm_q <= st_vxrm_i;
+      stg_chk_q <= st_chk_i;
+      stg_masked_q <= st_masked_i;
+      stg_wide_q <= st_wide;
+      stg_acc_q <= st_acc;
+      stg_a_signed_q <= st_a_signed;
+      stg_b_signed_q <= st_b_signed;
+      stg_high_q <= st_high;
+      stg_sub_q <= st_sub;
+      stg_smul_q <= st_smul;
+      stg_vx_q <= st_vx;
+      stg_eew_q <= st_eew;
+      stg_work_q <= st_work;
+      stg_first_eg_q <= st_first_eg;
+      stg_last_eg_q <= st_last_eg;
+      stg_scalar_rep_q <= st_scalar_rep;
+      stg_request_q <= uop_request(
+          st_first_eg, st_masked_i, st_eew, st_wide, st_acc, st_vx, st_chk_i, st_vs2_i, st_vs1_i, st_vd_i
+      );
+    end
   end
 
   // INSTRUCTION REGISTERS
@@ -212,27 +374,27 @@ module rgv_mul (
       ins_a_signed_q <= 1'b0;
       ins_b_signed_q <= 1'b0;
     end else if (ds_valid_i) begin
-      ins_vd_q       <= ds_vd_i;
-      ins_vs1_q      <= ds_vs1_i;
-      ins_vs2_q      <= ds_vs2_i;
-      ins_scalar_q   <= ds_scalar_rep;
-      ins_sew_q      <= ds_sew_i;
-      ins_eew_q      <= ds_eew;
-      ins_vl_q       <= ds_vl_i;
-      ins_vstart_q   <= ds_vstart_i;
-      ins_vxrm_q     <= ds_vxrm_i;
+      ins_vd_q       <= stg_vd_q;
+      ins_vs1_q      <= stg_vs1_q;
+      ins_vs2_q      <= stg_vs2_q;
+      ins_scalar_q   <= stg_scalar_rep_q;
+      ins_sew_q      <= stg_sew_q;
+      ins_eew_q      <= stg_eew_q;
+      ins_vl_q       <= stg_vl_q;
+      ins_vstart_q   <= stg_vstart_q;
+      ins_vxrm_q     <= stg_vxrm_q;
       ins_rob_q      <= ds_rob_i;
-      ins_chk_q      <= ds_chk_i;
+      ins_chk_q      <= stg_chk_q;
       ins_prod_q     <= ds_prod_i;
-      ins_masked_q   <= ds_masked_i;
-      ins_vx_q       <= ds_vx;
-      ins_wide_q     <= ds_wide;
-      ins_acc_q      <= ds_acc;
-      ins_sub_q      <= ds_sub;
-      ins_smul_q     <= ds_smul;
-      ins_high_q     <= ds_high;
-      ins_a_signed_q <= ds_a_signed;
-      ins_b_signed_q <= ds_b_signed;
+      ins_masked_q   <= stg_masked_q;
+      ins_vx_q       <= stg_vx_q;
+      ins_wide_q     <= stg_wide_q;
+      ins_acc_q      <= stg_acc_q;
+      ins_sub_q      <= stg_sub_q;
+      ins_smul_q     <= stg_smul_q;
+      ins_high_q     <= stg_high_q;
+      ins_a_signed_q <= stg_a_signed_q;
+      ins_b_signed_q <= stg_b_signed_q;
     end
   end
 
@@ -242,16 +404,17 @@ module rgv_mul (
   reg              seq_mload_q;  // next micro-op loads the mask buffer
   reg  [GEG_W-1:0] seq_eg_q;
   reg  [GEG_W-1:0] seq_last_eg_q;
+  reg  [REQ_W-1:0] req_q;  // request fields of the micro-op on offer
+  wire             pipe_busy;
 
   wire             seq_gnt = seq_active_q & gr_gnt_i;
   wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
 
-  // An idle unit requests the first micro-op from the dispatch bus. ds_valid_i comes
-  // late in the cycle, so it only gates the request.
-  wire             first_ready = ~busy_q & ds_work;
+  // An idle unit requests its staged first micro-op, which ds_valid_i alone gates.
+  wire             first_ready = ~busy_q & stg_work_q;
   wire             first_req = first_ready & ds_valid_i;
   wire             first_gnt = first_req & gr_gnt_i;
-  wire             first_single = ~ds_masked_i & (ds_first_eg == ds_last_eg);
+  wire             first_single = ~stg_masked_q & (stg_first_eg_q == stg_last_eg_q);
   wire             first_done = first_gnt & first_single;
   wire [GEG_W-1:0] seq_next_eg = seq_eg_q + {{(GEG_W - 1) {1'b0}}, 1'b1};
   reg              seq_next_mask_edge;
@@ -289,8 +452,33 @@ module rgv_mul (
   wire [GEG_W-1:0] back_eg = rewind_ex ? ex1_eg_q : rd_eg_q;
   wire             back_mload = rewind_ex ? ex1_mload_q : rd_mload_q;
 
-  // The unit stays busy until the last micro-op has left EX1, so a rewind always
-  // targets the instruction it holds.
+  // NEXT REQUESTS
+  // Each is computed from registered state, and the grant, a rewind or the dispatch
+  // only picks one of them.
+  wire [GEG_W-1:0] adv_eg = seq_mload_q ? seq_eg_q : seq_next_eg;
+  wire             adv_mload = ~seq_mload_q & ins_masked_q & seq_next_mask_edge;
+  wire [REQ_W-1:0] adv_request = uop_request(
+      adv_eg, adv_mload, ins_eew_q, ins_wide_q, ins_acc_q, ins_vx_q, ins_chk_q, ins_vs2_q, ins_vs1_q, ins_vd_q
+  );
+  wire [REQ_W-1:0] back_request = uop_request(
+      back_eg, back_mload, ins_eew_q, ins_wide_q, ins_acc_q, ins_vx_q, ins_chk_q, ins_vs2_q, ins_vs1_q, ins_vd_q
+  );
+  wire [GEG_W-1:0] second_eg = stg_masked_q ? stg_first_eg_q : stg_first_eg_q + 5'd1;
+  wire [REQ_W-1:0] second_request = uop_request(
+      second_eg,
+      1'b0,
+      stg_eew_q,
+      stg_wide_q,
+      stg_acc_q,
+      stg_vx_q,
+      stg_chk_q,
+      stg_vs2_q,
+      stg_vs1_q,
+      stg_vd_q
+  );
+
+  // The unit stays busy until the last micro-op has written back, so a rewind always
+  // targets the instruction it holds and a suppressed write-back finds it.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q        <= 1'b0;
@@ -298,6 +486,7 @@ module rgv_mul (
       seq_mload_q   <= 1'b0;
       seq_eg_q      <= {GEG_W{1'b0}};
       seq_last_eg_q <= {GEG_W{1'b0}};
+      req_q         <= {REQ_W{1'b0}};
     end else if (flush_i) begin
       busy_q       <= 1'b0;
       seq_active_q <= 1'b0;
@@ -305,23 +494,24 @@ module rgv_mul (
       seq_active_q <= 1'b1;
       seq_eg_q     <= back_eg;
       seq_mload_q  <= back_mload;
+      req_q        <= back_request;
     end else if (ds_valid_i) begin
       busy_q        <= 1'b1;
-      seq_active_q  <= ds_work & ~first_done;
-      seq_mload_q   <= ds_masked_i & ~first_gnt;
-      seq_eg_q      <= (first_gnt & ~ds_masked_i) ? ds_first_eg + 5'd1 : ds_first_eg;
-      seq_last_eg_q <= ds_last_eg;
+      seq_active_q  <= stg_work_q & ~first_done;
+      seq_mload_q   <= stg_masked_q & ~first_gnt;
+      seq_eg_q      <= first_gnt ? second_eg : stg_first_eg_q;
+      seq_last_eg_q <= stg_last_eg_q;
+      req_q         <= first_gnt ? second_request : stg_request_q;
     end else begin
-      if (!seq_active_q && !rd_uop) begin
+      if (!seq_active_q && !pipe_busy) begin
         busy_q <= 1'b0;
       end
       if (seq_gnt && seq_last_uop) begin
         seq_active_q <= 1'b0;
-      end else if (seq_gnt && seq_mload_q) begin
-        seq_mload_q <= 1'b0;
       end else if (seq_gnt) begin
-        seq_eg_q    <= seq_next_eg;
-        seq_mload_q <= ins_masked_q & seq_next_mask_edge;
+        seq_eg_q    <= adv_eg;
+        seq_mload_q <= adv_mload;
+        req_q       <= adv_request;
       end
     end
   end
@@ -329,51 +519,26 @@ module rgv_mul (
   assign ex_busy_o = busy_q;
 
   // MICRO-OP ON OFFER
-  // The first micro-op of a dispatch, or the sequencer's next one while busy.
-  wire [GEG_W-1:0] uop_eg = busy_q ? seq_eg_q : ds_first_eg;
-  wire [1:0] uop_eew = busy_q ? ins_eew_q : ds_eew;
-  wire uop_mload = busy_q ? seq_mload_q : ds_masked_i;
-  wire [MEG_W-1:0] mask_eg;
+  // The staged first micro-op while idle, or the sequencer's present one while busy.
+  wire [GEG_W-1:0] uop_eg = busy_q ? seq_eg_q : stg_first_eg_q;
+  wire [1:0] uop_eew = busy_q ? ins_eew_q : stg_eew_q;
+  wire uop_mload = busy_q ? seq_mload_q : stg_masked_q;
   wire [MOFF_W-1:0] mask_offset;
 
-  // v0 element group and 4-bit window offset of the destination element group
-  assign mask_eg = (uop_eew == RGV_SEW_8) ? uop_eg[4:3] :
-                   (uop_eew == RGV_SEW_16) ? {1'b0, uop_eg[4]} : 2'd0;
+  // 4-bit window offset of the destination element group
   assign mask_offset = (uop_eew == RGV_SEW_8) ? {uop_eg[2:0], 2'b00} :
                        (uop_eew == RGV_SEW_16) ? {uop_eg[3:0], 1'b0} : uop_eg;
 
   // REQUEST
-  wire [GEG_W-1:0] src_eg = ins_wide_q ? {1'b0, seq_eg_q[GEG_W-1:1]} : seq_eg_q;
-  wire [EGA_W-1:0] vs2_addr = {ins_vs2_q, 2'b00} + {2'b00, src_eg};
-  wire [EGA_W-1:0] vs1_addr = {ins_vs1_q, 2'b00} + {2'b00, src_eg};
-  wire [EGA_W-1:0] vd_addr = {ins_vd_q, 2'b00} + {2'b00, seq_eg_q};
-  wire [2:0] seq_rd_en = seq_mload_q ? 3'b001 : {ins_acc_q, ~ins_vx_q, 1'b1};
-  wire [2:0] seq_chk = seq_mload_q ? {2'b00, ins_chk_q[RGV_CHK_V0]} :
-      {ins_chk_q[RGV_CHK_VD], ins_chk_q[RGV_CHK_VS1], ins_chk_q[RGV_CHK_VS2]};
+  wire [REQ_W-1:0] request = busy_q ? req_q : stg_request_q;
+  wire             request_write;
 
-  wire [GEG_W-1:0] first_src_eg = ds_wide ? {1'b0, ds_first_eg[GEG_W-1:1]} : ds_first_eg;
-  wire [EGA_W-1:0] first_vs2_addr = {ds_vs2_i, 2'b00} + {2'b00, first_src_eg};
-  wire [EGA_W-1:0] first_vs1_addr = {ds_vs1_i, 2'b00} + {2'b00, first_src_eg};
-  wire [EGA_W-1:0] first_vd_addr = {ds_vd_i, 2'b00} + {2'b00, ds_first_eg};
-  wire [2:0] first_rd_en = ds_masked_i ? 3'b001 : {ds_acc, ~ds_vx, 1'b1};
-  wire [2:0] first_chk = ds_masked_i ? {2'b00, ds_chk_i[RGV_CHK_V0]} :
-      {ds_chk_i[RGV_CHK_VD], ds_chk_i[RGV_CHK_VS1], ds_chk_i[RGV_CHK_VS2]};
-
-  wire [2:0] uop_rd_en = busy_q ? seq_rd_en : first_rd_en;
-  wire [2:0] uop_chk = busy_q ? seq_chk : first_chk;
-  wire [EGA_W-1:0] uop_vs2_addr = busy_q ? vs2_addr : first_vs2_addr;
-  wire [EGA_W-1:0] uop_vs1_addr = busy_q ? vs1_addr : first_vs1_addr;
-  wire [EGA_W-1:0] uop_vd_addr = busy_q ? vd_addr : first_vd_addr;
-  wire [EGA_W-1:0] slot0_addr = uop_mload ? {{(EGA_W - MEG_W) {1'b0}}, mask_eg} : uop_vs2_addr;
-
-  assign gr_req_o     = seq_active_q | first_req;
-  assign gr_rd_en_o   = uop_rd_en;
-  assign gr_rd_addr_o = {uop_vd_addr, uop_vs1_addr, slot0_addr};
-  assign gr_rd_chk_o  = uop_chk & uop_rd_en;
-  assign gr_wr_en_o   = ~uop_mload;
-  assign gr_wr_addr_o = uop_vd_addr;
-  assign gr_rob_o     = busy_q ? ins_rob_q : ds_rob_i;
-  assign gr_prod_o    = busy_q ? ins_prod_q : ds_prod_i;
+  assign gr_req_o = seq_active_q | first_req;
+  assign gr_first_o = ~busy_q;
+  assign {gr_rd_en_o, gr_rd_chk_o, gr_rd_addr_o, request_write, gr_wr_addr_o} = request;
+  assign gr_wr_en_o = request_write;
+  assign gr_rob_o = busy_q ? ins_rob_q : ds_rob_i;
+  assign gr_prod_o = busy_q ? ins_prod_q : ds_prod_i;
 
   wire [GEG_W:0] uop_eg_next = {1'b0, uop_eg} + {{GEG_W{1'b0}}, 1'b1};
   wire [END_W-1:0] uop_end = {{(END_W - GEG_W - 1) {1'b0}}, uop_eg_next} << (3'd4 - {1'b0, uop_eew});
@@ -381,8 +546,8 @@ module rgv_mul (
   // BODY ELEMENTS
   // Per byte of the destination element group: the element lies in [vstart, vl).
   wire [EG_BYTES-1:0] uop_body;
-  wire [VSTART_W-1:0] body_vstart = busy_q ? ins_vstart_q : ds_vstart_i;
-  wire [VL_W-1:0] body_vl = busy_q ? ins_vl_q : ds_vl_i;
+  wire [VSTART_W-1:0] body_vstart = busy_q ? ins_vstart_q : stg_vstart_q;
+  wire [VL_W-1:0] body_vl = busy_q ? ins_vl_q : stg_vl_q;
 
   genvar body_byte;
   generate
@@ -410,21 +575,21 @@ module rgv_mul (
   rgv_mul_pipe u_pipe (
       .busy_q(busy_q),
       .clk_i(clk_i),
-      .ds_a_signed(ds_a_signed),
-      .ds_acc(ds_acc),
-      .ds_b_signed(ds_b_signed),
-      .ds_high(ds_high),
-      .ds_masked_i(ds_masked_i),
+      .ds_a_signed(stg_a_signed_q),
+      .ds_acc(stg_acc_q),
+      .ds_b_signed(stg_b_signed_q),
+      .ds_high(stg_high_q),
+      .ds_masked_i(stg_masked_q),
       .ds_rob_i(ds_rob_i),
-      .ds_scalar_rep(ds_scalar_rep),
-      .ds_sew_i(ds_sew_i),
-      .ds_smul(ds_smul),
-      .ds_sub(ds_sub),
+      .ds_scalar_rep(stg_scalar_rep_q),
+      .ds_sew_i(stg_sew_q),
+      .ds_smul(stg_smul_q),
+      .ds_sub(stg_sub_q),
       .ds_valid_i(ds_valid_i),
-      .ds_vx(ds_vx),
-      .ds_vxrm_i(ds_vxrm_i),
-      .ds_wide(ds_wide),
-      .ds_work(ds_work),
+      .ds_vx(stg_vx_q),
+      .ds_vxrm_i(stg_vxrm_q),
+      .ds_wide(stg_wide_q),
+      .ds_work(stg_work_q),
       .ex1_live(ex1_live),
       .ex_opd_i(ex_opd_i),
       .first_gnt(first_gnt),
@@ -473,7 +638,8 @@ module rgv_mul (
       .wb_data_o(wb_data_o),
       .sat_rob_q(sat_rob_q),
       .wb_end_q(wb_end_q),
-      .wb_wr_q(wb_wr_q)
+      .wb_wr_q(wb_wr_q),
+      .pipe_busy(pipe_busy)
   );
   // STOP POINT
   rgv_stop u_stop (
@@ -481,9 +647,9 @@ module rgv_mul (
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
       .ds_valid_i   (ds_valid_i),
-      .ds_work_i    (ds_work),
+      .ds_work_i    (stg_work_q),
       .ds_rob_i     (ds_rob_i),
-      .ds_vstart_i  (ds_vstart_i),
+      .ds_vstart_i  (stg_vstart_q),
       .ds_zero_i    (1'b0),
       .held_rob_i   (ins_rob_q),
       .held_vstart_i(ins_vstart_q),

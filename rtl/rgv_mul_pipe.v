@@ -65,7 +65,8 @@ module rgv_mul_pipe (
     wb_data_o,
     sat_rob_q,
     wb_end_q,
-    wb_wr_q
+    wb_wr_q,
+    pipe_busy
 );
 
   `include "rgv_defines.vh"
@@ -146,7 +147,7 @@ module rgv_mul_pipe (
   // RD STAGE
   // An instruction with no body element still needs an in-order completion, so when
   // older micro-ops are in flight it enters RD as a token that writes nothing.
-  wire                pipe_busy;
+  output wire pipe_busy;  // a micro-op or token in RD to EX3
   wire                ds_token = ds_valid_i & ~ds_work & pipe_busy;
   wire                ds_early_cpl = ds_valid_i & ~ds_work & ~pipe_busy;
 

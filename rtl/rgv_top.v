@@ -395,28 +395,16 @@ module rgv_top (
   // The scoreboard's voted tags are not read at dispatch.
   wire unused_tags = &{1'b0, sb_busy, sb_tag};
 
-  // Nothing stages from the bus yet.
-  wire unused_staging = &{
-    1'b0,
-    st_valid,
-    st_op,
-    st_masked,
-    st_opnd,
-    st_wide_vs2,
-    st_vd,
-    st_vs1,
-    st_vs2,
-    st_scalar,
-    st_rs2,
-    st_sew,
-    st_lmul,
-    st_vl,
-    st_vstart,
-    st_vxrm,
-    st_chk,
-    st_mop,
-    st_eew
-  };
+  // The register file takes no first-request flag yet, and the arbiter ranks a first
+  // request like any other. Its request is raised only in the dispatch cycle.
+  wire [NU-1:0] gr_first;
+  wire unused_first = &{1'b0, gr_first};
+
+  assign gr_first[RGV_UNIT_RDP] = 1'b0;
+  assign gr_first[RGV_UNIT_LSU] = 1'b0;
+
+  // The reduction, permute and load-store units take the instruction at dispatch.
+  wire unused_staging = &{1'b0, st_rs2, st_mop, st_eew};
 
   // ALU 0 AND ALU 1
   genvar alu_index;
@@ -445,7 +433,23 @@ module rgv_top (
           .ds_rob_i     (ds_rob),
           .ds_chk_i     (ds_chk),
           .ds_prod_i    (ds_prod),
+          .st_valid_i   (st_valid),
+          .st_op_i      (st_op),
+          .st_masked_i  (st_masked),
+          .st_opnd_i    (st_opnd),
+          .st_wide_vs2_i(st_wide_vs2),
+          .st_vd_i      (st_vd),
+          .st_vs1_i     (st_vs1),
+          .st_vs2_i     (st_vs2),
+          .st_scalar_i  (st_scalar),
+          .st_sew_i     (st_sew),
+          .st_lmul_i    (st_lmul),
+          .st_vl_i      (st_vl),
+          .st_vstart_i  (st_vstart),
+          .st_vxrm_i    (st_vxrm),
+          .st_chk_i     (st_chk),
           .gr_req_o     (gr_req[alu_index]),
+          .gr_first_o   (gr_first[alu_index]),
           .gr_rd_en_o   (gr_rd_en[alu_index*RGV_NRD+:RGV_NRD]),
           .gr_rd_addr_o (gr_rd_addr[alu_index*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
           .gr_rd_chk_o  (gr_rd_chk[alu_index*RGV_NRD+:RGV_NRD]),
@@ -495,7 +499,23 @@ module rgv_top (
       .ds_rob_i     (ds_rob),
       .ds_chk_i     (ds_chk),
       .ds_prod_i    (ds_prod),
+      .st_valid_i   (st_valid),
+      .st_op_i      (st_op),
+      .st_masked_i  (st_masked),
+      .st_opnd_i    (st_opnd),
+      .st_wide_vs2_i(st_wide_vs2),
+      .st_vd_i      (st_vd),
+      .st_vs1_i     (st_vs1),
+      .st_vs2_i     (st_vs2),
+      .st_scalar_i  (st_scalar),
+      .st_sew_i     (st_sew),
+      .st_lmul_i    (st_lmul),
+      .st_vl_i      (st_vl),
+      .st_vstart_i  (st_vstart),
+      .st_vxrm_i    (st_vxrm),
+      .st_chk_i     (st_chk),
       .gr_req_o     (gr_req[RGV_UNIT_MUL]),
+      .gr_first_o   (gr_first[RGV_UNIT_MUL]),
       .gr_rd_en_o   (gr_rd_en[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
       .gr_rd_addr_o (gr_rd_addr[RGV_UNIT_MUL*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
       .gr_rd_chk_o  (gr_rd_chk[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),

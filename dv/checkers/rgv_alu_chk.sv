@@ -105,13 +105,15 @@ module rgv_alu_chk (
     unit_failures++;
   end
 
-  // Busy without a request means a completion or a micro-op still in RD or EX.
+  // Busy without a request means a completion or a micro-op still in RD, EX or write-back.
   a_busy_without_req_completes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex_busy_o && !gr_req_o |-> cpl_valid_o || rp_wbkill_i || $past(
       gr_gnt_i
   ) || $past(
       gr_gnt_i, 2
+  ) || $past(
+      gr_gnt_i, 3
   ))
   else begin
     $error("busy without a request, a micro-op in flight or a completion");

@@ -28,6 +28,12 @@ DISPATCH_FIELDS = (
     ("ds_vl_i", 10), ("ds_vstart_i", 9), ("ds_vxrm_i", 2), ("ds_rob_i", 3), ("ds_chk_i", 4),
     ("ds_prod_i", 5),
 )
+# staging bus of the units that stage their first micro-op, driven a cycle or more ahead of ds_valid_i
+STAGE_FIELDS = (
+    ("st_op_i", 6), ("st_masked_i", 1), ("st_opnd_i", 2), ("st_wide_vs2_i", 1), ("st_vd_i", 5), ("st_vs1_i", 5),
+    ("st_vs2_i", 5), ("st_scalar_i", 32), ("st_sew_i", 2), ("st_lmul_i", 2), ("st_vl_i", 10), ("st_vstart_i", 9),
+    ("st_vxrm_i", 2), ("st_chk_i", 4),
+)
 REWIND_INPUTS = ("rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i")
 
 Request = namedtuple("Request", "rd_en rd_addr rd_chk wr_en wr_addr rob prod")
@@ -55,7 +61,63 @@ def drive_random_dispatch(dut, rng):
 def zero_inputs(dut):
     for name in ("ds_valid_i",) + tuple(name for name, _ in DISPATCH_FIELDS) + ("gr_gnt_i", "ex_opd_i"):
         getattr(dut, name).value = 0
+    if stages(dut):
+        for name in ("st_valid_i",) + tuple(name for name, _ in STAGE_FIELDS):
+            getattr(dut, name).value = 0
     zero_rewind(dut)
+
+
+# STAGING BUS
+def stages(dut):
+    return hasattr(dut, "st_valid_i")
+
+
+def drive_stage(dut, values):
+    """Drives st_valid_i and every staging field, given by port name without st_ and _i."""
+    dut.st_valid_i.value = 1
+    for name, _ in STAGE_FIELDS:
+        getattr(dut, name).value = values[name[3:-2]]
+
+
+def drive_random_stage(dut, rng):
+    """Random values on the staging fields while nothing is staged."""
+    dut.st_valid_i.value = 0
+    for name, width in STAGE_FIELDS:
+        getattr(dut, name).value = rng.getrandbits(width)
+
+
+class Stager:
+    """The issue unit's side of the staging bus: an instruction is staged at least one cycle
+    before its dispatch, the next one is staged in its dispatch cycle, and now and then the
+    same instruction is staged again, as after a stale decode."""
+
+    def __init__(self, dut, rng, again_rate=0.05):
+        self.dut = dut
+        self.rng = rng
+        self.again_rate = again_rate
+        self.staged = None  # (key, fields) on the unit's staging registers
+        self.ready = False  # staged before this cycle, so it can dispatch now
+
+    def cycle(self):
+        """Called once per cycle before any staging: the staged instruction becomes dispatchable."""
+        self.ready = self.staged is not None
+        drive_random_stage(self.dut, self.rng)
+
+    def can_dispatch(self, key):
+        return self.ready and self.staged[0] == key
+
+    def stage(self, key, fields):
+        drive_stage(self.dut, fields)
+        self.staged = (key, fields)
+
+    def maybe_again(self):
+        if self.staged is not None and self.rng.random() < self.again_rate:
+            drive_stage(self.dut, self.staged[1])
+            self.ready = False
+
+    def dispatched(self):
+        self.staged = None
+        self.ready = False
 
 
 def zero_rewind(dut):

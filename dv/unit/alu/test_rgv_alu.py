@@ -101,6 +101,7 @@ class Bench:
         self.write_completions = set()  # cycles with a write-back completion
         self.errors = []
         self.checker_failures = 0
+        self.stager = unit.Stager(dut, random.Random(seed + 1000))
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -118,14 +119,17 @@ class Bench:
     async def reset(self):
         self.checker_failures = await unit.reset(self.dut, lambda: unit.zero_inputs(self.dut))
 
-    def drive_dispatch(self, ins, rob):
-        unit.drive_dispatch(self.dut, {
+    @staticmethod
+    def fields(ins):
+        return {
             "op": model.OPCODE[ins["op"]], "masked": int(ins["masked"]), "opnd": OPND[ins["opnd"]],
             "wide_vs2": int(ins["wide_vs2"]), "vd": ins["vd"], "vs1": ins["vs1"], "vs2": ins["vs2"],
             "scalar": ins["scalar"], "sew": SEW_CODE[ins["sew"]], "lmul": LMUL_CODE[ins["lmul"]],
-            "vl": ins["vl"], "vstart": ins["vstart"], "vxrm": ins["vxrm"], "rob": rob, "chk": ins["chk"],
-            "prod": ins["prod"],
-        })
+            "vl": ins["vl"], "vstart": ins["vstart"], "vxrm": ins["vxrm"], "chk": ins["chk"],
+        }
+
+    def drive_dispatch(self, ins, rob):
+        unit.drive_dispatch(self.dut, dict(self.fields(ins), rob=rob, prod=ins["prod"]))
 
     def observe(self):
         """Write-back, saturation and completion outputs of this cycle."""
@@ -317,6 +321,7 @@ class Bench:
         self.inflight.clear()
         self.granted.clear()
         self.reservations.drop_after(self.cycle)
+        self.stager.dispatched()
         await self.next_cycle()
         dut.flush_i.value = 0
         self.observe()
@@ -341,9 +346,20 @@ class Bench:
             self.observe()
             self.drive_operands()
             dut.ds_valid_i.value = 0
-            if queue and not int(dut.ex_busy_o.value) and next_rob not in self.inflight \
-                    and not self.hold and self.rng.random() >= self.gap:
+            self.stager.cycle()
+            dispatch = queue and not int(dut.ex_busy_o.value) and next_rob not in self.inflight \
+                and not self.hold and self.rng.random() >= self.gap
+            if dispatch and not self.stager.can_dispatch(id(queue[0])):
+                dispatch = False
+            if queue and self.stager.staged is None:
+                self.stager.stage(id(queue[0]), self.fields(queue[0]))
+            elif not dispatch:
+                self.stager.maybe_again()
+            if dispatch:
                 ins = queue.pop(0)
+                self.stager.dispatched()
+                if queue:
+                    self.stager.stage(id(queue[0]), self.fields(queue[0]))
                 after = self.ref.copy()
                 sat = model.execute(after, ins)
                 self.ref = after
@@ -564,8 +580,8 @@ async def test_back_to_back(dut):
 async def test_dispatch_to_write_back(dut):
     """With every request granted, the first micro-op is granted in the dispatch cycle, a
     first micro-op that writes does so three cycles after dispatch, and the next
-    instruction in the unit is granted three cycles after its predecessor's last grant, once
-    that micro-op has left EX."""
+    instruction in the unit is granted four cycles after its predecessor's last grant, once
+    that micro-op has written back."""
     rng = random.Random(15)
     bench = Bench(dut, seed=15)
     bench.random_vrf()
@@ -593,7 +609,7 @@ async def test_dispatch_to_write_back(dut):
         assert latency == 3 + first_writer, f"{text}: dispatch to first write-back {latency} cycles"
     assert any(r["first_write"] - r["dispatched"] == 3 for r in records)
     for older, newer in zip(records, records[1:]):
-        assert newer["grants"][0] == older["grants"][-1] + 3, \
+        assert newer["grants"][0] == older["grants"][-1] + 4, \
             f"{newer['text']}: first grant in cycle {newer['grants'][0]}, previous last grant in {older['grants'][-1]}"
 
 

@@ -238,6 +238,7 @@ class MulBench:
         self.prev_req = None
         self.completed = []
         self.uop_grant_cycles = []
+        self.stager = unit.Stager(dut, random.Random(rng.random()))
 
     def load(self, regs):
         self.array = regs.copy()
@@ -259,11 +260,15 @@ class MulBench:
         self.dut.ds_valid_i.value = 0
         unit.drive_random_dispatch(self.dut, self.rng)
 
-    def drive_dispatch(self, ins):
+    @staticmethod
+    def fields(ins):
         fields = {name: ins[name] for name in ("op", "opnd", "wide_vs2", "vd", "vs1", "vs2", "scalar", "vl",
-                                                 "vstart", "vxrm", "rob", "chk", "prod")}
+                                                 "vstart", "vxrm", "chk")}
         fields.update(masked=int(ins["masked"]), sew=SEW_CODE[ins["sew"]], lmul=LMUL_CODE[ins["lmul"]])
-        unit.drive_dispatch(self.dut, fields)
+        return fields
+
+    def drive_dispatch(self, ins):
+        unit.drive_dispatch(self.dut, dict(self.fields(ins), rob=ins["rob"], prod=ins["prod"]))
 
     def name(self, ins):
         form = "vv" if ins["opnd"] == OPND_VV else "vx"
@@ -288,10 +293,19 @@ class MulBench:
             self.completion(n)
             self.drive_operands(n)
             busy = self.val("ex_busy_o")
-            if pending and not busy and self.rng.random() < self.dispatch_rate:
+            self.stager.cycle()
+            if pending and not busy and self.rng.random() < self.dispatch_rate \
+                    and self.stager.can_dispatch(id(pending[0])):
                 self.dispatch(pending.pop(0), n)
+                self.stager.dispatched()
+                if pending:
+                    self.stager.stage(id(pending[0]), self.fields(pending[0]))
             else:
                 self.drive_idle_dispatch()
+                if pending and self.stager.staged is None:
+                    self.stager.stage(id(pending[0]), self.fields(pending[0]))
+                else:
+                    self.stager.maybe_again()
             await Timer(1, unit="ns")
             self.grant(n)
             if self.hook is not None and self.hook(self):
@@ -439,6 +453,7 @@ class MulBench:
         self.prev_req = None
         self.grants = {}
         self.reservations = unit.Reservations()
+        self.stager.dispatched()
         await FallingEdge(dut.clk_i)
         self.cycle += 1
         dut.flush_i.value = 0
@@ -635,9 +650,9 @@ async def test_throughput(dut):
     assert first == list(range(first[0], first[0] + 32)), f"grants of the first instruction on cycles {first}"
     second = cycles[32:]
     assert len(second) == 33 and second == list(range(second[0], second[0] + 33)), f"grants of the second instruction on cycles {second}"
-    # the second instruction is dispatched as soon as the last micro-op of the first has left
-    # EX1, and granted at once
-    assert second[0] == first[-1] + 3, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
+    # the second instruction is dispatched as soon as the last micro-op of the first has
+    # written back, and granted at once
+    assert second[0] == first[-1] + 6, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
 
 
 @cocotb.test()
