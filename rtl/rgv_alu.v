@@ -173,32 +173,69 @@ module rgv_alu #(
                    (st_op_i == RGV_ALU_NCLIPU) || (st_op_i == RGV_ALU_NCLIP);
   wire st_cmp = st_op_i[5];
   wire [2:0] st_lg = 3'd4 - {1'b0, st_sew_i};  // log2 of elements per group at SEW
-  wire [2:0] st_lg_dst = st_widen ? st_lg - 3'd1 : st_lg;
   wire [RGV_VL_W-1:0] st_vl_last = st_vl_i - 10'd1;
   wire st_empty = (st_vl_i == 10'd0) || ({1'b0, st_vstart_i} >= st_vl_i);
-  wire [RGV_VSTART_W-1:0] st_first_wide = st_vstart_i >> st_lg_dst;
-  wire [RGV_VL_W-1:0] st_last_wide = st_vl_last >> st_lg_dst;
-  wire [IDX_W-1:0] st_first_idx = st_first_wide[IDX_W-1:0];
-  wire [IDX_W-1:0] st_last_idx = st_last_wide[IDX_W-1:0];
-  assign unused_index_bits = &{1'b0, st_first_wide[RGV_VSTART_W-1:IDX_W], st_last_wide[RGV_VL_W-1:IDX_W]};
+
+  // destination EG index of the first and last body element, at SEW and at 2*SEW
+  wire [RGV_VSTART_W-1:0] st_first_same = st_vstart_i >> st_lg;
+  wire [RGV_VL_W-1:0] st_last_same = st_vl_last >> st_lg;
+  wire [RGV_VSTART_W-1:0] st_first_double = st_vstart_i >> (st_lg - 3'd1);
+  wire [RGV_VL_W-1:0] st_last_double = st_vl_last >> (st_lg - 3'd1);
+  wire [IDX_W-1:0] st_first_idx_same = st_first_same[IDX_W-1:0];
+  wire [IDX_W-1:0] st_last_idx_same = st_last_same[IDX_W-1:0];
+  wire [IDX_W-1:0] st_first_idx_double = st_first_double[IDX_W-1:0];
+  wire [IDX_W-1:0] st_last_idx_double = st_last_double[IDX_W-1:0];
+  assign unused_index_bits = &{
+    1'b0,
+    st_first_same[RGV_VSTART_W-1:IDX_W],
+    st_last_same[RGV_VL_W-1:IDX_W],
+    st_first_double[RGV_VSTART_W-1:IDX_W],
+    st_last_double[RGV_VL_W-1:IDX_W]
+  };
+  wire [IDX_W-1:0] st_first_idx = st_widen ? st_first_idx_double : st_first_idx_same;
+  wire [IDX_W-1:0] st_last_idx = st_widen ? st_last_idx_double : st_last_idx_same;
 
   // FIRST MICRO-OP OF THE STAGED INSTRUCTION
-  // A masked instruction always starts with the mask load, and the mask group is that of vstart.
-  wire                      st_mload;
-  wire                      st_last;
-  wire                      st_write;
-  wire [       RGV_NRD-1:0] st_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] st_rd_addr;
-  wire [       RGV_NRD-1:0] st_rd_chk;
-  wire [     RGV_EGA_W-1:0] st_wr_addr;
-  wire [        BASE_W-1:0] st_base;
-  wire [         END_W-1:0] st_end;
-  wire [       ELEMS_W-1:0] st_body;
-  wire [               1:0] st_group;
+  // A masked instruction always starts with the mask load, and the mask group is that of
+  // vstart. The operation decodes late on the port path, so the micro-op is built for
+  // each element-width shape (plain, widening, narrowing) and the operation selects one.
+  wire plain_mload;
+  wire plain_last;
+  wire plain_write;
+  wire [       RGV_NRD-1:0] plain_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] plain_rd_addr;
+  wire [       RGV_NRD-1:0] plain_rd_chk;
+  wire [     RGV_EGA_W-1:0] plain_wr_addr;
+  wire [        BASE_W-1:0] plain_base;
+  wire [         END_W-1:0] plain_end;
+  wire [       ELEMS_W-1:0] plain_body;
+  wire [               1:0] plain_group;
+  wire widen_mload;
+  wire widen_last;
+  wire widen_write;
+  wire [       RGV_NRD-1:0] widen_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] widen_rd_addr;
+  wire [       RGV_NRD-1:0] widen_rd_chk;
+  wire [     RGV_EGA_W-1:0] widen_wr_addr;
+  wire [        BASE_W-1:0] widen_base;
+  wire [         END_W-1:0] widen_end;
+  wire [       ELEMS_W-1:0] widen_body;
+  wire [               1:0] widen_group;
+  wire narrow_mload;
+  wire narrow_last;
+  wire narrow_write;
+  wire [       RGV_NRD-1:0] narrow_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] narrow_rd_addr;
+  wire [       RGV_NRD-1:0] narrow_rd_chk;
+  wire [     RGV_EGA_W-1:0] narrow_wr_addr;
+  wire [        BASE_W-1:0] narrow_base;
+  wire [         END_W-1:0] narrow_end;
+  wire [       ELEMS_W-1:0] narrow_body;
+  wire [               1:0] narrow_group;
 
-  rgv_alu_uop u_first (
-      .widen_i   (st_widen),
-      .narrow_i  (st_narrow),
+  rgv_alu_uop u_first_plain (
+      .widen_i   (1'b0),
+      .narrow_i  (1'b0),
       .cmp_i     (st_cmp),
       .merge_i   (st_op_i == RGV_ALU_MERGE),
       .masked_i  (st_masked_i),
@@ -211,23 +248,101 @@ module rgv_alu #(
       .chk_i     (st_chk_i),
       .vstart_i  (st_vstart_i),
       .vl_i      (st_vl_i),
-      .last_idx_i(st_last_idx),
-      .idx_i     (st_first_idx),
+      .last_idx_i(st_last_idx_same),
+      .idx_i     (st_first_idx_same),
       .half_i    (1'b0),
       .loaded_i  (1'b0),
       .group_i   (2'd0),
-      .mload_o   (st_mload),
-      .last_o    (st_last),
-      .write_o   (st_write),
-      .rd_en_o   (st_rd_en),
-      .rd_addr_o (st_rd_addr),
-      .rd_chk_o  (st_rd_chk),
-      .wr_addr_o (st_wr_addr),
-      .base_o    (st_base),
-      .end_o     (st_end),
-      .body_o    (st_body),
-      .group_o   (st_group)
+      .mload_o   (plain_mload),
+      .last_o    (plain_last),
+      .write_o   (plain_write),
+      .rd_en_o   (plain_rd_en),
+      .rd_addr_o (plain_rd_addr),
+      .rd_chk_o  (plain_rd_chk),
+      .wr_addr_o (plain_wr_addr),
+      .base_o    (plain_base),
+      .end_o     (plain_end),
+      .body_o    (plain_body),
+      .group_o   (plain_group)
   );
+
+  rgv_alu_uop u_first_widen (
+      .widen_i   (1'b1),
+      .narrow_i  (1'b0),
+      .cmp_i     (st_cmp),
+      .merge_i   (st_op_i == RGV_ALU_MERGE),
+      .masked_i  (st_masked_i),
+      .vv_i      (st_opnd_i == RGV_OPND_VV),
+      .wide_vs2_i(st_wide_vs2_i),
+      .vd_i      (st_vd_i),
+      .vs1_i     (st_vs1_i),
+      .vs2_i     (st_vs2_i),
+      .sew_i     (st_sew_i),
+      .chk_i     (st_chk_i),
+      .vstart_i  (st_vstart_i),
+      .vl_i      (st_vl_i),
+      .last_idx_i(st_last_idx_double),
+      .idx_i     (st_first_idx_double),
+      .half_i    (1'b0),
+      .loaded_i  (1'b0),
+      .group_i   (2'd0),
+      .mload_o   (widen_mload),
+      .last_o    (widen_last),
+      .write_o   (widen_write),
+      .rd_en_o   (widen_rd_en),
+      .rd_addr_o (widen_rd_addr),
+      .rd_chk_o  (widen_rd_chk),
+      .wr_addr_o (widen_wr_addr),
+      .base_o    (widen_base),
+      .end_o     (widen_end),
+      .body_o    (widen_body),
+      .group_o   (widen_group)
+  );
+
+  rgv_alu_uop u_first_narrow (
+      .widen_i   (1'b0),
+      .narrow_i  (1'b1),
+      .cmp_i     (st_cmp),
+      .merge_i   (st_op_i == RGV_ALU_MERGE),
+      .masked_i  (st_masked_i),
+      .vv_i      (st_opnd_i == RGV_OPND_VV),
+      .wide_vs2_i(st_wide_vs2_i),
+      .vd_i      (st_vd_i),
+      .vs1_i     (st_vs1_i),
+      .vs2_i     (st_vs2_i),
+      .sew_i     (st_sew_i),
+      .chk_i     (st_chk_i),
+      .vstart_i  (st_vstart_i),
+      .vl_i      (st_vl_i),
+      .last_idx_i(st_last_idx_same),
+      .idx_i     (st_first_idx_same),
+      .half_i    (1'b0),
+      .loaded_i  (1'b0),
+      .group_i   (2'd0),
+      .mload_o   (narrow_mload),
+      .last_o    (narrow_last),
+      .write_o   (narrow_write),
+      .rd_en_o   (narrow_rd_en),
+      .rd_addr_o (narrow_rd_addr),
+      .rd_chk_o  (narrow_rd_chk),
+      .wr_addr_o (narrow_wr_addr),
+      .base_o    (narrow_base),
+      .end_o     (narrow_end),
+      .body_o    (narrow_body),
+      .group_o   (narrow_group)
+  );
+
+  wire st_mload = st_widen ? widen_mload : st_narrow ? narrow_mload : plain_mload;
+  wire st_last = st_widen ? widen_last : st_narrow ? narrow_last : plain_last;
+  wire st_write = st_widen ? widen_write : st_narrow ? narrow_write : plain_write;
+  wire [       RGV_NRD-1:0] st_rd_en = st_widen ? widen_rd_en : st_narrow ? narrow_rd_en : plain_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] st_rd_addr = st_widen ? widen_rd_addr : st_narrow ? narrow_rd_addr : plain_rd_addr;
+  wire [       RGV_NRD-1:0] st_rd_chk = st_widen ? widen_rd_chk : st_narrow ? narrow_rd_chk : plain_rd_chk;
+  wire [     RGV_EGA_W-1:0] st_wr_addr = st_widen ? widen_wr_addr : st_narrow ? narrow_wr_addr : plain_wr_addr;
+  wire [        BASE_W-1:0] st_base = st_widen ? widen_base : st_narrow ? narrow_base : plain_base;
+  wire [         END_W-1:0] st_end = st_widen ? widen_end : st_narrow ? narrow_end : plain_end;
+  wire [       ELEMS_W-1:0] st_body = st_widen ? widen_body : st_narrow ? narrow_body : plain_body;
+  wire [               1:0] st_group = st_widen ? widen_group : st_narrow ? narrow_group : plain_group;
 
   // STAGED INSTRUCTION
   reg [RGV_OP_W-1:0] stg_op_q;

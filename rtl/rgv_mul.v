@@ -210,33 +210,48 @@ module rgv_mul (
   wire st_sub = (st_op_i == RGV_MUL_NMSAC);
   wire st_smul = (st_op_i == RGV_MUL_SMUL);
   wire st_vx = (st_opnd_i == RGV_OPND_VX);
-  wire [1:0] st_eew = st_wide ? st_sew_i + 2'd1 : st_sew_i;
+  wire [1:0] st_sew_wide = st_sew_i + 2'd1;
+  wire [1:0] st_eew = st_wide ? st_sew_wide : st_sew_i;
   wire st_work = (st_vl_i != {VL_W{1'b0}}) & ({1'b0, st_vstart_i} < st_vl_i);
   // The low bits of vl-1 pick an element inside the last element group.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [VL_W-1:0] st_vl_last = st_vl_i - {{(VL_W - 1) {1'b0}}, 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [GEG_W-1:0] st_first_eg;
-  reg [GEG_W-1:0] st_last_eg;
+  // element groups of the body at a destination EEW
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [2*GEG_W-1:0] body_egs;
+    input [1:0] eew;
+    input [VSTART_W-1:0] vstart;
+    input [VL_W-1:0] vl_last;
+    begin
+      case (eew)
+        RGV_SEW_8: body_egs = {vstart[8:4], vl_last[8:4]};
+        RGV_SEW_16: body_egs = {vstart[7:3], vl_last[7:3]};
+        default: body_egs = {vstart[6:2], vl_last[6:2]};
+      endcase
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // element groups of the body, by destination EEW
-  always @(*) begin
-    case (st_eew)
-      RGV_SEW_8: begin
-        st_first_eg = st_vstart_i[8:4];
-        st_last_eg  = st_vl_last[8:4];
-      end
-      RGV_SEW_16: begin
-        st_first_eg = st_vstart_i[7:3];
-        st_last_eg  = st_vl_last[7:3];
-      end
-      default: begin
-        st_first_eg = st_vstart_i[6:2];
-        st_last_eg  = st_vl_last[6:2];
-      end
-    endcase
-  end
+  // The operation decodes late on the port path, so the first micro-op is built for
+  // both destination widths from the early fields and the operation only selects one.
+  wire [GEG_W-1:0] st_first_eg_same;
+  wire [GEG_W-1:0] st_last_eg_same;
+  wire [GEG_W-1:0] st_first_eg_wide;
+  wire [GEG_W-1:0] st_last_eg_wide;
+
+  assign {st_first_eg_same, st_last_eg_same} = body_egs(st_sew_i, st_vstart_i, st_vl_last);
+  assign {st_first_eg_wide, st_last_eg_wide} = body_egs(st_sew_wide, st_vstart_i, st_vl_last);
+
+  wire [GEG_W-1:0] st_first_eg = st_wide ? st_first_eg_wide : st_first_eg_same;
+  wire [GEG_W-1:0] st_last_eg = st_wide ? st_last_eg_wide : st_last_eg_same;
+  wire [REQ_W-1:0] st_request_same = uop_request(
+      st_first_eg_same, st_masked_i, st_sew_i, 1'b0, st_acc, st_vx, st_chk_i, st_vs2_i, st_vs1_i, st_vd_i
+  );
+  wire [REQ_W-1:0] st_request_wide = uop_request(
+      st_first_eg_wide, st_masked_i, st_sew_wide, 1'b1, st_acc, st_vx, st_chk_i, st_vs2_i, st_vs1_i, st_vd_i
+  );
 
   reg [XLEN-1:0] st_scalar_rep;
 
@@ -321,9 +336,7 @@ module rgv_mul (
       stg_first_eg_q <= st_first_eg;
       stg_last_eg_q <= st_last_eg;
       stg_scalar_rep_q <= st_scalar_rep;
-      stg_request_q <= uop_request(
-          st_first_eg, st_masked_i, st_eew, st_wide, st_acc, st_vx, st_chk_i, st_vs2_i, st_vs1_i, st_vd_i
-      );
+      stg_request_q <= st_wide ? st_request_wide : st_request_same;
     end
   end
 
