@@ -93,12 +93,14 @@ The decode takes vtype, vl and vstart as they will be when the instruction can f
 - when the dispatch stage holds a legal vector instruction, the next instruction is decoded with vstart 0, since that dispatch returns vstart to zero. An illegal instruction leaves vstart unchanged;
 - otherwise the next instruction is decoded with the registered vtype, vl and vstart.
 
+The choice among these uses registered state alone (a valid, current, legal instruction in the dispatch stage and no latched error). When the instruction in the stage does not dispatch, nothing enters, so the forwarded values are never used for an instruction that dispatches later.
+
 "The dispatch stage is free" means that it is empty or that its instruction dispatches in this cycle. Two events can still make the decode in the dispatch stage stale: a CSR write to vstart, vxrm or vcsr, and a trap, which restores vtype, vl and vstart. A stale instruction does not dispatch. In the next cycle it is decoded and staged again from the current state, and it can dispatch in the cycle after. Both events are rare: a CSR write waits for an empty ROB anyway, and a trap flushes the queue. A vset followed at once by a vector instruction costs no cycle.
 
 Dispatch
 ~~~~~~~~
 
-Dispatch sends one instruction per cycle at most to one unit. It needs a current decode, a free ROB entry, an idle target unit, no flush, no ``trap_hold`` and no hazard. While an internal error is latched, no instruction goes to a unit, and the next instruction is allocated without a unit into an empty ROB to carry the trap (see Uncorrectable error and memory fault). ``flush``, ``trap_hold`` and the latched error are registered. The hazards are:
+Dispatch sends one instruction per cycle at most to one unit. It needs a current decode, a free ROB entry, an idle target unit, no flush, no ``trap_hold`` and no hazard. While an internal error is latched, no instruction goes to a unit, and the next instruction is allocated without a unit into an empty ROB to carry the trap (see Uncorrectable error and memory fault). ``flush``, ``trap_hold`` and the latched error are registered. Because ``trap_hold`` includes the latched error, the allocation that carries a held error is the one allocation made under ``trap_hold``. The hazards are:
 
 - WAR: no older in-flight instruction reads a register of the new instruction's destination group.
 - WAW: no older in-flight instruction of another unit writes a register of the destination group. An older writer in the same unit is allowed, and an ALU instruction is steered to the ALU that holds such a writer.
@@ -111,7 +113,7 @@ The hazard checks compare the registered register sets of the dispatch stage wit
 Dispatch bus
 ~~~~~~~~~~~~
 
-``rgv_issue`` drives one bus to all units, with a one-hot valid. Every field comes from the dispatch-stage register, and only ``ds_valid`` is decided in the dispatch cycle.
+``rgv_issue`` drives one bus to all units, with a one-hot valid. Every field except ``ds_rob`` and ``ds_prod`` comes from the dispatch-stage register. ``ds_prod`` is formed in the dispatch cycle from the in-flight table and the registered read set, and drops the unit chosen for the instruction. Only ``ds_valid`` and that last step depend on the dispatch decision.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +173,7 @@ Dispatch bus
      - 2, 2
      - load-store addressing mode and EEW code
 
-The staging bus (``st_*``) carries the same fields, except ``ds_rob`` and ``ds_prod``, for the instruction entering the dispatch stage, with ``st_valid`` in the cycle it is decoded. A unit that stages an instruction keeps it until the next ``st_valid`` or a flush. ``ds_rob`` is the ROB tail register, which does not change while an instruction waits in the dispatch stage, so a first request takes its ``gr_rob`` from it.
+The staging bus (``st_*``) carries the same fields, except ``ds_rob`` and ``ds_prod``, for the instruction entering the dispatch stage, with ``st_valid`` in the cycle it is decoded. ``st_valid`` is raised for every instruction that enters the stage, and again when a stale instruction is decoded anew, so a unit stages what the bus carries without looking at the unit class. A unit that stages an instruction keeps it until the next ``st_valid`` or a flush. ``ds_rob`` is the ROB tail register, which does not change while an instruction waits in the dispatch stage, so a first request takes its ``gr_rob`` from it.
 
 A unit whose instruction writes nothing (vl is 0, vstart is not below vl) still signals completion, in the cycle after dispatch or later.
 
