@@ -314,8 +314,9 @@ module rgv_issue (
   reg  [    RGV_NREG-1:0] ds_dst_q;
   reg  [    RGV_NREG-1:0] ds_src_q;
   reg  [   RGV_CHK_W-1:0] ds_chk_q;
-  reg  [     RGV_NEG-1:0] ds_clr_q;
-  reg  [    RGV_NREG-1:0] ds_sb_regs_q;
+  reg                     ds_clr_body_q;
+  reg  [RGV_VSTART_W-1:0] ds_clr_first_q;
+  reg  [RGV_VSTART_W-1:0] ds_clr_last_q;
   reg  [   RGV_SEW_W-1:0] ds_sew_q;
   reg  [  RGV_LMUL_W-1:0] ds_lmul_q;
   reg  [    RGV_VL_W-1:0] ds_vl_q;
@@ -379,7 +380,9 @@ module rgv_issue (
   wire [    RGV_NREG-1:0] dec_dst;
   wire [    RGV_NREG-1:0] dec_src;
   wire [             3:0] dec_chk;
-  wire [     RGV_NEG-1:0] dec_clr;
+  wire                    dec_clr_body;
+  wire [RGV_VSTART_W-1:0] dec_clr_first;
+  wire [RGV_VSTART_W-1:0] dec_clr_last;
 
   rgv_issue_dec u_dec (
       .masked_i    (!dec_insn[25]),
@@ -410,22 +413,13 @@ module rgv_issue (
       .dst_regs_o  (dec_dst),
       .src_regs_o  (dec_src),
       .chk_o       (dec_chk),
-      .clr_o       (dec_clr)
+      .clr_body_o  (dec_clr_body),
+      .clr_first_o (dec_clr_first),
+      .clr_last_o  (dec_clr_last)
   );
 
   wire dec_vector = !dec_pre_illegal && !dec_vset && !dec_csr;
   wire dec_illegal_all = dec_pre_illegal || (dec_vector && dec_illegal);
-
-  // Only registers that hold an EG the instruction writes take its tag. A register
-  // it leaves alone keeps its older writer, which a same-unit successor may share.
-  wire [RGV_NREG-1:0] dec_sb_regs;
-
-  genvar sb_reg;
-  generate
-    for (sb_reg = 0; sb_reg < RGV_NREG; sb_reg = sb_reg + 1) begin : g_sb_reg
-      assign dec_sb_regs[sb_reg] = (dec_clr[sb_reg*RGV_EGS+:RGV_EGS] != {RGV_EGS{1'b0}});
-    end
-  endgenerate
 
   // VSET RESULT
   wire new_vill = dec_rs2[31];
@@ -525,8 +519,9 @@ module rgv_issue (
       ds_dst_q         <= {RGV_NREG{1'b0}};
       ds_src_q         <= {RGV_NREG{1'b0}};
       ds_chk_q         <= {RGV_CHK_W{1'b0}};
-      ds_clr_q         <= {RGV_NEG{1'b0}};
-      ds_sb_regs_q     <= {RGV_NREG{1'b0}};
+      ds_clr_body_q    <= 1'b0;
+      ds_clr_first_q   <= {RGV_VSTART_W{1'b0}};
+      ds_clr_last_q    <= {RGV_VSTART_W{1'b0}};
       ds_sew_q         <= RGV_SEW_8;
       ds_lmul_q        <= RGV_LMUL_1;
       ds_vl_q          <= {RGV_VL_W{1'b0}};
@@ -570,8 +565,9 @@ module rgv_issue (
       ds_dst_q         <= dec_dst;
       ds_src_q         <= dec_src;
       ds_chk_q         <= dec_chk;
-      ds_clr_q         <= dec_clr;
-      ds_sb_regs_q     <= dec_sb_regs;
+      ds_clr_body_q    <= dec_clr_body;
+      ds_clr_first_q   <= dec_clr_first;
+      ds_clr_last_q    <= dec_clr_last;
       ds_sew_q         <= fwd_sew;
       ds_lmul_q        <= fwd_lmul;
       ds_vl_q          <= fwd_vl;
@@ -802,9 +798,17 @@ module rgv_issue (
   assign alloc_vl_o = vl_q;
 
   // SCOREBOARD DISPATCH
+  // The clear mask is ready well before the dispatch decision that qualifies it.
+  rgv_issue_clr u_clr (
+      .vd_i   (ds_insn_q[11:7]),
+      .body_i (ds_clr_body_q),
+      .first_i(ds_clr_first_q),
+      .last_i (ds_clr_last_q),
+      .clr_o  (sb_ds_clr_o),
+      .regs_o (sb_ds_regs_o)
+  );
+
   assign sb_ds_valid_o = ds_issue && ds_writes_vd_q;
-  assign sb_ds_regs_o = ds_sb_regs_q;
-  assign sb_ds_clr_o = ds_clr_q;
 
   assign iq_busy_o = ds_valid_q || queue_busy;
 

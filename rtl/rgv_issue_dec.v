@@ -1,4 +1,4 @@
-// Dispatch-stage decode: register-group legality under the current vtype, register masks and scoreboard clear mask.
+// Dispatch-stage decode: register-group legality under the current vtype, register masks and scoreboard clear range.
 module rgv_issue_dec (
     masked_i,
     vd_i,
@@ -28,13 +28,14 @@ module rgv_issue_dec (
     dst_regs_o,
     src_regs_o,
     chk_o,
-    clr_o
+    clr_body_o,
+    clr_first_o,
+    clr_last_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EMUL_W = 3;
-  localparam integer EGA_SUM_W = RGV_EGA_W + 2;  // base plus offset, no wrap
 
   // predecoded instruction
   input wire masked_i;
@@ -69,7 +70,9 @@ module rgv_issue_dec (
   output wire [RGV_NREG-1:0] dst_regs_o;
   output wire [RGV_NREG-1:0] src_regs_o;
   output wire [RGV_CHK_W-1:0] chk_o;
-  output wire [RGV_NEG-1:0] clr_o;
+  output wire clr_body_o;  // the instruction writes a body element
+  output wire [RGV_VSTART_W-1:0] clr_first_o;  // EG within the destination group of the first one
+  output wire [RGV_VSTART_W-1:0] clr_last_o;  // and of the last one
 
   // register group of 2^emul registers starting at base
   function [RGV_NREG-1:0] group_mask;
@@ -184,19 +187,14 @@ module rgv_issue_dec (
 
   assign illegal_o = vill_i || widen_bad || mem_bad || align_bad || overlap_bad || v0_bad || vstart_bad;
 
-  // SCOREBOARD CLEAR MASK
-  // EG indices within the destination group of the first and last body element
+  // SCOREBOARD CLEAR RANGE
+  // EG indices within the destination group of the first and last body element. The mask
+  // itself is built in the dispatch cycle, off the issue port's path.
   wire [RGV_VSTART_W-1:0] vl_last = vl_i[RGV_VSTART_W-1:0] - 1'b1;
-  wire body = writes_vd_i && (vl_i != {RGV_VL_W{1'b0}}) && ({1'b0, vstart_i} < vl_i);
   wire [2:0] eg_shift = single_d_i ? 3'd0 : mask_d_i ? 3'd7 : (3'd4 - eew_vd);
-  wire [RGV_VSTART_W-1:0] eg_first = single_d_i ? {RGV_VSTART_W{1'b0}} : (vstart_i >> eg_shift);
-  wire [RGV_VSTART_W-1:0] eg_last = single_d_i ? {RGV_VSTART_W{1'b0}} : (vl_last >> eg_shift);
 
-  wire [EGA_SUM_W-1:0] clr_low = {2'b00, vd, 2'b00} + eg_first;
-  wire [EGA_SUM_W-1:0] clr_high = {2'b00, vd, 2'b00} + eg_last;
-  wire [RGV_NEG-1:0] from_low = {RGV_NEG{1'b1}} << clr_low;
-  wire [RGV_NEG-1:0] past_high = ({RGV_NEG{1'b1}} << clr_high) << 1;
-
-  assign clr_o = body ? (from_low & ~past_high) : {RGV_NEG{1'b0}};
+  assign clr_body_o = writes_vd_i && (vl_i != {RGV_VL_W{1'b0}}) && ({1'b0, vstart_i} < vl_i);
+  assign clr_first_o = single_d_i ? {RGV_VSTART_W{1'b0}} : (vstart_i >> eg_shift);
+  assign clr_last_o = single_d_i ? {RGV_VSTART_W{1'b0}} : (vl_last >> eg_shift);
 
 endmodule
