@@ -173,69 +173,32 @@ module rgv_alu #(
                    (st_op_i == RGV_ALU_NCLIPU) || (st_op_i == RGV_ALU_NCLIP);
   wire st_cmp = st_op_i[5];
   wire [2:0] st_lg = 3'd4 - {1'b0, st_sew_i};  // log2 of elements per group at SEW
+  wire [2:0] st_lg_dst = st_widen ? st_lg - 3'd1 : st_lg;
   wire [RGV_VL_W-1:0] st_vl_last = st_vl_i - 10'd1;
   wire st_empty = (st_vl_i == 10'd0) || ({1'b0, st_vstart_i} >= st_vl_i);
-
-  // destination EG index of the first and last body element, at SEW and at 2*SEW
-  wire [RGV_VSTART_W-1:0] st_first_same = st_vstart_i >> st_lg;
-  wire [RGV_VL_W-1:0] st_last_same = st_vl_last >> st_lg;
-  wire [RGV_VSTART_W-1:0] st_first_double = st_vstart_i >> (st_lg - 3'd1);
-  wire [RGV_VL_W-1:0] st_last_double = st_vl_last >> (st_lg - 3'd1);
-  wire [IDX_W-1:0] st_first_idx_same = st_first_same[IDX_W-1:0];
-  wire [IDX_W-1:0] st_last_idx_same = st_last_same[IDX_W-1:0];
-  wire [IDX_W-1:0] st_first_idx_double = st_first_double[IDX_W-1:0];
-  wire [IDX_W-1:0] st_last_idx_double = st_last_double[IDX_W-1:0];
-  assign unused_index_bits = &{
-    1'b0,
-    st_first_same[RGV_VSTART_W-1:IDX_W],
-    st_last_same[RGV_VL_W-1:IDX_W],
-    st_first_double[RGV_VSTART_W-1:IDX_W],
-    st_last_double[RGV_VL_W-1:IDX_W]
-  };
-  wire [IDX_W-1:0] st_first_idx = st_widen ? st_first_idx_double : st_first_idx_same;
-  wire [IDX_W-1:0] st_last_idx = st_widen ? st_last_idx_double : st_last_idx_same;
+  wire [RGV_VSTART_W-1:0] st_first_wide = st_vstart_i >> st_lg_dst;
+  wire [RGV_VL_W-1:0] st_last_wide = st_vl_last >> st_lg_dst;
+  wire [IDX_W-1:0] st_first_idx = st_first_wide[IDX_W-1:0];
+  wire [IDX_W-1:0] st_last_idx = st_last_wide[IDX_W-1:0];
+  assign unused_index_bits = &{1'b0, st_first_wide[RGV_VSTART_W-1:IDX_W], st_last_wide[RGV_VL_W-1:IDX_W]};
 
   // FIRST MICRO-OP OF THE STAGED INSTRUCTION
-  // A masked instruction always starts with the mask load, and the mask group is that of
-  // vstart. The operation decodes late on the port path, so the micro-op is built for
-  // each element-width shape (plain, widening, narrowing) and the operation selects one.
-  wire plain_mload;
-  wire plain_last;
-  wire plain_write;
-  wire [       RGV_NRD-1:0] plain_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] plain_rd_addr;
-  wire [       RGV_NRD-1:0] plain_rd_chk;
-  wire [     RGV_EGA_W-1:0] plain_wr_addr;
-  wire [        BASE_W-1:0] plain_base;
-  wire [         END_W-1:0] plain_end;
-  wire [       ELEMS_W-1:0] plain_body;
-  wire [               1:0] plain_group;
-  wire widen_mload;
-  wire widen_last;
-  wire widen_write;
-  wire [       RGV_NRD-1:0] widen_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] widen_rd_addr;
-  wire [       RGV_NRD-1:0] widen_rd_chk;
-  wire [     RGV_EGA_W-1:0] widen_wr_addr;
-  wire [        BASE_W-1:0] widen_base;
-  wire [         END_W-1:0] widen_end;
-  wire [       ELEMS_W-1:0] widen_body;
-  wire [               1:0] widen_group;
-  wire narrow_mload;
-  wire narrow_last;
-  wire narrow_write;
-  wire [       RGV_NRD-1:0] narrow_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] narrow_rd_addr;
-  wire [       RGV_NRD-1:0] narrow_rd_chk;
-  wire [     RGV_EGA_W-1:0] narrow_wr_addr;
-  wire [        BASE_W-1:0] narrow_base;
-  wire [         END_W-1:0] narrow_end;
-  wire [       ELEMS_W-1:0] narrow_body;
-  wire [               1:0] narrow_group;
+  // A masked instruction always starts with the mask load, and the mask group is that of vstart.
+  wire                      st_mload;
+  wire                      st_last;
+  wire                      st_write;
+  wire [       RGV_NRD-1:0] st_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] st_rd_addr;
+  wire [       RGV_NRD-1:0] st_rd_chk;
+  wire [     RGV_EGA_W-1:0] st_wr_addr;
+  wire [        BASE_W-1:0] st_base;
+  wire [         END_W-1:0] st_end;
+  wire [       ELEMS_W-1:0] unused_st_body;
+  wire [               1:0] st_group;
 
-  rgv_alu_uop u_first_plain (
-      .widen_i   (1'b0),
-      .narrow_i  (1'b0),
+  rgv_alu_uop u_first (
+      .widen_i   (st_widen),
+      .narrow_i  (st_narrow),
       .cmp_i     (st_cmp),
       .merge_i   (st_op_i == RGV_ALU_MERGE),
       .masked_i  (st_masked_i),
@@ -248,101 +211,23 @@ module rgv_alu #(
       .chk_i     (st_chk_i),
       .vstart_i  (st_vstart_i),
       .vl_i      (st_vl_i),
-      .last_idx_i(st_last_idx_same),
-      .idx_i     (st_first_idx_same),
+      .last_idx_i(st_last_idx),
+      .idx_i     (st_first_idx),
       .half_i    (1'b0),
       .loaded_i  (1'b0),
       .group_i   (2'd0),
-      .mload_o   (plain_mload),
-      .last_o    (plain_last),
-      .write_o   (plain_write),
-      .rd_en_o   (plain_rd_en),
-      .rd_addr_o (plain_rd_addr),
-      .rd_chk_o  (plain_rd_chk),
-      .wr_addr_o (plain_wr_addr),
-      .base_o    (plain_base),
-      .end_o     (plain_end),
-      .body_o    (plain_body),
-      .group_o   (plain_group)
+      .mload_o   (st_mload),
+      .last_o    (st_last),
+      .write_o   (st_write),
+      .rd_en_o   (st_rd_en),
+      .rd_addr_o (st_rd_addr),
+      .rd_chk_o  (st_rd_chk),
+      .wr_addr_o (st_wr_addr),
+      .base_o    (st_base),
+      .end_o     (st_end),
+      .body_o    (unused_st_body),
+      .group_o   (st_group)
   );
-
-  rgv_alu_uop u_first_widen (
-      .widen_i   (1'b1),
-      .narrow_i  (1'b0),
-      .cmp_i     (st_cmp),
-      .merge_i   (st_op_i == RGV_ALU_MERGE),
-      .masked_i  (st_masked_i),
-      .vv_i      (st_opnd_i == RGV_OPND_VV),
-      .wide_vs2_i(st_wide_vs2_i),
-      .vd_i      (st_vd_i),
-      .vs1_i     (st_vs1_i),
-      .vs2_i     (st_vs2_i),
-      .sew_i     (st_sew_i),
-      .chk_i     (st_chk_i),
-      .vstart_i  (st_vstart_i),
-      .vl_i      (st_vl_i),
-      .last_idx_i(st_last_idx_double),
-      .idx_i     (st_first_idx_double),
-      .half_i    (1'b0),
-      .loaded_i  (1'b0),
-      .group_i   (2'd0),
-      .mload_o   (widen_mload),
-      .last_o    (widen_last),
-      .write_o   (widen_write),
-      .rd_en_o   (widen_rd_en),
-      .rd_addr_o (widen_rd_addr),
-      .rd_chk_o  (widen_rd_chk),
-      .wr_addr_o (widen_wr_addr),
-      .base_o    (widen_base),
-      .end_o     (widen_end),
-      .body_o    (widen_body),
-      .group_o   (widen_group)
-  );
-
-  rgv_alu_uop u_first_narrow (
-      .widen_i   (1'b0),
-      .narrow_i  (1'b1),
-      .cmp_i     (st_cmp),
-      .merge_i   (st_op_i == RGV_ALU_MERGE),
-      .masked_i  (st_masked_i),
-      .vv_i      (st_opnd_i == RGV_OPND_VV),
-      .wide_vs2_i(st_wide_vs2_i),
-      .vd_i      (st_vd_i),
-      .vs1_i     (st_vs1_i),
-      .vs2_i     (st_vs2_i),
-      .sew_i     (st_sew_i),
-      .chk_i     (st_chk_i),
-      .vstart_i  (st_vstart_i),
-      .vl_i      (st_vl_i),
-      .last_idx_i(st_last_idx_same),
-      .idx_i     (st_first_idx_same),
-      .half_i    (1'b0),
-      .loaded_i  (1'b0),
-      .group_i   (2'd0),
-      .mload_o   (narrow_mload),
-      .last_o    (narrow_last),
-      .write_o   (narrow_write),
-      .rd_en_o   (narrow_rd_en),
-      .rd_addr_o (narrow_rd_addr),
-      .rd_chk_o  (narrow_rd_chk),
-      .wr_addr_o (narrow_wr_addr),
-      .base_o    (narrow_base),
-      .end_o     (narrow_end),
-      .body_o    (narrow_body),
-      .group_o   (narrow_group)
-  );
-
-  wire st_mload = st_widen ? widen_mload : st_narrow ? narrow_mload : plain_mload;
-  wire st_last = st_widen ? widen_last : st_narrow ? narrow_last : plain_last;
-  wire st_write = st_widen ? widen_write : st_narrow ? narrow_write : plain_write;
-  wire [       RGV_NRD-1:0] st_rd_en = st_widen ? widen_rd_en : st_narrow ? narrow_rd_en : plain_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] st_rd_addr = st_widen ? widen_rd_addr : st_narrow ? narrow_rd_addr : plain_rd_addr;
-  wire [       RGV_NRD-1:0] st_rd_chk = st_widen ? widen_rd_chk : st_narrow ? narrow_rd_chk : plain_rd_chk;
-  wire [     RGV_EGA_W-1:0] st_wr_addr = st_widen ? widen_wr_addr : st_narrow ? narrow_wr_addr : plain_wr_addr;
-  wire [        BASE_W-1:0] st_base = st_widen ? widen_base : st_narrow ? narrow_base : plain_base;
-  wire [         END_W-1:0] st_end = st_widen ? widen_end : st_narrow ? narrow_end : plain_end;
-  wire [       ELEMS_W-1:0] st_body = st_widen ? widen_body : st_narrow ? narrow_body : plain_body;
-  wire [               1:0] st_group = st_widen ? widen_group : st_narrow ? narrow_group : plain_group;
 
   // STAGED INSTRUCTION
   reg [RGV_OP_W-1:0] stg_op_q;
@@ -365,6 +250,7 @@ module rgv_alu #(
   reg [IDX_W-1:0] stg_first_idx_q;
   reg [IDX_W-1:0] stg_last_idx_q;
   reg stg_single_q;
+  reg stg_last_q;
   reg stg_write_q;
   reg [RGV_NRD-1:0] stg_rd_en_q;
   reg [RGV_RD_ADDRS_W-1:0] stg_rd_addr_q;
@@ -372,7 +258,6 @@ module rgv_alu #(
   reg [RGV_EGA_W-1:0] stg_wr_addr_q;
   reg [BASE_W-1:0] stg_base_q;
   reg [END_W-1:0] stg_end_q;
-  reg [ELEMS_W-1:0] stg_body_q;
   reg [1:0] stg_group_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -397,6 +282,7 @@ module rgv_alu #(
       stg_first_idx_q <= {IDX_W{1'b0}};
       stg_last_idx_q <= {IDX_W{1'b0}};
       stg_single_q <= 1'b0;
+      stg_last_q <= 1'b0;
       stg_write_q <= 1'b0;
       stg_rd_en_q <= {RGV_NRD{1'b0}};
       stg_rd_addr_q <= {RGV_RD_ADDRS_W{1'b0}};
@@ -404,7 +290,6 @@ module rgv_alu #(
       stg_wr_addr_q <= {RGV_EGA_W{1'b0}};
       stg_base_q <= {BASE_W{1'b0}};
       stg_end_q <= {END_W{1'b0}};
-      stg_body_q <= {ELEMS_W{1'b0}};
       stg_group_q <= 2'd0;
     end else if (st_valid_i) begin
       stg_op_q <= st_op_i;
@@ -427,6 +312,7 @@ module rgv_alu #(
       stg_first_idx_q <= st_first_idx;
       stg_last_idx_q <= st_last_idx;
       stg_single_q <= st_last && !st_mload;
+      stg_last_q <= st_last;
       stg_write_q <= st_write;
       stg_rd_en_q <= st_rd_en;
       stg_rd_addr_q <= st_rd_addr;
@@ -434,8 +320,24 @@ module rgv_alu #(
       stg_wr_addr_q <= st_wr_addr;
       stg_base_q <= st_base;
       stg_end_q <= st_end;
-      stg_body_q <= st_body;
       stg_group_q <= st_group;
+    end
+  end
+
+  // BODY OF THE STAGED FIRST MICRO-OP
+  // Only the read stage takes it, so it is formed from the staging registers in the
+  // dispatch cycle rather than behind the port's decode.
+  wire [2:0] stg_lg = 3'd4 - {1'b0, stg_sew_q};
+  wire [2:0] stg_uop_lg = (stg_widen_q || stg_narrow_q) ? stg_lg - 3'd1 : stg_lg;
+  wire [BASE_W-1:0] stg_count = {{(BASE_W - 1) {1'b0}}, 1'b1} << stg_uop_lg;
+  wire signed [BASE_W+1:0] stg_body_lo = $signed({2'b00, stg_vstart_q}) - $signed({2'b00, stg_base_q});
+  wire signed [BASE_W+1:0] stg_body_hi = $signed({1'b0, stg_vl_q}) - $signed({2'b00, stg_base_q});
+  reg [ELEMS_W-1:0] stg_body;
+  integer j;
+  always @* begin
+    for (j = 0; j < ELEMS_W; j = j + 1) begin
+      stg_body[j] = ($signed(j[BASE_W+1:0]) >= stg_body_lo) && ($signed(j[BASE_W+1:0]) < stg_body_hi) &&
+          (j[BASE_W-1:0] < stg_count);
     end
   end
 
@@ -473,6 +375,9 @@ module rgv_alu #(
   reg [RGV_RD_ADDRS_W-1:0] req_rd_addr_q;
   reg [RGV_NRD-1:0] req_rd_chk_q;
   reg req_write_q;
+  reg req_mload_q;  // the present micro-op loads the mask buffer
+  reg req_last_q;
+  reg [1:0] req_group_q;  // mask group of the present micro-op
   reg [RGV_EGA_W-1:0] req_wr_addr_q;
 
   // PRESENT MICRO-OP
@@ -486,7 +391,7 @@ module rgv_alu #(
   wire [BASE_W-1:0] uop_base;
   wire [END_W-1:0] uop_end;
   wire [ELEMS_W-1:0] uop_body;
-  wire [1:0] uop_mask_group;
+  wire [1:0] unused_cur_group;
 
   rgv_alu_uop u_cur (
       .widen_i   (seq_widen_q),
@@ -518,15 +423,15 @@ module rgv_alu #(
       .base_o    (uop_base),
       .end_o     (uop_end),
       .body_o    (uop_body),
-      .group_o   (uop_mask_group)
+      .group_o   (unused_cur_group)
   );
 
   // FOLLOWING MICRO-OP
   // Computed from registered state ahead of the grant, which only picks it.
-  wire [IDX_W-1:0] adv_idx = (!uop_mload && (!seq_narrow_q || seq_half_q)) ? seq_idx_q + 5'd1 : seq_idx_q;
-  wire adv_half = (!uop_mload && seq_narrow_q) ? !seq_half_q : seq_half_q;
-  wire adv_loaded = uop_mload || mask_loaded_q;
-  wire [1:0] adv_group = uop_mload ? uop_mask_group : mask_group_q;
+  wire [IDX_W-1:0] adv_idx = (!req_mload_q && (!seq_narrow_q || seq_half_q)) ? seq_idx_q + 5'd1 : seq_idx_q;
+  wire adv_half = (!req_mload_q && seq_narrow_q) ? !seq_half_q : seq_half_q;
+  wire adv_loaded = req_mload_q || mask_loaded_q;
+  wire [1:0] adv_group = req_mload_q ? req_group_q : mask_group_q;
 
   wire [RGV_NRD-1:0] adv_rd_en;
   wire [RGV_RD_ADDRS_W-1:0] adv_rd_addr;
@@ -534,12 +439,12 @@ module rgv_alu #(
   wire adv_write;
   wire [RGV_EGA_W-1:0] adv_wr_addr;
 
-  wire unused_adv_mload;
-  wire unused_adv_last;
+  wire adv_mload;
+  wire adv_last;
   wire [BASE_W-1:0] unused_adv_base;
   wire [END_W-1:0] unused_adv_end;
   wire [ELEMS_W-1:0] unused_adv_body;
-  wire [1:0] unused_adv_group;
+  wire [1:0] adv_uop_group;
 
   rgv_alu_uop u_adv (
       .widen_i   (seq_widen_q),
@@ -561,8 +466,8 @@ module rgv_alu #(
       .half_i    (adv_half),
       .loaded_i  (adv_loaded),
       .group_i   (adv_group),
-      .mload_o   (unused_adv_mload),
-      .last_o    (unused_adv_last),
+      .mload_o   (adv_mload),
+      .last_o    (adv_last),
       .write_o   (adv_write),
       .rd_en_o   (adv_rd_en),
       .rd_addr_o (adv_rd_addr),
@@ -571,7 +476,7 @@ module rgv_alu #(
       .base_o    (unused_adv_base),
       .end_o     (unused_adv_end),
       .body_o    (unused_adv_body),
-      .group_o   (unused_adv_group)
+      .group_o   (adv_uop_group)
   );
 
   // SECOND MICRO-OP AFTER A FIRST GRANTED AT DISPATCH
@@ -585,12 +490,12 @@ module rgv_alu #(
   wire second_write;
   wire [RGV_EGA_W-1:0] second_wr_addr;
 
-  wire unused_second_mload;
-  wire unused_second_last;
+  wire second_mload;
+  wire second_last;
   wire [BASE_W-1:0] unused_second_base;
   wire [END_W-1:0] unused_second_end;
   wire [ELEMS_W-1:0] unused_second_body;
-  wire [1:0] unused_second_group;
+  wire [1:0] second_uop_group;
 
   rgv_alu_uop u_second (
       .widen_i   (stg_widen_q),
@@ -612,8 +517,8 @@ module rgv_alu #(
       .half_i    (second_half),
       .loaded_i  (second_loaded),
       .group_i   (stg_group_q),
-      .mload_o   (unused_second_mload),
-      .last_o    (unused_second_last),
+      .mload_o   (second_mload),
+      .last_o    (second_last),
       .write_o   (second_write),
       .rd_en_o   (second_rd_en),
       .rd_addr_o (second_rd_addr),
@@ -622,7 +527,7 @@ module rgv_alu #(
       .base_o    (unused_second_base),
       .end_o     (unused_second_end),
       .body_o    (unused_second_body),
-      .group_o   (unused_second_group)
+      .group_o   (second_uop_group)
   );
 
   // REQUEST
@@ -679,12 +584,12 @@ module rgv_alu #(
   wire back_write;
   wire [RGV_EGA_W-1:0] back_wr_addr;
 
-  wire unused_back_mload;
-  wire unused_back_last;
+  wire back_mload;
+  wire back_last;
   wire [BASE_W-1:0] unused_back_base;
   wire [END_W-1:0] unused_back_end;
   wire [ELEMS_W-1:0] unused_back_body;
-  wire [1:0] unused_back_group;
+  wire [1:0] back_uop_group;
 
   rgv_alu_uop u_back (
       .widen_i   (seq_widen_q),
@@ -706,8 +611,8 @@ module rgv_alu #(
       .half_i    (back_half),
       .loaded_i  (back_loaded),
       .group_i   (back_group),
-      .mload_o   (unused_back_mload),
-      .last_o    (unused_back_last),
+      .mload_o   (back_mload),
+      .last_o    (back_last),
       .write_o   (back_write),
       .rd_en_o   (back_rd_en),
       .rd_addr_o (back_rd_addr),
@@ -716,7 +621,7 @@ module rgv_alu #(
       .base_o    (unused_back_base),
       .end_o     (unused_back_end),
       .body_o    (unused_back_body),
-      .group_o   (unused_back_group)
+      .group_o   (back_uop_group)
   );
 
   // SEQUENCER
@@ -754,6 +659,9 @@ module rgv_alu #(
       req_rd_addr_q <= {RGV_RD_ADDRS_W{1'b0}};
       req_rd_chk_q <= {RGV_NRD{1'b0}};
       req_write_q <= 1'b0;
+      req_mload_q <= 1'b0;
+      req_last_q <= 1'b0;
+      req_group_q <= 2'd0;
       req_wr_addr_q <= {RGV_EGA_W{1'b0}};
     end else if (flush_i) begin
       busy_q <= 1'b0;
@@ -770,6 +678,9 @@ module rgv_alu #(
       req_rd_addr_q <= back_rd_addr;
       req_rd_chk_q <= back_rd_chk;
       req_write_q <= back_write;
+        req_mload_q <= back_mload;
+        req_last_q <= back_last;
+        req_group_q <= back_uop_group;
       req_wr_addr_q <= back_wr_addr;
     end else if (ds_valid_i) begin
       busy_q <= 1'b1;
@@ -805,6 +716,9 @@ module rgv_alu #(
         req_rd_addr_q <= second_rd_addr;
         req_rd_chk_q <= second_rd_chk;
         req_write_q <= second_write;
+        req_mload_q <= second_mload;
+        req_last_q <= second_last;
+        req_group_q <= second_uop_group;
         req_wr_addr_q <= second_wr_addr;
       end else begin
         seq_idx_q <= stg_first_idx_q;
@@ -814,6 +728,9 @@ module rgv_alu #(
         req_rd_addr_q <= stg_rd_addr_q;
         req_rd_chk_q <= stg_rd_chk_q;
         req_write_q <= stg_write_q;
+        req_mload_q <= stg_masked_q;
+        req_last_q <= stg_last_q;
+        req_group_q <= stg_group_q;
         req_wr_addr_q <= stg_wr_addr_q;
       end
     end else begin
@@ -822,7 +739,7 @@ module rgv_alu #(
         busy_q <= 1'b0;
       end
       if (seq_grant) begin
-        if (uop_last && !uop_mload) seq_valid_q <= 1'b0;
+        if (req_last_q && !req_mload_q) seq_valid_q <= 1'b0;
         seq_idx_q <= adv_idx;
         seq_half_q <= adv_half;
         mask_loaded_q <= adv_loaded;
@@ -831,6 +748,9 @@ module rgv_alu #(
         req_rd_addr_q <= adv_rd_addr;
         req_rd_chk_q <= adv_rd_chk;
         req_write_q <= adv_write;
+        req_mload_q <= adv_mload;
+        req_last_q <= adv_last;
+        req_group_q <= adv_uop_group;
         req_wr_addr_q <= adv_wr_addr;
       end
       if (!seq_valid_q && !seq_zero_q && !rd_valid_q && !ex_valid_q) busy_q <= 1'b0;
@@ -886,7 +806,7 @@ module rgv_alu #(
       .stop_frozen(stop_frozen),
       .stop_rob_o(stop_rob_o),
       .uop_base(uop_base),
-      .uop_body(busy_q ? uop_body : stg_body_q),
+      .uop_body(busy_q ? uop_body : stg_body),
       .uop_end(uop_end),
       .uop_last(uop_last),
       .uop_mload(uop_mload),
