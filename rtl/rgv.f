@@ -2,6 +2,7 @@
 rgv_issue_pre.v
 rgv_iq.v
 rgv_issue_dec.v
+rgv_issue_clr.v
 rgv_issue.v
 rgv_secded_enc.v
 rgv_secded_dec.v
@@ -16,6 +17,7 @@ rgv_sb.v
 rgv_stop.v
 rgv_alu_add.v
 rgv_alu_dp.v
+rgv_alu_uop.v
 rgv_alu_pipe.v
 rgv_alu.v
 rgv_mul_dp.v

@@ -127,6 +127,26 @@ module rgv_top (
   wire [           RGV_MOP_W-1:0] ds_mop;
   wire [           RGV_EEW_W-1:0] ds_eew;
 
+  // staging bus
+  wire                            st_valid;
+  wire [            RGV_OP_W-1:0] st_op;
+  wire                            st_masked;
+  wire [          RGV_OPND_W-1:0] st_opnd;
+  wire                            st_wide_vs2;
+  wire [           RGV_REG_W-1:0] st_vd;
+  wire [           RGV_REG_W-1:0] st_vs1;
+  wire [           RGV_REG_W-1:0] st_vs2;
+  wire [            RGV_XLEN-1:0] st_scalar;
+  wire [            RGV_XLEN-1:0] st_rs2;
+  wire [           RGV_SEW_W-1:0] st_sew;
+  wire [          RGV_LMUL_W-1:0] st_lmul;
+  wire [            RGV_VL_W-1:0] st_vl;
+  wire [        RGV_VSTART_W-1:0] st_vstart;
+  wire [          RGV_VXRM_W-1:0] st_vxrm;
+  wire [           RGV_CHK_W-1:0] st_chk;
+  wire [           RGV_MOP_W-1:0] st_mop;
+  wire [           RGV_EEW_W-1:0] st_eew;
+
   // ROB ALLOCATION
   wire                            alloc_valid;
   wire [           RGV_TAG_W-1:0] alloc_tag;
@@ -276,8 +296,24 @@ module rgv_top (
       .sb_ds_valid_o    (sb_ds_valid),
       .sb_ds_regs_o     (sb_ds_regs),
       .sb_ds_clr_o      (sb_ds_clr),
-      .sb_busy_i        (sb_busy),
-      .sb_tag_i         (sb_tag),
+      .st_valid_o       (st_valid),
+      .st_op_o          (st_op),
+      .st_masked_o      (st_masked),
+      .st_opnd_o        (st_opnd),
+      .st_wide_vs2_o    (st_wide_vs2),
+      .st_vd_o          (st_vd),
+      .st_vs1_o         (st_vs1),
+      .st_vs2_o         (st_vs2),
+      .st_scalar_o      (st_scalar),
+      .st_rs2_o         (st_rs2),
+      .st_sew_o         (st_sew),
+      .st_lmul_o        (st_lmul),
+      .st_vl_o          (st_vl),
+      .st_vstart_o      (st_vstart),
+      .st_vxrm_o        (st_vxrm),
+      .st_chk_o         (st_chk),
+      .st_mop_o         (st_mop),
+      .st_eew_o         (st_eew),
       .cpl_valid_i      (cpl_valid),
       .cpl_rob_i        (cpl_rob),
       .cmt_valid_i      (cmt_valid),
@@ -288,6 +324,7 @@ module rgv_top (
       .cmt_trap_vl_i    (cmt_trap_vl),
       .cmt_restore_i    (cmt_restore),
       .cmt_err_i        (cmt_err),
+      .trap_hold_i      (trap_hold),
       .flush_i          (flush),
       .vrf_clear_busy_i (vrf_clear_busy),
       .iq_busy_o        (iq_busy)
@@ -363,6 +400,20 @@ module rgv_top (
       .fault_o    (sb_fault)
   );
 
+  // The scoreboard's voted tags are not read at dispatch.
+  wire unused_tags = &{1'b0, sb_busy, sb_tag};
+
+  // The register file takes no first-request flag yet, and the arbiter ranks a first
+  // request like any other. Its request is raised only in the dispatch cycle.
+  wire [NU-1:0] gr_first;
+  wire unused_first = &{1'b0, gr_first};
+
+  assign gr_first[RGV_UNIT_RDP] = 1'b0;
+  assign gr_first[RGV_UNIT_LSU] = 1'b0;
+
+  // The reduction, permute and load-store units take the instruction at dispatch.
+  wire unused_staging = &{1'b0, st_rs2, st_mop, st_eew};
+
   // ALU 0 AND ALU 1
   genvar alu_index;
   generate
@@ -390,7 +441,23 @@ module rgv_top (
           .ds_rob_i     (ds_rob),
           .ds_chk_i     (ds_chk),
           .ds_prod_i    (ds_prod),
+          .st_valid_i   (st_valid),
+          .st_op_i      (st_op),
+          .st_masked_i  (st_masked),
+          .st_opnd_i    (st_opnd),
+          .st_wide_vs2_i(st_wide_vs2),
+          .st_vd_i      (st_vd),
+          .st_vs1_i     (st_vs1),
+          .st_vs2_i     (st_vs2),
+          .st_scalar_i  (st_scalar),
+          .st_sew_i     (st_sew),
+          .st_lmul_i    (st_lmul),
+          .st_vl_i      (st_vl),
+          .st_vstart_i  (st_vstart),
+          .st_vxrm_i    (st_vxrm),
+          .st_chk_i     (st_chk),
           .gr_req_o     (gr_req[alu_index]),
+          .gr_first_o   (gr_first[alu_index]),
           .gr_rd_en_o   (gr_rd_en[alu_index*RGV_NRD+:RGV_NRD]),
           .gr_rd_addr_o (gr_rd_addr[alu_index*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
           .gr_rd_chk_o  (gr_rd_chk[alu_index*RGV_NRD+:RGV_NRD]),
@@ -440,7 +507,23 @@ module rgv_top (
       .ds_rob_i     (ds_rob),
       .ds_chk_i     (ds_chk),
       .ds_prod_i    (ds_prod),
+      .st_valid_i   (st_valid),
+      .st_op_i      (st_op),
+      .st_masked_i  (st_masked),
+      .st_opnd_i    (st_opnd),
+      .st_wide_vs2_i(st_wide_vs2),
+      .st_vd_i      (st_vd),
+      .st_vs1_i     (st_vs1),
+      .st_vs2_i     (st_vs2),
+      .st_scalar_i  (st_scalar),
+      .st_sew_i     (st_sew),
+      .st_lmul_i    (st_lmul),
+      .st_vl_i      (st_vl),
+      .st_vstart_i  (st_vstart),
+      .st_vxrm_i    (st_vxrm),
+      .st_chk_i     (st_chk),
       .gr_req_o     (gr_req[RGV_UNIT_MUL]),
+      .gr_first_o   (gr_first[RGV_UNIT_MUL]),
       .gr_rd_en_o   (gr_rd_en[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
       .gr_rd_addr_o (gr_rd_addr[RGV_UNIT_MUL*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
       .gr_rd_chk_o  (gr_rd_chk[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
