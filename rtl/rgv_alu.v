@@ -531,15 +531,18 @@ module rgv_alu #(
   );
 
   // REQUEST
-  // An idle unit presents its staged first micro-op, which ds_valid_i alone gates.
-  wire first_req = !busy_q && !stg_empty_q && ds_valid_i;
+  // An idle unit presents its staged first micro-op from registers. The arbiter
+  // grants it only with this unit's dispatch valid, which keeps ds_valid_i off the
+  // request.
+  wire first_ready = !busy_q && !stg_empty_q;
+  wire first_req = first_ready && ds_valid_i;
 
-  assign gr_req_o = seq_valid_q || first_req;
+  assign gr_req_o = seq_valid_q || first_ready;
   assign gr_first_o = !busy_q;
   assign gr_rd_en_o = busy_q ? req_rd_en_q : stg_rd_en_q;
   assign gr_rd_addr_o = busy_q ? req_rd_addr_q : stg_rd_addr_q;
   assign gr_rd_chk_o = busy_q ? req_rd_chk_q : stg_rd_chk_q;
-  assign gr_wr_en_o = (seq_valid_q && req_write_q) || (first_req && stg_write_q);
+  assign gr_wr_en_o = (seq_valid_q && req_write_q) || (first_ready && stg_write_q);
   assign gr_wr_addr_o = busy_q ? req_wr_addr_q : stg_wr_addr_q;
   assign gr_rob_o = busy_q ? seq_rob_q : ds_rob_i;
   assign gr_prod_o = busy_q ? seq_prod_q : ds_prod_i;

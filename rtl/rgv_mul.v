@@ -423,7 +423,8 @@ module rgv_mul (
   wire             seq_gnt = seq_active_q & gr_gnt_i;
   wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
 
-  // An idle unit requests its staged first micro-op, which ds_valid_i alone gates.
+  // An idle unit presents its staged first micro-op from registers. The arbiter
+  // grants it only with this unit's dispatch valid.
   wire             first_ready = ~busy_q & stg_work_q;
   wire             first_req = first_ready & ds_valid_i;
   wire             first_gnt = first_req & gr_gnt_i;
@@ -546,7 +547,7 @@ module rgv_mul (
   wire [REQ_W-1:0] request = busy_q ? req_q : stg_request_q;
   wire             request_write;
 
-  assign gr_req_o = seq_active_q | first_req;
+  assign gr_req_o = seq_active_q | first_ready;
   assign gr_first_o = ~busy_q;
   assign {gr_rd_en_o, gr_rd_chk_o, gr_rd_addr_o, request_write, gr_wr_addr_o} = request;
   assign gr_wr_en_o = request_write;

@@ -246,8 +246,6 @@ module rgv_top (
   assign busy_o   = iq_busy | rob_busy;
   assign sb_retag = {RGV_NREG{sb_ds_valid}} & sb_ds_regs;
 
-  // The units do not stage a first micro-op yet, so no request is marked first.
-  assign gr_first = {NU{1'b0}};
 
   // ISSUE AND CONFIGURATION
   rgv_issue u_issue (
@@ -401,13 +399,8 @@ module rgv_top (
   );
 
   // The scoreboard's voted tags are not read at dispatch.
-  wire unused_tags = &{1'b0, sb_busy, sb_tag};
 
-  // The register file takes no first-request flag yet, and the arbiter ranks a first
-  // request like any other. Its request is raised only in the dispatch cycle.
-  wire [NU-1:0] gr_first;
-  wire unused_first = &{1'b0, gr_first};
-
+  // reduction and load-store take no grant in the dispatch cycle
   assign gr_first[RGV_UNIT_RDP] = 1'b0;
   assign gr_first[RGV_UNIT_LSU] = 1'b0;
 
