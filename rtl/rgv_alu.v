@@ -278,7 +278,6 @@ module rgv_alu #(
       stg_vstart_q <= {RGV_VSTART_W{1'b0}};
       stg_vxrm_q <= RGV_VXRM_RNU;
       stg_chk_q <= {RGV_CHK_W{1'b0}};
-      stg_empty_q <= 1'b1;
       stg_first_idx_q <= {IDX_W{1'b0}};
       stg_last_idx_q <= {IDX_W{1'b0}};
       stg_single_q <= 1'b0;
@@ -308,7 +307,6 @@ module rgv_alu #(
       stg_vstart_q <= st_vstart_i;
       stg_vxrm_q <= st_vxrm_i;
       stg_chk_q <= st_chk_i;
-      stg_empty_q <= st_empty;
       stg_first_idx_q <= st_first_idx;
       stg_last_idx_q <= st_last_idx;
       stg_single_q <= st_last && !st_mload;
@@ -529,6 +527,21 @@ module rgv_alu #(
       .body_o    (unused_second_body),
       .group_o   (second_uop_group)
   );
+
+  // STAGED WORK
+  // The staged micro-op is dropped once dispatched or flushed, so an idle unit
+  // requests nothing until the next instruction is staged.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_empty_q <= 1'b1;
+    end else if (flush_i) begin
+      stg_empty_q <= 1'b1;
+    end else if (st_valid_i) begin
+      stg_empty_q <= st_empty;
+    end else if (ds_valid_i) begin
+      stg_empty_q <= 1'b1;
+    end
+  end
 
   // REQUEST
   // An idle unit presents its staged first micro-op from registers. The arbiter

@@ -308,7 +308,6 @@ module rgv_mul (
       stg_smul_q <= 1'b0;
       stg_vx_q <= 1'b0;
       stg_eew_q <= RGV_SEW_8;
-      stg_work_q <= 1'b0;
       stg_first_eg_q <= {GEG_W{1'b0}};
       stg_last_eg_q <= {GEG_W{1'b0}};
       stg_scalar_rep_q <= {XLEN{1'b0}};
@@ -332,7 +331,6 @@ module rgv_mul (
       stg_smul_q <= st_smul;
       stg_vx_q <= st_vx;
       stg_eew_q <= st_eew;
-      stg_work_q <= st_work;
       stg_first_eg_q <= st_first_eg;
       stg_last_eg_q <= st_last_eg;
       stg_scalar_rep_q <= st_scalar_rep;
@@ -422,6 +420,20 @@ module rgv_mul (
 
   wire             seq_gnt = seq_active_q & gr_gnt_i;
   wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
+
+  // The staged micro-op is dropped once dispatched or flushed, so an idle unit
+  // requests nothing until the next instruction is staged.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_work_q <= 1'b0;
+    end else if (flush_i) begin
+      stg_work_q <= 1'b0;
+    end else if (st_valid_i) begin
+      stg_work_q <= st_work;
+    end else if (ds_valid_i) begin
+      stg_work_q <= 1'b0;
+    end
+  end
 
   // An idle unit presents its staged first micro-op from registers. The arbiter
   // grants it only with this unit's dispatch valid.

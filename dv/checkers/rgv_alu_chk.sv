@@ -13,6 +13,7 @@ module rgv_alu_chk (
     input logic [  2:0] ds_rob_i,
     input logic [  4:0] ds_prod_i,
     input logic         gr_req_o,
+    input logic         gr_first_o,
     input logic [  2:0] gr_rd_en_o,
     input logic [ 20:0] gr_rd_addr_o,
     input logic [  2:0] gr_rd_chk_o,
@@ -44,6 +45,17 @@ module rgv_alu_chk (
   int unit_failures = 0;
   assign failures = protocol_failures + unit_failures;
 
+  // A staged first micro-op is a request only in its dispatch cycle.
+  logic req_live;
+  assign req_live = gr_req_o && !(gr_first_o && !ds_valid_i);
+
+  a_first_gnt_with_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && gr_req_o && gr_first_o |-> ds_valid_i)
+  else begin
+    $error("first micro-op granted without its dispatch");
+    unit_failures++;
+  end
+
   logic [RGV_ROB_DEPTH-1:0] open;
 
   logic ds_empty;
@@ -64,7 +76,7 @@ module rgv_alu_chk (
       .ds_vstart_i (ds_vstart_i),
       .ds_rob_i    (ds_rob_i),
       .ds_prod_i   (ds_prod_i),
-      .gr_req_o    (gr_req_o),
+      .gr_req_o    (req_live),
       .gr_rd_en_o  (gr_rd_en_o),
       .gr_rd_addr_o(gr_rd_addr_o),
       .gr_rd_chk_o (gr_rd_chk_o),
@@ -99,7 +111,7 @@ module rgv_alu_chk (
   // wait only behind write-back completions.
   a_empty_holds_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ds_valid_i && ds_empty && !flush_i |=> ex_busy_o && !gr_req_o)
+      ds_valid_i && ds_empty && !flush_i |=> ex_busy_o && !req_live)
   else begin
     $error("empty instruction left the unit idle or requested");
     unit_failures++;
@@ -108,7 +120,7 @@ module rgv_alu_chk (
   // Busy without a request means a completion or a micro-op still in RD, EX or write-back.
   a_busy_without_req_completes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex_busy_o && !gr_req_o |-> cpl_valid_o || rp_wbkill_i || $past(
+      ex_busy_o && !req_live |-> cpl_valid_o || rp_wbkill_i || $past(
       gr_gnt_i
   ) || $past(
       gr_gnt_i, 2
@@ -140,6 +152,7 @@ bind rgv_alu rgv_alu_chk u_alu_chk (
     .ds_rob_i    (ds_rob_i),
     .ds_prod_i   (ds_prod_i),
     .gr_req_o    (gr_req_o),
+    .gr_first_o  (gr_first_o),
     .gr_rd_en_o  (gr_rd_en_o),
     .gr_rd_addr_o(gr_rd_addr_o),
     .gr_rd_chk_o (gr_rd_chk_o),

@@ -13,6 +13,7 @@ module rgv_mul_chk (
     input logic [  2:0] ds_rob_i,
     input logic [  4:0] ds_prod_i,
     input logic         gr_req_o,
+    input logic         gr_first_o,
     input logic [  2:0] gr_rd_en_o,
     input logic [ 20:0] gr_rd_addr_o,
     input logic [  2:0] gr_rd_chk_o,
@@ -45,6 +46,17 @@ module rgv_mul_chk (
   int unit_failures = 0;
   assign failures = protocol_failures + unit_failures;
 
+  // A staged first micro-op is a request only in its dispatch cycle.
+  logic req_live;
+  assign req_live = gr_req_o && !(gr_first_o && !ds_valid_i);
+
+  a_first_gnt_with_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && gr_req_o && gr_first_o |-> ds_valid_i)
+  else begin
+    $error("first micro-op granted without its dispatch");
+    unit_failures++;
+  end
+
   // The in-order list below replaces the set of outstanding ROB indices.
   /* verilator lint_off PINCONNECTEMPTY */
   rgv_unit_chk #(
@@ -60,7 +72,7 @@ module rgv_mul_chk (
       .ds_vstart_i (ds_vstart_i),
       .ds_rob_i    (ds_rob_i),
       .ds_prod_i   (ds_prod_i),
-      .gr_req_o    (gr_req_o),
+      .gr_req_o    (req_live),
       .gr_rd_en_o  (gr_rd_en_o),
       .gr_rd_addr_o(gr_rd_addr_o),
       .gr_rd_chk_o (gr_rd_chk_o),
@@ -120,7 +132,7 @@ module rgv_mul_chk (
   // REQUESTS
   a_mask_load_reads_v0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gr_req_o && !gr_wr_en_o |-> gr_rd_en_o == 3'b001 && gr_rd_addr_o[6:2] == 5'd0)
+      req_live && !gr_wr_en_o |-> gr_rd_en_o == 3'b001 && gr_rd_addr_o[6:2] == 5'd0)
   else begin
     $error("a micro-op without a write is not a read of v0");
     unit_failures++;
@@ -152,7 +164,7 @@ module rgv_mul_chk (
 
   a_idle_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q == 0 && !ds_valid_i && !poisoned_q |-> !gr_req_o && !ex_busy_o)
+      count_q == 0 && !ds_valid_i && !poisoned_q |-> !req_live && !ex_busy_o)
   else begin
     $error("request or busy with nothing outstanding");
     unit_failures++;
@@ -170,6 +182,7 @@ bind rgv_mul rgv_mul_chk u_mul_chk (
     .ds_rob_i    (ds_rob_i),
     .ds_prod_i   (ds_prod_i),
     .gr_req_o    (gr_req_o),
+    .gr_first_o  (gr_first_o),
     .gr_rd_en_o  (gr_rd_en_o),
     .gr_rd_addr_o(gr_rd_addr_o),
     .gr_rd_chk_o (gr_rd_chk_o),

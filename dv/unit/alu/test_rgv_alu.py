@@ -262,6 +262,10 @@ class Bench:
         if not int(dut.gr_req_o.value):
             dut.gr_gnt_i.value = 0
             return False
+        if int(dut.gr_first_o.value) and not int(dut.ds_valid_i.value):
+            # a staged first micro-op is granted only with its dispatch
+            dut.gr_gnt_i.value = 0
+            return False
         request = unit.read_request(dut)
         wr_en, wr_addr, rob = request.wr_en, request.wr_addr, request.rob
         reads = {s: (request.rd_addr[s], request.rd_chk[s]) for s in range(unit.SLOTS) if request.rd_en[s]}

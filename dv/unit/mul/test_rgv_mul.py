@@ -314,7 +314,8 @@ class MulBench:
                 idle_after += 1
                 if idle_after > LAT + 3:
                     break
-        assert self.val("gr_req_o") == 0
+        assert self.val("gr_req_o") == 0 or (self.val("gr_first_o") and not self.val("ex_busy_o")), \
+            "a request is left after the last instruction"
         assert self.val("ex_busy_o") == 0
         failures = unit.checker_failures(dut) - self.checker_failures
         assert failures == 0, f"the bound checker reported {failures} failed properties"
@@ -476,7 +477,8 @@ class MulBench:
         dut.rp_squash_i.value = 0
         if self.inject(n):
             return
-        if not self.val("gr_req_o"):
+        if not self.val("gr_req_o") or (self.val("gr_first_o") and not self.val("ds_valid_i")):
+            # a staged first micro-op is granted only with its dispatch
             assert self.prev_req is None, f"cycle {n}: request dropped before its grant"
             dut.gr_gnt_i.value = 0
             return
