@@ -94,3 +94,41 @@ Second review
      - missed figure
      - Collected mask bits and partial reductions are kept across a replay and updated only from micro-ops that were not killed, so the unit resumes at the faulting EG.
      - ``dv/unit/alu`` and ``dv/unit/rdp`` (replay cost by position), ``test_top_radiation``
+
+Third review: dispatch and grant for 400 MHz
+--------------------------------------------
+
+The dispatch and grant cycles were restructured to meet the clock: a decoded dispatch stage with a staging bus, first micro-ops staged in the ALUs and the multiply unit, request fields from registers, a registered grant order, and ready lookups from registered state. A reviewer who had only the requirements and the revised microarchitecture worked the cases of the change through it. A second, shorter review covered the read-check rule that replaced the overlap rule of ``ds_chk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``vadd v8`` (ALU 0), ``vadd v8`` steered to ALU 0, then ``vslidedown`` reading v8 EG 3: the older writer's last write-back landed in the cycle the second writer tagged v8, set the ready bit again, or fed a checked read from its chain register, so the consumer read the older result.
+     - wrong data
+     - A dispatch that tags a register wins over the old writer's write-back and completion in the same cycle. A chain register is only a data source, and a checked read still needs the register's own writer.
+     - ``dv/unit/sb`` (dispatch wins), ``dv/unit/vrf`` (checked chain read refused for an older same-unit writer), ``test_top_review.same_destination_twice``
+   * - A double-bit error in the old word of an instruction's last write-back, found in the cycle its unit took the next instruction, left no stop point for the first instruction, so it committed with an unwritten EG. A flush in the dispatch cycle also met an allocation.
+     - wrong data, broken precise trap
+     - Dispatch needs no flush and no ``trap_hold``. A unit takes a new instruction only after the previous one's last write-back, so ``rp_wbkill`` always finds its instruction.
+     - ``test_top_dispatch.suppressed_last_writeback`` (ALU and multiply), ``test_top_dispatch.trap_in_dispatch_cycle_double_bit``, ``_illegal``, ``_memory_fault``
+   * - ``vsetvli`` then ``vadd`` with the queue empty: the add was decoded with the old vtype, found stale and dispatched one cycle late, so issue to first write-back took 5 cycles.
+     - missed target
+     - The next instruction is decoded with the vset's own result, and with vstart 0 behind a legal vector instruction. Only a CSR write and a trap make a decode stale.
+     - ``test_top_dispatch.vset_then_add_empty_queue`` (4 cycles), ``test_top_dispatch.vset_then_dependent_queued``
+   * - Two dependent ``vadd.vv`` at LMUL 8 meet the 5-cycle target only with a destination group disjoint from the producer's sources and destination, because WAR holds a consumer that writes the producer's source.
+     - lost throughput
+     - None. The target pair of the requirements uses a disjoint destination (``v0``). Letting an element-wise consumer write a producer's source is listed in the README's known issues.
+     - ``test_top_targets`` (``dependent_add_gap``, 3 cycles)
+   * - ``csrrwi vstart, 3`` then an illegal ``vredsum``: the staleness rule would have cleared vstart at the illegal dispatch.
+     - broken precise trap
+     - An illegal instruction leaves vstart unchanged, and only a legal vector instruction forwards vstart 0.
+     - ``test_top_dispatch.illegal_keeps_vstart``
+   * - A first request's ROB index was not named, and ``ds_prod`` could name the receiving unit itself, whose place above itself is undefined.
+     - unclear specification
+     - A first request takes ``gr_rob`` from the ROB tail register. ``ds_prod`` leaves out the receiving unit.
+     - ``dv/unit/vrf`` (order placement), ``test_top_dispatch.dispatch_refused``
