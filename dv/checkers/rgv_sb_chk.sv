@@ -7,6 +7,9 @@ module rgv_sb_chk #(
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic [3*NREG*(EGS+5)-1:0] copies_i,
+    input logic [      NREG*EGS-1:0] ready_o,
+    input logic [          NREG-1:0] busy_o,
+    input logic [        NREG*3-1:0] tag_o,
     input logic                      fault_o
 );
 
@@ -50,6 +53,31 @@ module rgv_sb_chk #(
       fail_a == '0 && fail_b == '0 && fail_c == '0)
   else $error("scoreboard entry fails parity");
 
+  // VOTE AND REPAIR
+  // These hold also while upsets are deposited. Deposits land at falling
+  // edges, so at every falling edge the copies must already agree again.
+  logic [SB_W-1:0] majority;
+  logic [NREG*EGS-1:0] vote_ready;
+  logic [NREG-1:0] vote_busy;
+  logic [NREG*3-1:0] vote_tag;
+  assign majority = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
+  always_comb begin
+    for (int r = 0; r < NREG; r++) begin
+      vote_ready[r*EGS+:EGS] = majority[r*ENTRY_W+:EGS];
+      vote_tag[r*3+:3] = majority[r*ENTRY_W+EGS+:3];
+      vote_busy[r] = majority[r*ENTRY_W+EGS+3];
+    end
+  end
+
+  a_outvoted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o == vote_ready && busy_o == vote_busy && tag_o == vote_tag)
+  else $error("scoreboard outputs differ from the majority of the copies");
+
+  a_repaired :
+  assert property (@(negedge clk_i) disable iff (!rst_ni) copy_a == copy_b && copy_b == copy_c)
+  else $error("scoreboard copies still differ one edge after an upset");
+
   // FAULT REPORT
   a_fault_raised :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|fail_two) |=> fault_o)
@@ -72,5 +100,8 @@ bind rgv_sb rgv_sb_chk #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .copies_i(sb_copy_q),
+    .ready_o (ready_o),
+    .busy_o  (busy_o),
+    .tag_o   (tag_o),
     .fault_o (fault_o)
 );
