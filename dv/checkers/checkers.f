@@ -1,4 +1,5 @@
 rgv_issue_chk.sv
+rgv_iq_chk.sv
 rgv_vrf_chk.sv
 rgv_sb_chk.sv
 rgv_alu_chk.sv
