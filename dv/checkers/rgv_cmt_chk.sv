@@ -9,6 +9,7 @@ module rgv_cmt_chk #(
     input logic               clk_i,
     input logic               rst_ni,
     input logic               alloc_valid_i,
+    input logic [        2:0] alloc_tag_i,
     input logic               rob_full_o,
     input logic               rob_empty_o,
     input logic               resp_valid_o,
@@ -85,6 +86,42 @@ module rgv_cmt_chk #(
   a_resp_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !resp_valid_o && !busy_o)
   else $error("response or busy high in reset");
+
+  // RESPONSE ORDER
+  // One response for every allocated instruction, in allocation order. The
+  // flush after a trap decision keeps only the trapping instruction, which
+  // is then the oldest.
+  logic [2:0] order_tag[16];
+  logic [3:0] order_head;
+  logic [3:0] order_tail;
+  logic [3:0] order_count;
+  logic       answered;
+  assign answered    = resp_valid_o && resp_ready_i;
+  assign order_count = order_tail - order_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head <= '0;
+      order_tail <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        order_tag[order_tail] <= alloc_tag_i;
+      end
+      if (flush_o) order_tail <= order_head + 1'b1;
+      else if (alloc_valid_i) order_tail <= order_tail + 1'b1;
+      if (answered) order_head <= order_head + 1'b1;
+    end
+  end
+
+  a_resp_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resp_valid_o |-> order_count != '0 && resp_tag_o == order_tag[order_head])
+  else $error("response without an instruction waiting for it, or out of allocation order");
+
+  a_resp_none_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flush_o |-> rob_empty_o == (order_count == '0))
+  else $error("allocated instructions and unanswered entries disagree");
 
   // OCCUPANCY
   a_no_overflow :
@@ -239,6 +276,7 @@ bind rgv_cmt rgv_cmt_chk #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .alloc_valid_i    (alloc_valid_i),
+    .alloc_tag_i      (alloc_tag_i),
     .rob_full_o       (rob_full_o),
     .rob_empty_o      (rob_empty_o),
     .resp_valid_o     (resp_valid_o),
