@@ -18,10 +18,10 @@ PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw synth test-verilator clean
+	cases mutants mutants-draw mutants-equiv formal formal-faults synth test-verilator clean
 
 all: ci
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -110,8 +110,23 @@ test-verilator: cases
 	  test_top_smoke test_top_review
 	$(PYTHON) dv/tb/judge_results.py $(BUILD)/verilator/results.xml $(BUILD)/verilator
 
+# PROOFS
+# Every task must pass. A bounded task states its depth in its proof file.
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	$(PYTHON) dv/formal/prove.py $(FORMAL_PROOFS) --rtl $(RTL_DIR) --build $(BUILD)/formal --jobs 3 --timeout 420
+
+# each proof must fail on its own planted fault, outside CI
+formal-faults:
+	$(PYTHON) dv/formal/prove.py --faults dv/formal/faults.tsv --rtl $(RTL_DIR) --build $(BUILD)/formal-faults --timeout 420
+
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
+
+# the equivalence proofs of the rows marked equivalent
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv/equiv.py --rtl $(RTL_DIR) --build $(BUILD)/mutants-equiv
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants --jobs $(JOBS)

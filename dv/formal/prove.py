@@ -47,7 +47,7 @@ def tasks_of(proof):
 
 def run(proof, task, rtl, build, timeout):
     name = proof.stem if task is None else f"{proof.stem}_{task}"
-    staged = stage(proof, rtl, pathlib.Path(build))
+    staged = stage(proof, rtl, pathlib.Path(build) / name)
     command = ["sby", "-f", staged.name] + ([task] if task else [])
     start = time.monotonic()
     try:
@@ -74,7 +74,7 @@ def run(proof, task, rtl, build, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("proofs", nargs="+", type=pathlib.Path)
+    parser.add_argument("proofs", nargs="*", type=pathlib.Path)
     parser.add_argument("--rtl", type=pathlib.Path, default=pathlib.Path("rtl"))
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=3)
