@@ -8,3 +8,4 @@ rgv_rdp_chk.sv
 rgv_lsu_chk.sv
 rgv_cmt_chk.sv
 rgv_top_chk.sv
+rgv_read_chk.sv

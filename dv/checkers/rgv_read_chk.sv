@@ -1,0 +1,125 @@
+// Read rule: a checked source read finds every write of its EG by an in-flight instruction already made.
+/* verilator lint_off SYNCASYNCNET */
+module rgv_read_chk #(
+    parameter int NU = 5,
+    parameter int NRD = 3,
+    parameter int NWR = 2,
+    parameter int NEG = 128,
+    parameter int EGA_W = 7,
+    parameter int ROB_W = 3
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    ds_valid,
+    input logic [         NEG-1:0] ds_clr,
+    input logic [       ROB_W-1:0] ds_rob,
+    input logic [         NWR-1:0] wp_valid,
+    input logic [   NWR*EGA_W-1:0] wp_addr,
+    input logic [   NWR*ROB_W-1:0] wp_rob,
+    input logic [          NU-1:0] cpl_valid,
+    input logic [    NU*ROB_W-1:0] cpl_rob,
+    input logic                    flush,
+    input logic                    squash,
+    input logic [         NRD-1:0] rd_valid,
+    input logic [   NRD*EGA_W-1:0] rd_addr,
+    input logic [         NRD-1:0] rd_chk,
+    input logic [          NU-1:0] gnt,
+    input logic [      NU*NRD-1:0] req_rd_en,
+    input logic [NU*NRD*EGA_W-1:0] req_rd_addr,
+    input logic [      NU*NRD-1:0] req_rd_chk
+);
+
+  localparam int ROB_DEPTH = 1 << ROB_W;
+
+  // Two scoreboard copies upset in one cycle can pass a read before the trap
+  // stops it, so tests that deposit upsets turn this check off.
+  bit upsets;
+  initial upsets = $test$plusargs("rgv_upsets");
+
+  // WRITES STILL OWED
+  // Set for the EGs a writer is dispatched to write, cleared as each write is
+  // made, and cleared for the whole instruction when it completes or is
+  // flushed.
+  logic [NEG-1:0] owed_q[ROB_DEPTH];
+  logic [NEG-1:0] owed_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < ROB_DEPTH; k++) owed_q[k] <= '0;
+    end else if (flush) begin
+      for (int k = 0; k < ROB_DEPTH; k++) owed_q[k] <= '0;
+    end else begin
+      for (int p = 0; p < NWR; p++) begin
+        if (wp_valid[p]) owed_q[wp_rob[p*ROB_W+:ROB_W]][wp_addr[p*EGA_W+:EGA_W]] <= 1'b0;
+      end
+      for (int u = 0; u < NU; u++) begin
+        if (cpl_valid[u]) owed_q[cpl_rob[u*ROB_W+:ROB_W]] <= '0;
+      end
+      if (ds_valid) owed_q[ds_rob] <= ds_clr;
+    end
+  end
+
+  always_comb begin
+    owed_any = '0;
+    for (int k = 0; k < ROB_DEPTH; k++) owed_any = owed_any | owed_q[k];
+  end
+
+  // CHECKED READS OF THE MICRO-OPS GRANTED IN THE LAST CYCLE
+  // Chain-register reads use no array port, so they are taken from the grant.
+  logic [NU*NRD-1:0] granted_chk_q;
+  logic [NU*NRD*EGA_W-1:0] granted_addr_q;
+  logic early_chain;
+  logic early_array;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_chk_q <= '0;
+      granted_addr_q <= '0;
+    end else begin
+      for (int u = 0; u < NU; u++) begin
+        granted_chk_q[u*NRD+:NRD] <= req_rd_en[u*NRD+:NRD] & req_rd_chk[u*NRD+:NRD] & {NRD{gnt[u]}};
+      end
+      granted_addr_q <= req_rd_addr;
+    end
+  end
+
+  always_comb begin
+    early_chain = 1'b0;
+    early_array = 1'b0;
+    for (int s = 0; s < NU * NRD; s++) begin
+      if (granted_chk_q[s] && owed_any[granted_addr_q[s*EGA_W+:EGA_W]]) early_chain = 1'b1;
+    end
+    for (int p = 0; p < NRD; p++) begin
+      if (rd_valid[p] && rd_chk[p] && owed_any[rd_addr[p*EGA_W+:EGA_W]]) early_array = 1'b1;
+    end
+  end
+
+  // Reads squashed in the read stage are repeated after the rewind, so they
+  // are not judged.
+  a_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets) !squash && !flush |-> !early_chain && !early_array)
+  else $error("checked read of an element group that an in-flight writer has not yet written");
+
+endmodule
+
+bind rgv_top rgv_read_chk u_read_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ds_valid   (sb_ds_valid),
+    .ds_clr     (sb_ds_clr),
+    .ds_rob     (ds_rob),
+    .wp_valid   (wp_valid),
+    .wp_addr    (wp_addr),
+    .wp_rob     (wp_rob),
+    .cpl_valid  (cpl_valid),
+    .cpl_rob    (cpl_rob),
+    .flush      (flush),
+    .squash     (rp_squash),
+    .rd_valid   (u_vrf.rd_valid_rd),
+    .rd_addr    (u_vrf.rd_addr_rd),
+    .rd_chk     (u_vrf.rd_chk_rd),
+    .gnt        (gr_gnt),
+    .req_rd_en  (gr_rd_en),
+    .req_rd_addr(gr_rd_addr),
+    .req_rd_chk (gr_rd_chk)
+);
