@@ -49,6 +49,19 @@ def run_one(row, build):
     return "SURVIVED", f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
 
 
+def run_proof(row, build):
+    """Returns (verdict, message) for a row proved equivalent: its proof must pass."""
+    work = pathlib.Path(build) / "equiv"
+    result = subprocess.run(
+        [sys.executable, str(pathlib.Path(__file__).parent / "equiv" / "equiv.py"),
+         "--build", str(work), row["id"]],
+        capture_output=True, text=True, check=False,
+    )
+    if result.returncode == 0:
+        return "PROVED", f"{row['id']} equal to the original at every output"
+    return "UNPROVED", f"{row['id']}: {(result.stdout + result.stderr).strip()}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -64,20 +77,43 @@ def main():
         print("no mutant rows to run")
         return 1
 
+    def judge(row):
+        if row.get("status") == "equivalent":
+            return run_proof(row, args.build)
+        if row.get("status") == "waived":
+            return "WAIVED", f"{row['id']}: {waivers.get(row['id'], 'no reason given')}"
+        return run_one(row, args.build)
+
+    waivers = {}
+    waiver_file = pathlib.Path(__file__).parent / "waivers.tsv"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line and not line.startswith("#"):
+                mutant, reason = line.split("\t", 1)
+                waivers[mutant] = reason
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.build), chosen))
+        results = list(pool.map(judge, chosen))
     # A row whose status is "open" is a known survivor, listed in the README's known
     # issues, and a "killed" row must stay killed. Either one changing fails the run so
-    # that the table is kept true; a "new" row fails unless it is killed.
-    counts = {"KILLED": 0, "SURVIVED": 0, "ERROR": 0}
+    # that the table is kept true; a "new" row fails unless it is killed. An
+    # "equivalent" row must keep its proof, and a "waived" row needs a written reason.
+    counts = {"KILLED": 0, "SURVIVED": 0, "ERROR": 0, "PROVED": 0, "UNPROVED": 0, "WAIVED": 0}
+    expected_verdict = {"open": "SURVIVED", "equivalent": "PROVED", "waived": "WAIVED"}
     stale = []
     for row, (verdict, message) in zip(chosen, results):
         counts[verdict] += 1
         print(f"{verdict} {message}")
-        expected = "SURVIVED" if row.get("status") == "open" else "KILLED"
+        expected = expected_verdict.get(row.get("status"), "KILLED")
+        if verdict == "WAIVED" and row["id"] not in waivers:
+            verdict = "ERROR"
         if verdict != expected:
             stale.append(f"{row['id']} is {verdict.lower()}, the table expects {expected.lower()}")
-    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, {counts['ERROR']} errors")
+    print(f"mutants: {counts['KILLED']} killed, {counts['PROVED']} proved equivalent, "
+          f"{counts['WAIVED']} waived, {counts['SURVIVED']} survived, "
+          f"{counts['UNPROVED'] + counts['ERROR']} errors")
+    if len(waivers) > 2:
+        stale.append(f"{len(waivers)} rows waived, at most two may be")
     for line in stale:
         print(f"MISMATCH {line}")
     return 1 if stale else 0
