@@ -19,11 +19,11 @@ PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/tests
 CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
-	cases mutants mutants-draw synth test-verilator coverage coverage-build clean \
-	pnr pnr-block pnr-summary pnr-equiv gate-test gate-reset
+	cases mutants mutants-draw mutants-equiv formal formal-faults synth test-verilator coverage coverage-build \
+	clean pnr pnr-block pnr-summary pnr-equiv gate-test gate-reset
 
 all: ci
-ci: lint test elab mutants
+ci: lint test elab formal mutants coverage
 
 # LINT
 lint: lint-verilator lint-slang
@@ -62,12 +62,12 @@ unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4)
 test-unit: $(addprefix test-unit-,$(UNITS))
 
 test-unit-issue:
-	$(call unit_run,issue,rgv_issue,test_issue,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
+	$(call unit_run,issue,rgv_issue,test_issue,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv,)
 test-unit-issue-sweep:
-	$(call unit_run,issue_sweep,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
+	$(call unit_run,issue_sweep,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv,)
 # every case of the sweep, outside CI
 test-unit-issue-sweep-full:
-	RGV_SWEEP=full $(call unit_run,issue_sweep_full,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv,)
+	RGV_SWEEP=full $(call unit_run,issue_sweep_full,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv,)
 test-unit-secded:
 	$(call unit_run,secded,tb_secded,test_secded,vrf,$(RTL_DIR)/rgv_secded.f dv/unit/vrf/tb_secded.v,)
 test-unit-vrf:
@@ -168,8 +168,23 @@ $(filter $(COV_DIR)/data/unit_%,$(COV_DATA)): $(COV_DIR)/data/unit_%.dat:
 	$(call cov_build,rgv_$*,$(COV_DIR)/unit_$*,$(RTL_DIR)/rgv_$*.f dv/checkers/rgv_$*_chk.sv)
 	$(call cov_run,unit_$*,rgv_$*,$(COV_DIR)/unit_$*,$(CURDIR)/dv/unit/$*:$(PYPATH),test_$*,)
 
+# PROOFS
+# Every task must pass. A bounded task states its depth in its proof file.
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	$(PYTHON) dv/formal/prove.py $(FORMAL_PROOFS) --rtl $(RTL_DIR) --build $(BUILD)/formal --jobs 3 --timeout 420
+
+# each proof must fail on its own planted fault, outside CI
+formal-faults:
+	$(PYTHON) dv/formal/prove.py --faults dv/formal/faults.tsv --rtl $(RTL_DIR) --build $(BUILD)/formal-faults --timeout 420
+
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
+
+# the equivalence proofs of the rows marked equivalent
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv/equiv.py --rtl $(RTL_DIR) --build $(BUILD)/mutants-equiv
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants --jobs $(JOBS)

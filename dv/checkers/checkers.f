@@ -1,5 +1,6 @@
 rgv_issue_chk.sv
 rgv_stage_chk.sv
+rgv_iq_chk.sv
 rgv_vrf_chk.sv
 rgv_sb_chk.sv
 rgv_unit_chk.sv
@@ -9,3 +10,4 @@ rgv_rdp_chk.sv
 rgv_lsu_chk.sv
 rgv_cmt_chk.sv
 rgv_top_chk.sv
+rgv_read_chk.sv
