@@ -29,7 +29,9 @@ path_report "grant from ROB" u_cmt.* u_vrf.u_arb.*
 path_report "grant to units" u_vrf.u_arb.* {g_alu* u_mul.* u_rdp.* u_lsu.*}
 stage_report "read stage (RD)" u_vrf.opd_q*
 stage_report "ALU execute (EX)" g_alu*
+stage_report "ALU result (EX to WB)" g_alu*.u_pipe.wb_data_q*
 stage_report "multiply (EX1 to EX3)" u_mul.*
+stage_report "multiply datapath" u_mul.u_pipe.u_dp.*
 stage_report "reduction and permute" u_rdp.*
 stage_report "load-store" u_lsu.*
 stage_report "write-back (WB)" u_vrf.g_lane*
