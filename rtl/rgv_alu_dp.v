@@ -152,6 +152,11 @@ module rgv_alu_dp (
   reg y_hi8_q;
   reg y_lo16_q;
   reg y_hi16_q;
+  reg amt_vs1_q;  // shift amount sources, copies of the operand y sources
+  reg amt_lo8_q;
+  reg amt_hi8_q;
+  reg amt_lo16_q;
+  reg amt_hi16_q;
   reg ext_signed_q;
   reg inv_x_q;
   reg inv_y_q;
@@ -202,6 +207,11 @@ module rgv_alu_dp (
       y_hi8_q <= 1'b0;
       y_lo16_q <= 1'b0;
       y_hi16_q <= 1'b0;
+      amt_vs1_q <= 1'b1;
+      amt_lo8_q <= 1'b0;
+      amt_hi8_q <= 1'b0;
+      amt_lo16_q <= 1'b0;
+      amt_hi16_q <= 1'b0;
       ext_signed_q <= 1'b0;
       inv_x_q <= 1'b0;
       inv_y_q <= 1'b0;
@@ -250,6 +260,11 @@ module rgv_alu_dp (
       y_hi8_q <= rd_vv_i && rd_ext_y && rd_half_i && rd_sew8;
       y_lo16_q <= rd_vv_i && rd_ext_y && !rd_half_i && !rd_sew8;
       y_hi16_q <= rd_vv_i && rd_ext_y && rd_half_i && !rd_sew8;
+      amt_vs1_q <= rd_vv_i && !rd_ext_y;
+      amt_lo8_q <= rd_vv_i && rd_ext_y && !rd_half_i && rd_sew8;
+      amt_hi8_q <= rd_vv_i && rd_ext_y && rd_half_i && rd_sew8;
+      amt_lo16_q <= rd_vv_i && rd_ext_y && !rd_half_i && !rd_sew8;
+      amt_hi16_q <= rd_vv_i && rd_ext_y && rd_half_i && !rd_sew8;
       ext_signed_q <= rd_wide_signed;
       inv_x_q <= rd_swap;
       inv_y_q <= rd_sub && !rd_swap;
@@ -320,8 +335,12 @@ module rgv_alu_dp (
   );
 
   reg [127:0] scalar_opd_q;
+  reg [127:0] scalar_amt_q;
   always @(posedge clk_i) begin
-    if (rd_load_i) scalar_opd_q <= rd_scalar_opd;
+    if (rd_load_i) begin
+      scalar_opd_q <= rd_scalar_opd;
+      scalar_amt_q <= rd_scalar_opd;
+    end
   end
 
   wire [127:0] opd_x = ({128{x_vs2_q}} & vs2_i) | extend_half(
@@ -334,6 +353,14 @@ module rgv_alu_dp (
   ) | extend_half(
       vs1_i[127:HALF_W], y_hi8_q, y_hi16_q, ext_signed_q
   ) | scalar_opd_q;
+
+  // The shifter takes its amount through its own copy of the y select, so the large
+  // fan-out of the amount bits is kept off the operand of the adder.
+  wire [127:0] shamt = ({128{amt_vs1_q}} & vs1_i) | extend_half(
+      vs1_i[HALF_W-1:0], amt_lo8_q, amt_lo16_q, ext_signed_q
+  ) | extend_half(
+      vs1_i[127:HALF_W], amt_hi8_q, amt_hi16_q, ext_signed_q
+  ) | scalar_amt_q;
 
   // MAIN ADDER
   // Reverse subtract inverts x instead of swapping the operands.
@@ -459,7 +486,7 @@ module rgv_alu_dp (
       out_32 = reverse({24'd0, opd_x[8*e+:8]}, 8);
       in_8   = shift_left_q ? out_32[7:0] : opd_x[8*e+:8];
       fill   = shift_arith_q & opd_x[8*e+7];
-      out_32 = {{24{fill}}, in_8} >> opd_y[8*e+:3];
+      out_32 = {{24{fill}}, in_8} >> shamt[8*e+:3];
       if (shift_left_q) out_32 = reverse(out_32, 8);
       shift_8[8*e+:8] = out_32[7:0];
     end
@@ -467,10 +494,10 @@ module rgv_alu_dp (
       out_32 = reverse({16'd0, opd_x[16*e+:16]}, 16);
       in_16  = shift_left_q ? out_32[15:0] : opd_x[16*e+:16];
       fill   = shift_arith_q & opd_x[16*e+15];
-      out_32 = {{16{fill}}, in_16} >> opd_y[16*e+:4];
+      out_32 = {{16{fill}}, in_16} >> shamt[16*e+:4];
       if (shift_left_q) out_32 = reverse(out_32, 16);
       shift_16[16*e+:16] = out_32[15:0];
-      below_16 = ~(16'hffff << opd_y[16*e+:4]);
+      below_16 = ~(16'hffff << shamt[16*e+:4]);
       guard_16 = below_16 ^ (below_16 >> 1);
       nar_round[2*e] = es16_q & clip_q &
           round_up(vxrm_q, |(opd_x[16*e+:16] & guard_16), |(opd_x[16*e+:16] & (below_16 >> 1)),
@@ -479,9 +506,9 @@ module rgv_alu_dp (
     for (e = 0; e < 4; e = e + 1) begin
       in_32 = shift_left_q ? reverse(opd_x[32*e+:32], 32) : opd_x[32*e+:32];
       fill = shift_arith_q & opd_x[32*e+31];
-      filled = {{32{fill}}, in_32} >> opd_y[32*e+:5];
+      filled = {{32{fill}}, in_32} >> shamt[32*e+:5];
       shift_32[32*e+:32] = shift_left_q ? reverse(filled[31:0], 32) : filled[31:0];
-      below_32 = ~(32'hffffffff << opd_y[32*e+:5]);
+      below_32 = ~(32'hffffffff << shamt[32*e+:5]);
       guard_32 = below_32 ^ (below_32 >> 1);
       nar_round[4*e] = nar_round[4*e] |
           (es32_q & clip_q & round_up(vxrm_q, |(opd_x[32*e+:32] & guard_32),
@@ -495,43 +522,64 @@ module rgv_alu_dp (
   wire [127:0] shift_res = ({128{es8_q}} & shift_8) | ({128{es16_q}} & shift_16) |
       ({128{es32_q}} & shift_32);
 
-  // ROUNDING INCREMENT OF THE NARROWING CLIP
-  wire [127:0] inc_sum;
-  wire [15:0] unused_inc_cout;
-
-  rgv_alu_add u_inc (
-      .a_i   (shift_res),
-      .b_i   (128'd0),
-      .cin_i (nar_round),
-      .esew_i(esew_q),
-      .sum_o (inc_sum),
-      .cout_o(unused_inc_cout)
-  );
-
   // NARROWING CLIP AND PACK
+  // Both rounding outcomes are clipped from the shifted value and the round bit picks
+  // one at the end, so no increment sits between the shifter and the clip.
   reg [15:0] clip_sat;
-  reg        fits;
+  reg [31:0] wide;
+  reg [15:0] part_0;  // narrow value without and with the round increment
+  reg [15:0] part_1;
+  reg [16:0] top_0;  // bits that must all be equal for a signed fit
+  reg carry_low;  // the increment carries past the kept low bits
+  reg fits_0;
+  reg fits_1;
+  reg sign_0;
+  reg sign_1;
   always @* begin
     narrow_o = {HALF_W{1'b0}};
     clip_sat = 16'd0;
-    fits = 1'b1;
     if (dst8_q) begin
       for (e = 0; e < 8; e = e + 1) begin
-        fits = !(clipu_q && (inc_sum[16*e+8+:8] != 8'd0)) &&
-            !(clips_q && (inc_sum[16*e+7+:9] != 9'd0) && !(&inc_sum[16*e+7+:9]));
-        clip_sat[e] = ~fits;
-        if (fits) narrow_o[8*e+:8] = inc_sum[16*e+:8];
-        else if (clipu_q) narrow_o[8*e+:8] = 8'hff;
-        else narrow_o[8*e+:8] = inc_sum[16*e+15] ? 8'h80 : 8'h7f;
+        wide[15:0] = shift_res[16*e+:16];
+        wide[31:16] = 16'd0;
+        top_0 = {8'd0, wide[15:7]};
+        carry_low = &wide[6:0];
+        fits_0 = !(clipu_q && (wide[15:8] != 8'd0)) &&
+            !(clips_q && (top_0[8:0] != 9'd0) && (top_0[8:0] != 9'h1ff));
+        fits_1 = !(clipu_q && !((wide[15:8] == 8'd0) && (wide[7:0] != 8'hff)) &&
+                   (wide[15:0] != 16'hffff)) &&
+            !(clips_q && (carry_low ? (top_0[8:1] != 8'hff) :
+                          (top_0[8:0] != 9'd0) && (top_0[8:0] != 9'h1ff)));
+        sign_0 = wide[15];
+        sign_1 = wide[15] ^ (&wide[14:0]);
+        part_0[7:0] = wide[7:0];
+        part_1[7:0] = wide[7:0] + 8'd1;
+        if (!fits_0) part_0[7:0] = clipu_q ? 8'hff : (sign_0 ? 8'h80 : 8'h7f);
+        if (!fits_1) part_1[7:0] = clipu_q ? 8'hff : (sign_1 ? 8'h80 : 8'h7f);
+        part_0[15:8] = 8'd0;
+        part_1[15:8] = 8'd0;
+        clip_sat[e] = nar_round[2*e] ? !fits_1 : !fits_0;
+        narrow_o[8*e+:8] = nar_round[2*e] ? part_1[7:0] : part_0[7:0];
       end
     end else begin
       for (e = 0; e < 4; e = e + 1) begin
-        fits = !(clipu_q && (inc_sum[32*e+16+:16] != 16'd0)) &&
-            !(clips_q && (inc_sum[32*e+15+:17] != 17'd0) && !(&inc_sum[32*e+15+:17]));
-        clip_sat[e] = ~fits;
-        if (fits) narrow_o[16*e+:16] = inc_sum[32*e+:16];
-        else if (clipu_q) narrow_o[16*e+:16] = 16'hffff;
-        else narrow_o[16*e+:16] = inc_sum[32*e+31] ? 16'h8000 : 16'h7fff;
+        wide = shift_res[32*e+:32];
+        top_0 = wide[31:15];
+        carry_low = &wide[14:0];
+        fits_0 = !(clipu_q && (wide[31:16] != 16'd0)) &&
+            !(clips_q && (top_0 != 17'd0) && (top_0 != 17'h1ffff));
+        fits_1 = !(clipu_q && !((wide[31:16] == 16'd0) && (wide[15:0] != 16'hffff)) &&
+                   (wide != 32'hffffffff)) &&
+            !(clips_q && (carry_low ? (top_0[16:1] != 16'hffff) :
+                          (top_0 != 17'd0) && (top_0 != 17'h1ffff)));
+        sign_0 = wide[31];
+        sign_1 = wide[31] ^ (&wide[30:0]);
+        part_0 = wide[15:0];
+        part_1 = wide[15:0] + 16'd1;
+        if (!fits_0) part_0 = clipu_q ? 16'hffff : (sign_0 ? 16'h8000 : 16'h7fff);
+        if (!fits_1) part_1 = clipu_q ? 16'hffff : (sign_1 ? 16'h8000 : 16'h7fff);
+        clip_sat[e] = nar_round[4*e] ? !fits_1 : !fits_0;
+        narrow_o[16*e+:16] = nar_round[4*e] ? part_1 : part_0;
       end
     end
   end
