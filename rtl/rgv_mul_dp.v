@@ -26,8 +26,10 @@ module rgv_mul_dp (
   localparam integer LW = RGV_LANE_W;
   localparam integer HW = RGV_LANE_W / 2;
   localparam integer PP_IN_W = HW + 1;  // signed 17-bit factor
-  localparam integer PP_W = 2 * PP_IN_W;  // signed 34-bit partial product
   localparam integer PROD_W = 2 * LW;  // lane product word
+  localparam integer SPLIT = 9;  // low bits of the b factor, taken unsigned
+  localparam integer LOW_W = PP_IN_W + SPLIT;  // a times the low bits of b
+  localparam integer HIGH_W = PP_IN_W + PP_IN_W - SPLIT;  // a times the upper bits of b
 
   input wire clk_i;
 
@@ -172,34 +174,65 @@ module rgv_mul_dp (
       end
 
       // EX1 PARTIAL PRODUCTS
-      // The two sign bits of the low and high products lie above their 32-bit fields.
-      /* verilator lint_off UNUSEDSIGNAL */
-      reg [PP_W-1:0] ex2_pp0_q;
-      reg [PP_W-1:0] ex2_pp3_q;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [PP_W-1:0] ex2_pp1_q;
-      reg [PP_W-1:0] ex2_pp2_q;
+      // Each 17x17 product is built as two shorter ones, by the low nine bits of b (as an
+      // unsigned factor) and by its signed upper eight, and the two are added in EX2.
+      reg [ LOW_W-1:0] ex2_lo0_q;
+      reg [ LOW_W-1:0] ex2_lo1_q;
+      reg [ LOW_W-1:0] ex2_lo2_q;
+      reg [ LOW_W-1:0] ex2_lo3_q;
+      reg [HIGH_W-1:0] ex2_hi0_q;
+      reg [HIGH_W-1:0] ex2_hi1_q;
+      reg [HIGH_W-1:0] ex2_hi2_q;
+      reg [HIGH_W-1:0] ex2_hi3_q;
 
       always @(posedge clk_i) begin
-        ex2_pp0_q <= $signed(a0) * $signed(b0);
-        ex2_pp1_q <= $signed(a1) * $signed(b1);
-        ex2_pp2_q <= $signed(a2) * $signed(b2);
-        ex2_pp3_q <= $signed(a3) * $signed(b3);
+        ex2_lo0_q <= $signed(a0) * $signed({1'b0, b0[SPLIT-1:0]});
+        ex2_lo1_q <= $signed(a1) * $signed({1'b0, b1[SPLIT-1:0]});
+        ex2_lo2_q <= $signed(a2) * $signed({1'b0, b2[SPLIT-1:0]});
+        ex2_lo3_q <= $signed(a3) * $signed({1'b0, b3[SPLIT-1:0]});
+        ex2_hi0_q <= $signed(a0) * $signed(b0[PP_IN_W-1:SPLIT]);
+        ex2_hi1_q <= $signed(a1) * $signed(b1[PP_IN_W-1:SPLIT]);
+        ex2_hi2_q <= $signed(a2) * $signed(b2[PP_IN_W-1:SPLIT]);
+        ex2_hi3_q <= $signed(a3) * $signed(b3[PP_IN_W-1:SPLIT]);
       end
 
       // EX2 PRODUCT SUM
       // Element k of width SEW gets its 2*SEW product at bits 2*SEW*k of the lane product word.
-      wire [PROD_W-1:0] prod_base = (ex2_sew_q == RGV_SEW_8) ?
-          {ex2_pp3_q[15:0], ex2_pp2_q[15:0], ex2_pp1_q[15:0], ex2_pp0_q[15:0]} :
-          {ex2_pp3_q[31:0], ex2_pp0_q[31:0]};
-      wire sew32_ex2 = (ex2_sew_q == RGV_SEW_32);
-      wire [PROD_W-1:0] cross1 = sew32_ex2 ? {{(PROD_W - PP_W - HW) {ex2_pp1_q[PP_W-1]}}, ex2_pp1_q, {HW{1'b0}}} : {PROD_W{1'b0}};
-      wire [PROD_W-1:0] cross2 = sew32_ex2 ? {{(PROD_W - PP_W - HW) {ex2_pp2_q[PP_W-1]}}, ex2_pp2_q, {HW{1'b0}}} : {PROD_W{1'b0}};
+      // Every width has its own sum, so no carry crosses an element and the width selects
+      // after the adders.
+      wire [PROD_W-1:0] lo0 = {{(PROD_W - LOW_W) {ex2_lo0_q[LOW_W-1]}}, ex2_lo0_q};
+      wire [PROD_W-1:0] lo1 = {{(PROD_W - LOW_W) {ex2_lo1_q[LOW_W-1]}}, ex2_lo1_q};
+      wire [PROD_W-1:0] lo2 = {{(PROD_W - LOW_W) {ex2_lo2_q[LOW_W-1]}}, ex2_lo2_q};
+      wire [PROD_W-1:0] lo3 = {{(PROD_W - LOW_W) {ex2_lo3_q[LOW_W-1]}}, ex2_lo3_q};
+      wire [PROD_W-1:0] hi0 = {
+        {(PROD_W - HIGH_W - SPLIT) {ex2_hi0_q[HIGH_W-1]}}, ex2_hi0_q, {SPLIT{1'b0}}
+      };
+      wire [PROD_W-1:0] hi1 = {
+        {(PROD_W - HIGH_W - SPLIT) {ex2_hi1_q[HIGH_W-1]}}, ex2_hi1_q, {SPLIT{1'b0}}
+      };
+      wire [PROD_W-1:0] hi2 = {
+        {(PROD_W - HIGH_W - SPLIT) {ex2_hi2_q[HIGH_W-1]}}, ex2_hi2_q, {SPLIT{1'b0}}
+      };
+      wire [PROD_W-1:0] hi3 = {
+        {(PROD_W - HIGH_W - SPLIT) {ex2_hi3_q[HIGH_W-1]}}, ex2_hi3_q, {SPLIT{1'b0}}
+      };
+
+      wire [15:0] prod8_0 = lo0[15:0] + hi0[15:0];
+      wire [15:0] prod8_1 = lo1[15:0] + hi1[15:0];
+      wire [15:0] prod8_2 = lo2[15:0] + hi2[15:0];
+      wire [15:0] prod8_3 = lo3[15:0] + hi3[15:0];
+      wire [LW-1:0] prod16_0 = lo0[LW-1:0] + hi0[LW-1:0];
+      wire [LW-1:0] prod16_3 = lo3[LW-1:0] + hi3[LW-1:0];
+      wire [PROD_W-1:0] prod32 = lo0 + hi0 + ((lo3 + hi3) << LW) + ((lo1 + hi1 + lo2 + hi2) << HW);
+
+      wire [PROD_W-1:0] prod_sum = (ex2_sew_q == RGV_SEW_8) ?
+          {prod8_3, prod8_2, prod8_1, prod8_0} :
+          (ex2_sew_q == RGV_SEW_16) ? {prod16_3, prod16_0} : prod32;
 
       reg [PROD_W-1:0] ex3_prod_q;
 
       always @(posedge clk_i) begin
-        ex3_prod_q <= prod_base + cross1 + cross2;
+        ex3_prod_q <= prod_sum;
       end
 
       // EX3 HIGH AND LOW HALVES
