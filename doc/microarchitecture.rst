@@ -224,7 +224,7 @@ A read of a register that the reading instruction has tagged itself needs no rea
 
 When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs x to be ready, so the chain register of an older writer in the same unit, which the register is no longer tagged with, is never used by a checked read.
 
-In the scoreboard a dispatch that tags a register wins over a write-back to the same register in the same cycle: the write-back is compared with the register's next tag, so an older writer's last write cannot set a ready bit that the new writer has just cleared.
+In the scoreboard a dispatch that tags a register wins over a write-back or a completion of the register's old writer in the same cycle: neither sets a ready bit that the new writer has just cleared, and the completion does not clear the new valid bit.
 
 A micro-op is granted when all its reads are ready, the array reads fit in the read ports left over by higher-priority micro-ops, a write port is free at its write cycle, and, for a write of an instruction other than the oldest, an undo-log credit is left. Priority, in order:
 
