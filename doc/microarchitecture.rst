@@ -218,7 +218,7 @@ Each unit requests a grant in the GR stage. The arbiter (``rgv_vrf_arb``) grants
 
 Every request field comes from a register in the unit. While a unit runs an instruction, it computes during the cycle the request of the micro-op after the present one, from registered state alone, and the grant only selects whether the request register holds or advances. A rewind selects the request of the micro-op it rewinds to. An idle ALU or multiply unit presents its staged first micro-op with ``gr_first`` set. In the cycle the unit receives ``ds_valid``, the instruction's fields move into the sequencer, and the request register takes the staged first micro-op if it was not granted, or the micro-op after it if it was.
 
-A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, when x's register is tagged with the reading instruction's own ROB index, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register, which must be valid, and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs.
+A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, when x's register is tagged with the reading instruction's own ROB index, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register, which must be valid, and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs. A due write whose old word has a double-bit error in any lane makes nothing ready, because the write port may suppress it and the write mask that decides this arrives too late for the grant. That flag is registered from the old-word read in the cycle before, and a reader of x then waits for the stored ready bit.
 
 A read of a register that the reading instruction has tagged itself needs no ready bit. The instruction cleared those ready bits for its own writes at dispatch, and no older writer of the register is still writing: the WAW rule leaves only an older writer in the same unit, and a unit takes a new instruction only after the last write-back of the previous one. Every other source read waits for its ready bit, also when the source group overlaps the destination group, because the part of the source group outside the destination can have an older writer in another unit (the vs2 group of a narrowing instruction, a compare into a register of its own vs2 group, an index group that reaches past the data group). A first micro-op in its dispatch cycle reads its own destination before the tag is written, so it waits for the ready bit, which no older writer holds clear. The arbiter passes the check to the read stage only for a read that needed the ready bit, so a read of an own-tagged register never fails the guard vote.
 

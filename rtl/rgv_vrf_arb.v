@@ -46,6 +46,7 @@ module rgv_vrf_arb #(
     due_unit_o,
     due_addr_o,
     due_rob_o,
+    due_bad_i,
     next_valid_o,
     next_addr_o
 );
@@ -111,6 +112,7 @@ module rgv_vrf_arb #(
   output wire [NWR*UNIT_W-1:0] due_unit_o;
   output wire [NWR*EGA_W-1:0] due_addr_o;
   output wire [NWR*ROB_W-1:0] due_rob_o;
+  input wire [NWR-1:0] due_bad_i;  // the due write's old word is uncorrectable
   output wire [NWR-1:0] next_valid_o;
   output wire [NWR*EGA_W-1:0] next_addr_o;
 
@@ -176,7 +178,9 @@ module rgv_vrf_arb #(
   // A read is served by a chain register when a port writes its EG in this
   // cycle, and stalls while a write to it is reserved for a later cycle. A
   // checked read also needs its EG ready: set in the stored state, or written
-  // now by the writer its register is tagged with.
+  // now by the writer its register is tagged with. A due write whose old word
+  // is uncorrectable may be suppressed, so it makes nothing ready.
+  wire [NWR-1:0] due_made = due_ok & ~due_bad_i;
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
   reg [NSLOT-1:0] slot_array;
@@ -201,7 +205,7 @@ module rgv_vrf_arb #(
         port_hit = due_valid_o[lookup_port] && due_addr_o[lookup_port*EGA_W+:EGA_W] == slot_addr;
         slot_chain_port[lookup_slot*NWR+lookup_port] = port_hit && !slot_hit;
         slot_hit = slot_hit || port_hit;
-        slot_due_ready = slot_due_ready || (port_hit && due_ok[lookup_port]);
+        slot_due_ready = slot_due_ready || (port_hit && due_made[lookup_port]);
       end
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;

@@ -683,6 +683,25 @@ async def chain_refused_for_older_writer(dut):
     await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
 
 
+@cocotb.test()
+async def due_write_over_bad_old_word(dut):
+    """A due write whose old word is uncorrectable makes no checked read ready, because it may be suppressed."""
+    bench = await started(dut, 25)
+    await seed_values(bench, [9])
+    ready = [1] * NEG
+    ready[9] = 0
+    consumer = read_req([9], chk=(1, 0, 0), rob=3)
+    bench.flip(1, 9, [3, 17])
+    await write(bench, ALU0, 9, 5, mask=0xFFFF, rob=1)
+    await bench.idle(LATENCY[ALU0] - 1, ready=ready, busy=busy_reg(2), tags=tag_reg(2, 1))
+    gnt = await bench.cycle(only(alu1=consumer))
+    assert gnt == 0, "a read was granted off a write that was then suppressed"
+    assert bench.last.wbkill == 1 << ALU0
+    await bench.cycle()
+    assert bench.last.err
+    await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
+
+
 def random_request(rng, pool):
     def pick():
         return rng.choice(pool) if rng.random() < 0.85 else rng.randrange(NEG)

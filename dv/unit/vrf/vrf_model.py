@@ -180,8 +180,10 @@ class VrfModel:
                 else:
                     reads += 1
                     src[slot] = ["array", None]
-                # ready: stored, or written now by the register's tagged writer
-                tagged_write = any(self.due_ok.get((cycle, p), False) for p in hits)
+                # ready: stored, or written now by the register's tagged writer,
+                # unless that write's old word is uncorrectable and may be suppressed
+                tagged_write = any(self.due_ok.get((cycle, p), False) and not self._old_bad(p)
+                                   for p in hits)
                 if req.rd_chk[slot] and not (inp.ready[addr] or tagged_write):
                     ok = False
             key = (0 if chain else 1, self.order.index(unit))
@@ -228,6 +230,9 @@ class VrfModel:
                 self.order.insert(self.order.index(producers[0]), unit)
             else:
                 self.order.append(unit)
+
+    def _old_bad(self, port):
+        return any(decode(w)[2] for w in self.old.get(port, []))
 
     def decide_due(self, t, inp):
         """Compares each write due next cycle with its register's tag, one cycle ahead."""
