@@ -220,7 +220,14 @@ Every request field comes from a register in the unit. While a unit runs an inst
 
 A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, when x's register is tagged with the reading instruction's own ROB index, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register, which must be valid, and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs. A due write whose old word has a double-bit error in any lane makes nothing ready, because the write port may suppress it and the write mask that decides this arrives too late for the grant. That flag is registered from the old-word read in the cycle before, and a reader of x then waits for the stored ready bit.
 
-A read of a register that the reading instruction has tagged itself needs no ready bit. The instruction cleared those ready bits for its own writes at dispatch, and no older writer of the register is still writing: the WAW rule leaves only an older writer in the same unit, and a unit takes a new instruction only after the last write-back of the previous one. Every other source read waits for its ready bit, also when the source group overlaps the destination group, because the part of the source group outside the destination can have an older writer in another unit (the vs2 group of a narrowing instruction, a compare into a register of its own vs2 group, an index group that reaches past the data group). A first micro-op in its dispatch cycle reads its own destination before the tag is written, so it waits for the ready bit, which no older writer holds clear. The arbiter passes the check to the read stage only for a read that needed the ready bit, so a read of an own-tagged register never fails the guard vote.
+A read of a register that the reading instruction has tagged itself needs no ready bit. The instruction cleared those ready bits for its own writes at dispatch, and no older writer of the register is still writing: the WAW rule leaves only an older writer in the same unit, and a unit takes a new instruction only after the last write-back of the previous one. Every other source read waits for its ready bit, also when the source group overlaps the destination group, because the part of the source group outside the destination can have an older writer in another unit (the vs2 group of a narrowing instruction, a compare into a register of its own vs2 group, an index group that reaches past the data group). A first micro-op in its dispatch cycle reads its own destination before the tag is written, so it waits for the ready bit, which no older writer holds clear.
+
+The arbiter passes the check to the read stage (``rd_chk``) only for a read that needed the ready bit. Two reads are not passed on:
+
+- a read of a register tagged with the reader's own ROB index;
+- a read by a first micro-op of a register that its own dispatch tags in the grant cycle (``sb_retag``), because that dispatch clears the register's ready bits at the same clock edge.
+
+The guard vote in RD reads the stored ready bits of the RD cycle, that is, the scoreboard after the grant cycle's dispatch, write-backs and completions. A read that was passed on finds its bit clear there only after a scoreboard upset, because the WAR rule keeps a younger dispatch from clearing it, and a read of the reader's own destination never fails the vote.
 
 When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs x to be ready, so the chain register of an older writer in the same unit, which the register is no longer tagged with, is never used by a checked read.
 
@@ -372,7 +379,7 @@ The corrected EG is then written back through a write port at the first cycle in
 
 A unit keeps the sequencer state of the micro-ops in its RD and EX stages so that it can rewind to either. It takes a new instruction only once the last write-back of the previous one has been made, so the micro-op it rewinds to always belongs to the instruction it holds, and a write-back suppressed for an uncorrectable old word (``rp_wbkill``) always finds its instruction still in the unit, which then reports that EG as its stop point. This costs one cycle between two instructions in the same ALU and three in the multiply unit, against taking the next instruction once the last micro-op has left EX.
 
-A failed guard vote (a checked source read from the array whose ready bit is clear) is handled in the same way, without the scrub write.
+A failed guard vote (a read from the array that the arbiter passed on as checked, whose ready bit is clear in the RD cycle) is handled in the same way, without the scrub write.
 
 The cost is 3 to 4 cycles for one instruction, and a chained consumer catches up by priority rule 2. The budget is 14 cycles.
 
