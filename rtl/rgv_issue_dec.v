@@ -144,10 +144,10 @@ module rgv_issue_dec (
                       (reads_vd_i ? group_vd : {RGV_NREG{1'b0}}) |
                       {{(RGV_NREG - 1) {1'b0}}, masked};
 
-  assign chk_o[RGV_CHK_V0] = !dst_regs[0];
-  assign chk_o[RGV_CHK_VD] = ((group_vd & dst_regs) == {RGV_NREG{1'b0}});
-  assign chk_o[RGV_CHK_VS1] = ((group_vs1 & dst_regs) == {RGV_NREG{1'b0}});
-  assign chk_o[RGV_CHK_VS2] = ((group_vs2 & dst_regs) == {RGV_NREG{1'b0}});
+  assign chk_o[RGV_CHK_V0] = masked;
+  assign chk_o[RGV_CHK_VD] = reads_vd_i;
+  assign chk_o[RGV_CHK_VS1] = uses_vs1_i;
+  assign chk_o[RGV_CHK_VS2] = uses_vs2_i;
 
   // WIDTH AND ALIGNMENT RULES
   wire widen_bad = (wide_d_i || wide_vs2_i) && ((sew_i == RGV_SEW_32) || (!red_i && (lmul_i == RGV_LMUL_8)));

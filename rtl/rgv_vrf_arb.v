@@ -63,6 +63,7 @@ module rgv_vrf_arb #(
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
   localparam integer NREG = NEG / EGS;
+  localparam integer REG_W = EGA_W - $clog2(EGS);
 
   input wire clk_i;
   input wire rst_ni;
@@ -181,11 +182,32 @@ module rgv_vrf_arb #(
   // now by the writer its register is tagged with. A due write whose old word
   // is uncorrectable may be suppressed, so it makes nothing ready.
   wire [NWR-1:0] due_made = due_ok & ~due_bad_i;
+
+  // OWN-TAG LOOKUP
+  // A register tagged with the requesting unit's own ROB index is ready
+  // without its ready bit. The tags are compared per register from registers,
+  // so each slot only selects one bit, beside its ready-bit lookup.
+  reg [NUNIT*NREG-1:0] own_reg;
+  integer own_unit;
+  integer own_index;
+
+  always @* begin
+    for (own_unit = 0; own_unit < NUNIT; own_unit = own_unit + 1) begin
+      for (own_index = 0; own_index < NREG; own_index = own_index + 1) begin
+        own_reg[own_unit*NREG+own_index] = sb_busy_i[own_index]
+            && sb_tag_i[own_index*ROB_W+:ROB_W] == req_rob_i[own_unit*ROB_W+:ROB_W];
+      end
+    end
+  end
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
   reg [NSLOT-1:0] slot_array;
   reg [NSLOT-1:0] slot_ok;
+  reg [NSLOT-1:0] slot_own;  // the read's register is tagged with the reader's ROB index
+  reg [NSLOT-1:0] slot_retag;  // the read's register is tagged by this cycle's dispatch
   reg [EGA_W-1:0] slot_addr;
+  reg [REG_W-1:0] slot_reg;
+  reg [NREG-1:0] slot_own_regs;
   reg port_hit;
   reg slot_hit;
   reg slot_due_ready;
@@ -197,8 +219,14 @@ module rgv_vrf_arb #(
     slot_chain_port = {NSLOT * NWR{1'b0}};
     slot_array = {NSLOT{1'b0}};
     slot_ok = {NSLOT{1'b0}};
+    slot_own = {NSLOT{1'b0}};
+    slot_retag = {NSLOT{1'b0}};
     for (lookup_slot = 0; lookup_slot < NSLOT; lookup_slot = lookup_slot + 1) begin
       slot_addr = req_rd_addr_i[lookup_slot*EGA_W+:EGA_W];
+      slot_reg = slot_addr[EGA_W-1-:REG_W];
+      slot_own_regs = own_reg[(lookup_slot/NRD)*NREG+:NREG];
+      slot_own[lookup_slot] = slot_own_regs[slot_reg];
+      slot_retag[lookup_slot] = sb_retag_i[slot_reg];
       slot_hit = 1'b0;
       slot_due_ready = 1'b0;
       for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
@@ -210,7 +238,8 @@ module rgv_vrf_arb #(
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
       slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
-          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_due_ready));
+          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_due_ready
+              || slot_own[lookup_slot]));
     end
   end
 
@@ -463,6 +492,21 @@ module rgv_vrf_arb #(
     end
   end
 
+  // CHECKS PASSED TO THE READ STAGE
+  // Only a read that needed its ready bit is judged by the guard vote, which
+  // sees the stored bits of the next cycle. A first micro-op reads its own
+  // destination in the cycle its dispatch clears those bits, so a read of a
+  // register that the dispatch tags is not passed on either.
+  reg [NSLOT-1:0] slot_judged;
+  integer judge_slot;
+
+  always @* begin
+    for (judge_slot = 0; judge_slot < NSLOT; judge_slot = judge_slot + 1) begin
+      slot_judged[judge_slot] = req_rd_chk_i[judge_slot] && !slot_own[judge_slot]
+          && !(req_first_i[judge_slot/NRD] && slot_retag[judge_slot]);
+    end
+  end
+
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
   // A unit's array reads take consecutive ports from the count granted to
   // higher ranks, in slot order. At most one slot takes a port, so the port
@@ -505,7 +549,7 @@ module rgv_vrf_arb #(
               | ({EGA_W{slot_onehot[assign_port]}}
                  & req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W]);
           rd_chk_d[assign_port] = rd_chk_d[assign_port]
-              || (slot_onehot[assign_port] && req_rd_chk_i[assign_unit*NRD+assign_slot]);
+              || (slot_onehot[assign_port] && slot_judged[assign_unit*NRD+assign_slot]);
         end
         opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+:NSRC] = {
           slot_chain_port[(assign_unit*NRD+assign_slot)*NWR+:NWR]

@@ -9,6 +9,7 @@ from tb.streams import CSR_VSTART, Op, alu, csr_write, encode_opv, mul, set_vtyp
 from tb.vrf_access import LANES, VLENB
 
 ISSUE_TO_WRITEBACK_LIMIT = 4
+MUL_ISSUE_TO_WRITEBACK_LIMIT = 6
 NU = 5
 UNIT_MUL = 2
 MEMORY_WINDOW = 0x0010_0000
@@ -134,6 +135,59 @@ async def vset_then_add_empty_queue(dut):
     cycles = first[0] - accept
     print(f"TARGET vset_then_issue_to_writeback={cycles} limit={ISSUE_TO_WRITEBACK_LIMIT}", flush=True)
     assert cycles <= ISSUE_TO_WRITEBACK_LIMIT, f"issue to first write-back {cycles} cycles behind a vset"
+    await harness.finish()
+
+
+# FIRST MICRO-OP READING ITS OWN DESTINATION
+
+@cocotb.test()
+async def macc_reads_own_destination(dut):
+    """vmacc.vv v8, v1, v2 meets an empty queue. Its first micro-op reads v8 in the dispatch cycle,
+    before the tag is written, and must not fail the guard vote when the dispatch clears the ready
+    bits, so the first write-back comes six cycles after issue and no replay is seen."""
+    harness = Harness(dut, seed=salted(12), resp_ready_rate=1.0)
+    await harness.start()
+    await harness.run_ops([set_vtype(32, 1)])
+    await harness.drain()
+    trace = Trace(harness)
+    squashes = []
+    harness.env.edge_hooks.append(lambda cycle: squashes.append(cycle) if int(dut.rp_squash.value) else None)
+    macc = harness.issue_op(mul("vmacc", "v", 8, 2, 1))
+    await harness.drain()
+    accept = macc.item.accept_cycle
+    first = trace.writes_to(4 * 8, 1, after=accept)
+    assert first, "no write of v8 EG 0 after the multiply-add was accepted"
+    cycles = first[0] - accept
+    print(f"TARGET macc_issue_to_writeback={cycles} limit={MUL_ISSUE_TO_WRITEBACK_LIMIT}", flush=True)
+    assert not squashes, f"replay squash in cycles {squashes} without an upset"
+    assert cycles <= MUL_ISSUE_TO_WRITEBACK_LIMIT, f"issue to first write-back {cycles} cycles"
+    await harness.finish()
+
+
+# First micro-ops whose source group overlaps the destination group, with the vtype they run at
+OWN_DESTINATION_CASES = {
+    "narrow": ((16, 1), alu("vnsrl", "v", 8, 8, 3)),
+    "compare": ((32, 2), alu("vmseq", "v", 8, 8, 4)),
+    "compare_into_mask": ((32, 2), alu("vmseq", "v", 0, 8, 4, vm=0)),
+    "widen": ((8, 2), alu("vwadd", "v", 8, 10, 12)),
+}
+
+
+@cocotb.test()
+@cocotb.parametrize(case=tuple(OWN_DESTINATION_CASES))
+async def own_destination_no_replay(dut, case):
+    """A first micro-op that reads a register of its own destination in the dispatch cycle is not
+    replayed when no upset was deposited."""
+    vtype, op = OWN_DESTINATION_CASES[case]
+    harness = Harness(dut, seed=salted(13), resp_ready_rate=1.0)
+    await harness.start()
+    await harness.run_ops([set_vtype(*vtype)])
+    await harness.drain()
+    squashes = []
+    harness.env.edge_hooks.append(lambda cycle: squashes.append(cycle) if int(dut.rp_squash.value) else None)
+    await harness.run_ops([op])
+    await harness.drain()
+    assert not squashes, f"{op.text}: replay squash in cycles {squashes} without an upset"
     await harness.finish()
 
 

@@ -555,14 +555,13 @@ class IssueEnv:
         expect("ds_vxrm", s["ds_vxrm_o"], before["vxrm"])
         expect("ds_rob", s["ds_rob_o"], self.rob_tail)
 
-        # operand checks: set for a group that does not overlap the destination
+        # operand checks: set for every group the instruction reads, also one
+        # that overlaps its destination
         chk = s["ds_chk_o"]
-        groups = exp.groups
-        if f["masked"]:
-            expect("ds_chk.v0", (chk >> 3) & 1, int(0 not in exp.dst))
+        reads = set(exp.used) if exp.reads_vd else set(exp.used) - {"vd"}
+        expect("ds_chk.v0", (chk >> 3) & 1, int(f["masked"]))
         for name, bit in (("vd", 2), ("vs1", 1), ("vs2", 0)):
-            if name in exp.used:
-                expect(f"ds_chk.{name}", (chk >> bit) & 1, int(not (groups[name] & exp.dst)))
+            expect(f"ds_chk.{name}", (chk >> bit) & 1, int(name in reads))
 
         # producer units: in-flight writers of a source, without the receiving unit
         prod = 0

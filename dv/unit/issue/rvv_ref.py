@@ -179,6 +179,7 @@ class Outcome:
         self.clr = set()
         self.groups = {}
         self.used = set()
+        self.reads_vd = False  # vd is a source: an accumulator or store data
         self.sync = False
 
 
@@ -412,6 +413,7 @@ class Reference:
             sources = [Operand(vs2, sew, lmul)] + v1
             if shape == "accumulate":
                 sources.append(Operand(vd, sew, lmul))
+                out.reads_vd = True
             if shape == "slideup" and dst.set() & sources[0].set():
                 return self._illegal(insn)
         elif shape == "merge":
@@ -520,6 +522,7 @@ class Reference:
         groups = {"vd": data.set(), "vs2": sources[0].set() if sources else set(), "vs1": set()}
         out.used = {"vd", "vs2"} if mop == 0b01 else {"vd"}
         if store:
+            out.reads_vd = True
             result = self._finish(out, insn, groups, None, sources + [data])
             return result
         return self._finish(out, insn, groups, data, sources)

@@ -702,6 +702,43 @@ async def due_write_over_bad_old_word(dut):
     await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
 
 
+@cocotb.test()
+async def own_tagged_read(dut):
+    """A checked read of a register tagged with the reader's own ROB index needs no ready bit and is not judged in RD."""
+    bench = await started(dut, 26)
+    ready = [1] * NEG
+    ready[33] = 0
+    ready[37] = 0
+    await bench.cycle(ready=ready, busy=busy_reg(8), tags=tag_reg(8, 4))
+    # v8 EG 1 is tagged with ROB 4: the reader's own is granted, another's waits
+    gnt = await bench.cycle(only(mul=read_req([33], chk=(1, 0, 0), rob=6)))
+    assert gnt == 0
+    gnt = await bench.cycle(only(mul=read_req([33], chk=(1, 0, 0), rob=4)))
+    assert gnt == 1 << MUL
+    await bench.idle(2)
+    assert not bench.events("kill") and not bench.events("squash"), "an own-tagged read failed the vote"
+    # v9 is not tagged by the reader, so its clear ready bit still holds it
+    gnt = await bench.cycle(only(mul=read_req([33, 37], chk=(1, 1, 0), rob=4)))
+    assert gnt == 0
+    await bench.idle(LATENCY[MUL] + 1, busy=[0] * NREG, ready=[1] * NEG)
+
+
+@cocotb.test()
+async def first_micro_op_reads_own_destination(dut):
+    """A first micro-op reading its own destination in its dispatch cycle is granted on the ready bit and passes RD."""
+    bench = await started(dut, 27)
+    # vmacc.vv v8, v1, v2: the dispatch tags v8 and clears its ready bits
+    macc = first(read_req([4, 8, 32], chk=(1, 1, 1), rob=2, wr_addr=32))
+    gnt = await bench.cycle(only(mul=macc), ds_valid=1 << MUL, retag=1 << 8)
+    assert gnt == 1 << MUL
+    ready = [1] * NEG
+    for eg in range(32, 36):
+        ready[eg] = 0
+    await bench.idle(2, ready=ready, busy=busy_reg(8), tags=tag_reg(8, 2))
+    assert not bench.events("kill") and not bench.events("squash"), "a false guard-vote replay"
+    await bench.idle(LATENCY[MUL], busy=[0] * NREG, ready=[1] * NEG)
+
+
 def random_request(rng, pool):
     def pick():
         return rng.choice(pool) if rng.random() < 0.85 else rng.randrange(NEG)

@@ -184,7 +184,8 @@ class VrfModel:
                 # unless that write's old word is uncorrectable and may be suppressed
                 tagged_write = any(self.due_ok.get((cycle, p), False) and not self._old_bad(p)
                                    for p in hits)
-                if req.rd_chk[slot] and not (inp.ready[addr] or tagged_write):
+                if req.rd_chk[slot] and not (inp.ready[addr] or tagged_write
+                                             or self.own_tagged(inp, req, addr)):
                     ok = False
             key = (0 if chain else 1, self.order.index(unit))
             usable[unit] = (key, ok, reads)
@@ -230,6 +231,26 @@ class VrfModel:
                 self.order.insert(self.order.index(producers[0]), unit)
             else:
                 self.order.append(unit)
+
+    @staticmethod
+    def own_tagged(inp, req, addr):
+        """The read's register is tagged with the reader's own ROB index."""
+        reg = addr // EGS
+        return bool(inp.busy[reg] and inp.tags[reg] == req.rob)
+
+    @classmethod
+    def judged(cls, inp, req, slot):
+        """The read needed its ready bit, so the guard vote in RD judges it.
+
+        A first micro-op's read of a register its own dispatch tags is granted
+        on the ready bit that the dispatch clears in the same cycle, so it is
+        not judged either."""
+        addr = req.rd_addr[slot]
+        if not req.rd_chk[slot] or cls.own_tagged(inp, req, addr):
+            return 0
+        if req.first and (inp.retag >> (addr // EGS)) & 1:
+            return 0
+        return 1
 
     def _old_bad(self, port):
         return any(decode(w)[2] for w in self.old.get(port, []))
@@ -384,7 +405,8 @@ class VrfModel:
             for slot in range(NRD):
                 if req.rd_en[slot]:
                     kind, which = sources[unit][slot]
-                    reads.append((unit, slot, kind, which, req.rd_addr[slot], req.rd_chk[slot]))
+                    reads.append((unit, slot, kind, which, req.rd_addr[slot],
+                                  self.judged(inp, req, slot)))
         self.reads = reads
         for port in range(NWR):
             self.writes.pop((t, port), None)
