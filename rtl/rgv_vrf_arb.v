@@ -175,30 +175,39 @@ module rgv_vrf_arb #(
       .next_addr_o (next_addr_o)
   );
 
-  // SLOT LOOKUPS
-  // A read is served by a chain register when a port writes its EG in this
-  // cycle, and stalls while a write to it is reserved for a later cycle. A
-  // checked read also needs its EG ready: set in the stored state, or written
-  // now by the writer its register is tagged with. A due write whose old word
-  // is uncorrectable may be suppressed, so it makes nothing ready.
-  wire [NWR-1:0] due_made = due_ok & ~due_bad_i;
-
   // OWN-TAG LOOKUP
   // A register tagged with the requesting unit's own ROB index is ready
-  // without its ready bit. The tags are compared per register from registers,
-  // so each slot only selects one bit, beside its ready-bit lookup.
+  // without its ready bit. The tags are compared per register and merged
+  // into a ready vector per unit, all from registers, so a slot still makes
+  // one lookup by its address.
   reg [NUNIT*NREG-1:0] own_reg;
+  reg [NUNIT*NEG-1:0] unit_ready;
   integer own_unit;
   integer own_index;
+  integer own_eg;
 
   always @* begin
     for (own_unit = 0; own_unit < NUNIT; own_unit = own_unit + 1) begin
       for (own_index = 0; own_index < NREG; own_index = own_index + 1) begin
         own_reg[own_unit*NREG+own_index] = sb_busy_i[own_index]
             && sb_tag_i[own_index*ROB_W+:ROB_W] == req_rob_i[own_unit*ROB_W+:ROB_W];
+        for (own_eg = 0; own_eg < EGS; own_eg = own_eg + 1) begin
+          unit_ready[own_unit*NEG+own_index*EGS+own_eg] = sb_ready_i[own_index*EGS+own_eg]
+              || own_reg[own_unit*NREG+own_index];
+        end
       end
     end
   end
+
+  // SLOT LOOKUPS
+  // A read is served by a chain register when a port writes its EG in this
+  // cycle, and stalls while a write to it is reserved for a later cycle. A
+  // checked read also needs its EG ready: set in the stored state, tagged with
+  // the reader's own ROB index, or written now by the writer its register is
+  // tagged with. A due write whose old word is uncorrectable may be
+  // suppressed, so it makes nothing ready.
+  wire [NWR-1:0] due_made = due_ok & ~due_bad_i;
+
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
   reg [NSLOT-1:0] slot_array;
@@ -208,6 +217,7 @@ module rgv_vrf_arb #(
   reg [EGA_W-1:0] slot_addr;
   reg [REG_W-1:0] slot_reg;
   reg [NREG-1:0] slot_own_regs;
+  reg [NEG-1:0] slot_unit_ready;
   reg port_hit;
   reg slot_hit;
   reg slot_due_ready;
@@ -226,6 +236,7 @@ module rgv_vrf_arb #(
       slot_reg = slot_addr[EGA_W-1-:REG_W];
       slot_own_regs = own_reg[(lookup_slot/NRD)*NREG+:NREG];
       slot_own[lookup_slot] = slot_own_regs[slot_reg];
+      slot_unit_ready = unit_ready[(lookup_slot/NRD)*NEG+:NEG];
       slot_retag[lookup_slot] = sb_retag_i[slot_reg];
       slot_hit = 1'b0;
       slot_due_ready = 1'b0;
@@ -238,8 +249,7 @@ module rgv_vrf_arb #(
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
       slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
-          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_due_ready
-              || slot_own[lookup_slot]));
+          && (!req_rd_chk_i[lookup_slot] || slot_unit_ready[slot_addr] || slot_due_ready));
     end
   end
 
