@@ -46,6 +46,7 @@ module rgv_vrf_arb #(
     due_unit_o,
     due_addr_o,
     due_rob_o,
+    due_bad_i,
     next_valid_o,
     next_addr_o
 );
@@ -62,6 +63,7 @@ module rgv_vrf_arb #(
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
   localparam integer NREG = NEG / EGS;
+  localparam integer REG_W = EGA_W - $clog2(EGS);
 
   input wire clk_i;
   input wire rst_ni;
@@ -111,6 +113,7 @@ module rgv_vrf_arb #(
   output wire [NWR*UNIT_W-1:0] due_unit_o;
   output wire [NWR*EGA_W-1:0] due_addr_o;
   output wire [NWR*ROB_W-1:0] due_rob_o;
+  input wire [NWR-1:0] due_bad_i;  // the due write's old word is uncorrectable
   output wire [NWR-1:0] next_valid_o;
   output wire [NWR*EGA_W-1:0] next_addr_o;
 
@@ -172,16 +175,49 @@ module rgv_vrf_arb #(
       .next_addr_o (next_addr_o)
   );
 
+  // OWN-TAG LOOKUP
+  // A register tagged with the requesting unit's own ROB index is ready
+  // without its ready bit. The tags are compared per register and merged
+  // into a ready vector per unit, all from registers, so a slot still makes
+  // one lookup by its address.
+  reg [NUNIT*NREG-1:0] own_reg;
+  reg [NUNIT*NEG-1:0] unit_ready;
+  integer own_unit;
+  integer own_index;
+  integer own_eg;
+
+  always @* begin
+    for (own_unit = 0; own_unit < NUNIT; own_unit = own_unit + 1) begin
+      for (own_index = 0; own_index < NREG; own_index = own_index + 1) begin
+        own_reg[own_unit*NREG+own_index] = sb_busy_i[own_index]
+            && sb_tag_i[own_index*ROB_W+:ROB_W] == req_rob_i[own_unit*ROB_W+:ROB_W];
+        for (own_eg = 0; own_eg < EGS; own_eg = own_eg + 1) begin
+          unit_ready[own_unit*NEG+own_index*EGS+own_eg] = sb_ready_i[own_index*EGS+own_eg]
+              || own_reg[own_unit*NREG+own_index];
+        end
+      end
+    end
+  end
+
   // SLOT LOOKUPS
   // A read is served by a chain register when a port writes its EG in this
   // cycle, and stalls while a write to it is reserved for a later cycle. A
-  // checked read also needs its EG ready: set in the stored state, or written
-  // now by the writer its register is tagged with.
+  // checked read also needs its EG ready: set in the stored state, tagged with
+  // the reader's own ROB index, or written now by the writer its register is
+  // tagged with. A due write whose old word is uncorrectable may be
+  // suppressed, so it makes nothing ready.
+  wire [NWR-1:0] due_made = due_ok & ~due_bad_i;
+
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
   reg [NSLOT-1:0] slot_array;
   reg [NSLOT-1:0] slot_ok;
+  reg [NSLOT-1:0] slot_own;  // the read's register is tagged with the reader's ROB index
+  reg [NSLOT-1:0] slot_retag;  // the read's register is tagged by this cycle's dispatch
   reg [EGA_W-1:0] slot_addr;
+  reg [REG_W-1:0] slot_reg;
+  reg [NREG-1:0] slot_own_regs;
+  reg [NEG-1:0] slot_unit_ready;
   reg port_hit;
   reg slot_hit;
   reg slot_due_ready;
@@ -193,20 +229,27 @@ module rgv_vrf_arb #(
     slot_chain_port = {NSLOT * NWR{1'b0}};
     slot_array = {NSLOT{1'b0}};
     slot_ok = {NSLOT{1'b0}};
+    slot_own = {NSLOT{1'b0}};
+    slot_retag = {NSLOT{1'b0}};
     for (lookup_slot = 0; lookup_slot < NSLOT; lookup_slot = lookup_slot + 1) begin
       slot_addr = req_rd_addr_i[lookup_slot*EGA_W+:EGA_W];
+      slot_reg = slot_addr[EGA_W-1-:REG_W];
+      slot_own_regs = own_reg[(lookup_slot/NRD)*NREG+:NREG];
+      slot_own[lookup_slot] = slot_own_regs[slot_reg];
+      slot_unit_ready = unit_ready[(lookup_slot/NRD)*NEG+:NEG];
+      slot_retag[lookup_slot] = sb_retag_i[slot_reg];
       slot_hit = 1'b0;
       slot_due_ready = 1'b0;
       for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
         port_hit = due_valid_o[lookup_port] && due_addr_o[lookup_port*EGA_W+:EGA_W] == slot_addr;
         slot_chain_port[lookup_slot*NWR+lookup_port] = port_hit && !slot_hit;
         slot_hit = slot_hit || port_hit;
-        slot_due_ready = slot_due_ready || (port_hit && due_ok[lookup_port]);
+        slot_due_ready = slot_due_ready || (port_hit && due_made[lookup_port]);
       end
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
       slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
-          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_due_ready));
+          && (!req_rd_chk_i[lookup_slot] || slot_unit_ready[slot_addr] || slot_due_ready));
     end
   end
 
@@ -459,6 +502,21 @@ module rgv_vrf_arb #(
     end
   end
 
+  // CHECKS PASSED TO THE READ STAGE
+  // Only a read that needed its ready bit is judged by the guard vote, which
+  // sees the stored bits of the next cycle. A first micro-op reads its own
+  // destination in the cycle its dispatch clears those bits, so a read of a
+  // register that the dispatch tags is not passed on either.
+  reg [NSLOT-1:0] slot_judged;
+  integer judge_slot;
+
+  always @* begin
+    for (judge_slot = 0; judge_slot < NSLOT; judge_slot = judge_slot + 1) begin
+      slot_judged[judge_slot] = req_rd_chk_i[judge_slot] && !slot_own[judge_slot]
+          && !(req_first_i[judge_slot/NRD] && slot_retag[judge_slot]);
+    end
+  end
+
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
   // A unit's array reads take consecutive ports from the count granted to
   // higher ranks, in slot order. At most one slot takes a port, so the port
@@ -501,7 +559,7 @@ module rgv_vrf_arb #(
               | ({EGA_W{slot_onehot[assign_port]}}
                  & req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W]);
           rd_chk_d[assign_port] = rd_chk_d[assign_port]
-              || (slot_onehot[assign_port] && req_rd_chk_i[assign_unit*NRD+assign_slot]);
+              || (slot_onehot[assign_port] && slot_judged[assign_unit*NRD+assign_slot]);
         end
         opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+:NSRC] = {
           slot_chain_port[(assign_unit*NRD+assign_slot)*NWR+:NWR]
