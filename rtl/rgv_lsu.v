@@ -234,6 +234,7 @@ module rgv_lsu (
   wire [PTR_W-1:0] ix_done_q;
   wire [PTR_W-1:0] st_done_q;
   wire [PTR_W-1:0] w_free_q;
+  wire w_lost;
   wire seq_quiet;
   wire data_quiet;
   wire seq_pipe_busy;
@@ -509,6 +510,7 @@ module rgv_lsu (
       .path_empty_i     (path_empty),
       .st_done_i        (st_done_q),
       .w_free_i         (w_free_q),
+      .w_lost_i         (w_lost),
       .seq_quiet_i      (seq_quiet),
       .data_quiet_i     (data_quiet),
       .seq_pipe_busy_i  (seq_pipe_busy),
@@ -592,6 +594,7 @@ module rgv_lsu (
       .write_free_o (w_free_q),
       .quiet_o      (seq_quiet),
       .pipe_busy_o  (seq_pipe_busy),
-      .data_quiet_o (data_quiet)
+      .data_quiet_o (data_quiet),
+      .write_lost_o (w_lost)
   );
 endmodule

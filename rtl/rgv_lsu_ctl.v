@@ -84,6 +84,7 @@ module rgv_lsu_ctl (
     path_empty_i,
     st_done_i,
     w_free_i,
+    w_lost_i,
     seq_quiet_i,
     data_quiet_i,
     seq_pipe_busy_i,
@@ -219,6 +220,7 @@ module rgv_lsu_ctl (
   // sequencer
   input wire [PTR_W-1:0] st_done_i;
   input wire [PTR_W-1:0] w_free_i;
+  input wire w_lost_i;
   input wire seq_quiet_i;
   input wire data_quiet_i;
   input wire seq_pipe_busy_i;
@@ -349,7 +351,9 @@ module rgv_lsu_ctl (
   wire [JW_W-1:0] fault_jlast = fault_j - 12'd1;
   wire [PTR_W-1:0] fault_wend = (fault_j == jstart_q) ? first_eg_q : (fault_jlast[9:4] + 6'd1);
   wire [31:0] elem_addr = base_q + ({22'd0, fault_elem_q} << deew_q);
-  wire load_done = (w_free_i >= wend_q);
+  // The write pointer moves back one cycle after a suppressed write-back, so the
+  // suppression itself also holds the load open.
+  wire load_done = (w_free_i >= wend_q) && !w_lost_i;
   wire finished = ag_done_i && path_empty_i && seq_quiet_i && (store_q || load_done);
 
   // A beat after the failed one that was answered OKAY while draining (and, for a load, whose
@@ -467,7 +471,7 @@ module rgv_lsu_ctl (
         end
         S_FAULT: begin
           // a load first writes the groups below the faulting element
-          if (store_q || (seq_quiet_i && (w_free_i >= wend_q))) begin
+          if (store_q || (seq_quiet_i && load_done)) begin
             state_q <= S_CPL;
             trap_q  <= 1'b1;
             tval_q  <= (unit_q && !fault_mis_q) ? elem_addr : fault_addr_q;

@@ -57,7 +57,8 @@ module rgv_lsu_seq (
     write_free_o,
     quiet_o,
     pipe_busy_o,
-    data_quiet_o
+    data_quiet_o,
+    write_lost_o
 );
 
   `include "rgv_defines.vh"
@@ -149,6 +150,7 @@ module rgv_lsu_seq (
 
   // status
   output wire [PTR_W-1:0] write_free_o;
+  output wire write_lost_o;  // the write-back in WB is being suppressed
   output wire quiet_o;  // no micro-op requested or in RD or EX
   output wire pipe_busy_o;  // a held request or a micro-op in RD or EX
   output wire data_quiet_o;  // no store data micro-op requested or in RD or EX
@@ -423,6 +425,7 @@ module rgv_lsu_seq (
 
   // STATUS
   assign write_free_o = w_free_q;
+  assign write_lost_o = wb_killed;
   assign quiet_o = !req && !rd_valid_q && !ex_valid_q;
   assign pipe_busy_o = hold_q || rd_valid_q || ex_valid_q;
   assign data_quiet_o = !(rd_valid_q && (rd_kind_q == K_DATA)) &&
