@@ -279,7 +279,7 @@ Ordering
 The results of a sequence of accepted instructions are those of executing them one at a time in the order accepted. The block overlaps them internally, but no overlap is visible at the ports, except in the following points, where the order is free:
 
 - Loads may read memory before older instructions have completed, and before older loads have returned. A load never reads bytes that an older store has not yet written.
-- The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i, and, when element i lies at an address that is not a multiple of its width (a unit-stride store at an unaligned base), some bytes of element i itself. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
+- The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i. A store that traps at element i, for an access fault or an uncorrectable register-file error, may already have written some bytes of element i itself when the element lies at an address that is not a multiple of its width (a unit-stride store at an unaligned base), because its bytes in the earlier beat may have been sent. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
 
 Memory accesses
 ~~~~~~~~~~~~~~~

@@ -280,6 +280,9 @@ Stores
 - A store reads its data EGs (chained, through RD) into an 8-EG store buffer as soon as they are ready, and sends addresses and data only once it is the oldest instruction.
 - It completes when every write response has arrived.
 - An uncorrectable data word traps before it reaches the bus, so no element from it on is written.
+- A store reports its stop point (``stop_valid``) only while no write of it is unanswered. A store whose writes have all been sent and answered has finished and reports none, so a pending register-file error commits it and traps at the next instruction.
+- A store that could send a write in the cycle offers its stop point only every other cycle, and sends nothing in the cycles in which it offers it. The trap can then never take a stop point that a write of the same cycle has already passed, and a stalled store still offers its stop point within two cycles.
+- At an unaligned base the element at the stop point can have its first bytes in a beat that was already written. The interface specification (Ordering) allows this.
 
 Faults
 ~~~~~~

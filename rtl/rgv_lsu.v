@@ -252,6 +252,7 @@ module rgv_lsu (
   wire [PTR_W-1:0] ag_pos_index;
   wire ag_done;
   wire ag_retrying;
+  wire ag_sending;
   wire ld_free;
   wire st_free;
   wire st_owed;
@@ -291,6 +292,7 @@ module rgv_lsu (
       .pos_eg_o     (ag_pos_eg),
       .pos_index_o  (ag_pos_index),
       .retrying_o   (ag_retrying),
+      .sending_o    (ag_sending),
       .done_o       (ag_done)
   );
 
@@ -477,6 +479,7 @@ module rgv_lsu (
       .ag_pos_eg_i      (ag_pos_eg),
       .ag_done_i        (ag_done),
       .ag_retrying_i    (ag_retrying),
+      .ag_sending_i     (ag_sending),
       .ag_start_o       (ag_start),
       .ag_stop_o        (ag_stop),
       .ag_run_o         (ag_run),

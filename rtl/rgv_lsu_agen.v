@@ -34,6 +34,7 @@ module rgv_lsu_agen (
     pos_eg_o,
     pos_index_o,
     retrying_o,
+    sending_o,
     done_o
 );
 
@@ -101,6 +102,7 @@ module rgv_lsu_agen (
   output wire [PEG_W-1:0] pos_eg_o;
   output wire [PTR_W-1:0] pos_index_o;
   output wire retrying_o;
+  output wire sending_o;  // a candidate can be taken in this state
   output wire done_o;
 
   reg         [     2:0] state_q;
@@ -331,6 +333,7 @@ module rgv_lsu_agen (
   assign pos_eg_o = pos_eg;
   assign pos_index_o = pos_index;
   assign retrying_o = in_elem && retry_q;
+  assign sending_o = in_unit || in_elem;
   assign done_o = (state_q == A_DONE);
 
   // ADVANCE

@@ -51,6 +51,7 @@ module rgv_lsu_ctl (
     ag_pos_eg_i,
     ag_done_i,
     ag_retrying_i,
+    ag_sending_i,
     ag_start_o,
     ag_stop_o,
     ag_run_o,
@@ -181,6 +182,7 @@ module rgv_lsu_ctl (
   input wire [PEG_W-1:0] ag_pos_eg_i;
   input wire ag_done_i;
   input wire ag_retrying_i;
+  input wire ag_sending_i;
   output wire ag_start_o;
   output wire ag_stop_o;
   output wire ag_run_o;
@@ -305,7 +307,8 @@ module rgv_lsu_ctl (
   // transaction of the next instruction.
   wire                ag_run = (state_q == S_RUN) && !flush_i &&
                                (store_q ? (oldest && !st_err_now_i && !st_err_seen_i) : !st_owed_i);
-  wire ag_take = ag_run && ag_valid_i && (store_q ? st_free_i : ld_free_i);
+  wire store_offer;
+  wire ag_take = ag_run && ag_valid_i && (store_q ? (st_free_i && !store_offer) : ld_free_i);
   wire ag_stop = flush_i || (state_q == S_CPL);
   reg rewind_due_q;  // store data reads restart at the failed beat once quiet
   wire [PTR_W-1:0] data_avail = !store_q ? 6'd32 : rewind_due_q ? 6'd0 : st_done_i;
@@ -517,8 +520,21 @@ module rgv_lsu_ctl (
   assign stop_vstart_o = store_q ? store_stop[8:0] : load_stop[8:0];
   // A store's stop point is final only once nothing it sent is unanswered and no access
   // fault is being resolved, so an earlier access fault wins over a register-file error.
-  assign stop_valid_o = working && (!store_q || (st_empty_i && !resolving));
-  assign stop_rob_o = rob_q;
+  // A store with every write sent and answered has finished its writes and is not stopped.
+  wire store_quiet = store_q && working && st_empty_i && !resolving && !ag_done_i;
+
+  // A store that could send a write offers its stop point only every other cycle and sends
+  // nothing in that cycle, so the trap never takes a stop point that a write has just passed.
+  reg  offer_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offer_q <= 1'b0;
+    else if (flush_i || ds_take) offer_q <= 1'b0;
+    else offer_q <= store_quiet && ag_sending_i && !offer_q;
+  end
+
+  assign store_offer  = store_quiet && (offer_q || !ag_sending_i);
+  assign stop_valid_o = working && (!store_q || store_offer);
+  assign stop_rob_o   = rob_q;
 
   // Byte offsets stay below 512 and groups below 32, so the
   // remaining bits of these values are never needed.

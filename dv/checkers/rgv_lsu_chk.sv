@@ -19,6 +19,8 @@ module rgv_lsu_chk (
     input logic         rp_squash_i,
     input logic         flush_i,
     input logic         cpl_valid_o,
+    input logic         stop_valid_o,
+    input logic         store,
     input logic [ 31:0] m_axi_awaddr,
     input logic [  7:0] m_axi_awlen,
     input logic [  2:0] m_axi_awsize,
@@ -208,6 +210,16 @@ module rgv_lsu_chk (
     failures++;
   end
 
+  // NO WRITE PAST A STOP POINT
+  // A store sends nothing in a cycle in which it offers its stop point.
+  a_no_write_after_stop_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_valid_o && store && !m_axi_awvalid |=> !m_axi_awvalid)
+  else begin
+    $error("store write offered right after the store offered its stop point");
+    failures++;
+  end
+
   // REQUESTS
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -257,6 +269,8 @@ bind rgv_lsu rgv_lsu_chk u_lsu_chk (
     .rp_squash_i  (rp_squash_i),
     .flush_i      (flush_i),
     .cpl_valid_o  (cpl_valid_o),
+    .stop_valid_o (stop_valid_o),
+    .store        (store),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awlen  (m_axi_awlen),
     .m_axi_awsize (m_axi_awsize),

@@ -405,7 +405,15 @@ class RegressHarness(RadiationHarness):
                 loose = conflicts(pending.plan, vstart)
         self.model.vstart = vstart
         if pending.plan is not None and pending.plan.store:
-            self.check_store_stop(where, pending.plan, vstart)
+            split = split_store(pending)
+            self.check_store_stop(where, pending.plan, vstart, split)
+            if split:
+                # at an unaligned base the bytes of the element at vstart in a beat already
+                # sent may have been written with its own data
+                for element in pending.plan.elements:
+                    if element.index == vstart:
+                        for k, address in enumerate(element.byte_addresses()):
+                            loose.setdefault(address, set()).add(element.data[k])
 
         differences = self.radiation.state_differences(self.model)
         if differences:
@@ -419,8 +427,9 @@ class RegressHarness(RadiationHarness):
         self.log.info(f"{where}: precise state checked")
         return record
 
-    def check_store_stop(self, where, plan, vstart):
-        """No byte of an element at or above vstart may have been written at a register-file trap."""
+    def check_store_stop(self, where, plan, vstart, split):
+        """No byte of an element at or above vstart may have been written at a register-file trap,
+        except, for a store at an unaligned base, bytes of the element at vstart with its own data."""
         below = written_bytes(plan, vstart)
         for element in plan.elements:
             if element.index < vstart:
@@ -429,6 +438,8 @@ class RegressHarness(RadiationHarness):
                 if address in below:
                     continue
                 seen = self.axi.system.read(address, 1)[0]
+                if split and element.index == vstart and seen == element.data[k]:
+                    continue
                 if seen != self.memory.read(address, 1)[0]:
                     kind = "its own data" if seen == element.data[k] else "a value that is not its data"
                     raise MismatchError(f"{where}: byte {address:#010x} of element {element.index}, at or "
