@@ -279,6 +279,7 @@ Ordering
 The results of a sequence of accepted instructions are those of executing them one at a time in the order accepted. The block overlaps them internally, but no overlap is visible at the ports, except in the following points, where the order is free:
 
 - Loads may read memory before older instructions have completed, and before older loads have returned. A load never reads bytes that an older store has not yet written.
+- A read that is offered on AR when a trap discards its instruction, or when its own instruction traps, stays offered until it is accepted, as AXI4 requires. It can therefore be accepted after the trap response, and its data is dropped. A read of such an instruction is offered for the first time no later than the cycle of the trap response.
 - The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i. A store that traps at element i, for an access fault or an uncorrectable register-file error, may already have written some bytes of element i itself when the element lies at an address that is not a multiple of its width (a unit-stride store at an unaligned base), because its bytes in the earlier beat may have been sent. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
 
 Memory accesses

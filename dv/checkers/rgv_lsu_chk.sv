@@ -210,7 +210,16 @@ module rgv_lsu_chk (
     failures++;
   end
 
-  // NO WRITE PAST A STOP POINT
+  // NO TRANSFER PAST A STOP POINT
+  // A read first offered after the flush cycle would belong to an answered instruction.
+  a_no_read_offered_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i ##1 m_axi_arvalid |-> $past(m_axi_arvalid && !m_axi_arready))
+  else begin
+    $error("read offered for the first time after the flush cycle");
+    failures++;
+  end
+
   // A store sends nothing in a cycle in which it offers its stop point.
   a_no_write_after_stop_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -734,8 +734,8 @@ FULL_MIX = ("unit_faults", "memory_operands", "split_stores")
 KNOWN_FAILURES = {
     # a load whose last write-back is suppressed for an uncorrectable old word still completes
     "suppressed": (4, MEMORY_UPSETS, r"at #\d+ vmsle\.vi v0, .*register file at the trap differs"),
-    # with single upsets in its mask or index operands, a load sends a read after it has completed
-    "late_read": (2, MEMORY_UPSETS, r"read addr 0x00207d6c size 2 belongs to no load in flight"),
+    # a read offered before the trap response of its own load is accepted after the response
+    "late_read": (2, MEMORY_UPSETS, r"read addr 0x0020a300 size 4 belongs to no load in flight"),
     # a store that has sent every write when a register-file error is found traps with vstart equal to vl
     "vstart_vl": (9, FULL_MIX, r"vstart 64 at #\d+ vse16\.v .*vstart outside \[0, 64\)"),
     # a register-file trap stops an unaligned store with part of the element at vstart written
