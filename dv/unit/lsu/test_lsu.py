@@ -138,6 +138,8 @@ class Bench:
         self.rob_head = 0
         self.mem_ram = None
         self.flush_now = False
+        self.wbkill_addr = None        # the register file suppresses the write-back of this EG
+        self.wbkill_cycle = None
 
     def error(self, text):
         if len(self.failures) < 20:
@@ -250,7 +252,12 @@ class Bench:
         # write-back of the micro-op granted LAT cycles ago
         grant = self.grants.get(c - LAT)
         bmask = int(dut.wb_bmask_o.value)
-        if grant is not None and grant.wr_en and not grant.lost:
+        dut.rp_wbkill_i.value = 0
+        if (grant is not None and grant.wr_en and not grant.lost and grant.wr_addr == self.wbkill_addr
+                and self.wbkill_cycle is None):
+            dut.rp_wbkill_i.value = 1
+            self.wbkill_cycle = c
+        elif grant is not None and grant.wr_en and not grant.lost:
             data = int(dut.wb_data_o.value)
             old = self.vrf[grant.wr_addr]
             self.vrf[grant.wr_addr] = (old & ~bmask & EG_MASK) | (data & bmask)
@@ -841,6 +848,63 @@ async def test_flush_owed(dut):
             break
     if flushed < 6:
         bench.error(f"only {flushed} of 8 flushes hit an access with answers owed")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_suppressed_write_back(dut):
+    """A load whose last write-back is suppressed for an uncorrectable old word does not complete,
+    not even in the cycle of the suppression, and reports the first element of that group as its stop
+    point until it is flushed."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    for mop in (MOP_UNIT, MOP_STRIDED, MOP_UNIT, MOP_STRIDED):
+        init, mem = random_state(rng)
+        bench.vrf = list(init)
+        bench.mem_ram.ram.write(0, bytes(mem))
+        # 16 elements of 32 bits fill the four groups of one register
+        acc = random_access(rng, False, mop, 2, 2, 1, vl=16, masked=False,
+                            base=0x4000 + 4 * rng.randrange(0x100), stride=4)
+        acc.rob, acc.chk, acc.prod, acc.head_delay = 0, 0, 0, 0
+        acc.written, acc.seen_mask, acc.cpl_cycle, acc.cpl = [], set(), None, None
+        acc.dispatch_cycle = None
+        bench.wbkill_addr = acc.vd * EGS_PER_REG + 3
+        bench.wbkill_cycle = None
+        queue = [acc]
+        held = 0
+        for _ in range(400):
+            bench.step(queue)
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+            if acc.cpl_cycle is not None:
+                bench.error(f"cycle {acc.cpl_cycle}: the load completed after its last write-back was "
+                            f"suppressed in cycle {bench.wbkill_cycle}: {acc}")
+                break
+            if bench.wbkill_cycle is None or bench.cycle <= bench.wbkill_cycle + 1:
+                continue
+            stop = (int(dut.stop_valid_o.value), int(dut.stop_vstart_o.value))
+            if stop != (1, 12):
+                bench.error(f"cycle {bench.cycle}: stop point {stop}, expected element 12 of the "
+                            f"suppressed group: {acc}")
+                break
+            held += 1
+            if held == 20:
+                break
+        if bench.wbkill_cycle is None:
+            bench.error(f"the last write-back was never granted: {acc}")
+        bench.wbkill_addr = None
+        bench.flush_now = True
+        bench.step([])
+        await FallingEdge(dut.clk_i)
+        bench.cycle += 1
+        while int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value) or int(dut.ex_busy_o.value):
+            bench.step([])
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+        if bench.failures:
+            break
     bench.finish()
 
 
