@@ -234,6 +234,7 @@ module rgv_lsu (
   wire [PTR_W-1:0] ix_done_q;
   wire [PTR_W-1:0] st_done_q;
   wire [PTR_W-1:0] w_free_q;
+  wire w_lost;
   wire seq_quiet;
   wire data_quiet;
   wire seq_pipe_busy;
@@ -251,6 +252,7 @@ module rgv_lsu (
   wire [PTR_W-1:0] ag_pos_index;
   wire ag_done;
   wire ag_retrying;
+  wire ag_sending;
   wire ld_free;
   wire st_free;
   wire st_owed;
@@ -290,6 +292,7 @@ module rgv_lsu (
       .pos_eg_o     (ag_pos_eg),
       .pos_index_o  (ag_pos_index),
       .retrying_o   (ag_retrying),
+      .sending_o    (ag_sending),
       .done_o       (ag_done)
   );
 
@@ -476,6 +479,7 @@ module rgv_lsu (
       .ag_pos_eg_i      (ag_pos_eg),
       .ag_done_i        (ag_done),
       .ag_retrying_i    (ag_retrying),
+      .ag_sending_i     (ag_sending),
       .ag_start_o       (ag_start),
       .ag_stop_o        (ag_stop),
       .ag_run_o         (ag_run),
@@ -509,6 +513,7 @@ module rgv_lsu (
       .path_empty_i     (path_empty),
       .st_done_i        (st_done_q),
       .w_free_i         (w_free_q),
+      .w_lost_i         (w_lost),
       .seq_quiet_i      (seq_quiet),
       .data_quiet_i     (data_quiet),
       .seq_pipe_busy_i  (seq_pipe_busy),
@@ -592,6 +597,7 @@ module rgv_lsu (
       .write_free_o (w_free_q),
       .quiet_o      (seq_quiet),
       .pipe_busy_o  (seq_pipe_busy),
-      .data_quiet_o (data_quiet)
+      .data_quiet_o (data_quiet),
+      .write_lost_o (w_lost)
   );
 endmodule
