@@ -339,7 +339,7 @@ Uncorrectable error and memory fault (trap)
 Four events raise a trap: an uncorrectable operand word found in RD (cause 24), an uncorrectable old word that a write port needs for its merge (cause 24, the write is suppressed), two scoreboard copies failing parity on one register in one cycle (cause 25), and a memory fault reported by the load-store unit for its instruction (causes 4 to 7). The first three are internal errors, and ``rgv_cmt`` runs the same sequence for each:
 
 1. In the cycle after detection the error is latched with its cause and tval, all grants stop, and every unit's micro-ops in RD and EX are killed. Units rewind as for a replay. Later stages drain within four cycles.
-2. The trap is taken at the oldest uncommitted instruction. Its unit reports the first element it has not written (``stop_vstart``) and whether it has finished all its writes (``stop_done``). An instruction that has finished all its writes is committed normally, and the trap is taken at the next instruction, because restarting it would apply its effect twice (a reduction into its own source, an in-place add at VLMAX). If no instruction is in flight, the error is held and taken at the next instruction dispatched, with that instruction's vstart.
+2. The trap is taken at the oldest uncommitted instruction. Its unit reports the first element it has not written (``stop_vstart``) with ``stop_valid``, and drops ``stop_valid`` once the instruction has finished all its writes. An instruction that has finished all its writes is committed normally, and the trap is taken at the next instruction, because restarting it would apply its effect twice (a reduction into its own source, an in-place add at VLMAX). If no instruction is in flight, the error is held and taken at the next instruction dispatched, with that instruction's vstart.
 3. Every younger instruction is flushed: the units discard their instructions (``flush``), the ROB drops its younger entries, the issue unit empties its queue and dispatch stage, and the scoreboard returns to idle (every register invalid and ready). vtype and vl are restored to the values the trapping instruction was dispatched with, and vstart is set to its ``stop_vstart``.
 4. The trap response is offered. The issue port stays not ready until step 5 has finished.
 5. The undo log is written back, newest entry first, two EGs per cycle through the two write ports.
