@@ -205,6 +205,8 @@ class AxiMonitor:
         self.aw_queue = deque()
         self.w_queue = deque()
         self.aw_count = self.w_count = self.b_count = 0
+        self.ar_offer_start = None     # cycle the read address now on AR was first offered
+        self.retired_loads = deque(maxlen=MAX_READS)
 
     def announce(self, plan, pending):
         record = Record(self.sequence, plan, pending)
@@ -233,6 +235,9 @@ class AxiMonitor:
             valid = self._bit(cycle, f"m_axi_{channel}valid")
             ready = self._bit(cycle, f"m_axi_{channel}ready")
             fire[channel] = bool(valid and ready)
+
+        if self._field("m_axi_arvalid") and self.ar_offer_start is None:
+            self.ar_offer_start = cycle
 
         if fire["r"]:
             self._on_r(cycle)
@@ -269,7 +274,9 @@ class AxiMonitor:
         address, size = self._address_fields(cycle, "ar")
         txn = Transaction(False, address, size, cycle)
         record = self._match_read(cycle, txn)
-        self._check_read_order(cycle, txn, record)
+        self.ar_offer_start = None
+        if record is not None:
+            self._check_read_order(cycle, txn, record)
         self.reads.append(txn)
         if len(self.reads) > MAX_READS:
             self.fail(cycle, f"{len(self.reads)} reads outstanding, at most {MAX_READS} are allowed")
@@ -299,6 +306,15 @@ class AxiMonitor:
                     self.discarded_reads += 1
                 return record
             reasons.append(f"{record.name()}: {reason}")
+        # A read offered on AR before its load's response must stay offered until taken,
+        # so it may be accepted after the load has ended. Its data is dropped.
+        for record in self.retired_loads:
+            if self.ar_offer_start is not None and self.ar_offer_start <= record.retired \
+                    and self._match(record, txn) is None:
+                record.transactions.remove(txn)
+                txn.record = None
+                self.discarded_reads += 1
+                return None
         self.fail(cycle, f"{txn.describe()} belongs to no load in flight"
                   + ("".join(f"\n  {reason}" for reason in reasons) if reasons else ""))
 
@@ -557,6 +573,9 @@ class AxiMonitor:
                 self._judge(cycle, record, record.pending.seen)
             elif record.discarded:
                 record.finished = True
+            if record.finished and not record.plan.store and (record.discarded or record.pending.seen.trap):
+                record.retired = cycle
+                self.retired_loads.append(record)
         while self.records and self.records[0].finished:
             self.records.pop(0)
 
