@@ -713,7 +713,7 @@ async def regression(dut, seed, unit_faults=True, split_faults=True, memory_oper
 # kinds of stimulus; the default seeds leave out those that meet a known design fault, and
 # REGRESS_ENABLE turns them on
 KINDS = ("unit_faults", "split_faults", "memory_operands", "split_stores")
-DEFAULT = ("unit_faults", "split_faults")
+DEFAULT = KINDS
 ENABLED = DEFAULT + tuple(name for name in os.environ.get("REGRESS_ENABLE", "").split(",") if name)
 
 
