@@ -6,13 +6,14 @@ module rgv_iq_chk (
     input logic [31:0] issue_insn_i,
     input logic [ 2:0] issue_tag_i,
     input logic        flush_i,
-    input logic        ds_fire_i,
-    input logic        ds_valid_o,
-    input logic [31:0] ds_insn_o,
-    input logic [ 2:0] ds_tag_o
+    input logic        ds_free_i,
+    input logic        in_valid_o,
+    input logic [31:0] in_insn_o,
+    input logic [ 2:0] in_tag_o,
+    input logic        queue_busy_o
 );
 
-  localparam int SLOTS = 16;  // more than the queue and the dispatch register hold
+  localparam int SLOTS = 16;  // more than the queue holds
 
   // ACCEPTED INSTRUCTIONS IN ORDER
   // An instruction taken in a flush cycle is discarded with the rest.
@@ -22,9 +23,13 @@ module rgv_iq_chk (
   logic [ 3:0] expect_tail;
   logic [ 4:0] expect_count;
   logic        accepted;
-  logic        leaving;
+  logic        pending;
+  logic [31:0] oldest_insn;
+  logic [ 2:0] oldest_tag;
   assign accepted = issue_valid_i && issue_ready_o && !flush_i;
-  assign leaving  = ds_valid_o && ds_fire_i && !flush_i;
+  assign pending = expect_count != '0;
+  assign oldest_insn = pending ? expect_insn[expect_head] : issue_insn_i;
+  assign oldest_tag = pending ? expect_tag[expect_head] : issue_tag_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,23 +46,33 @@ module rgv_iq_chk (
         expect_tag[expect_tail]  <= issue_tag_i;
         expect_tail              <= expect_tail + 1'b1;
       end
-      if (leaving) expect_head <= expect_head + 1'b1;
-      expect_count <= expect_count + 5'(accepted) - 5'(leaving);
+      if (in_valid_o) expect_head <= expect_head + 1'b1;
+      expect_count <= expect_count + 5'(accepted) - 5'(in_valid_o);
     end
   end
 
   a_iq_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) expect_count <= 5'd9)
-  else $error("issue queue holds more than eight entries and the dispatch register");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expect_count <= 5'd8)
+  else $error("issue queue holds more than eight entries");
 
-  a_iq_nothing_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_o == (expect_count != '0))
-  else $error("dispatch stage empty with accepted instructions pending, or full with none");
+  a_iq_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_busy_o == pending)
+  else $error("issue queue busy flag disagrees with the accepted instructions still queued");
+
+  a_iq_nothing_invented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_o |-> ds_free_i && !flush_i && (pending || accepted))
+  else $error("instruction enters the dispatch stage with nothing accepted or the stage not free");
+
+  a_iq_nothing_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_free_i && !flush_i && (pending || accepted) |-> in_valid_o)
+  else $error("free dispatch stage left empty with an accepted instruction waiting");
 
   a_iq_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leaving |-> ds_insn_o == expect_insn[expect_head] && ds_tag_o == expect_tag[expect_head])
-  else $error("instruction leaving the dispatch stage is not the oldest accepted one");
+      in_valid_o |-> in_insn_o == oldest_insn && in_tag_o == oldest_tag)
+  else $error("instruction entering the dispatch stage is not the oldest accepted one");
 
 endmodule
 
@@ -69,8 +84,9 @@ bind rgv_iq rgv_iq_chk u_iq_chk (
     .issue_insn_i (issue_insn_i),
     .issue_tag_i  (issue_tag_i),
     .flush_i      (flush_i),
-    .ds_fire_i    (ds_fire_i),
-    .ds_valid_o   (ds_valid_o),
-    .ds_insn_o    (ds_insn_o),
-    .ds_tag_o     (ds_tag_o)
+    .ds_free_i    (ds_free_i),
+    .in_valid_o   (in_valid_o),
+    .in_insn_o    (in_insn_o),
+    .in_tag_o     (in_tag_o),
+    .queue_busy_o (queue_busy_o)
 );

@@ -1,4 +1,4 @@
-// Formal harness: the issue queue hands on exactly the accepted instructions, in order, across flushes.
+// Formal harness: what enters the dispatch stage is exactly what the issue queue accepted, in order, across flushes.
 module rgv_iq_order_fv (
     input logic        clk_i,
     input logic        rst_ni,
@@ -10,22 +10,23 @@ module rgv_iq_order_fv (
     input logic        vrf_clear_busy_i,
     input logic        hold_i,
     input logic        flush_i,
-    input logic        ds_fire_i,
+    input logic        ds_free_i,
     input logic        track_i           // follow the instruction accepted in this cycle
 );
 
   localparam int COUNT_W = 5;
+  localparam int DECODE_W = 35;  // every predecoded field
+  localparam int ENTRY_W = 32 + 32 + 32 + 3 + DECODE_W;
 
   // DESIGN
   logic issue_ready;
-  logic ds_valid;
-  logic iq_busy;
-  logic [31:0] ds_insn;
-  logic [31:0] ds_scalar;
-  logic [31:0] ds_rs2;
-  logic [2:0] ds_tag;
-  logic [55:0] ds_decode;  // every predecoded field
-  logic [55:0] tracked_decode;
+  logic in_valid;
+  logic queue_busy;
+  logic [31:0] in_insn;
+  logic [31:0] in_scalar;
+  logic [31:0] in_rs2;
+  logic [2:0] in_tag;
+  logic [DECODE_W-1:0] in_decode;
 
   rgv_iq dut (
       .clk_i           (clk_i),
@@ -39,54 +40,55 @@ module rgv_iq_order_fv (
       .vrf_clear_busy_i(vrf_clear_busy_i),
       .hold_i          (hold_i),
       .flush_i         (flush_i),
-      .ds_fire_i       (ds_fire_i),
-      .ds_valid_o      (ds_valid),
-      .ds_insn_o       (ds_insn),
-      .ds_scalar_o     (ds_scalar),
-      .ds_rs2_o        (ds_rs2),
-      .ds_tag_o        (ds_tag),
-      .ds_illegal_o    (ds_decode[0]),
-      .ds_unit_o       (ds_decode[3:1]),
-      .ds_op_o         (ds_decode[9:4]),
-      .ds_opnd_o       (ds_decode[11:10]),
-      .ds_vset_o       (ds_decode[12]),
-      .ds_csr_o        (ds_decode[13]),
-      .ds_uses_vs1_o   (ds_decode[14]),
-      .ds_uses_vs2_o   (ds_decode[15]),
-      .ds_reads_vd_o   (ds_decode[16]),
-      .ds_writes_vd_o  (ds_decode[17]),
-      .ds_wide_d_o     (ds_decode[18]),
-      .ds_wide_vs2_o   (ds_decode[19]),
-      .ds_mask_d_o     (ds_decode[20]),
-      .ds_single_d_o   (ds_decode[21]),
-      .ds_single_vs1_o (ds_decode[22]),
-      .ds_single_vs2_o (ds_decode[23]),
-      .ds_red_o        (ds_decode[24]),
-      .ds_slideup_o    (ds_decode[25]),
-      .ds_mem_o        (ds_decode[26]),
-      .ds_mop_o        (ds_decode[28:27]),
-      .ds_eew_o        (ds_decode[30:29]),
-      .ds_csr_sync_o   (ds_decode[31]),
-      .ds_csr_write_o  (ds_decode[32]),
-      .ds_vset_keep_o  (ds_decode[33]),
-      .ds_vset_max_o   (ds_decode[34]),
-      .iq_busy_o       (iq_busy)
+      .ds_free_i       (ds_free_i),
+      .in_valid_o      (in_valid),
+      .in_insn_o       (in_insn),
+      .in_scalar_o     (in_scalar),
+      .in_rs2_o        (in_rs2),
+      .in_tag_o        (in_tag),
+      .in_illegal_o    (in_decode[0]),
+      .in_unit_o       (in_decode[3:1]),
+      .in_op_o         (in_decode[9:4]),
+      .in_opnd_o       (in_decode[11:10]),
+      .in_vset_o       (in_decode[12]),
+      .in_csr_o        (in_decode[13]),
+      .in_uses_vs1_o   (in_decode[14]),
+      .in_uses_vs2_o   (in_decode[15]),
+      .in_reads_vd_o   (in_decode[16]),
+      .in_writes_vd_o  (in_decode[17]),
+      .in_wide_d_o     (in_decode[18]),
+      .in_wide_vs2_o   (in_decode[19]),
+      .in_mask_d_o     (in_decode[20]),
+      .in_single_d_o   (in_decode[21]),
+      .in_single_vs1_o (in_decode[22]),
+      .in_single_vs2_o (in_decode[23]),
+      .in_red_o        (in_decode[24]),
+      .in_slideup_o    (in_decode[25]),
+      .in_mem_o        (in_decode[26]),
+      .in_mop_o        (in_decode[28:27]),
+      .in_eew_o        (in_decode[30:29]),
+      .in_csr_sync_o   (in_decode[31]),
+      .in_csr_write_o  (in_decode[32]),
+      .in_vset_keep_o  (in_decode[33]),
+      .in_vset_max_o   (in_decode[34]),
+      .queue_busy_o    (queue_busy)
   );
 
-  assign ds_decode[55:35] = '0;
-  assign tracked_decode[55:35] = '0;
-
-  // TRACKED INSTRUCTION
-  // Its predecode is recomputed from what was accepted, so every field that
-  // leaves the dispatch end is compared.
+  // REFERENCE PREDECODE
+  // Each expected instruction is predecoded here from what was accepted, so
+  // every field that enters the dispatch stage is compared.
   logic tracked_q;
   logic [COUNT_W-1:0] tracked_index_q;
   logic [31:0] tracked_insn_q;
   logic [31:0] tracked_rs1_q;
   logic [31:0] tracked_rs2_q;
   logic [2:0] tracked_tag_q;
+  logic [DECODE_W-1:0] tracked_decode;
   logic [31:0] tracked_scalar;
   logic [31:0] tracked_rs2_pre;
+  logic [DECODE_W-1:0] port_decode;
+  logic [31:0] port_scalar;
+  logic [31:0] port_rs2_pre;
 
   rgv_issue_pre tracked_pre (
       .insn_i      (tracked_insn_q),
@@ -121,14 +123,50 @@ module rgv_iq_order_fv (
       .rs2_o       (tracked_rs2_pre)
   );
 
-  // ACCEPTED AND DISPATCHED COUNTS
-  // An instruction taken in a flush cycle is discarded with the rest.
+  rgv_issue_pre port_pre (
+      .insn_i      (issue_insn_i),
+      .rs1_i       (issue_rs1_i),
+      .rs2_i       (issue_rs2_i),
+      .illegal_o   (port_decode[0]),
+      .unit_o      (port_decode[3:1]),
+      .op_o        (port_decode[9:4]),
+      .opnd_o      (port_decode[11:10]),
+      .vset_o      (port_decode[12]),
+      .csr_o       (port_decode[13]),
+      .uses_vs1_o  (port_decode[14]),
+      .uses_vs2_o  (port_decode[15]),
+      .reads_vd_o  (port_decode[16]),
+      .writes_vd_o (port_decode[17]),
+      .wide_d_o    (port_decode[18]),
+      .wide_vs2_o  (port_decode[19]),
+      .mask_d_o    (port_decode[20]),
+      .single_d_o  (port_decode[21]),
+      .single_vs1_o(port_decode[22]),
+      .single_vs2_o(port_decode[23]),
+      .red_o       (port_decode[24]),
+      .slideup_o   (port_decode[25]),
+      .mem_o       (port_decode[26]),
+      .mop_o       (port_decode[28:27]),
+      .eew_o       (port_decode[30:29]),
+      .csr_sync_o  (port_decode[31]),
+      .csr_write_o (port_decode[32]),
+      .vset_keep_o (port_decode[33]),
+      .vset_max_o  (port_decode[34]),
+      .scalar_o    (port_scalar),
+      .rs2_o       (port_rs2_pre)
+  );
+
+  // ACCEPTED AND ENTERED COUNTS
+  // An instruction taken in a flush cycle is discarded with the rest. One
+  // that finds the queue empty and the dispatch stage free enters at once and
+  // is judged against the port.
   wire accepted = issue_valid_i && issue_ready && !flush_i;
-  wire leaving = ds_valid && ds_fire_i && !flush_i;
 
   logic [COUNT_W-1:0] in_count_q;
   logic [COUNT_W-1:0] out_count_q;
   wire [COUNT_W-1:0] pending = in_count_q - out_count_q;
+  wire bypass = in_valid && pending == '0;
+  wire tracked_at_head = tracked_q && out_count_q == tracked_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,18 +180,18 @@ module rgv_iq_order_fv (
       tracked_q <= 1'b0;
     end else begin
       if (accepted) in_count_q <= in_count_q + 1'b1;
-      if (leaving) out_count_q <= out_count_q + 1'b1;
-      if (accepted && track_i && !tracked_q) begin
+      if (in_valid) out_count_q <= out_count_q + 1'b1;
+      if (accepted && !bypass && track_i && !tracked_q) begin
         tracked_q <= 1'b1;
         tracked_index_q <= in_count_q;
-      end else if (leaving && tracked_q && out_count_q == tracked_index_q) begin
+      end else if (in_valid && tracked_at_head) begin
         tracked_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accepted && track_i && !tracked_q) begin
+    if (accepted && !bypass && track_i && !tracked_q) begin
       tracked_insn_q <= issue_insn_i;
       tracked_rs1_q <= issue_rs1_i;
       tracked_rs2_q <= issue_rs2_i;
@@ -168,15 +206,14 @@ module rgv_iq_order_fv (
 
   always_comb begin
     assume (started_q || !rst_ni);
-    if (ds_fire_i) assume (ds_valid);
   end
 
   // QUEUE POSITION OF THE TRACKED INSTRUCTION
   // These lemmas tie the counts to the queue state so that the proof closes
   // by induction.
   wire [COUNT_W-1:0] ahead = tracked_index_q - out_count_q;
-  wire [2:0] slot = dut.head_q + 3'(ahead - 1'b1);
-  wire [170:0] tracked_entry = {
+  wire [2:0] slot = dut.head_q + 3'(ahead);
+  wire [ENTRY_W-1:0] tracked_entry = {
     tracked_insn_q,
     tracked_scalar,
     tracked_rs2_pre,
@@ -210,28 +247,38 @@ module rgv_iq_order_fv (
 
   always_comb begin
     if (rst_ni && started_q) begin
-      assert (5'(dut.count_q) + 5'(dut.ds_valid_q) == pending);
+      assert (5'(dut.count_q) == pending);
       assert (dut.tail_q == dut.head_q + 3'(dut.count_q));
-      if (tracked_q && ahead == '0) assert (dut.ds_entry_q == tracked_entry);
-      if (tracked_q && ahead != '0) assert (dut.queue_q[slot] == tracked_entry);
+      if (tracked_q) assert (dut.queue_q[slot] == tracked_entry);
     end
   end
 
   // PROPERTIES
-  wire tracked_at_head = tracked_q && out_count_q == tracked_index_q;
-
   always_comb begin
     if (rst_ni && started_q) begin
-      assert (pending <= 5'd9);
-      assert (ds_valid == (pending != '0));
-      assert (iq_busy == (pending != '0));
-      if (tracked_q) assert (pending > tracked_index_q - out_count_q);
-      if (ds_valid && tracked_at_head) begin
-        assert (ds_insn == tracked_insn_q);
-        assert (ds_tag == tracked_tag_q);
-        assert (ds_scalar == tracked_scalar);
-        assert (ds_rs2 == tracked_rs2_pre);
-        assert (ds_decode == tracked_decode);
+      assert (pending <= 5'd8);
+      assert (queue_busy == (pending != '0));
+      if (tracked_q) assert (pending > ahead);
+
+      // nothing enters that was not accepted, and nothing is held back from a free stage
+      if (in_valid) assert (ds_free_i && !flush_i && (pending != '0 || accepted));
+      if (ds_free_i && !flush_i && (pending != '0 || accepted)) assert (in_valid);
+
+      // the oldest pending instruction enters, or the accepted one past an empty queue
+      if (in_valid && tracked_at_head) begin
+        assert (in_insn == tracked_insn_q);
+        assert (in_tag == tracked_tag_q);
+        assert (in_scalar == tracked_scalar);
+        assert (in_rs2 == tracked_rs2_pre);
+        assert (in_decode == tracked_decode);
+      end
+      if (bypass) begin
+        assert (accepted);
+        assert (in_insn == issue_insn_i);
+        assert (in_tag == issue_tag_i);
+        assert (in_scalar == port_scalar);
+        assert (in_rs2 == port_rs2_pre);
+        assert (in_decode == port_decode);
       end
     end
   end
