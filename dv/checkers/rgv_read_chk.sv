@@ -1,4 +1,4 @@
-// Read rule: a checked source read finds every write of its EG by an in-flight instruction already made.
+// Read rule: a checked source read finds every write of its EG by another in-flight instruction already made.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_read_chk #(
     parameter int NU = 5,
@@ -26,7 +26,8 @@ module rgv_read_chk #(
     input logic [          NU-1:0] gnt,
     input logic [      NU*NRD-1:0] req_rd_en,
     input logic [NU*NRD*EGA_W-1:0] req_rd_addr,
-    input logic [      NU*NRD-1:0] req_rd_chk
+    input logic [      NU*NRD-1:0] req_rd_chk,
+    input logic [    NU*ROB_W-1:0] req_rob
 );
 
   localparam int ROB_DEPTH = 1 << ROB_W;
@@ -41,7 +42,6 @@ module rgv_read_chk #(
   // made, and cleared for the whole instruction when it completes or is
   // flushed.
   logic [NEG-1:0] owed_q[ROB_DEPTH];
-  logic [NEG-1:0] owed_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,46 +59,60 @@ module rgv_read_chk #(
     end
   end
 
-  always_comb begin
-    owed_any = '0;
-    for (int k = 0; k < ROB_DEPTH; k++) owed_any = owed_any | owed_q[k];
-  end
-
   // CHECKED READS OF THE MICRO-OPS GRANTED IN THE LAST CYCLE
-  // Chain-register reads use no array port, so they are taken from the grant.
+  // Every checked read is judged from the grant, chain-register reads
+  // included, against the writes owed by instructions other than the reader.
+  // An array port's checked read must be one of them.
   logic [NU*NRD-1:0] granted_chk_q;
   logic [NU*NRD*EGA_W-1:0] granted_addr_q;
+  logic [NU*ROB_W-1:0] granted_rob_q;
+  logic [NEG-1:0] owed_other[NU];
+  logic port_granted;
   logic early_chain;
-  logic early_array;
+  logic stray_array;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       granted_chk_q <= '0;
       granted_addr_q <= '0;
+      granted_rob_q <= '0;
     end else begin
       for (int u = 0; u < NU; u++) begin
         granted_chk_q[u*NRD+:NRD] <= req_rd_en[u*NRD+:NRD] & req_rd_chk[u*NRD+:NRD] & {NRD{gnt[u]}};
       end
       granted_addr_q <= req_rd_addr;
+      granted_rob_q <= req_rob;
     end
   end
 
   always_comb begin
     early_chain = 1'b0;
-    early_array = 1'b0;
-    for (int s = 0; s < NU * NRD; s++) begin
-      if (granted_chk_q[s] && owed_any[granted_addr_q[s*EGA_W+:EGA_W]]) early_chain = 1'b1;
+    stray_array = 1'b0;
+    for (int u = 0; u < NU; u++) begin
+      owed_other[u] = '0;
+      for (int k = 0; k < ROB_DEPTH; k++) begin
+        if (granted_rob_q[u*ROB_W+:ROB_W] != ROB_W'(k)) owed_other[u] = owed_other[u] | owed_q[k];
+      end
+      for (int s = 0; s < NRD; s++) begin
+        if (granted_chk_q[u*NRD+s] && owed_other[u][granted_addr_q[(u*NRD+s)*EGA_W+:EGA_W]])
+          early_chain = 1'b1;
+      end
     end
     for (int p = 0; p < NRD; p++) begin
-      if (rd_valid[p] && rd_chk[p] && owed_any[rd_addr[p*EGA_W+:EGA_W]]) early_array = 1'b1;
+      port_granted = 1'b0;
+      for (int s = 0; s < NU * NRD; s++) begin
+        if (granted_chk_q[s] && granted_addr_q[s*EGA_W+:EGA_W] == rd_addr[p*EGA_W+:EGA_W])
+          port_granted = 1'b1;
+      end
+      if (rd_valid[p] && rd_chk[p] && !port_granted) stray_array = 1'b1;
     end
   end
 
   // Reads squashed in the read stage are repeated after the rewind, so they
   // are not judged.
   a_read_after_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets) !squash && !flush |-> !early_chain && !early_array)
-  else $error("checked read of an element group that an in-flight writer has not yet written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets) !squash && !flush |-> !early_chain && !stray_array)
+  else $error("checked read of an element group that another in-flight writer has not yet written, or an ungranted one");
 
 endmodule
 
@@ -121,5 +135,6 @@ bind rgv_top rgv_read_chk u_read_chk (
     .gnt        (gr_gnt),
     .req_rd_en  (gr_rd_en),
     .req_rd_addr(gr_rd_addr),
-    .req_rd_chk (gr_rd_chk)
+    .req_rd_chk (gr_rd_chk),
+    .req_rob    (gr_rob)
 );

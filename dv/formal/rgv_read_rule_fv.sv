@@ -1,4 +1,4 @@
-// Formal harness: no checked source read reaches the read stage before every older writer of its EG has written it.
+// Formal harness: no checked source read reaches the read stage before every other in-flight writer of its EG has written it.
 module rgv_read_rule_fv #(
     parameter int NREG  = 8,
     parameter int EGS   = 2,
@@ -18,6 +18,7 @@ module rgv_read_rule_fv #(
     // units
     input logic [      NUNIT-1:0] done_i,      // the unit has issued its last micro-op
     input logic [      NUNIT-1:0] req_valid_i,
+    input logic [      NUNIT-1:0] req_first_i,
     input logic [    NUNIT*3-1:0] req_rd_en_i,
     input logic [  NUNIT*3*4-1:0] req_rd_addr_i,
     input logic [    NUNIT*3-1:0] req_rd_chk_i,
@@ -44,8 +45,11 @@ module rgv_read_rule_fv #(
 
   // SCOREBOARD AND ARBITER
   logic [NEG-1:0] sb_ready;
-  logic [NEG-1:0] sb_set;
+  logic [NREG-1:0] sb_busy;
+  logic [NREG*3-1:0] sb_tag;
   logic [NREG-1:0] sb_ds_regs;
+  logic [NREG-1:0] sb_retag;
+  logic [NUNIT-1:0] ds_prod;
   logic [NUNIT-1:0] gnt;
   logic [NRD-1:0] rd_valid;
   logic [NRD*EGA_W-1:0] rd_addr;
@@ -55,9 +59,14 @@ module rgv_read_rule_fv #(
   logic [NWR*3-1:0] due_rob;
   logic [NUNIT*3-1:0] req_rob;
   wire squash = |kill_i;
+  logic [NUNIT-1:0] unit_busy_q;
+  logic [NUNIT*3-1:0] unit_rob_q;
+  logic [NUNIT-1:0] unit_busy;
+  logic [NUNIT-1:0] ds_here;
 
   always_comb begin
     for (int r = 0; r < NREG; r++) sb_ds_regs[r] = |ds_clr_i[r*EGS+:EGS];
+    sb_retag = {NREG{ds_valid_i}} & sb_ds_regs;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -78,9 +87,8 @@ module rgv_read_rule_fv #(
       .cpl_valid_i(5'(cpl_valid_i)),
       .cpl_rob_i  (15'(cpl_rob_i)),
       .ready_o    (sb_ready),
-      .set_o      (sb_set),
-      .busy_o     (),
-      .tag_o      (),
+      .busy_o     (sb_busy),
+      .tag_o      (sb_tag),
       .fault_o    ()
   );
 
@@ -90,11 +98,10 @@ module rgv_read_rule_fv #(
       .NWR      (NWR),
       .NEG      (NEG),
       .EGA_W    (EGA_W),
+      .EGS      (EGS),
       .ROB_W    (3),
       .UNIT_W   (3),
-      .DEPTH    (DEPTH),
-      .LOG_DEPTH(32),
-      .LOG_W    (6)
+      .DEPTH    (DEPTH)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -105,12 +112,18 @@ module rgv_read_rule_fv #(
       .req_wr_en_i  (req_wr_en_i),
       .req_wr_addr_i(req_wr_addr_i),
       .req_rob_i    (req_rob),
+      .req_first_i  (req_first_i),
       .req_prod_i   (req_prod_i),
+      .ds_valid_i   (ds_here),
+      .ds_prod_i    (ds_prod),
       .gnt_o        (gnt),
       .gnt_hold_i   (hold_i || squash),
       .clear_busy_i (clear_busy_i),
       .rob_head_i   (rob_head_i),
-      .sb_ready_i   (sb_ready | sb_set),
+      .sb_ready_i   (sb_ready),
+      .sb_tag_i     (sb_tag),
+      .sb_busy_i    (sb_busy),
+      .sb_retag_i   (sb_retag),
       .ul_used_i    (ul_used_i),
       .kill_i       (kill_i),
       .drain_i      ({NUNIT{1'b0}}),
@@ -132,18 +145,15 @@ module rgv_read_rule_fv #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // UNIT STATE
-  // A unit holds one instruction while it issues micro-ops. In its dispatch
-  // cycle the unit already requests for the new instruction.
-  logic [NUNIT-1:0] unit_busy_q;
-  logic [NUNIT*3-1:0] unit_rob_q;
-  logic [NUNIT-1:0] unit_busy;
-  logic [NUNIT-1:0] ds_here;
+  // A unit holds one instruction while it issues micro-ops. An idle unit may
+  // present the staged first micro-op of the instruction in the dispatch
+  // stage, whose ROB index is the ROB tail, ds_rob.
 
   always_comb begin
     for (int u = 0; u < NUNIT; u++) begin
       ds_here[u] = ds_valid_i && ds_unit_i == 3'(u);
       unit_busy[u] = unit_busy_q[u] || ds_here[u];
-      req_rob[u*3+:3] = ds_here[u] ? ds_rob_i : unit_rob_q[u*3+:3];
+      req_rob[u*3+:3] = (req_first_i[u] || ds_here[u]) ? ds_rob_i : unit_rob_q[u*3+:3];
     end
   end
 
@@ -170,6 +180,8 @@ module rgv_read_rule_fv #(
   logic [NUNIT*3-1:0] gnt_rob_q2;
 
   // NEXT STATE OF THE WRITE OBLIGATIONS
+  // The dispatch goes first, so that a first micro-op granted in the dispatch
+  // cycle takes its EG off the new instruction's obligations.
   logic [NROB*NEG-1:0] need_d;
   logic [NROB*NEG-1:0] owed_d;
   logic [NROB-1:0] cpl_here;
@@ -177,6 +189,10 @@ module rgv_read_rule_fv #(
   always_comb begin
     need_d = need_q;
     owed_d = owed_q;
+    if (ds_valid_i) begin
+      need_d[32'(ds_rob_i)*NEG+:NEG] = ds_clr_i;
+      owed_d[32'(ds_rob_i)*NEG+:NEG] = ds_clr_i;
+    end
     for (int u = 0; u < NUNIT; u++) begin
       if (gnt[u] && req_wr_en_i[u])
         need_d[32'(req_rob[u*3+:3])*NEG+32'(req_wr_addr_i[u*4+:4])] = 1'b0;
@@ -193,10 +209,6 @@ module rgv_read_rule_fv #(
       for (int u = 0; u < NUNIT; u++) begin
         if (cpl_valid_i[u] && cpl_rob_i[u*3+:3] == 3'(k)) cpl_here[k] = 1'b1;
       end
-    end
-    if (ds_valid_i) begin
-      need_d[32'(ds_rob_i)*NEG+:NEG] = ds_clr_i;
-      owed_d[32'(ds_rob_i)*NEG+:NEG] = ds_clr_i;
     end
   end
 
@@ -251,18 +263,19 @@ module rgv_read_rule_fv #(
     end
   end
 
-  // UNIT PROTOCOL
-  // Dispatch follows the WAR and WAW rules and the one-instruction-per-unit
-  // rule. A unit reads with a check only its instruction's source groups
-  // outside its own destination, writes only EGs it still has to write, and
-  // is done only once all its writes are granted and its last micro-op has
-  // left EX. An instruction completes once all its writes have landed.
+  // DISPATCH AND UNIT PROTOCOL
+  // One dispatch per cycle, to an idle unit, under the WAR and WAW rules.
+  // ds_prod names the units of the in-flight writers of a source, without
+  // the receiving unit. A unit reads with a check only its instruction's
+  // source groups, its own destination included, writes only EGs it still
+  // has to write, and is done only once all its writes are granted and its
+  // last micro-op has left EX. A first request comes only from an idle unit.
+  // An instruction completes once all its writes have landed.
   logic started_q;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   initial started_q = 1'b0;
 
   logic [NUNIT*NREG-1:0] unit_src;
-  logic [NUNIT*NREG-1:0] unit_dst;
   logic [NREG-1:0] live_srcs;
   logic [NREG-1:0] other_dsts;
   logic [NEG-1:0] dst_egs;
@@ -271,16 +284,18 @@ module rgv_read_rule_fv #(
     assume (started_q || !rst_ni);
     live_srcs = '0;
     other_dsts = '0;
+    ds_prod = '0;
     for (int k = 0; k < NROB; k++) begin
       if (live_q[k]) begin
         live_srcs = live_srcs | live_src_q[k*NREG+:NREG];
         if (live_unit_q[k*3+:3] != ds_unit_i) other_dsts = other_dsts | live_dst_q[k*NREG+:NREG];
+        if ((live_dst_q[k*NREG+:NREG] & ds_src_i) != '0) ds_prod[live_unit_q[k*3+:3]] = 1'b1;
       end
     end
+    if (ds_valid_i) ds_prod[ds_unit_i] = 1'b0;
     for (int x = 0; x < NEG; x++) dst_egs[x] = ds_dst_i[x/EGS];
     for (int u = 0; u < NUNIT; u++) begin
-      unit_src[u*NREG+:NREG] = ds_here[u] ? ds_src_i : live_src_q[32'(unit_rob_q[u*3+:3])*NREG+:NREG];
-      unit_dst[u*NREG+:NREG] = ds_here[u] ? ds_dst_i : live_dst_q[32'(unit_rob_q[u*3+:3])*NREG+:NREG];
+      unit_src[u*NREG+:NREG] = req_first_i[u] ? ds_src_i : live_src_q[32'(unit_rob_q[u*3+:3])*NREG+:NREG];
     end
 
     if (ds_valid_i) begin
@@ -293,16 +308,16 @@ module rgv_read_rule_fv #(
     end
 
     for (int u = 0; u < NUNIT; u++) begin
-      if (req_valid_i[u]) begin
-        assume (unit_busy[u]);
+      if (req_first_i[u]) assume (!unit_busy_q[u]);
+      if (req_valid_i[u] && !req_first_i[u]) assume (unit_busy_q[u]);
+      if (req_valid_i[u] && (unit_busy_q[u] || ds_here[u])) begin
         for (int s = 0; s < NRD; s++) begin
-          if (req_rd_en_i[u*NRD+s] && req_rd_chk_i[u*NRD+s]) begin
+          if (req_rd_en_i[u*NRD+s] && req_rd_chk_i[u*NRD+s])
             assume (unit_src[u*NREG+32'(req_rd_addr_i[(u*NRD+s)*4+:4])/EGS]);
-            assume (!unit_dst[u*NREG+32'(req_rd_addr_i[(u*NRD+s)*4+:4])/EGS]);
-          end
         end
-        if (req_wr_en_i[u]) assume (need_q[32'(req_rob[u*3+:3])*NEG+32'(req_wr_addr_i[u*4+:4])]
-                                    || (ds_here[u] && ds_clr_i[req_wr_addr_i[u*4+:4]]));
+        if (req_wr_en_i[u])
+          assume (req_first_i[u] ? ds_clr_i[req_wr_addr_i[u*4+:4]]
+                                 : need_q[32'(req_rob[u*3+:3])*NEG+32'(req_wr_addr_i[u*4+:4])]);
       end
       if (done_i[u]) begin
         assume (unit_busy_q[u] && !ds_here[u] && !gnt_q1[u] && !gnt_q2[u] && !gnt[u]);
@@ -317,39 +332,63 @@ module rgv_read_rule_fv #(
     end
   end
 
-  // EGS STILL OWED BY SOME IN-FLIGHT WRITER
-  logic [NEG-1:0] owed_any;
-  always_comb begin
-    owed_any = '0;
-    for (int k = 0; k < NROB; k++) owed_any = owed_any | owed_q[k*NEG+:NEG];
-  end
-
   // CHECKED READS OF THE MICRO-OPS GRANTED IN THE LAST CYCLE
   logic [NUNIT*NRD-1:0] read_chk_q;
   logic [NUNIT*NRD*4-1:0] read_addr_q;
+  logic [NUNIT*3-1:0] read_rob_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_chk_q <= '0;
       read_addr_q <= '0;
+      read_rob_q <= '0;
     end else begin
       for (int u = 0; u < NUNIT; u++) begin
         read_chk_q[u*NRD+:NRD] <= req_rd_en_i[u*NRD+:NRD] & req_rd_chk_i[u*NRD+:NRD] & {NRD{gnt[u]}};
       end
       read_addr_q <= req_rd_addr_i;
+      read_rob_q <= req_rob;
     end
   end
 
-  // PROPERTY
-  // In the read stage, a checked read of EG x, from an array port or from a
-  // chain register, finds no in-flight writer that has not yet written x.
+  // EGS STILL OWED BY AN IN-FLIGHT WRITER OTHER THAN EACH READER
+  // A reader's own writes to an EG it also reads are not judged here.
+  logic [NUNIT*NEG-1:0] owed_other;
+  logic [NRD-1:0] port_granted;
   always_comb begin
+    owed_other = '0;
+    for (int u = 0; u < NUNIT; u++) begin
+      for (int k = 0; k < NROB; k++) begin
+        if (read_rob_q[u*3+:3] != 3'(k)) owed_other[u*NEG+:NEG] = owed_other[u*NEG+:NEG] | owed_q[k*NEG+:NEG];
+      end
+    end
+    for (int p = 0; p < NRD; p++) begin
+      port_granted[p] = 1'b0;
+      for (int s = 0; s < NUNIT * NRD; s++) begin
+        if (read_chk_q[s] && read_addr_q[s*4+:4] == rd_addr[p*EGA_W+:EGA_W]) port_granted[p] = 1'b1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  // In the read stage, a checked read of EG x, from an array port or from a
+  // chain register, finds no other in-flight writer that has not yet written
+  // x. A checked read on an array port is one that was granted. A first
+  // micro-op is granted only with its unit's dispatch.
+  always_comb begin
+    if (rst_ni && started_q) begin
+      for (int u = 0; u < NUNIT; u++) begin
+        if (gnt[u] && req_first_i[u]) assert (ds_here[u]);
+      end
+    end
     if (rst_ni && started_q && !squash) begin
       for (int p = 0; p < NRD; p++) begin
-        if (rd_valid[p] && rd_chk[p]) assert (!owed_any[rd_addr[p*EGA_W+:EGA_W]]);
+        if (rd_valid[p] && rd_chk[p]) assert (port_granted[p]);
       end
-      for (int s = 0; s < NUNIT * NRD; s++) begin
-        if (read_chk_q[s]) assert (!owed_any[read_addr_q[s*4+:4]]);
+      for (int u = 0; u < NUNIT; u++) begin
+        for (int s = 0; s < NRD; s++) begin
+          if (read_chk_q[u*NRD+s]) assert (!owed_other[u*NEG+32'(read_addr_q[(u*NRD+s)*4+:4])]);
+        end
       end
     end
   end
@@ -359,6 +398,10 @@ module rgv_read_rule_fv #(
     if (rst_ni && started_q) begin
       cover (read_chk_q[0] && read_chk_q[4] && read_addr_q[0+:4] == read_addr_q[16+:4]);
       cover (rd_valid[0] && rd_chk[0] && live_q[3] && live_q[5] && !clear_busy_i);
+      // a checked read of the reader's own destination, which it still owes
+      cover (read_chk_q[0] && owed_q[32'(read_rob_q[0+:3])*NEG+32'(read_addr_q[0+:4])]);
+      // a first micro-op granted in its dispatch cycle
+      cover (gnt[1] && req_first_i[1] && req_rd_en_i[3] && req_rd_chk_i[3]);
       // a consumer reads an EG that its producer, still in flight, has written
       for (int k = 0; k < NROB; k++) begin
         cover (read_chk_q[0] && live_q[k] && clr_q[k*NEG+32'(read_addr_q[0+:4])]);
