@@ -26,12 +26,10 @@ module rgv_sb_upset_fv #(
 
   // DESIGN AND REFERENCE
   logic [NEG-1:0] ready;
-  logic [NEG-1:0] set;
   logic [NREG-1:0] busy;
   logic [NREG*3-1:0] tag;
   logic fault;
   logic [NEG-1:0] ref_ready;
-  logic [NEG-1:0] ref_set;
   logic [NREG-1:0] ref_busy;
   logic [NREG*3-1:0] ref_tag;
   logic ref_fault;
@@ -53,7 +51,6 @@ module rgv_sb_upset_fv #(
       .cpl_valid_i(cpl_valid_i),
       .cpl_rob_i  (cpl_rob_i),
       .ready_o    (ready),
-      .set_o      (set),
       .busy_o     (busy),
       .tag_o      (tag),
       .fault_o    (fault)
@@ -76,7 +73,6 @@ module rgv_sb_upset_fv #(
       .cpl_valid_i(cpl_valid_i),
       .cpl_rob_i  (cpl_rob_i),
       .ready_o    (ref_ready),
-      .set_o      (ref_set),
       .busy_o     (ref_busy),
       .tag_o      (ref_tag),
       .fault_o    (ref_fault)
@@ -150,7 +146,6 @@ module rgv_sb_upset_fv #(
   always_comb begin
     if (!DOUBLE && rst_ni && started_q) begin
       assert (ready == ref_ready);
-      assert (set == ref_set);
       assert (busy == ref_busy);
       assert (tag == ref_tag);
       assert (!fault);
