@@ -24,7 +24,7 @@ Units
      - ``rgv_sb``, ``rgv_sb_copy``
      - writer tag and per-EG ready bits per register, three voted copies with parity
    * - ALU
-     - ``rgv_alu`` (two instances), ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
+     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
      - ``rgv_mul``, ``rgv_mul_pipe``, ``rgv_mul_dp``

@@ -2,6 +2,8 @@
 rgv_alu_add.v
 rgv_alu_dp.v
 rgv_alu_uop.v
+rgv_alu_stage.v
+rgv_alu_req.v
 rgv_alu_pipe.v
 rgv_stop.v
 rgv_alu.v

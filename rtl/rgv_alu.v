@@ -163,181 +163,111 @@ module rgv_alu #(
     UNIT[0]
   };
 
-  // For the same reason the group index of a body element fits in five bits.
-  wire unused_index_bits;
 
-  // STAGING DECODE
-  wire st_widen = (st_op_i == RGV_ALU_WADDU) || (st_op_i == RGV_ALU_WADD) ||
-                  (st_op_i == RGV_ALU_WSUBU) || (st_op_i == RGV_ALU_WSUB);
-  wire st_narrow = (st_op_i == RGV_ALU_NSRL) || (st_op_i == RGV_ALU_NSRA) ||
-                   (st_op_i == RGV_ALU_NCLIPU) || (st_op_i == RGV_ALU_NCLIP);
-  wire st_cmp = st_op_i[5];
-  wire [2:0] st_lg = 3'd4 - {1'b0, st_sew_i};  // log2 of elements per group at SEW
-  wire [2:0] st_lg_dst = st_widen ? st_lg - 3'd1 : st_lg;
-  wire [RGV_VL_W-1:0] st_vl_last = st_vl_i - 10'd1;
-  wire st_empty = (st_vl_i == 10'd0) || ({1'b0, st_vstart_i} >= st_vl_i);
-  wire [RGV_VSTART_W-1:0] st_first_wide = st_vstart_i >> st_lg_dst;
-  wire [RGV_VL_W-1:0] st_last_wide = st_vl_last >> st_lg_dst;
-  wire [IDX_W-1:0] st_first_idx = st_first_wide[IDX_W-1:0];
-  wire [IDX_W-1:0] st_last_idx = st_last_wide[IDX_W-1:0];
-  assign unused_index_bits = &{1'b0, st_first_wide[RGV_VSTART_W-1:IDX_W], st_last_wide[RGV_VL_W-1:IDX_W]};
+  // STAGING
+  wire [RGV_OP_W-1:0] stg_op_q;
+  wire stg_widen_q;
+  wire stg_narrow_q;
+  wire stg_cmp_q;
+  wire stg_masked_q;
+  wire [RGV_OPND_W-1:0] stg_opnd_q;
+  wire stg_wide_vs2_q;
+  wire [RGV_REG_W-1:0] stg_vd_q;
+  wire [RGV_REG_W-1:0] stg_vs1_q;
+  wire [RGV_REG_W-1:0] stg_vs2_q;
+  wire [RGV_XLEN-1:0] stg_scalar_q;
+  wire [RGV_SEW_W-1:0] stg_sew_q;
+  wire [RGV_VL_W-1:0] stg_vl_q;
+  wire [RGV_VSTART_W-1:0] stg_vstart_q;
+  wire [RGV_VXRM_W-1:0] stg_vxrm_q;
+  wire [RGV_CHK_W-1:0] stg_chk_q;
+  wire stg_empty_q;
+  wire [IDX_W-1:0] stg_first_idx_q;
+  wire [IDX_W-1:0] stg_last_idx_q;
+  wire stg_single_q;
+  wire stg_last_q;
+  wire stg_write_q;
+  wire [RGV_NRD-1:0] stg_rd_en_q;
+  wire [RGV_RD_ADDRS_W-1:0] stg_rd_addr_q;
+  wire [RGV_NRD-1:0] stg_rd_chk_q;
+  wire [RGV_EGA_W-1:0] stg_wr_addr_q;
+  wire [BASE_W-1:0] stg_base_q;
+  wire [END_W-1:0] stg_end_q;
+  wire [1:0] stg_group_q;
+  wire [ELEMS_W-1:0] stg_body;
+  wire [IDX_W-1:0] second_idx;
+  wire second_half;
+  wire second_loaded;
+  wire [RGV_NRD-1:0] second_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] second_rd_addr;
+  wire [RGV_NRD-1:0] second_rd_chk;
+  wire second_write;
+  wire [RGV_EGA_W-1:0] second_wr_addr;
+  wire second_mload;
+  wire second_last;
+  wire [1:0] second_uop_group;
 
-  // FIRST MICRO-OP OF THE STAGED INSTRUCTION
-  // A masked instruction always starts with the mask load, and the mask group is that of vstart.
-  wire                      st_mload;
-  wire                      st_last;
-  wire                      st_write;
-  wire [       RGV_NRD-1:0] st_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] st_rd_addr;
-  wire [       RGV_NRD-1:0] st_rd_chk;
-  wire [     RGV_EGA_W-1:0] st_wr_addr;
-  wire [        BASE_W-1:0] st_base;
-  wire [         END_W-1:0] st_end;
-  wire [       ELEMS_W-1:0] unused_st_body;
-  wire [               1:0] st_group;
-
-  rgv_alu_uop u_first (
-      .widen_i   (st_widen),
-      .narrow_i  (st_narrow),
-      .cmp_i     (st_cmp),
-      .merge_i   (st_op_i == RGV_ALU_MERGE),
-      .masked_i  (st_masked_i),
-      .vv_i      (st_opnd_i == RGV_OPND_VV),
-      .wide_vs2_i(st_wide_vs2_i),
-      .vd_i      (st_vd_i),
-      .vs1_i     (st_vs1_i),
-      .vs2_i     (st_vs2_i),
-      .sew_i     (st_sew_i),
-      .chk_i     (st_chk_i),
-      .vstart_i  (st_vstart_i),
-      .vl_i      (st_vl_i),
-      .last_idx_i(st_last_idx),
-      .idx_i     (st_first_idx),
-      .half_i    (1'b0),
-      .loaded_i  (1'b0),
-      .group_i   (2'd0),
-      .mload_o   (st_mload),
-      .last_o    (st_last),
-      .write_o   (st_write),
-      .rd_en_o   (st_rd_en),
-      .rd_addr_o (st_rd_addr),
-      .rd_chk_o  (st_rd_chk),
-      .wr_addr_o (st_wr_addr),
-      .base_o    (st_base),
-      .end_o     (st_end),
-      .body_o    (unused_st_body),
-      .group_o   (st_group)
+  rgv_alu_stage u_stage (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(flush_i),
+      .ds_valid_i(ds_valid_i),
+      .st_valid_i(st_valid_i),
+      .st_op_i(st_op_i),
+      .st_masked_i(st_masked_i),
+      .st_opnd_i(st_opnd_i),
+      .st_wide_vs2_i(st_wide_vs2_i),
+      .st_vd_i(st_vd_i),
+      .st_vs1_i(st_vs1_i),
+      .st_vs2_i(st_vs2_i),
+      .st_scalar_i(st_scalar_i),
+      .st_sew_i(st_sew_i),
+      .st_vl_i(st_vl_i),
+      .st_vstart_i(st_vstart_i),
+      .st_vxrm_i(st_vxrm_i),
+      .st_chk_i(st_chk_i),
+      .stg_op_o(stg_op_q),
+      .stg_widen_o(stg_widen_q),
+      .stg_narrow_o(stg_narrow_q),
+      .stg_cmp_o(stg_cmp_q),
+      .stg_masked_o(stg_masked_q),
+      .stg_opnd_o(stg_opnd_q),
+      .stg_wide_vs2_o(stg_wide_vs2_q),
+      .stg_vd_o(stg_vd_q),
+      .stg_vs1_o(stg_vs1_q),
+      .stg_vs2_o(stg_vs2_q),
+      .stg_scalar_o(stg_scalar_q),
+      .stg_sew_o(stg_sew_q),
+      .stg_vl_o(stg_vl_q),
+      .stg_vstart_o(stg_vstart_q),
+      .stg_vxrm_o(stg_vxrm_q),
+      .stg_chk_o(stg_chk_q),
+      .stg_empty_o(stg_empty_q),
+      .stg_first_idx_o(stg_first_idx_q),
+      .stg_last_idx_o(stg_last_idx_q),
+      .stg_single_o(stg_single_q),
+      .stg_last_o(stg_last_q),
+      .stg_write_o(stg_write_q),
+      .stg_rd_en_o(stg_rd_en_q),
+      .stg_rd_addr_o(stg_rd_addr_q),
+      .stg_rd_chk_o(stg_rd_chk_q),
+      .stg_wr_addr_o(stg_wr_addr_q),
+      .stg_base_o(stg_base_q),
+      .stg_end_o(stg_end_q),
+      .stg_group_o(stg_group_q),
+      .stg_body_o(stg_body),
+      .second_idx_o(second_idx),
+      .second_half_o(second_half),
+      .second_loaded_o(second_loaded),
+      .second_rd_en_o(second_rd_en),
+      .second_rd_addr_o(second_rd_addr),
+      .second_rd_chk_o(second_rd_chk),
+      .second_write_o(second_write),
+      .second_wr_addr_o(second_wr_addr),
+      .second_mload_o(second_mload),
+      .second_last_o(second_last),
+      .second_uop_group_o(second_uop_group)
   );
-
-  // STAGED INSTRUCTION
-  reg [RGV_OP_W-1:0] stg_op_q;
-  reg stg_widen_q;
-  reg stg_narrow_q;
-  reg stg_cmp_q;
-  reg stg_masked_q;
-  reg [RGV_OPND_W-1:0] stg_opnd_q;
-  reg stg_wide_vs2_q;
-  reg [RGV_REG_W-1:0] stg_vd_q;
-  reg [RGV_REG_W-1:0] stg_vs1_q;
-  reg [RGV_REG_W-1:0] stg_vs2_q;
-  reg [RGV_XLEN-1:0] stg_scalar_q;
-  reg [RGV_SEW_W-1:0] stg_sew_q;
-  reg [RGV_VL_W-1:0] stg_vl_q;
-  reg [RGV_VSTART_W-1:0] stg_vstart_q;
-  reg [RGV_VXRM_W-1:0] stg_vxrm_q;
-  reg [RGV_CHK_W-1:0] stg_chk_q;
-  reg stg_empty_q;
-  reg [IDX_W-1:0] stg_first_idx_q;
-  reg [IDX_W-1:0] stg_last_idx_q;
-  reg stg_single_q;
-  reg stg_last_q;
-  reg stg_write_q;
-  reg [RGV_NRD-1:0] stg_rd_en_q;
-  reg [RGV_RD_ADDRS_W-1:0] stg_rd_addr_q;
-  reg [RGV_NRD-1:0] stg_rd_chk_q;
-  reg [RGV_EGA_W-1:0] stg_wr_addr_q;
-  reg [BASE_W-1:0] stg_base_q;
-  reg [END_W-1:0] stg_end_q;
-  reg [1:0] stg_group_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stg_op_q <= {RGV_OP_W{1'b0}};
-      stg_widen_q <= 1'b0;
-      stg_narrow_q <= 1'b0;
-      stg_cmp_q <= 1'b0;
-      stg_masked_q <= 1'b0;
-      stg_opnd_q <= RGV_OPND_VV;
-      stg_wide_vs2_q <= 1'b0;
-      stg_vd_q <= {RGV_REG_W{1'b0}};
-      stg_vs1_q <= {RGV_REG_W{1'b0}};
-      stg_vs2_q <= {RGV_REG_W{1'b0}};
-      stg_scalar_q <= {RGV_XLEN{1'b0}};
-      stg_sew_q <= RGV_SEW_8;
-      stg_vl_q <= {RGV_VL_W{1'b0}};
-      stg_vstart_q <= {RGV_VSTART_W{1'b0}};
-      stg_vxrm_q <= RGV_VXRM_RNU;
-      stg_chk_q <= {RGV_CHK_W{1'b0}};
-      stg_first_idx_q <= {IDX_W{1'b0}};
-      stg_last_idx_q <= {IDX_W{1'b0}};
-      stg_single_q <= 1'b0;
-      stg_last_q <= 1'b0;
-      stg_write_q <= 1'b0;
-      stg_rd_en_q <= {RGV_NRD{1'b0}};
-      stg_rd_addr_q <= {RGV_RD_ADDRS_W{1'b0}};
-      stg_rd_chk_q <= {RGV_NRD{1'b0}};
-      stg_wr_addr_q <= {RGV_EGA_W{1'b0}};
-      stg_base_q <= {BASE_W{1'b0}};
-      stg_end_q <= {END_W{1'b0}};
-      stg_group_q <= 2'd0;
-    end else if (st_valid_i) begin
-      stg_op_q <= st_op_i;
-      stg_widen_q <= st_widen;
-      stg_narrow_q <= st_narrow;
-      stg_cmp_q <= st_cmp;
-      stg_masked_q <= st_masked_i;
-      stg_opnd_q <= st_opnd_i;
-      stg_wide_vs2_q <= st_wide_vs2_i;
-      stg_vd_q <= st_vd_i;
-      stg_vs1_q <= st_vs1_i;
-      stg_vs2_q <= st_vs2_i;
-      stg_scalar_q <= st_scalar_i;
-      stg_sew_q <= st_sew_i;
-      stg_vl_q <= st_vl_i;
-      stg_vstart_q <= st_vstart_i;
-      stg_vxrm_q <= st_vxrm_i;
-      stg_chk_q <= st_chk_i;
-      stg_first_idx_q <= st_first_idx;
-      stg_last_idx_q <= st_last_idx;
-      stg_single_q <= st_last && !st_mload;
-      stg_last_q <= st_last;
-      stg_write_q <= st_write;
-      stg_rd_en_q <= st_rd_en;
-      stg_rd_addr_q <= st_rd_addr;
-      stg_rd_chk_q <= st_rd_chk;
-      stg_wr_addr_q <= st_wr_addr;
-      stg_base_q <= st_base;
-      stg_end_q <= st_end;
-      stg_group_q <= st_group;
-    end
-  end
-
-  // BODY OF THE STAGED FIRST MICRO-OP
-  // Only the read stage takes it, so it is formed from the staging registers in the
-  // dispatch cycle rather than behind the port's decode.
-  wire [2:0] stg_lg = 3'd4 - {1'b0, stg_sew_q};
-  wire [2:0] stg_uop_lg = (stg_widen_q || stg_narrow_q) ? stg_lg - 3'd1 : stg_lg;
-  wire [BASE_W-1:0] stg_count = {{(BASE_W - 1) {1'b0}}, 1'b1} << stg_uop_lg;
-  wire signed [BASE_W+1:0] stg_body_lo = $signed({2'b00, stg_vstart_q}) - $signed({2'b00, stg_base_q});
-  wire signed [BASE_W+1:0] stg_body_hi = $signed({1'b0, stg_vl_q}) - $signed({2'b00, stg_base_q});
-  reg [ELEMS_W-1:0] stg_body;
-  integer j;
-  always @* begin
-    for (j = 0; j < ELEMS_W; j = j + 1) begin
-      stg_body[j] = ($signed(j[BASE_W+1:0]) >= stg_body_lo) && ($signed(j[BASE_W+1:0]) < stg_body_hi) &&
-          (j[BASE_W-1:0] < stg_count);
-    end
-  end
 
   // SEQUENCER STATE
   reg busy_q;
@@ -368,61 +298,21 @@ module rgv_alu #(
   reg [1:0] mask_group_q;
   wire wb_last_q;  // last write-back of an instruction
 
-  // request registers of the present micro-op
-  reg [RGV_NRD-1:0] req_rd_en_q;
-  reg [RGV_RD_ADDRS_W-1:0] req_rd_addr_q;
-  reg [RGV_NRD-1:0] req_rd_chk_q;
-  reg req_write_q;
-  reg req_mload_q;  // the present micro-op loads the mask buffer
-  reg req_last_q;
-  reg [1:0] req_group_q;  // mask group of the present micro-op
-  reg [RGV_EGA_W-1:0] req_wr_addr_q;
-
-  // PRESENT MICRO-OP
+  // request registers and present micro-op
+  wire [RGV_NRD-1:0] req_rd_en_q;
+  wire [RGV_RD_ADDRS_W-1:0] req_rd_addr_q;
+  wire [RGV_NRD-1:0] req_rd_chk_q;
+  wire req_write_q;
+  wire req_mload_q;
+  wire req_last_q;
+  wire [1:0] req_group_q;
+  wire [RGV_EGA_W-1:0] req_wr_addr_q;
   wire uop_mload;
   wire uop_last;
   wire uop_write;
-  wire [RGV_NRD-1:0] unused_cur_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] unused_cur_rd_addr;
-  wire [RGV_NRD-1:0] unused_cur_rd_chk;
-  wire [RGV_EGA_W-1:0] unused_cur_wr_addr;
   wire [BASE_W-1:0] uop_base;
   wire [END_W-1:0] uop_end;
   wire [ELEMS_W-1:0] uop_body;
-  wire [1:0] unused_cur_group;
-
-  rgv_alu_uop u_cur (
-      .widen_i   (seq_widen_q),
-      .narrow_i  (seq_narrow_q),
-      .cmp_i     (seq_cmp_q),
-      .merge_i   (seq_op_q == RGV_ALU_MERGE),
-      .masked_i  (seq_masked_q),
-      .vv_i      (seq_opnd_q == RGV_OPND_VV),
-      .wide_vs2_i(seq_wide_vs2_q),
-      .vd_i      (seq_vd_q),
-      .vs1_i     (seq_vs1_q),
-      .vs2_i     (seq_vs2_q),
-      .sew_i     (seq_sew_q),
-      .chk_i     (seq_chk_q),
-      .vstart_i  (seq_vstart_q),
-      .vl_i      (seq_vl_q),
-      .last_idx_i(seq_last_q),
-      .idx_i     (seq_idx_q),
-      .half_i    (seq_half_q),
-      .loaded_i  (mask_loaded_q),
-      .group_i   (mask_group_q),
-      .mload_o   (uop_mload),
-      .last_o    (uop_last),
-      .write_o   (uop_write),
-      .rd_en_o   (unused_cur_rd_en),
-      .rd_addr_o (unused_cur_rd_addr),
-      .rd_chk_o  (unused_cur_rd_chk),
-      .wr_addr_o (unused_cur_wr_addr),
-      .base_o    (uop_base),
-      .end_o     (uop_end),
-      .body_o    (uop_body),
-      .group_o   (unused_cur_group)
-  );
 
   // FOLLOWING MICRO-OP
   // Computed from registered state ahead of the grant, which only picks it.
@@ -430,118 +320,6 @@ module rgv_alu #(
   wire adv_half = (!req_mload_q && seq_narrow_q) ? !seq_half_q : seq_half_q;
   wire adv_loaded = req_mload_q || mask_loaded_q;
   wire [1:0] adv_group = req_mload_q ? req_group_q : mask_group_q;
-
-  wire [RGV_NRD-1:0] adv_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] adv_rd_addr;
-  wire [RGV_NRD-1:0] adv_rd_chk;
-  wire adv_write;
-  wire [RGV_EGA_W-1:0] adv_wr_addr;
-
-  wire adv_mload;
-  wire adv_last;
-  wire [BASE_W-1:0] unused_adv_base;
-  wire [END_W-1:0] unused_adv_end;
-  wire [ELEMS_W-1:0] unused_adv_body;
-  wire [1:0] adv_uop_group;
-
-  rgv_alu_uop u_adv (
-      .widen_i   (seq_widen_q),
-      .narrow_i  (seq_narrow_q),
-      .cmp_i     (seq_cmp_q),
-      .merge_i   (seq_op_q == RGV_ALU_MERGE),
-      .masked_i  (seq_masked_q),
-      .vv_i      (seq_opnd_q == RGV_OPND_VV),
-      .wide_vs2_i(seq_wide_vs2_q),
-      .vd_i      (seq_vd_q),
-      .vs1_i     (seq_vs1_q),
-      .vs2_i     (seq_vs2_q),
-      .sew_i     (seq_sew_q),
-      .chk_i     (seq_chk_q),
-      .vstart_i  (seq_vstart_q),
-      .vl_i      (seq_vl_q),
-      .last_idx_i(seq_last_q),
-      .idx_i     (adv_idx),
-      .half_i    (adv_half),
-      .loaded_i  (adv_loaded),
-      .group_i   (adv_group),
-      .mload_o   (adv_mload),
-      .last_o    (adv_last),
-      .write_o   (adv_write),
-      .rd_en_o   (adv_rd_en),
-      .rd_addr_o (adv_rd_addr),
-      .rd_chk_o  (adv_rd_chk),
-      .wr_addr_o (adv_wr_addr),
-      .base_o    (unused_adv_base),
-      .end_o     (unused_adv_end),
-      .body_o    (unused_adv_body),
-      .group_o   (adv_uop_group)
-  );
-
-  // SECOND MICRO-OP AFTER A FIRST GRANTED AT DISPATCH
-  wire [IDX_W-1:0] second_idx = (!stg_masked_q && !stg_narrow_q) ? stg_first_idx_q + 5'd1 : stg_first_idx_q;
-  wire second_half = !stg_masked_q && stg_narrow_q;
-  wire second_loaded = stg_masked_q;
-
-  wire [RGV_NRD-1:0] second_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] second_rd_addr;
-  wire [RGV_NRD-1:0] second_rd_chk;
-  wire second_write;
-  wire [RGV_EGA_W-1:0] second_wr_addr;
-
-  wire second_mload;
-  wire second_last;
-  wire [BASE_W-1:0] unused_second_base;
-  wire [END_W-1:0] unused_second_end;
-  wire [ELEMS_W-1:0] unused_second_body;
-  wire [1:0] second_uop_group;
-
-  rgv_alu_uop u_second (
-      .widen_i   (stg_widen_q),
-      .narrow_i  (stg_narrow_q),
-      .cmp_i     (stg_cmp_q),
-      .merge_i   (stg_op_q == RGV_ALU_MERGE),
-      .masked_i  (stg_masked_q),
-      .vv_i      (stg_opnd_q == RGV_OPND_VV),
-      .wide_vs2_i(stg_wide_vs2_q),
-      .vd_i      (stg_vd_q),
-      .vs1_i     (stg_vs1_q),
-      .vs2_i     (stg_vs2_q),
-      .sew_i     (stg_sew_q),
-      .chk_i     (stg_chk_q),
-      .vstart_i  (stg_vstart_q),
-      .vl_i      (stg_vl_q),
-      .last_idx_i(stg_last_idx_q),
-      .idx_i     (second_idx),
-      .half_i    (second_half),
-      .loaded_i  (second_loaded),
-      .group_i   (stg_group_q),
-      .mload_o   (second_mload),
-      .last_o    (second_last),
-      .write_o   (second_write),
-      .rd_en_o   (second_rd_en),
-      .rd_addr_o (second_rd_addr),
-      .rd_chk_o  (second_rd_chk),
-      .wr_addr_o (second_wr_addr),
-      .base_o    (unused_second_base),
-      .end_o     (unused_second_end),
-      .body_o    (unused_second_body),
-      .group_o   (second_uop_group)
-  );
-
-  // STAGED WORK
-  // The staged micro-op is dropped once dispatched or flushed, so an idle unit
-  // requests nothing until the next instruction is staged.
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stg_empty_q <= 1'b1;
-    end else if (flush_i) begin
-      stg_empty_q <= 1'b1;
-    end else if (st_valid_i) begin
-      stg_empty_q <= st_empty;
-    end else if (ds_valid_i) begin
-      stg_empty_q <= 1'b1;
-    end
-  end
 
   // REQUEST
   // An idle unit presents its staged first micro-op from registers. The arbiter
@@ -594,50 +372,72 @@ module rgv_alu #(
   wire             back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
   wire [      1:0] back_group = rewind_ex ? ex_seq_group_q : rd_seq_group_q;
 
-  wire [RGV_NRD-1:0] back_rd_en;
-  wire [RGV_RD_ADDRS_W-1:0] back_rd_addr;
-  wire [RGV_NRD-1:0] back_rd_chk;
-  wire back_write;
-  wire [RGV_EGA_W-1:0] back_wr_addr;
 
-  wire back_mload;
-  wire back_last;
-  wire [BASE_W-1:0] unused_back_base;
-  wire [END_W-1:0] unused_back_end;
-  wire [ELEMS_W-1:0] unused_back_body;
-  wire [1:0] back_uop_group;
-
-  rgv_alu_uop u_back (
-      .widen_i   (seq_widen_q),
-      .narrow_i  (seq_narrow_q),
-      .cmp_i     (seq_cmp_q),
-      .merge_i   (seq_op_q == RGV_ALU_MERGE),
-      .masked_i  (seq_masked_q),
-      .vv_i      (seq_opnd_q == RGV_OPND_VV),
-      .wide_vs2_i(seq_wide_vs2_q),
-      .vd_i      (seq_vd_q),
-      .vs1_i     (seq_vs1_q),
-      .vs2_i     (seq_vs2_q),
-      .sew_i     (seq_sew_q),
-      .chk_i     (seq_chk_q),
-      .vstart_i  (seq_vstart_q),
-      .vl_i      (seq_vl_q),
-      .last_idx_i(seq_last_q),
-      .idx_i     (back_idx),
-      .half_i    (back_half),
-      .loaded_i  (back_loaded),
-      .group_i   (back_group),
-      .mload_o   (back_mload),
-      .last_o    (back_last),
-      .write_o   (back_write),
-      .rd_en_o   (back_rd_en),
-      .rd_addr_o (back_rd_addr),
-      .rd_chk_o  (back_rd_chk),
-      .wr_addr_o (back_wr_addr),
-      .base_o    (unused_back_base),
-      .end_o     (unused_back_end),
-      .body_o    (unused_back_body),
-      .group_o   (back_uop_group)
+  rgv_alu_req u_req (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(flush_i),
+      .ds_valid_i(ds_valid_i),
+      .rewind_i(rewind),
+      .first_grant_i(first_grant),
+      .seq_grant_i(seq_grant),
+      .seq_widen_i(seq_widen_q),
+      .seq_narrow_i(seq_narrow_q),
+      .seq_cmp_i(seq_cmp_q),
+      .seq_op_i(seq_op_q),
+      .seq_masked_i(seq_masked_q),
+      .seq_opnd_i(seq_opnd_q),
+      .seq_wide_vs2_i(seq_wide_vs2_q),
+      .seq_vd_i(seq_vd_q),
+      .seq_vs1_i(seq_vs1_q),
+      .seq_vs2_i(seq_vs2_q),
+      .seq_sew_i(seq_sew_q),
+      .seq_chk_i(seq_chk_q),
+      .seq_vstart_i(seq_vstart_q),
+      .seq_vl_i(seq_vl_q),
+      .seq_last_i(seq_last_q),
+      .seq_idx_i(seq_idx_q),
+      .seq_half_i(seq_half_q),
+      .mask_loaded_i(mask_loaded_q),
+      .mask_group_i(mask_group_q),
+      .adv_idx_i(adv_idx),
+      .adv_half_i(adv_half),
+      .adv_loaded_i(adv_loaded),
+      .adv_group_i(adv_group),
+      .back_idx_i(back_idx),
+      .back_half_i(back_half),
+      .back_loaded_i(back_loaded),
+      .back_group_i(back_group),
+      .second_rd_en_i(second_rd_en),
+      .second_rd_addr_i(second_rd_addr),
+      .second_rd_chk_i(second_rd_chk),
+      .second_write_i(second_write),
+      .second_wr_addr_i(second_wr_addr),
+      .second_mload_i(second_mload),
+      .second_last_i(second_last),
+      .second_uop_group_i(second_uop_group),
+      .stg_rd_en_i(stg_rd_en_q),
+      .stg_rd_addr_i(stg_rd_addr_q),
+      .stg_rd_chk_i(stg_rd_chk_q),
+      .stg_write_i(stg_write_q),
+      .stg_wr_addr_i(stg_wr_addr_q),
+      .stg_masked_i(stg_masked_q),
+      .stg_last_i(stg_last_q),
+      .stg_group_i(stg_group_q),
+      .req_rd_en_o(req_rd_en_q),
+      .req_rd_addr_o(req_rd_addr_q),
+      .req_rd_chk_o(req_rd_chk_q),
+      .req_write_o(req_write_q),
+      .req_mload_o(req_mload_q),
+      .req_last_o(req_last_q),
+      .req_group_o(req_group_q),
+      .req_wr_addr_o(req_wr_addr_q),
+      .uop_mload_o(uop_mload),
+      .uop_last_o(uop_last),
+      .uop_write_o(uop_write),
+      .uop_base_o(uop_base),
+      .uop_end_o(uop_end),
+      .uop_body_o(uop_body)
   );
 
   // SEQUENCER
@@ -671,14 +471,6 @@ module rgv_alu #(
       seq_half_q <= 1'b0;
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
-      req_rd_en_q <= {RGV_NRD{1'b0}};
-      req_rd_addr_q <= {RGV_RD_ADDRS_W{1'b0}};
-      req_rd_chk_q <= {RGV_NRD{1'b0}};
-      req_write_q <= 1'b0;
-      req_mload_q <= 1'b0;
-      req_last_q <= 1'b0;
-      req_group_q <= 2'd0;
-      req_wr_addr_q <= {RGV_EGA_W{1'b0}};
     end else if (flush_i) begin
       busy_q <= 1'b0;
       seq_valid_q <= 1'b0;
@@ -690,14 +482,6 @@ module rgv_alu #(
       seq_half_q <= back_half;
       mask_loaded_q <= back_loaded;
       mask_group_q <= back_group;
-      req_rd_en_q <= back_rd_en;
-      req_rd_addr_q <= back_rd_addr;
-      req_rd_chk_q <= back_rd_chk;
-      req_write_q <= back_write;
-        req_mload_q <= back_mload;
-        req_last_q <= back_last;
-        req_group_q <= back_uop_group;
-      req_wr_addr_q <= back_wr_addr;
     end else if (ds_valid_i) begin
       busy_q <= 1'b1;
       seq_valid_q <= !stg_empty_q && !(first_grant && stg_single_q);
@@ -728,26 +512,10 @@ module rgv_alu #(
         seq_idx_q <= second_idx;
         seq_half_q <= second_half;
         mask_loaded_q <= second_loaded;
-        req_rd_en_q <= second_rd_en;
-        req_rd_addr_q <= second_rd_addr;
-        req_rd_chk_q <= second_rd_chk;
-        req_write_q <= second_write;
-        req_mload_q <= second_mload;
-        req_last_q <= second_last;
-        req_group_q <= second_uop_group;
-        req_wr_addr_q <= second_wr_addr;
       end else begin
         seq_idx_q <= stg_first_idx_q;
         seq_half_q <= 1'b0;
         mask_loaded_q <= 1'b0;
-        req_rd_en_q <= stg_rd_en_q;
-        req_rd_addr_q <= stg_rd_addr_q;
-        req_rd_chk_q <= stg_rd_chk_q;
-        req_write_q <= stg_write_q;
-        req_mload_q <= stg_masked_q;
-        req_last_q <= stg_last_q;
-        req_group_q <= stg_group_q;
-        req_wr_addr_q <= stg_wr_addr_q;
       end
     end else begin
       if (seq_zero_q && !wb_last_q) begin
@@ -760,14 +528,6 @@ module rgv_alu #(
         seq_half_q <= adv_half;
         mask_loaded_q <= adv_loaded;
         mask_group_q <= adv_group;
-        req_rd_en_q <= adv_rd_en;
-        req_rd_addr_q <= adv_rd_addr;
-        req_rd_chk_q <= adv_rd_chk;
-        req_write_q <= adv_write;
-        req_mload_q <= adv_mload;
-        req_last_q <= adv_last;
-        req_group_q <= adv_uop_group;
-        req_wr_addr_q <= adv_wr_addr;
       end
       if (!seq_valid_q && !seq_zero_q && !rd_valid_q && !ex_valid_q) busy_q <= 1'b0;
     end
