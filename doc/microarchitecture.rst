@@ -27,7 +27,7 @@ Units
      - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
-     - ``rgv_mul``, ``rgv_mul_pipe``, ``rgv_mul_dp``
+     - ``rgv_mul``, ``rgv_mul_stage``, ``rgv_mul_req``, ``rgv_mul_pipe``, ``rgv_mul_dp``
      - multiply, multiply-high, widening multiply, multiply-accumulate, vsmul
    * - reduction and permute
      - ``rgv_rdp``, ``rgv_rdp_pipe``, ``rgv_rdp_dp``

@@ -23,6 +23,8 @@ rgv_alu_req.v
 rgv_alu_pipe.v
 rgv_alu.v
 rgv_mul_dp.v
+rgv_mul_req.v
+rgv_mul_stage.v
 rgv_mul_pipe.v
 rgv_mul.v
 rgv_rdp_dp.v

@@ -73,7 +73,6 @@ module rgv_mul (
   localparam integer NU = RGV_NUNIT;
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
   localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
-  localparam integer MEG_W = 2;  // element group of v0
   localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
 
   input wire clk_i;
@@ -169,174 +168,79 @@ module rgv_mul (
     st_lmul_i
   };
 
-  // REQUEST FIELDS OF ONE MICRO-OP
-  localparam integer REQ_W = 3 + 3 + 3 * EGA_W + 1 + EGA_W;
+  localparam integer REQ_W = 3 + 3 + 3 * EGA_W + 1 + EGA_W;  // request fields of one micro-op
 
-  function [REQ_W-1:0] uop_request;
-    input [GEG_W-1:0] eg;
-    input mload;
-    input [1:0] eew;
-    input wide;
-    input acc;
-    input vx;
-    input [3:0] chk;
-    input [REG_W-1:0] vs2;
-    input [REG_W-1:0] vs1;
-    input [REG_W-1:0] vd;
-    reg [GEG_W-1:0] src_eg;
-    reg [EGA_W-1:0] vd_addr;
-    reg [EGA_W-1:0] slot0_addr;
-    reg [2:0] rd_en;
-    reg [2:0] rd_chk;
-    reg [MEG_W-1:0] mask_eg;
-    begin
-      src_eg = wide ? {1'b0, eg[GEG_W-1:1]} : eg;
-      vd_addr = {vd, 2'b00} + {2'b00, eg};
-      mask_eg = (eew == RGV_SEW_8) ? eg[4:3] : (eew == RGV_SEW_16) ? {1'b0, eg[4]} : 2'd0;
-      slot0_addr = mload ? {{(EGA_W - MEG_W) {1'b0}}, mask_eg} : {vs2, 2'b00} + {2'b00, src_eg};
-      rd_en = mload ? 3'b001 : {acc, ~vx, 1'b1};
-      rd_chk = (mload ? {2'b00, chk[RGV_CHK_V0]} : {chk[RGV_CHK_VD], chk[RGV_CHK_VS1], chk[RGV_CHK_VS2]}) & rd_en;
-      uop_request = {rd_en, rd_chk, vd_addr, {vs1, 2'b00} + {2'b00, src_eg}, slot0_addr, ~mload, vd_addr};
-    end
-  endfunction
+  // STAGING
+  wire [REG_W-1:0] stg_vd_q;
+  wire [REG_W-1:0] stg_vs1_q;
+  wire [REG_W-1:0] stg_vs2_q;
+  wire [1:0] stg_sew_q;
+  wire [VL_W-1:0] stg_vl_q;
+  wire [VSTART_W-1:0] stg_vstart_q;
+  wire [1:0] stg_vxrm_q;
+  wire [3:0] stg_chk_q;
+  wire stg_masked_q;
+  wire stg_wide_q;
+  wire stg_acc_q;
+  wire stg_a_signed_q;
+  wire stg_b_signed_q;
+  wire stg_high_q;
+  wire stg_sub_q;
+  wire stg_smul_q;
+  wire stg_vx_q;
+  wire [1:0] stg_eew_q;
+  wire stg_work_q;
+  wire [GEG_W-1:0] stg_first_eg_q;
+  wire [GEG_W-1:0] stg_last_eg_q;
+  wire [XLEN-1:0] stg_scalar_rep_q;
+  wire [REQ_W-1:0] stg_request_q;
+  wire [GEG_W-1:0] second_eg;
+  wire [REQ_W-1:0] second_request;
 
-  // STAGING DECODE
-  wire st_wide = (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_WMULU) | (st_op_i == RGV_MUL_WMULSU);
-  wire st_acc = (st_op_i == RGV_MUL_MACC) | (st_op_i == RGV_MUL_NMSAC);
-  wire st_a_signed = (st_op_i == RGV_MUL_MULH) | (st_op_i == RGV_MUL_MULHSU) |
-      (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_WMULSU) | (st_op_i == RGV_MUL_SMUL);
-  wire st_b_signed = (st_op_i == RGV_MUL_MULH) | (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_SMUL);
-  wire st_high = (st_op_i == RGV_MUL_MULH) | (st_op_i == RGV_MUL_MULHU) | (st_op_i == RGV_MUL_MULHSU);
-  wire st_sub = (st_op_i == RGV_MUL_NMSAC);
-  wire st_smul = (st_op_i == RGV_MUL_SMUL);
-  wire st_vx = (st_opnd_i == RGV_OPND_VX);
-  wire [1:0] st_sew_wide = st_sew_i + 2'd1;
-  wire [1:0] st_eew = st_wide ? st_sew_wide : st_sew_i;
-  wire st_work = (st_vl_i != {VL_W{1'b0}}) & ({1'b0, st_vstart_i} < st_vl_i);
-  // The low bits of vl-1 pick an element inside the last element group.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VL_W-1:0] st_vl_last = st_vl_i - {{(VL_W - 1) {1'b0}}, 1'b1};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // element groups of the body at a destination EEW
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [2*GEG_W-1:0] body_egs;
-    input [1:0] eew;
-    input [VSTART_W-1:0] vstart;
-    input [VL_W-1:0] vl_last;
-    begin
-      case (eew)
-        RGV_SEW_8: body_egs = {vstart[8:4], vl_last[8:4]};
-        RGV_SEW_16: body_egs = {vstart[7:3], vl_last[7:3]};
-        default: body_egs = {vstart[6:2], vl_last[6:2]};
-      endcase
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The operation decodes late on the port path, so the first micro-op is built for
-  // both destination widths from the early fields and the operation only selects one.
-  wire [GEG_W-1:0] st_first_eg_same;
-  wire [GEG_W-1:0] st_last_eg_same;
-  wire [GEG_W-1:0] st_first_eg_wide;
-  wire [GEG_W-1:0] st_last_eg_wide;
-
-  assign {st_first_eg_same, st_last_eg_same} = body_egs(st_sew_i, st_vstart_i, st_vl_last);
-  assign {st_first_eg_wide, st_last_eg_wide} = body_egs(st_sew_wide, st_vstart_i, st_vl_last);
-
-  wire [GEG_W-1:0] st_first_eg = st_wide ? st_first_eg_wide : st_first_eg_same;
-  wire [GEG_W-1:0] st_last_eg = st_wide ? st_last_eg_wide : st_last_eg_same;
-  wire [REQ_W-1:0] st_request_same = uop_request(
-      st_first_eg_same, st_masked_i, st_sew_i, 1'b0, st_acc, st_vx, st_chk_i, st_vs2_i, st_vs1_i, st_vd_i
+  rgv_mul_stage u_stage (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(flush_i),
+      .ds_valid_i(ds_valid_i),
+      .st_valid_i(st_valid_i),
+      .st_op_i(st_op_i),
+      .st_masked_i(st_masked_i),
+      .st_opnd_i(st_opnd_i),
+      .st_vd_i(st_vd_i),
+      .st_vs1_i(st_vs1_i),
+      .st_vs2_i(st_vs2_i),
+      .st_scalar_i(st_scalar_i),
+      .st_sew_i(st_sew_i),
+      .st_vl_i(st_vl_i),
+      .st_vstart_i(st_vstart_i),
+      .st_vxrm_i(st_vxrm_i),
+      .st_chk_i(st_chk_i),
+      .stg_vd_o(stg_vd_q),
+      .stg_vs1_o(stg_vs1_q),
+      .stg_vs2_o(stg_vs2_q),
+      .stg_sew_o(stg_sew_q),
+      .stg_vl_o(stg_vl_q),
+      .stg_vstart_o(stg_vstart_q),
+      .stg_vxrm_o(stg_vxrm_q),
+      .stg_chk_o(stg_chk_q),
+      .stg_masked_o(stg_masked_q),
+      .stg_wide_o(stg_wide_q),
+      .stg_acc_o(stg_acc_q),
+      .stg_a_signed_o(stg_a_signed_q),
+      .stg_b_signed_o(stg_b_signed_q),
+      .stg_high_o(stg_high_q),
+      .stg_sub_o(stg_sub_q),
+      .stg_smul_o(stg_smul_q),
+      .stg_vx_o(stg_vx_q),
+      .stg_eew_o(stg_eew_q),
+      .stg_work_o(stg_work_q),
+      .stg_first_eg_o(stg_first_eg_q),
+      .stg_last_eg_o(stg_last_eg_q),
+      .stg_scalar_rep_o(stg_scalar_rep_q),
+      .stg_request_o(stg_request_q),
+      .second_eg_o(second_eg),
+      .second_request_o(second_request)
   );
-  wire [REQ_W-1:0] st_request_wide = uop_request(
-      st_first_eg_wide, st_masked_i, st_sew_wide, 1'b1, st_acc, st_vx, st_chk_i, st_vs2_i, st_vs1_i, st_vd_i
-  );
-
-  reg [XLEN-1:0] st_scalar_rep;
-
-  always @(*) begin
-    case (st_sew_i)
-      RGV_SEW_8: st_scalar_rep = {4{st_scalar_i[7:0]}};
-      RGV_SEW_16: st_scalar_rep = {2{st_scalar_i[15:0]}};
-      default: st_scalar_rep = st_scalar_i;
-    endcase
-  end
-
-  // STAGED INSTRUCTION AND FIRST MICRO-OP
-  reg [REG_W-1:0] stg_vd_q;
-  reg [REG_W-1:0] stg_vs1_q;
-  reg [REG_W-1:0] stg_vs2_q;
-  reg [1:0] stg_sew_q;
-  reg [VL_W-1:0] stg_vl_q;
-  reg [VSTART_W-1:0] stg_vstart_q;
-  reg [1:0] stg_vxrm_q;
-  reg [3:0] stg_chk_q;
-  reg stg_masked_q;
-  reg stg_wide_q;
-  reg stg_acc_q;
-  reg stg_a_signed_q;
-  reg stg_b_signed_q;
-  reg stg_high_q;
-  reg stg_sub_q;
-  reg stg_smul_q;
-  reg stg_vx_q;
-  reg [1:0] stg_eew_q;
-  reg stg_work_q;
-  reg [GEG_W-1:0] stg_first_eg_q;
-  reg [GEG_W-1:0] stg_last_eg_q;
-  reg [XLEN-1:0] stg_scalar_rep_q;
-  reg [REQ_W-1:0] stg_request_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stg_vd_q <= {REG_W{1'b0}};
-      stg_vs1_q <= {REG_W{1'b0}};
-      stg_vs2_q <= {REG_W{1'b0}};
-      stg_sew_q <= RGV_SEW_8;
-      stg_vl_q <= {VL_W{1'b0}};
-      stg_vstart_q <= {VSTART_W{1'b0}};
-      stg_vxrm_q <= RGV_VXRM_RNU;
-      stg_chk_q <= 4'd0;
-      stg_masked_q <= 1'b0;
-      stg_wide_q <= 1'b0;
-      stg_acc_q <= 1'b0;
-      stg_a_signed_q <= 1'b0;
-      stg_b_signed_q <= 1'b0;
-      stg_high_q <= 1'b0;
-      stg_sub_q <= 1'b0;
-      stg_smul_q <= 1'b0;
-      stg_vx_q <= 1'b0;
-      stg_eew_q <= RGV_SEW_8;
-      stg_first_eg_q <= {GEG_W{1'b0}};
-      stg_last_eg_q <= {GEG_W{1'b0}};
-      stg_scalar_rep_q <= {XLEN{1'b0}};
-      stg_request_q <= {REQ_W{1'b0}};
-    end else if (st_valid_i) begin
-      stg_vd_q <= st_vd_i;
-      stg_vs1_q <= st_vs1_i;
-      stg_vs2_q <= st_vs2_i;
-      stg_sew_q <= st_sew_i;
-      stg_vl_q <= st_vl_i;
-      stg_vstart_q <= st_vstart_i;
-      stg_vxrm_q <= st_vxrm_i;
-      stg_chk_q <= st_chk_i;
-      stg_masked_q <= st_masked_i;
-      stg_wide_q <= st_wide;
-      stg_acc_q <= st_acc;
-      stg_a_signed_q <= st_a_signed;
-      stg_b_signed_q <= st_b_signed;
-      stg_high_q <= st_high;
-      stg_sub_q <= st_sub;
-      stg_smul_q <= st_smul;
-      stg_vx_q <= st_vx;
-      stg_eew_q <= st_eew;
-      stg_first_eg_q <= st_first_eg;
-      stg_last_eg_q <= st_last_eg;
-      stg_scalar_rep_q <= st_scalar_rep;
-      stg_request_q <= st_wide ? st_request_wide : st_request_same;
-    end
-  end
 
   // INSTRUCTION REGISTERS
   reg [   REG_W-1:0] ins_vd_q;
@@ -421,20 +325,6 @@ module rgv_mul (
   wire             seq_gnt = seq_active_q & gr_gnt_i;
   wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
 
-  // The staged micro-op is dropped once dispatched or flushed, so an idle unit
-  // requests nothing until the next instruction is staged.
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stg_work_q <= 1'b0;
-    end else if (flush_i) begin
-      stg_work_q <= 1'b0;
-    end else if (st_valid_i) begin
-      stg_work_q <= st_work;
-    end else if (ds_valid_i) begin
-      stg_work_q <= 1'b0;
-    end
-  end
-
   // An idle unit presents its staged first micro-op from registers. The arbiter
   // grants it only with this unit's dispatch valid.
   wire             first_ready = ~busy_q & stg_work_q;
@@ -483,24 +373,35 @@ module rgv_mul (
   // only picks one of them.
   wire [GEG_W-1:0] adv_eg = seq_mload_q ? seq_eg_q : seq_next_eg;
   wire             adv_mload = ~seq_mload_q & ins_masked_q & seq_next_mask_edge;
-  wire [REQ_W-1:0] adv_request = uop_request(
-      adv_eg, adv_mload, ins_eew_q, ins_wide_q, ins_acc_q, ins_vx_q, ins_chk_q, ins_vs2_q, ins_vs1_q, ins_vd_q
+  wire [REQ_W-1:0] adv_request;
+  wire [REQ_W-1:0] back_request;
+
+  rgv_mul_req u_adv (
+      .eg_i(adv_eg),
+      .mload_i(adv_mload),
+      .eew_i(ins_eew_q),
+      .wide_i(ins_wide_q),
+      .acc_i(ins_acc_q),
+      .vx_i(ins_vx_q),
+      .chk_i(ins_chk_q),
+      .vs2_i(ins_vs2_q),
+      .vs1_i(ins_vs1_q),
+      .vd_i(ins_vd_q),
+      .request_o(adv_request)
   );
-  wire [REQ_W-1:0] back_request = uop_request(
-      back_eg, back_mload, ins_eew_q, ins_wide_q, ins_acc_q, ins_vx_q, ins_chk_q, ins_vs2_q, ins_vs1_q, ins_vd_q
-  );
-  wire [GEG_W-1:0] second_eg = stg_masked_q ? stg_first_eg_q : stg_first_eg_q + 5'd1;
-  wire [REQ_W-1:0] second_request = uop_request(
-      second_eg,
-      1'b0,
-      stg_eew_q,
-      stg_wide_q,
-      stg_acc_q,
-      stg_vx_q,
-      stg_chk_q,
-      stg_vs2_q,
-      stg_vs1_q,
-      stg_vd_q
+
+  rgv_mul_req u_back (
+      .eg_i(back_eg),
+      .mload_i(back_mload),
+      .eew_i(ins_eew_q),
+      .wide_i(ins_wide_q),
+      .acc_i(ins_acc_q),
+      .vx_i(ins_vx_q),
+      .chk_i(ins_chk_q),
+      .vs2_i(ins_vs2_q),
+      .vs1_i(ins_vs1_q),
+      .vd_i(ins_vd_q),
+      .request_o(back_request)
   );
 
   // The unit stays busy until the last micro-op has written back, so a rewind always
