@@ -132,3 +132,33 @@ The dispatch and grant cycles were restructured to meet the clock: a decoded dis
      - unclear specification
      - A first request takes ``gr_rob`` from the ROB tail register. ``ds_prod`` leaves out the receiving unit.
      - ``dv/unit/vrf`` (order placement), ``test_top_dispatch.dispatch_refused``
+   * - A first micro-op that reads its own destination in its dispatch cycle passed its check to the read stage, where the guard vote saw the ready bit that the dispatch had just cleared and replayed it: ``vmacc.vv v8,v1,v2`` at e32 m1 wrote back first at cycle 9 instead of 6.
+     - missed target
+     - A granted first micro-op passes no check to the read stage for a register its own dispatch tags. The guard vote reads the stored ready bits of the read-stage cycle.
+     - ``test_top_dispatch.macc_reads_own_destination`` (6 cycles, no replay), ``test_top_dispatch.own_destination_no_replay`` (four shapes), ``dv/unit/vrf`` (first micro-op reading its own destination)
+
+Found in verification
+---------------------
+
+These faults were found by the block checker and the random regression after the restructure. Each is fixed in the design and kept as a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``vle8.v v1``, ``vmul.vv v9,v1,v2``, ``vnsrl.wv v8,v8,v3``: the check bit of a source group that overlaps the destination was cleared for the whole group, so v9 was read before the multiply wrote it. A compare into its own vs2 group and an indexed load whose index group reaches past its data group did the same.
+     - wrong data
+     - Every source group is checked, and a read of a register tagged with the reader's own ROB index is ready without its bit.
+     - ``test_top_review.narrow_source_beyond_destination``, ``test_top_review.compare_source_beyond_destination``, ``test_top_memory.index_group_beyond_data_group``, ``dv/unit/vrf`` (own-tagged read)
+   * - A checked chain read was granted on the due-write tag result of a write that its port then suppressed for an uncorrectable old word (radiation seed 11: the reduction unit read v0 EG 2 before the ALU wrote it).
+     - broken invariant
+     - A double-bit flag from the old-word read is registered beside the reservation, and a flagged due write makes no read ready.
+     - ``test_top_radiation.random_radiation`` (seed 11), ``dv/unit/vrf`` (due write over a bad old word)
+   * - A load whose last write-back was suppressed for an uncorrectable old word completed in the same cycle, and a store that had sent every write still reported a stop point, so traps landed on the wrong instruction or with vstart at vl.
+     - broken precise trap
+     - A suppressed write-back holds the load open in its own cycle, and a store whose writes are all answered drops its stop point. A store never sends a write in the cycle its stop point is taken.
+     - ``test_top_regress`` (the full mix, default seeds), ``dv/unit/lsu`` (suppressed write-back)

@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. In the ALU, multiply and reduction units the top module holds the sequencer and the request, and a ``_pipe`` module holds the read, execute and write-back stages. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
 
 Pipeline
 --------

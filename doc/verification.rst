@@ -67,10 +67,41 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
      - 8 cycles
      - ``make test-top-radiation``
 
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, about 3.5 minutes on three cores. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Assertion
+   * - what enters the dispatch stage, from the queue or from the port past an empty queue, is exactly what was accepted, in order, with every predecoded field, across flush
+     - unbounded (k-induction)
+     - ``rgv_iq_chk``
+   * - a checked read, from an array port or a chain register, finds no other in-flight writer still owing its EG, and a first micro-op is granted only with its dispatch (scoreboard at 8 registers of 2 EGs with the register-file arbiter)
+     - bounded, depth 7
+     - ``rgv_read_chk``
+   * - a single scoreboard upset is outvoted against an unupset reference, and the copies agree again one cycle later
+     - unbounded (k-induction)
+     - ``a_outvoted``, ``a_repaired`` in ``rgv_sb_chk``
+   * - two copies of one register upset in one cycle raise the scoreboard fault, and nothing else raises it
+     - unbounded
+     - ``a_fault_raised``, ``a_fault_quiet`` in ``rgv_sb_chk``
+   * - every allocated instruction gets exactly one response, in allocation order, under free completion order, backpressure and traps
+     - unbounded
+     - ``a_resp_in_order``, ``a_resp_none_lost`` in ``rgv_cmt_chk``
+
+The read-rule harness drives dispatch as the rules allow (one instruction per cycle to an idle unit, WAR and WAW, ``ds_prod`` from the in-flight writers) and leaves out the trap path. ``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. We do not prove freedom from starvation in the grant order, and the seven-cycle bound does not reach a multiply write retagged just before it falls due.
+
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults on lines drawn once with shuf across the units, 15 in control logic and 15 in datapath files, each with the fault taken from a fixed list of operators (``dv/mutants/draw.py``). ``make mutants`` applies each one to a copy of the RTL and runs the unit test named in its row. A fault that does not build is an error, never a kill. Later draws only add rows.
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults on lines drawn once with shuf across the units, 15 in control logic and 15 in datapath files, each with the fault taken from a fixed list of operators (``dv/mutants/draw.py``). ``make mutants`` applies each one to a copy of the RTL and runs the unit test named in its row. A fault that does not build is an error, never a kill. Later draws only add rows, and a row whose line moves is pointed at the same line in its new place.
+
+Nine rows change a reset value or a default that is written before it is read. Each is proved equal to the original module at every output from reset with ABC's dprove on a miter (``make mutants-equiv``, ``dv/mutants/equiv``), and the runner checks such a row by running its proof. Registers without reset start equal in both copies. One proof (M05) assumes that dispatch never sends to a unit that reports ``ex_busy_o``. No row is waived.
 
 Random regression
 -----------------
@@ -132,7 +163,13 @@ Known failures
 
 A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact.
 
+Netlists and layout
+-------------------
+
+``make pnr`` lays out each unit on its own and ``make pnr-summary`` fails on any unrouted net, router DRC violation or negative slack at either corner. ``make pnr-equiv`` proves each routed netlist equal to its RTL, and ``make gate-test`` and ``make gate-reset`` run the smoke test, one replay case and a reset from X on the full-size netlist of ``make synth``. These run outside CI. The README gives the figures and the RTL they were measured on.
+
 Not run
 -------
 
-- No gate-level simulation and no equivalence check of a netlist have been run.
+- ``make pnr`` as one command end to end, recovery and removal timing of the reset, a layout of the top level, and KLayout DRC or LVS.
+- The chained replay cases on the netlist, because their trigger reads a net that synthesis does not keep.
