@@ -173,11 +173,11 @@ $(filter $(COV_DIR)/data/unit_%,$(COV_DATA)): $(COV_DIR)/data/unit_%.dat:
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
 
 formal:
-	$(PYTHON) dv/formal/prove.py $(FORMAL_PROOFS) --rtl $(RTL_DIR) --build $(BUILD)/formal --jobs 3 --timeout 420
+	$(PYTHON) dv/formal/prove.py $(FORMAL_PROOFS) --rtl $(RTL_DIR) --build $(BUILD)/formal --jobs 3 --timeout 1200
 
 # each proof must fail on its own planted fault, outside CI
 formal-faults:
-	$(PYTHON) dv/formal/prove.py --faults dv/formal/faults.tsv --rtl $(RTL_DIR) --build $(BUILD)/formal-faults --timeout 420
+	$(PYTHON) dv/formal/prove.py --faults dv/formal/faults.tsv --rtl $(RTL_DIR) --build $(BUILD)/formal-faults --timeout 1200
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv

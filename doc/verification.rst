@@ -70,7 +70,7 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``dv/formal``, about 3.5 minutes on three cores. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, about 8 minutes on three cores, most of it the read rule. Each task has a time limit of 20 minutes. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
 
 .. list-table::
    :header-rows: 1

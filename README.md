@@ -7,20 +7,20 @@ Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload proces
                           |                                             ^
                           v                                             |
    +-------------------------------------------+          +------------------------+
-   | rgv_issue: 8-entry queue, decode, vset,   |--alloc-->| rgv_cmt: ROB, commit,  |
-   | CSRs, hazards, dispatch                   |          | traps, undo log        |
+   | rgv_issue: 8-entry queue, decoded dispatch|--alloc-->| rgv_cmt: ROB, commit,  |
+   | stage, vset, CSRs, hazards, dispatch      |          | traps, undo log        |
    +-------------------------------------------+          +------------------------+
-        | dispatch bus                 | scoreboard dispatch        ^ completions
+        | staging bus, dispatch bus    | scoreboard dispatch        ^ completions
         v                              v                            |
    +---------+---------+-------+-------+-------+         +---------------------+
    | ALU 0   | ALU 1   | MUL   | RDP   | LSU   |<------->| rgv_sb: tag + ready |
    +---------+---------+-------+-------+-------+         | bits, 3 voted copies|
-        | requests, operands, write-back |   |           +---------------------+
-        v                                v   +------> AXI4 manager (128-bit)
+        | requests from registers, operands,   |           +---------------------+
+        v write-back                           +------> AXI4 manager (128-bit)
    +-----------------------------------------------+
    | rgv_vrf: 4 lane slices x 128 words x 39 bits,  |
    | 3 read + 2 read-modify-write ports, RD stage,  |
-   | chain registers, arbiter, scrub and replay     |
+   | chain registers, grant order, scrub and replay |
    +-----------------------------------------------+
 ```
 
@@ -29,15 +29,16 @@ Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload proces
 - RVV 1.0 Zve32x subset: integer and fixed-point arithmetic with vxrm and vxsat, compares into masks, widening and narrowing forms, multiply and multiply-accumulate, reductions, slides, moves to and from scalars, unit-stride, strided and indexed loads and stores, vset and the vector CSRs. The list is in the interface specification.
 - Two ALUs, a three-stage multiply pipe, a reduction and permute unit and a load-store unit, each moving one 128-bit element group per cycle.
 - Element-group chaining: a consumer starts element group n the cycle after its producer writes it.
+- A decoded dispatch stage: the first micro-op of an ALU or multiply instruction is staged in its unit a cycle ahead, and the register-file arbiter grants from registered state with a registered grant order.
 - Register file in flip-flops with 7 check bits per 32-bit word. A single-bit error in an operand is corrected and replayed. An uncorrectable word or a scoreboard entry lost in two copies raises a precise trap, and younger work is undone from an undo log.
-- AXI4 manager with 8 reads and 8 writes outstanding and element-precise access faults.
+- AXI4 manager with 8 reads and 8 writes outstanding and element-precise access faults, with the element retries of a faulting beat served from the write tracking queue.
 
 ## Documents
 
 - [doc/interface.rst](doc/interface.rst): ports, responses, traps, CSRs, ordering, reset and test access.
-- [doc/microarchitecture.rst](doc/microarchitecture.rst): pipeline, chaining, units, radiation handling.
+- [doc/microarchitecture.rst](doc/microarchitecture.rst): pipeline, dispatch and grant, chaining, units, radiation handling.
 - [doc/design_review.rst](doc/design_review.rst): review findings and the tests that cover them.
-- [doc/verification.rst](doc/verification.rst): the verification plan, invariants, targets and mutants.
+- [doc/verification.rst](doc/verification.rst): the verification plan, invariants, proofs, coverage, targets and mutants.
 - [include/rgv_regs.h](include/rgv_regs.h): CSR numbers, fields and trap causes for software.
 - [tools/README.rst](tools/README.rst): which tool runs each step, and their versions.
 
@@ -46,14 +47,16 @@ Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload proces
 `.ci/run` installs the Debian and Python packages it needs and runs the test command:
 
 ```
-make -j"$(nproc)" lint test elab mutants
+make -j"$(nproc)" lint test elab formal mutants coverage
 ```
 
 - `make lint`: Verilator (`-Wall`) and slang on the design, with and without the bound checkers.
-- `make test`: builds the test programs, checks the reference model against the reference simulator, runs every unit and top-level cocotb test on the simulator with the checkers bound, and runs the smoke and review tests again on Verilator.
+- `make test`: builds the test programs, checks the reference model against the reference simulator, runs every unit and top-level cocotb test on the simulator with the checkers bound, and runs the smoke and review tests again on Verilator. Tests listed in `dv/tests/known_failures.txt` are reported without failing the run; the list is empty now.
 - `make elab`: the synthesis tool's design rules on the elaborated design (no latch, combinational loop, undriven or multiply driven net).
-- `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test.
-- `make synth` (outside CI): the whole design at the ASAP7 slow corner, per-stage worst paths, and the check that the three scoreboard copies survive synthesis.
+- `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the read rule, scoreboard upsets, commit order). `make formal-faults` shows each proof failing on a deliberate test bug.
+- `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone).
+- `make coverage`: every top-level test module on Verilator with line, branch and cover-group counters, with a floor of 90% for line and branch coverage and every cover point hit or listed.
+- Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths, the three scoreboard copies), `make pnr` with `make pnr-summary` and `make pnr-equiv` (layout of each unit and the equivalence of each routed netlist), `make gate-test` and `make gate-reset` (the full-size netlist in the simulator).
 
 The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emulator (qemu-riscv32 with Zve32x, VLEN 512 and ELEN 32, per-instruction state logging), which stands in for Spike because no registry here serves Spike. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -64,34 +67,48 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Issue to first write-back, ALU, queue empty | 4 cycles | 4 cycles | `make test-top-targets` |
 | Issue to first write-back, multiply, queue empty | 6 cycles | 6 cycles | `make test-top-targets` |
 | Second of two dependent vadd.vv (SEW 32, LMUL 8) completes after the first | at most 5 cycles | 3 cycles | `make test-top-targets` |
+| vset then vadd with the queue empty, issue to first write-back (no separate target) | 4 cycles | 4 cycles | `make test-top-dispatch` |
 | Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 5 (chained pair) | `make test-top-radiation` |
 | Double-bit upset, detection to trap response, worst over the seeds | at most 8 cycles | 4 cycles | `make test-top-radiation` |
+| Store with a double-bit data error, last write response to trap response | at most 8 cycles | 3 cycles | `make test-top-radiation` |
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
-| Unit-stride throughput, RAM answering at once (no separate target) | one beat per cycle | 0.76 loads, 0.80 stores | `make test-top-memory` |
-| vmacc accumulate chain, cycles per element group (no target) | | 2.13 at LMUL 1, 1.14 at LMUL 8 | `make test-top-mulrdp` |
+| Unit-stride, strided and indexed transfers within one instruction, RAM answering 7 cycles after the request | one per cycle | 1.000 | `make test-top-memory` |
+| Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.757 loads, 0.800 stores | `make test-top-memory` |
+| Line and branch coverage of `rtl/` | 90% each | COVERAGE_LINE, COVERAGE_BRANCH | `make coverage` |
+| Mutants killed or proved equivalent | 30 of 30, at most two waived | 21 killed, 9 proved equivalent, none waived | `make mutants` |
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. Timing is not met: the worst slack is -946 ps (254,088 cells, 43,000 flops). The best whole-design figure so far was -829 ps, measured before the ALU change below.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table below is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: the worst slack is -388 ps (268,829 cells, 45,469 flops). The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 19 ps to spare, but that figure is not a sign-off result and the stage table is the one we track.
 
 | Stage (endpoint registers) | Worst slack | Path |
 | --- | --- | --- |
-| dispatch (issue queue entry) | -134 ps | instruction port through predecode |
-| grant and read selects | -881 ps | dispatch entry, decode and dispatch, first request, arbiter, read select |
-| ALU, multiply, reduction, load-store request registers | -635 to -947 ps | the same dispatch and grant path, captured at the grant |
-| read stage (operand registers) | +1451 ps | |
-| write-back (register-file words) | +114 ps | |
-| scoreboard copies | -87 ps | vtype through dispatch into the scoreboard update |
-| commit | +3 ps | |
+| dispatch (DS) | -293 ps | issue port through predecode and legality into the dispatch stage |
+| grant (GR) | -388 ps | load-store request fields (built from its sequencer) into the arbiter's read selects |
+| grant from arbiter state | -157 ps | reservations into the read selects |
+| grant from scoreboard | +18 ps | |
+| grant from ROB | -196 ps | ROB tail into the read selects |
+| ALU result (EX to WB) | -350 ps | ALU datapath |
+| multiply datapath | -254 ps | multiply EX1 to EX2 |
+| reduction and permute | -303 ps | reduction datapath |
+| load-store | -164 ps | load-store controls into the read tracking |
+| read stage (RD) | +1411 ps | |
+| write-back (WB) | +274 ps | |
+| scoreboard | -302 ps | dispatch-stage register into the scoreboard update |
+| commit | -93 ps | |
 
-Two attempts were made: the arbiter was restructured (registered write-pending vector, thermometer port counts, one-hot ranks; the arbiter alone went from -895 to -56 ps with 30% port delays), and the ALU execute stage was restructured (decoded controls registered in RD; the ALU alone went from -210 to -149 ps, and no path from an EX register fails). What remains is the decode, dispatch and first-grant cycle, which is listed below.
+Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers, registered grant order, ready lookups from registered state) was the first attempt, and a second round on the ALU and multiply datapaths was the second. The figures move by 100 to 300 ps between runs of similar RTL.
+
+### Layout
+
+`make pnr` places and routes each unit on its own, from `pnr/config.mk` and `pnr/block.sdc`, on ASAP7 at 2500 ps at the WC and BC corners, because the whole design is far past the size the flow takes in one piece. Each unit port gets 30% of the period on each side. LAYOUT_TEXT
 
 ## Known issues
 
-- Timing is not met at 400 MHz after two attempts (see Synthesis). The worst path is the dispatch cycle: decode of the queue entry, the hazard checks, the unit's first micro-op request and the arbiter's grant in one cycle, -946 ps (best -829 ps). The ALU alone misses by 149 ps on paths from its operand inputs. Closing it needs the decoded instruction and the first micro-op's request fields registered before the dispatch cycle and a registered age order in the arbiter.
-- A load behind a store waits for the store's write responses, because the load-store unit holds one instruction at a time. The overlap of a load with an older store's unacknowledged writes, which would let the next load of a strip-mined loop start early, is not built. Measured unit-stride throughput at the top level is 0.76 beats per cycle for loads and 0.80 for stores (`make test-top-memory`), below one beat per cycle, and the store in a vadd-to-vse chain sends its first data 34 cycles after the add's first write-back, because it sends only once oldest.
-- The retry of an access-fault beat that holds a unit-stride element spanning two beats is not specified. The unit retries the element with its own width at its unaligned address, which can read bytes outside it and charge an error to a neighbour. No test covers it. After a beat error that resolves to no faulting element, the unit reads beats again that were already on the bus, and no test reaches that case.
-- Design-review finding 10 (a double-bit error in store data while earlier writes are unacknowledged, with and without an access fault on beat 2) has no test yet, and no radiation test deposits upsets on store data or index reads.
-- Ten of the 30 mutants survive (`make mutants`, listed as `open` in `dv/mutants/mutants.tsv`). M01, M02, M03, M05, M07, M19, M23, M29 and M30 change the reset value or the default assignment of a register or variable that is written before it is read. No equivalence proof has been run for them, so they count as survivors. M09 weakens the cancel of queued writes after a write error in the load-store unit, and no test has a write error while later writes wait to be sent.
-- Line and branch coverage, SymbiYosys proofs, place and route, the equivalence check of a netlist and gate-level simulation have not been run.
-- Several RTL files pass the 600-line guide: `rgv_alu.v`, `rgv_mul.v`, `rgv_rdp.v`, `rgv_lsu.v` and `rgv_vrf_arb.v` (their logic is near or above 600 lines).
+- Timing is not met at 400 MHz after two attempts (see Synthesis). The best whole-design figure of `make synth` is -388 ps. The worst path is the load-store unit's request, whose fields are still built combinationally from its sequencer, into the arbiter's read selects. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU, multiply and reduction datapaths, the scoreboard update and the ROB tail into the grant also miss.
+- A load behind a store waits for all the store's write responses, because the load-store unit holds one instruction at a time. The overlap of a load with an older store's unacknowledged writes is not built, about 10 cycles are lost at each load-store instruction boundary (0.757 and 0.800 beats per cycle across instructions, `make test-top-memory`), and the store in a vadd-to-vse chain sends its first data 34 cycles after the add's first write-back.
+- A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this outcome, but the access fault does not win there. Found by reasoning, not tested.
+- Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
+- The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
+- Several RTL files pass the 600-line guide. FILES_TEXT
+- The layout figures above were measured on the RTL before the last changes to the arbiter, the issue unit, the ALU, multiply and load-store units (see Layout).
