@@ -74,41 +74,57 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
 | Unit-stride, strided and indexed transfers within one instruction, RAM answering 7 cycles after the request | one per cycle | 1.000 | `make test-top-memory` |
 | Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.757 loads, 0.800 stores | `make test-top-memory` |
-| Line and branch coverage of `rtl/` | 90% each | COVERAGE_LINE, COVERAGE_BRANCH | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.3% of lines, 99.5% of branches | `make coverage` |
+| Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 21 killed, 9 proved equivalent, none waived | `make mutants` |
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table below is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: the worst slack is -388 ps (268,829 cells, 45,469 flops). The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 19 ps to spare, but that figure is not a sign-off result and the stage table is the one we track.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: the worst slack is -492 ps (269,780 cells, 45,469 flops). The best whole-design figure was -388 ps, on the same RTL before the ALU and multiply files were split (code moved between modules, nothing else). The same runs' estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 33 ps and 19 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
 
 | Stage (endpoint registers) | Worst slack | Path |
 | --- | --- | --- |
-| dispatch (DS) | -293 ps | issue port through predecode and legality into the dispatch stage |
-| grant (GR) | -388 ps | load-store request fields (built from its sequencer) into the arbiter's read selects |
-| grant from arbiter state | -157 ps | reservations into the read selects |
-| grant from scoreboard | +18 ps | |
-| grant from ROB | -196 ps | ROB tail into the read selects |
-| ALU result (EX to WB) | -350 ps | ALU datapath |
-| multiply datapath | -254 ps | multiply EX1 to EX2 |
-| reduction and permute | -303 ps | reduction datapath |
-| load-store | -164 ps | load-store controls into the read tracking |
-| read stage (RD) | +1411 ps | |
-| write-back (WB) | +274 ps | |
-| scoreboard | -302 ps | dispatch-stage register into the scoreboard update |
-| commit | -93 ps | |
+| dispatch (DS) | -301 ps | issue port through predecode and legality into the dispatch stage |
+| grant (GR) | -492 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
+| grant from arbiter state | -200 ps | reservations into the read selects |
+| grant from scoreboard | -38 ps | scoreboard copies into the read selects |
+| grant from ROB | -220 ps | ROB tail into the read selects |
+| grant to units | -49 ps | reservations into the ALU request registers |
+| ALU result (EX to WB) | -255 ps | ALU datapath |
+| multiply datapath | -206 ps | multiply EX1 to EX2 |
+| reduction and permute | -322 ps | load-store request into the reduction unit's request registers through the grant |
+| load-store | -226 ps | load-store controls into the store data |
+| read stage (RD) | +1528 ps | |
+| write-back (WB) | +269 ps | |
+| write ports | +289 ps | |
+| scoreboard | +162 ps | |
+| commit | +317 ps | |
 
-Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers, registered grant order, ready lookups from registered state) was the first attempt, and a second round on the ALU and multiply datapaths was the second. The figures move by 100 to 300 ps between runs of similar RTL.
+Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Results move by 100 to 300 ps between runs of similar RTL.
 
 ### Layout
 
-`make pnr` places and routes each unit on its own, from `pnr/config.mk` and `pnr/block.sdc`, on ASAP7 at 2500 ps at the WC and BC corners, because the whole design is far past the size the flow takes in one piece. Each unit port gets 30% of the period on each side. LAYOUT_TEXT
+`make pnr` places and routes each unit on its own, from `pnr/config.mk` and `pnr/block.sdc`, on ASAP7 at 2500 ps at the WC and BC corners, because the whole design is far past the size the flow takes in one piece. Each unit port gets 30% of the period on each side. The figures below were measured on this RTL with `make pnr-block` for each block and `make pnr-summary` (`make pnr` runs the same steps one after another).
+
+| Block | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rgv_vrf (with the arbiter) | 211,098 | 27,330 | -397.5 ps | 39.9 ps | 230.8 ps | 16.3 ps | 0 | 0 | miss |
+| rgv_sb | 9,683 | 1,262 | 974.1 ps | 30.7 ps | 1302.9 ps | 17.3 ps | 0 | 0 | pass |
+| rgv_cmt | 31,251 | 4,524 | 503.4 ps | 29.0 ps | 721.6 ps | 16.4 ps | 0 | 0 | pass |
+| rgv_issue | 10,784 | 1,458 | 80.7 ps | 22.8 ps | 521.2 ps | 14.7 ps | 0 | 0 | pass |
+| rgv_alu (one instance) | 17,135 | 2,079 | 196.7 ps | 16.8 ps | 818.4 ps | 13.5 ps | 0 | 0 | pass |
+| rgv_mul | 22,756 | 2,953 | 182.7 ps | 33.8 ps | 783.3 ps | 16.4 ps | 0 | 0 | pass |
+| rgv_rdp | 8,425 | 1,077 | 681.9 ps | 11.4 ps | 839.2 ps | 12.1 ps | 0 | 0 | pass |
+| rgv_lsu | 36,403 | 4,880 | 329.5 ps | 36.7 ps | 1112.6 ps | 15.6 ps | 0 | 0 | pass |
+
+The register file misses setup at the slow corner on paths from its unit ports (`flush_i` into the write ports' old-word registers, and the units' request addresses into the grant), which the block budget gives 70% of the period. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
 
 ## Known issues
 
-- Timing is not met at 400 MHz after two attempts (see Synthesis). The best whole-design figure of `make synth` is -388 ps. The worst path is the load-store unit's request, whose fields are still built combinationally from its sequencer, into the arbiter's read selects. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU, multiply and reduction datapaths, the scoreboard update and the ROB tail into the grant also miss.
+- Timing is not met at 400 MHz after two attempts (see Synthesis). The last whole-design figure of `make synth` is -492 ps and the best -388 ps. The worst path is the load-store unit's request, whose fields are still built combinationally from its sequencer, into the arbiter's read selects. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths, the arbiter's own state and the ROB tail into the grant also miss.
 - A load behind a store waits for all the store's write responses, because the load-store unit holds one instruction at a time. The overlap of a load with an older store's unacknowledged writes is not built, about 10 cycles are lost at each load-store instruction boundary (0.757 and 0.800 beats per cycle across instructions, `make test-top-memory`), and the store in a vadd-to-vse chain sends its first data 34 cycles after the add's first write-back.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this outcome, but the access fault does not win there. Found by reasoning, not tested.
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
-- Several RTL files pass the 600-line guide. FILES_TEXT
-- The layout figures above were measured on the RTL before the last changes to the arbiter, the issue unit, the ALU, multiply and load-store units (see Layout).
+- `rgv_issue.v` has grown to 815 lines (about 640 of logic) with the decoded dispatch stage and has not been split again. `rgv_top.v` (734 lines) is mostly instance connections.
+- The register file misses setup at the slow corner in its own layout by 397.5 ps, on paths from its unit ports (`make pnr-summary`). The block budget cannot see the cross-unit paths that `make synth` reports, so the other blocks pass at block level while the whole design misses.
