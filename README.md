@@ -128,3 +128,9 @@ The register file misses setup at the slow corner on paths from its unit ports (
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
 - `rgv_issue.v` has grown to 815 lines (about 640 of logic) with the decoded dispatch stage and has not been split again. `rgv_top.v` (734 lines) is mostly instance connections.
 - The register file misses setup at the slow corner in its own layout by 397.5 ps, on paths from its unit ports (`make pnr-summary`). The block budget cannot see the cross-unit paths that `make synth` reports, so the other blocks pass at block level while the whole design misses.
+- A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
+- The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
+- The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
+- The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
+- The equivalence of the routed netlists is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
+- The register file repeats the write ports' old-word check decoders to flag a due write over an uncorrectable word, instead of taking the flag from the write port.
