@@ -143,7 +143,10 @@ module rgv_vrf #(
   wire [NWR*EGA_W-1:0] next_addr;
   wire res_busy;
   reg [NUNIT-1:0] wbkill_q;
-  reg [NWR-1:0] due_bad_q;  // the due write's old word is uncorrectable
+  // A due write whose old word is uncorrectable may be suppressed, so the arbiter
+  // takes it as not made. The port's own check also needs the write mask, which
+  // arrives too late for the grant.
+  wire [NWR-1:0] due_bad;
   wire gnt_hold;
   reg clear_busy_q;
 
@@ -194,7 +197,7 @@ module rgv_vrf #(
       .due_unit_o   (due_unit),
       .due_addr_o   (due_addr),
       .due_rob_o    (due_rob),
-      .due_bad_i    (due_bad_q),
+      .due_bad_i    (due_bad),
       .next_valid_o (next_valid),
       .next_addr_o  (next_addr)
   );
@@ -301,36 +304,6 @@ module rgv_vrf #(
         else wr_sel_q[port*NEG+:NEG] <= old_sel_wb[port*NEG+:NEG];
       end
 
-      // UNCORRECTABLE OLD WORD FOR THE ARBITER
-      // The write port's own check depends on the write mask, which arrives
-      // too late for the grant. A due write whose old word has a double-bit
-      // error is therefore taken as possibly suppressed, from a register.
-      wire [LANES-1:0] old_double_lane;
-
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_old_check
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [CHECK_W-1:0] syndrome;
-        wire single;
-        wire [LANE_W-1:0] fixed;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        rgv_secded_dec #(
-            .DATA_W (LANE_W),
-            .CHECK_W(CHECK_W)
-        ) u_old_check (
-            .word_i    (old_word[lane*WORD_W+:WORD_W]),
-            .syndrome_o(syndrome),
-            .single_o  (single),
-            .double_o  (old_double_lane[lane]),
-            .data_o    (fixed)
-        );
-      end
-
-      always @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) due_bad_q[port] <= 1'b0;
-        else due_bad_q[port] <= next_valid[port] && (|old_double_lane) && !(|bypass_hit);
-      end
-
       assign wp_drop[port] = due_valid[port] && wbkill_q[due_unit[port*UNIT_W+:UNIT_W]];
       assign wp_fail_lanes[port*LANES+:LANES] = wp_fail_raw[port*LANES+:LANES]
           & {LANES{!wp_drop[port]}};
@@ -375,7 +348,8 @@ module rgv_vrf #(
           .word_o       (wp_word[port*LANES*WORD_W+:LANES*WORD_W]),
           .chain_o      (wp_chain[port*EG_W+:EG_W]),
           .old_raw_o    (wr_old_o[port*OLD_W+:OLD_W]),
-          .fail_o       (wp_fail_raw[port*LANES+:LANES])
+          .fail_o       (wp_fail_raw[port*LANES+:LANES]),
+          .old_bad_o    (due_bad[port])
       );
 
       // the undo log writes its raw words back unchanged

@@ -31,7 +31,10 @@ module rgv_vrf_wport #(
     output wire [LANES*(LANE_W+CHECK_W)-1:0] old_raw_o,
 
     // uncorrectable old lanes of a write that needs its old word
-    output wire [LANES-1:0] fail_o
+    output wire [LANES-1:0] fail_o,
+
+    // an uncorrectable old lane, whatever the write mask
+    output wire old_bad_o
 );
 
   localparam integer EG_W = LANES * LANE_W;
@@ -130,6 +133,7 @@ module rgv_vrf_wport #(
   wire needs_old = !(&unit_mask);
 
   assign fail_o = {LANES{wr_valid_i && needs_old}} & old_double_q;
+  assign old_bad_o = |old_double_q;
 
   // ENCODE
   // The clear writes all-zero words, which are valid codewords.
