@@ -45,16 +45,7 @@ module rgv_alu_chk (
   int unit_failures = 0;
   assign failures = protocol_failures + unit_failures;
 
-  // A staged first micro-op is a request only in its dispatch cycle.
-  logic req_live;
-  assign req_live = gr_req_o && !(gr_first_o && !ds_valid_i);
-
-  a_first_gnt_with_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && gr_req_o && gr_first_o |-> ds_valid_i)
-  else begin
-    $error("first micro-op granted without its dispatch");
-    unit_failures++;
-  end
+  logic req_live;  // from the unit protocol checker
 
   logic [RGV_ROB_DEPTH-1:0] open;
 
@@ -76,7 +67,8 @@ module rgv_alu_chk (
       .ds_vstart_i (ds_vstart_i),
       .ds_rob_i    (ds_rob_i),
       .ds_prod_i   (ds_prod_i),
-      .gr_req_o    (req_live),
+      .gr_req_o    (gr_req_o),
+      .gr_first_o  (gr_first_o),
       .gr_rd_en_o  (gr_rd_en_o),
       .gr_rd_addr_o(gr_rd_addr_o),
       .gr_rd_chk_o (gr_rd_chk_o),
@@ -95,6 +87,7 @@ module rgv_alu_chk (
       .flush_i     (flush_i),
       .stop_valid_o(stop_valid_o),
       .stop_rob_o  (stop_rob_o),
+      .req_live_o  (req_live),
       .open_o      (open),
       .failures_o  (protocol_failures)
   );

@@ -46,16 +46,7 @@ module rgv_mul_chk (
   int unit_failures = 0;
   assign failures = protocol_failures + unit_failures;
 
-  // A staged first micro-op is a request only in its dispatch cycle.
-  logic req_live;
-  assign req_live = gr_req_o && !(gr_first_o && !ds_valid_i);
-
-  a_first_gnt_with_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && gr_req_o && gr_first_o |-> ds_valid_i)
-  else begin
-    $error("first micro-op granted without its dispatch");
-    unit_failures++;
-  end
+  logic req_live;  // from the unit protocol checker
 
   // The in-order list below replaces the set of outstanding ROB indices.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -72,7 +63,8 @@ module rgv_mul_chk (
       .ds_vstart_i (ds_vstart_i),
       .ds_rob_i    (ds_rob_i),
       .ds_prod_i   (ds_prod_i),
-      .gr_req_o    (req_live),
+      .gr_req_o    (gr_req_o),
+      .gr_first_o  (gr_first_o),
       .gr_rd_en_o  (gr_rd_en_o),
       .gr_rd_addr_o(gr_rd_addr_o),
       .gr_rd_chk_o (gr_rd_chk_o),
@@ -91,6 +83,7 @@ module rgv_mul_chk (
       .flush_i     (flush_i),
       .stop_valid_o(stop_valid_o),
       .stop_rob_o  (stop_rob_o),
+      .req_live_o  (req_live),
       .open_o      (),
       .failures_o  (protocol_failures)
   );

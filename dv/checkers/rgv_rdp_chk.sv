@@ -47,6 +47,8 @@ module rgv_rdp_chk (
   // do completes at once), so the shared checker keeps one bit per ROB index.
   logic [RGV_ROB_DEPTH-1:0] open;
 
+  // The unit stages no first micro-op, so every request is live.
+  /* verilator lint_off PINCONNECTEMPTY */
   rgv_unit_chk #(
       .LATENCY        (RGV_LAT_RDP),
       .REQ_AT_DISPATCH(1'b0),
@@ -61,6 +63,7 @@ module rgv_rdp_chk (
       .ds_rob_i    (ds_rob_i),
       .ds_prod_i   (ds_prod_i),
       .gr_req_o    (gr_req_o),
+      .gr_first_o  (1'b0),
       .gr_rd_en_o  (gr_rd_en_o),
       .gr_rd_addr_o(gr_rd_addr_o),
       .gr_rd_chk_o (gr_rd_chk_o),
@@ -79,9 +82,11 @@ module rgv_rdp_chk (
       .flush_i     (flush_i),
       .stop_valid_o(stop_valid_o),
       .stop_rob_o  (stop_rob_o),
+      .req_live_o  (),
       .open_o      (open),
       .failures_o  (protocol_failures)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // LAST WRITE GRANT
   logic                 wr_gnt_q;

@@ -20,6 +20,7 @@ module rgv_unit_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [  2:0] ds_rob_i,
     input  logic         gr_req_o,
+    input  logic         gr_first_o,
     input  logic [  2:0] gr_rd_en_o,
     input  logic [ 20:0] gr_rd_addr_o,
     input  logic [  2:0] gr_rd_chk_o,
@@ -38,6 +39,7 @@ module rgv_unit_chk #(
     input  logic         flush_i,
     input  logic         stop_valid_o,
     input  logic [  2:0] stop_rob_o,
+    output logic         req_live_o,     // a request, not a staged first micro-op outside its dispatch
     output logic [  7:0] open_o,         // dispatched and not yet completed, by ROB index
     output int           failures_o
 );
@@ -46,8 +48,20 @@ module rgv_unit_chk #(
 
   initial failures_o = 0;
 
+  // A staged first micro-op is a request only in its dispatch cycle.
+  logic req_live;
+  assign req_live   = gr_req_o && !(gr_first_o && !ds_valid_i);
+  assign req_live_o = req_live;
+
+  a_first_gnt_with_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i && gr_req_o && gr_first_o |-> ds_valid_i)
+  else begin
+    $error("first micro-op granted without its dispatch");
+    failures_o++;
+  end
+
   logic write_grant;
-  assign write_grant = gr_req_o && gr_gnt_i && gr_wr_en_o;
+  assign write_grant = req_live && gr_gnt_i && gr_wr_en_o;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic ds_work;
@@ -92,7 +106,7 @@ module rgv_unit_chk #(
 
   // REQUESTS
   property p_req_held;
-    @(posedge clk_i) disable iff (!rst_ni) gr_req_o && !gr_gnt_i && !rewinding |=> gr_req_o && $stable(
+    @(posedge clk_i) disable iff (!rst_ni) req_live && !gr_gnt_i && !rewinding |=> req_live && $stable(
         gr_rd_en_o
     ) && $stable(
         gr_rd_addr_o
@@ -116,7 +130,7 @@ module rgv_unit_chk #(
   end
 
   a_gnt_needs_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i |-> gr_req_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gr_gnt_i |-> req_live)
   else begin
     $error("grant without a request");
     failures_o++;
@@ -124,7 +138,7 @@ module rgv_unit_chk #(
 
   a_idle_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !ex_busy_o && !(REQ_AT_DISPATCH && ds_valid_i) |-> !gr_req_o)
+      !ex_busy_o && !(REQ_AT_DISPATCH && ds_valid_i) |-> !req_live)
   else begin
     $error("request from an idle unit without a dispatch");
     failures_o++;
@@ -141,14 +155,14 @@ module rgv_unit_chk #(
   if (REQ_AT_DISPATCH) begin : g_dispatch_request
     a_dispatch_requests :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ds_valid_i && ds_work |-> gr_req_o && gr_rob_o == ds_rob_i && gr_prod_o == ds_prod_i)
+        ds_valid_i && ds_work |-> req_live && gr_rob_o == ds_rob_i && gr_prod_o == ds_prod_i)
     else begin
       $error("no request for the first micro-op in the dispatch cycle");
       failures_o++;
     end
 
     a_empty_no_req :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i && !ds_work |-> !gr_req_o)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i && !ds_work |-> !req_live)
     else begin
       $error("request for an instruction with nothing to write");
       failures_o++;
@@ -222,7 +236,7 @@ module rgv_unit_chk #(
   a_flush_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i |=> !ex_busy_o && !cpl_valid_o && wb_bmask_o == '0 && !stop_valid_o &&
-      ((REQ_AT_DISPATCH && ds_valid_i) || !gr_req_o))
+      ((REQ_AT_DISPATCH && ds_valid_i) || !req_live))
   else begin
     $error("flush left the unit busy, requesting, writing or completing");
     failures_o++;
