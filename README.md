@@ -133,4 +133,3 @@ The register file misses setup at the slow corner on paths from its unit ports (
 - The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
 - The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
 - The equivalence of the routed netlists is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
-- The register file repeats the write ports' old-word check decoders to flag a due write over an uncorrectable word, instead of taking the flag from the write port.
