@@ -278,7 +278,8 @@ Ordering
 
 The results of a sequence of accepted instructions are those of executing them one at a time in the order accepted. The block overlaps them internally, but no overlap is visible at the ports, except in the following points, where the order is free:
 
-- Loads may read memory before older instructions have completed, and before older loads have returned. A load never reads bytes that an older store has not yet written.
+- Loads may read memory before older instructions have completed, and before older loads have returned. A load reads nothing until every older store has sent each of its writes once. After that a younger load may read while the store's write responses, and the resolution of its failed writes, are still due. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block.
+- A store and a younger memory instruction complete in either order.
 - A read that is offered on AR when a trap discards its instruction, or when its own instruction traps, stays offered until it is accepted, as AXI4 requires. It can therefore be accepted after the trap response, and its data is dropped. A read of such an instruction is offered for the first time no later than the cycle of the trap response.
 - The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i. A store that traps at element i, for an access fault or an uncorrectable register-file error, may already have written some bytes of element i itself when the element lies at an address that is not a multiple of its width (a unit-stride store at an unaligned base), because its bytes in the earlier beat may have been sent. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
 
@@ -293,6 +294,7 @@ An error response on a unit-stride beat is resolved to the element:
 - Then the active elements with bytes in the failed beat are retried alone, in increasing element order, each over its bytes in that beat only. An element whose address is a multiple of its width lies in one beat and is retried with one transaction of its width (``AxSIZE`` the element width, the element's address). An element at an address that is not a multiple of its width (the base is not a multiple of the EEW) is retried with one transaction per byte (``AxSIZE`` 0), over its bytes in the failed beat. No retry reads or writes a byte outside its element. Bytes of an element in other beats are not retried, and a store writes each retried byte with the element's data.
 - The first retry that ends in an error names the faulting element: cause 5 (load) or 7 (store), tval the element's address (the address of its first byte, which may lie in the beat before the failed one) and vstart its index. A retry of a later element that was already on the bus may still be performed.
 - If no retry ends in an error (the failed bytes belong to no active element), the access continues with the next beat. A beat that was on the bus when the error arrived and was answered OKAY is not sent again. A load reads such a beat again only if its data could not be held while the failed beat was resolved (the load buffer holds 8 element groups). A beat that was answered with an error is sent again and resolved in the same way.
+- A store whose error response arrives after its last write was sent is resolved by the same rules. Every write of it on the bus is answered first. Its failed beats are then taken in the order they were sent, each resolved by element retries as above, and a failed beat after the first is sent again whole before its elements are retried. Strided and indexed elements are single transactions, so the first failed one is the faulting element. Nothing else of the store is sent again.
 
 Reset
 -----

@@ -321,19 +321,22 @@ Besides the common unit ports, the unit takes ``ds_rs2`` (the stride), ``ds_mop`
 Loads
 ~~~~~
 
-- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. The unit holds one memory instruction at a time, and a store completes only when its last write response has arrived, so a read never meets an older store's unsent or unacknowledged writes. A load behind a store therefore waits for the store's write responses.
+- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. A load can meet an older store only while that store sits in the write tail (see Stores). A read is then held while its 16-byte block matches the block of any entry of the write tracking queue. The compare is on whole blocks, so a read next to a store's bytes can wait for a response it does not need. It keeps the compare at eight 28-bit comparators.
 - Returned data is collected per destination EG in a load buffer. Each EG is written once, by a write-only micro-op, when all of its active elements have arrived. Masked-off, prestart and tail elements keep their old value.
 - Indexed loads read their index EGs (vs2, at the index EEW) through read micro-ops into an index buffer before the addresses that need them are formed.
 - A mask-buffer load micro-op comes before the first element that needs each v0 EG, as in the other units.
 - A read that is offered on AR in the flush cycle stays offered until it is accepted, and its answer is dropped. A read that the outstanding limit still holds back in the flush cycle is dropped. The trap response comes in the flush cycle at the earliest, so no read of a discarded or trapping load is offered for the first time after it.
 - A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it. The write pointer moves back one cycle after the suppression, so the suppression itself already keeps the load from completing or reporting an access fault.
-- Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. Between instructions the unit loses about 10 cycles (start-up of the address generator, the last write-back and the completion), because it holds one instruction at a time.
+- Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. Between two loads the unit loses about 10 cycles (start-up of the address generator, the last write-back and the completion), because a load holds the unit until its last write-back. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
 
 Stores
 ~~~~~~
 
 - A store reads its data EGs (chained, through RD) into an 8-EG store buffer as soon as they are ready, and sends addresses and data only once it is the oldest instruction.
-- It completes when every write response has arrived.
+- Once every write of the store has been accepted on AW and W, with no error response seen and no data read left, the store moves to the write tail (``rgv_lsu_tail``), if it has a write unanswered. The main context is then free, and the unit takes its next instruction in the following cycle. A store with nothing unanswered completes from the main context as before. A store reaches this point only as the oldest instruction, after the tail's previous store has been committed, so the tail is always free then.
+- The write tail holds the store's ROB index, base address, EEW and addressing mode, and owns the write tracking queue and the write channel until it completes. It completes the store when the last response has arrived with no error. Its completion goes out ahead of the main context's, which waits one cycle when both fall in one cycle.
+- The main context can hold a younger load or store meanwhile. A younger store does not send until it is the oldest, which needs the tail's store to be committed, so the write channel is never shared. A younger load is only held back by the block compare under Loads.
+- The write tail never reports a stop point and is never flushed. It holds the oldest instruction, which a trap can take only after the tail has completed it, so a register-file error pending meanwhile is taken at the next instruction, as for any store that has finished its writes. Reset clears it.
 - An uncorrectable data word traps before it reaches the bus, so no element from it on is written.
 - A store reports its stop point (``stop_valid``) only while no write of it is unanswered. A store whose writes have all been sent and answered has finished and reports none, so a pending register-file error commits it and traps at the next instruction.
 - A store that could send a write in the cycle offers its stop point only every other cycle, and sends nothing in the cycles in which it offers it. The trap can then never take a stop point that a write of the same cycle has already passed, and a stalled store still offers its stop point within two cycles.
@@ -349,6 +352,7 @@ Faults
 - While an access fault is being resolved (misaligned element waiting for older answers, draining, retrying, and the cycle that reports the fault) a store withholds ``stop_valid``. A pending register-file error cannot then stop the store at the failed beat, and the access fault at an earlier element wins over cause 24. A load keeps reporting its stop point, because its write-backs below the fault need grants.
 - A store that faults completes even if one of its data reads is still requested and not granted (grants stop for a pending register-file error). The unit keeps ``ex_busy_o`` high until that request has been granted or flushed, so it takes no new instruction before then.
 - An earlier element's fault wins over a later one.
+- The write tail resolves an error response without the address generator. It keeps each write answered with an error: the entry is pushed back at the tail of the tracking queue as it pops, which is free because the tail sends nothing while it collects responses. Once every write on the bus has been answered, the queue holds exactly the failed writes in the order they were sent. The tail then takes them from the head. The first is resolved by element retries (AxSIZE the EEW, the element's address and bytes from the kept beat data and strobes, or one transaction per byte at an unaligned base). Each later one is first sent again whole, and its elements are retried only if that write fails too. A failed strided or indexed element is the faulting element. Retries are sent one at a time, each waiting for its response, because they only happen after an error. The first failing retry gives the fault (cause 7, the element's address as tval, its index as vstart), the queue is cleared, and the tail completes with it. When the queue has emptied without a failing retry, the tail completes the store.
 - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
 - The fault is reported with the completion (cause 5 or 7 for an error response, the element's address as tval, its index as vstart), and the trap is taken when the instruction is the oldest.
 
@@ -398,7 +402,7 @@ Four events raise a trap: an uncorrectable operand word found in RD (cause 24), 
 4. The trap response is offered. The issue port stays not ready until step 5 has finished.
 5. The undo log is written back, newest entry first, two EGs per cycle through the two write ports.
 
-The trap response is offered within 8 cycles of detection. An oldest store with writes outstanding is the one exception: the 8 cycles count from its last write response.
+The trap response is offered within 8 cycles of detection. An oldest store with writes outstanding is the one exception: the 8 cycles count from its completion (its last write response, or the end of its fault resolution in the write tail).
 
 A write suppressed for an uncorrectable old word leaves its EG unchanged. In the next cycle the register file also drops the same unit's due write and cancels the unit's other reservations, so an instruction never writes beyond its stop point. The suppressed writes are still reported on ``wp_valid`` and ``wr_valid`` with their raw old words, so the scoreboard and the undo log see them as they see any other write.
 
