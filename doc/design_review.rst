@@ -137,6 +137,44 @@ The dispatch and grant cycles were restructured to meet the clock: a decoded dis
      - A granted first micro-op passes no check to the read stage for a register its own dispatch tags. The guard vote reads the stored ready bits of the read-stage cycle.
      - ``test_top_dispatch.macc_reads_own_destination`` (6 cycles, no replay), ``test_top_dispatch.own_destination_no_replay`` (four shapes), ``dv/unit/vrf`` (first micro-op reading its own destination)
 
+Fourth review: load-store write tail
+-----------------------------------
+
+The load-store unit was given a write tail, so that a store's write responses overlap the next memory instruction. A reviewer who had only the requirements and the revised interface and microarchitecture worked the cases of the change through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``vse8`` in the tail as the head, a load in the main context offering its stop point, and a double-bit error pending: the text did not say whose stop point commit takes, nor what happens when the tail then resolves a fault at element 35.
+     - broken precise trap
+     - Commit takes a stop point only when ``stop_rob`` is the head, so it waits for the tail's completion. A completion with a fault traps at the store with cause 7, and the latched error is taken at the next instruction by the usual rule.
+     - ``test_top_tail`` (double-bit error while the tail is busy), the stop-point assertions in ``rgv_lsu_chk``
+   * - ``vse32`` at 0x1000 in the tail with beat 0 answered SLVERR, then ``vle32`` from 0x1000: once the tail took the failed entry out of the queue to retry it, the load's block compare no longer matched, and the load read the old data.
+     - wrong data
+     - The entry under resolution stays at the head of the queue, and in the compare, until its last retry has been answered.
+     - ``test_top_tail`` (same-block load behind a failed beat), ``dv/unit/lsu`` tail tests, the read-order check of the AXI monitor
+   * - ``vsse32`` with element 5 answered SLVERR in the tail: the tail held no element index, and a stride cannot be divided back out.
+     - broken precise trap
+     - Each tracking-queue entry keeps the index of its first element, and the tail reports it.
+     - ``test_top_tail`` (strided and indexed store faults in the tail)
+   * - Eight failed beats resolved one retry at a time delay a pending double-bit trap by hundreds of cycles, past the 8-cycle target, and the exception was not stated.
+     - missed target
+     - Retries of an entry go out at one per cycle up to the outstanding limit. The exception for an oldest store with writes outstanding, which already existed, now names the end of the fault resolution and is listed as a known issue with its worst case.
+     - ``test_top_tail`` (double-bit error while the tail is busy), README known issues
+   * - The last W accepted in the cycle in which an earlier write is answered with SLVERR: the response had no owner, so its entry could be lost or resolved twice.
+     - wrong data
+     - The hand-off waits for a cycle with no write response handshake and no error in the response stage, so every response belongs to exactly one owner.
+     - ``dv/unit/lsu`` tail tests with random B timing, ``test_top_tail`` (SLVERR on the last write)
+   * - ``vse8`` at vl 128 with beat 0 answered SLVERR at element 3: elements 16 to 127 are already in memory at the trap, which reads against "stores drain only up to the faulting element".
+     - unclear requirement
+     - None in the design. We read the requirement as no write being sent once a fault is known, which the tail keeps, while writes already on the bus complete, as the interface specification (Ordering) allows and RVV 1.0 permits for idempotent memory. The tail only sends more of the store before the fault is known.
+     - ``test_top_tail`` and ``test_top_memory`` fault cases (the AXI monitor fails any write sent after a known fault)
+
 Found in verification
 ---------------------
 

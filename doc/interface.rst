@@ -294,7 +294,7 @@ An error response on a unit-stride beat is resolved to the element:
 - Then the active elements with bytes in the failed beat are retried alone, in increasing element order, each over its bytes in that beat only. An element whose address is a multiple of its width lies in one beat and is retried with one transaction of its width (``AxSIZE`` the element width, the element's address). An element at an address that is not a multiple of its width (the base is not a multiple of the EEW) is retried with one transaction per byte (``AxSIZE`` 0), over its bytes in the failed beat. No retry reads or writes a byte outside its element. Bytes of an element in other beats are not retried, and a store writes each retried byte with the element's data.
 - The first retry that ends in an error names the faulting element: cause 5 (load) or 7 (store), tval the element's address (the address of its first byte, which may lie in the beat before the failed one) and vstart its index. A retry of a later element that was already on the bus may still be performed.
 - If no retry ends in an error (the failed bytes belong to no active element), the access continues with the next beat. A beat that was on the bus when the error arrived and was answered OKAY is not sent again. A load reads such a beat again only if its data could not be held while the failed beat was resolved (the load buffer holds 8 element groups). A beat that was answered with an error is sent again and resolved in the same way.
-- A store whose error response arrives after its last write was sent is resolved by the same rules. Every write of it on the bus is answered first. Its failed beats are then taken in the order they were sent, each resolved by element retries as above, and a failed beat after the first is sent again whole before its elements are retried. Strided and indexed elements are single transactions, so the first failed one is the faulting element. Nothing else of the store is sent again.
+- A store whose error response arrives after its last write was sent is resolved by the same rules. Every write of it on the bus is answered first. Its failed beats are then taken in the order they were sent, each resolved by element retries as above, and a failed beat after the first is sent again whole before its elements are retried. Strided and indexed elements are single transactions, so the first failed one is the faulting element. Nothing else of the store is sent again, and nothing is sent once a retry has been answered with an error.
 
 Reset
 -----

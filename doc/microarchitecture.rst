@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer and emits one micro-op per cycle at most. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer (the load-store unit can also hold an older store in its write tail) and emits one micro-op per cycle at most. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
 
 Pipeline
 --------
@@ -333,10 +333,10 @@ Stores
 ~~~~~~
 
 - A store reads its data EGs (chained, through RD) into an 8-EG store buffer as soon as they are ready, and sends addresses and data only once it is the oldest instruction.
-- Once every write of the store has been accepted on AW and W, with no error response seen and no data read left, the store moves to the write tail (``rgv_lsu_tail``), if it has a write unanswered. The main context is then free, and the unit takes its next instruction in the following cycle. A store with nothing unanswered completes from the main context as before. A store reaches this point only as the oldest instruction, after the tail's previous store has been committed, so the tail is always free then.
-- The write tail holds the store's ROB index, base address, EEW and addressing mode, and owns the write tracking queue and the write channel until it completes. It completes the store when the last response has arrived with no error. Its completion goes out ahead of the main context's, which waits one cycle when both fall in one cycle.
+- Once every write of the store has been accepted on AW and W, with no data read left, no error response in the response stage and no write response handshake in the cycle, the store moves to the write tail (``rgv_lsu_tail``), if it has a write unanswered. Every response from the next cycle on belongs to the tail, so no response is seen by both owners or by neither. The main context is then free, and the unit takes its next instruction in the following cycle. A store with nothing unanswered completes from the main context as before. A store reaches this point only as the oldest instruction, after the tail's previous store has been committed, so the tail is always free then.
+- The write tail holds the store's ROB index, base address, EEW and addressing mode, and owns the write tracking queue and the write channel until it completes. Each tracking-queue entry holds the write's address, its register byte offset, the index of its first element, whether it is a single element, its strobes and its data. It completes the store when the last response has arrived with no error. Its completion goes out ahead of the main context's, which waits one cycle when both fall in one cycle.
 - The main context can hold a younger load or store meanwhile. A younger store does not send until it is the oldest, which needs the tail's store to be committed, so the write channel is never shared. A younger load is only held back by the block compare under Loads.
-- The write tail never reports a stop point and is never flushed. It holds the oldest instruction, which a trap can take only after the tail has completed it, so a register-file error pending meanwhile is taken at the next instruction, as for any store that has finished its writes. Reset clears it.
+- The write tail never reports a stop point and is never flushed. Commit takes a stop point only when its ROB index (``stop_rob``) is the head, so a stop point of the younger instruction in the main context is not taken while the tail holds the head. The tail's store is the oldest instruction, and a trap can be taken at it only after the tail has completed it. If the completion carries a fault, the store traps with it (cause 7), as any instruction that completes with its own trap does. Otherwise the store commits, and a register-file error latched meanwhile is taken at the next instruction by the usual rule. Reset clears the tail.
 - An uncorrectable data word traps before it reaches the bus, so no element from it on is written.
 - A store reports its stop point (``stop_valid``) only while no write of it is unanswered. A store whose writes have all been sent and answered has finished and reports none, so a pending register-file error commits it and traps at the next instruction.
 - A store that could send a write in the cycle offers its stop point only every other cycle, and sends nothing in the cycles in which it offers it. The trap can then never take a stop point that a write of the same cycle has already passed, and a stalled store still offers its stop point within two cycles.
@@ -352,7 +352,8 @@ Faults
 - While an access fault is being resolved (misaligned element waiting for older answers, draining, retrying, and the cycle that reports the fault) a store withholds ``stop_valid``. A pending register-file error cannot then stop the store at the failed beat, and the access fault at an earlier element wins over cause 24. A load keeps reporting its stop point, because its write-backs below the fault need grants.
 - A store that faults completes even if one of its data reads is still requested and not granted (grants stop for a pending register-file error). The unit keeps ``ex_busy_o`` high until that request has been granted or flushed, so it takes no new instruction before then.
 - An earlier element's fault wins over a later one.
-- The write tail resolves an error response without the address generator. It keeps each write answered with an error: the entry is pushed back at the tail of the tracking queue as it pops, which is free because the tail sends nothing while it collects responses. Once every write on the bus has been answered, the queue holds exactly the failed writes in the order they were sent. The tail then takes them from the head. The first is resolved by element retries (AxSIZE the EEW, the element's address and bytes from the kept beat data and strobes, or one transaction per byte at an unaligned base). Each later one is first sent again whole, and its elements are retried only if that write fails too. A failed strided or indexed element is the faulting element. Retries are sent one at a time, each waiting for its response, because they only happen after an error. The first failing retry gives the fault (cause 7, the element's address as tval, its index as vstart), the queue is cleared, and the tail completes with it. When the queue has emptied without a failing retry, the tail completes the store.
+- The write tail resolves an error response without the address generator. It keeps each write answered with an error: the entry is pushed back at the tail of the tracking queue as it pops, which is free because the tail sends nothing while it collects responses. Once every write on the bus has been answered, the queue holds exactly the failed writes in the order they were sent. The tail then resolves them from the head. The first is resolved by element retries (AxSIZE the EEW, the element's address, and its bytes and strobes from the kept entry, or one transaction per byte at an unaligned base). Each later one is first sent again whole, and its elements are retried only if that write fails too. A failed strided or indexed element is the faulting element (its index is in the entry). Retries and resends are not pushed: the entry under resolution stays at the head of the queue, and in the block compare that holds younger reads, until its last retry has been answered, and only then is it popped.
+- The tail sends the retries of one entry at one per cycle, up to the outstanding limit, and matches the in-order write responses to them with a second pointer. The first retry answered with an error gives the fault (cause 7, the element's address as tval, its index as vstart). The tail sends nothing more, collects the responses still due, clears the queue and completes with the fault. When the queue has emptied without a failing retry, the tail completes the store.
 - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
 - The fault is reported with the completion (cause 5 or 7 for an error response, the element's address as tval, its index as vstart), and the trap is taken when the instruction is the oldest.
 
@@ -402,7 +403,7 @@ Four events raise a trap: an uncorrectable operand word found in RD (cause 24), 
 4. The trap response is offered. The issue port stays not ready until step 5 has finished.
 5. The undo log is written back, newest entry first, two EGs per cycle through the two write ports.
 
-The trap response is offered within 8 cycles of detection. An oldest store with writes outstanding is the one exception: the 8 cycles count from its completion (its last write response, or the end of its fault resolution in the write tail).
+The trap response is offered within 8 cycles of detection. An oldest store with writes outstanding is the one exception, because a write on the bus cannot be withdrawn: the 8 cycles count from its completion, which is its last write response, or the end of its fault resolution when a write was answered with an error. That resolution sends each failed beat again and retries its elements, so with eight failed beats of byte retries it takes several hundred cycles. The exception is listed as a known issue.
 
 A write suppressed for an uncorrectable old word leaves its EG unchanged. In the next cycle the register file also drops the same unit's due write and cancels the unit's other reservations, so an instruction never writes beyond its stop point. The suppressed writes are still reported on ``wp_valid`` and ``wr_valid`` with their raw old words, so the scoreboard and the undo log see them as they see any other write.
 
