@@ -296,6 +296,20 @@ module rgv_lsu (
       .done_o       (ag_done)
   );
 
+  // WRITE TAIL LINKS
+  wire             tail_busy;
+  wire             tail_keep;
+  wire             tail_hold;
+  wire             tail_drop;
+  wire             tail_clear;
+  wire             tail_take;
+  wire [     31:0] tail_addr;
+  wire [      2:0] tail_size;
+  wire [     15:0] tail_lanes;
+  wire             handoff;
+  wire [      7:0] block_valid;
+  wire [ 8*28-1:0] block_addr;
+
   // READ CHANNEL
   wire             ld_rsp_valid;
   wire             ld_rsp_err;
@@ -325,6 +339,8 @@ module rgv_lsu (
       .keep_i        (ld_keep),
       .drain_i       (ld_drain),
       .wfree_i       (w_free_q),
+      .block_valid_i (block_valid),
+      .block_addr_i  (block_addr),
       .rsp_valid_o   (ld_rsp_valid),
       .rsp_err_o     (ld_rsp_err),
       .rsp_addr_o    (ld_rsp_addr),
@@ -364,67 +380,120 @@ module rgv_lsu (
   wire            st_empty;
   wire            st_fill;
   wire [     2:0] st_fill_slot;
+  wire            st_idle;
+  wire            st_room;
+  wire [     3:0] st_count;
+  wire            st_pop;
+  wire            st_retry_answer;
+  wire            st_answer_err;
+  wire [    31:0] front_addr;
+  wire [JW_W-1:0] front_jw;
+  wire [EL_W-1:0] front_elem;
+  wire            front_single;
+  wire [    15:0] front_strb;
 
   rgv_lsu_st u_st (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .take_i       (ag_take && store),
-      .addr_i       (ag_addr),
-      .size_i       (ag_size),
-      .jw_i         (ag_jw),
-      .lanes_i      (ag_lanes),
-      .elem_i       (ag_elem),
-      .single_i     (ag_single),
-      .free_o       (st_free),
-      .flush_i      (flush_i),
-      .cancel_i     (st_cancel),
-      .retry_i      (ag_retrying),
-      .fault_keep_i (fault_keep),
-      .fill_i       (st_fill),
-      .fill_slot_i  (st_fill_slot),
-      .fill_data_i  (ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W]),
-      .rsp_valid_o  (st_rsp_valid),
-      .rsp_err_o    (st_rsp_err),
-      .rsp_addr_o   (st_rsp_addr),
-      .rsp_jw_o     (st_rsp_jw),
-      .rsp_elem_o   (st_rsp_elem),
-      .rsp_single_o (st_rsp_single),
-      .err_now_o    (st_err_now),
-      .head_valid_o (st_head_valid),
-      .head_elem_o  (st_head_elem),
-      .empty_o      (st_empty),
-      .owed_o       (st_owed),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (ag_take && store),
+      .addr_i        (ag_addr),
+      .size_i        (ag_size),
+      .jw_i          (ag_jw),
+      .lanes_i       (ag_lanes),
+      .elem_i        (ag_elem),
+      .single_i      (ag_single),
+      .free_o        (st_free),
+      .flush_i       (flush_i),
+      .cancel_i      (st_cancel),
+      .retry_i       (ag_retrying),
+      .fault_keep_i  (fault_keep),
+      .fill_i        (st_fill),
+      .fill_slot_i   (st_fill_slot),
+      .fill_data_i   (ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W]),
+      .rsp_valid_o   (st_rsp_valid),
+      .rsp_err_o     (st_rsp_err),
+      .rsp_addr_o    (st_rsp_addr),
+      .rsp_jw_o      (st_rsp_jw),
+      .rsp_elem_o    (st_rsp_elem),
+      .rsp_single_o  (st_rsp_single),
+      .err_now_o     (st_err_now),
+      .head_valid_o  (st_head_valid),
+      .head_elem_o   (st_head_elem),
+      .empty_o       (st_empty),
+      .owed_o        (st_owed),
+      .tail_keep_i   (tail_keep),
+      .tail_hold_i   (tail_hold),
+      .tail_drop_i   (tail_drop),
+      .tail_clear_i  (tail_clear),
+      .tail_take_i   (tail_take),
+      .tail_addr_i   (tail_addr),
+      .tail_size_i   (tail_size),
+      .tail_lanes_i  (tail_lanes),
+      .idle_o        (st_idle),
+      .room_o        (st_room),
+      .count_o       (st_count),
+      .pop_o         (st_pop),
+      .retry_answer_o(st_retry_answer),
+      .answer_err_o  (st_answer_err),
+      .front_addr_o  (front_addr),
+      .front_jw_o    (front_jw),
+      .front_elem_o  (front_elem),
+      .front_single_o(front_single),
+      .front_strb_o  (front_strb),
+      .block_valid_o (block_valid),
+      .block_addr_o  (block_addr),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready)
   );
 
+  // The write channel belongs to the tail while it is busy, and the main context then sees
+  // it empty.
+  wire            main_rsp_valid = st_rsp_valid && !tail_busy;
+  wire            main_err_now = st_err_now && !tail_busy;
+  wire            main_head_valid = st_head_valid && !tail_busy;
+  wire            main_empty = st_empty || tail_busy;
+
   // ANSWERS OF THE CURRENT INSTRUCTION
-  wire            rsp_valid = store ? st_rsp_valid : ld_rsp_valid;
+  wire            rsp_valid = store ? main_rsp_valid : ld_rsp_valid;
   wire            rsp_err = rsp_valid && (store ? st_rsp_err : ld_rsp_err);
   wire [    31:0] rsp_addr = store ? st_rsp_addr : ld_rsp_addr;
   wire [JW_W-1:0] rsp_jw = store ? st_rsp_jw : ld_rsp_jw;
   wire [EL_W-1:0] rsp_elem = store ? st_rsp_elem : ld_rsp_elem;
   wire            rsp_single = store ? st_rsp_single : ld_rsp_single;
-  wire            path_empty = store ? st_empty : ld_empty;
+  wire            path_empty = store ? main_empty : ld_empty;
   wire            rsp_kept = store || ld_rsp_kept;
 
   // Once a write error is known no further write may reach the bus, so the generator
   // stops in the cycle the answer arrives rather than when the sequencer sees it.
-  assign st_err_seen = st_rsp_valid && st_rsp_err;
+  assign st_err_seen = main_rsp_valid && st_rsp_err;
+
+  // COMPLETIONS
+  wire                    main_cpl_valid;
+  wire [   RGV_ROB_W-1:0] main_cpl_rob;
+  wire [    RGV_XLEN-1:0] main_cpl_data;
+  wire                    main_cpl_trap;
+  wire [ RGV_CAUSE_W-1:0] main_cpl_cause;
+  wire [RGV_VSTART_W-1:0] main_cpl_vstart;
+  wire                    tail_cpl_valid;
+  wire [   RGV_ROB_W-1:0] tail_cpl_rob;
+  wire [    RGV_XLEN-1:0] tail_cpl_data;
+  wire                    tail_cpl_trap;
+  wire [ RGV_CAUSE_W-1:0] tail_cpl_cause;
+  wire [RGV_VSTART_W-1:0] tail_cpl_vstart;
 
   // INSTRUCTION CONTROL
   rgv_lsu_ctl u_ctl (
@@ -492,13 +561,18 @@ module rgv_lsu (
       .ld_free_i        (ld_free),
       .st_free_i        (st_free),
       .st_owed_i        (st_owed),
-      .st_err_now_i     (st_err_now),
+      .st_err_now_i     (main_err_now),
       .st_err_seen_i    (st_err_seen),
       .ld_oldest_valid_i(ld_oldest_valid),
       .ld_oldest_eg_i   (ld_oldest_eg),
-      .st_head_valid_i  (st_head_valid),
+      .st_head_valid_i  (main_head_valid),
       .st_head_elem_i   (st_head_elem),
-      .st_empty_i       (st_empty),
+      .st_empty_i       (main_empty),
+      .st_idle_i        (st_idle),
+      .st_queued_i      (st_count != {3'd0, st_pop}),
+      .tail_busy_i      (tail_busy),
+      .cpl_hold_i       (tail_cpl_valid),
+      .handoff_o        (handoff),
       .ld_keep_o        (ld_keep),
       .ld_drain_o       (ld_drain),
       .st_cancel_o      (st_cancel),
@@ -524,18 +598,62 @@ module rgv_lsu (
       .data_floor_o     (data_floor),
       .rewind_o         (rewind),
       .rewind_eg_o      (rewind_eg),
-      .cpl_valid_o      (cpl_valid_o),
-      .cpl_rob_o        (cpl_rob_o),
-      .cpl_data_o       (cpl_data_o),
-      .cpl_trap_o       (cpl_trap_o),
-      .cpl_cause_o      (cpl_cause_o),
-      .cpl_vstart_o     (cpl_vstart_o),
+      .cpl_valid_o      (main_cpl_valid),
+      .cpl_rob_o        (main_cpl_rob),
+      .cpl_data_o       (main_cpl_data),
+      .cpl_trap_o       (main_cpl_trap),
+      .cpl_cause_o      (main_cpl_cause),
+      .cpl_vstart_o     (main_cpl_vstart),
       .rob_head_i       (rob_head_i),
       .flush_i          (flush_i),
       .stop_valid_o     (stop_valid_o),
       .stop_rob_o       (stop_rob_o),
       .stop_vstart_o    (stop_vstart_o)
   );
+
+  // WRITE TAIL
+  rgv_lsu_tail u_tail (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (handoff),
+      .rob_i         (rob),
+      .base_i        (base),
+      .eew_i         (deew),
+      .unit_i        (mop == RGV_MOP_UNIT),
+      .count_i       (st_count),
+      .pop_i         (st_pop),
+      .answer_i      (st_retry_answer),
+      .answer_err_i  (st_answer_err),
+      .free_i        (st_free),
+      .room_i        (st_room),
+      .front_addr_i  (front_addr),
+      .front_jw_i    (front_jw),
+      .front_elem_i  (front_elem),
+      .front_single_i(front_single),
+      .front_strb_i  (front_strb),
+      .keep_o        (tail_keep),
+      .hold_o        (tail_hold),
+      .drop_o        (tail_drop),
+      .clear_o       (tail_clear),
+      .take_o        (tail_take),
+      .take_addr_o   (tail_addr),
+      .take_size_o   (tail_size),
+      .take_lanes_o  (tail_lanes),
+      .busy_o        (tail_busy),
+      .cpl_valid_o   (tail_cpl_valid),
+      .cpl_rob_o     (tail_cpl_rob),
+      .cpl_data_o    (tail_cpl_data),
+      .cpl_trap_o    (tail_cpl_trap),
+      .cpl_cause_o   (tail_cpl_cause),
+      .cpl_vstart_o  (tail_cpl_vstart)
+  );
+
+  assign cpl_valid_o  = tail_cpl_valid || main_cpl_valid;
+  assign cpl_rob_o    = tail_cpl_valid ? tail_cpl_rob : main_cpl_rob;
+  assign cpl_data_o   = tail_cpl_valid ? tail_cpl_data : main_cpl_data;
+  assign cpl_trap_o   = tail_cpl_valid ? tail_cpl_trap : main_cpl_trap;
+  assign cpl_cause_o  = tail_cpl_valid ? tail_cpl_cause : main_cpl_cause;
+  assign cpl_vstart_o = tail_cpl_valid ? tail_cpl_vstart : main_cpl_vstart;
 
   // MICRO-OP SEQUENCER
 

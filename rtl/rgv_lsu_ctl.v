@@ -71,6 +71,11 @@ module rgv_lsu_ctl (
     st_head_valid_i,
     st_head_elem_i,
     st_empty_i,
+    st_idle_i,
+    st_queued_i,
+    tail_busy_i,
+    cpl_hold_i,
+    handoff_o,
     ld_keep_o,
     ld_drain_o,
     st_cancel_o,
@@ -204,6 +209,11 @@ module rgv_lsu_ctl (
   input wire st_head_valid_i;
   input wire [EL_W-1:0] st_head_elem_i;
   input wire st_empty_i;
+  input wire st_idle_i;  // every write taken has been accepted
+  input wire st_queued_i;  // a write is unanswered after this cycle
+  input wire tail_busy_i;
+  input wire cpl_hold_i;  // the write tail completes in this cycle
+  output wire handoff_o;
   output wire ld_keep_o;
   output wire ld_drain_o;
   output wire st_cancel_o;
@@ -309,7 +319,7 @@ module rgv_lsu_ctl (
                                (store_q ? (oldest && !st_err_now_i && !st_err_seen_i) : !st_owed_i);
   wire store_offer;
   wire ag_take = ag_run && ag_valid_i && (store_q ? (st_free_i && !store_offer) : ld_free_i);
-  wire ag_stop = flush_i || (state_q == S_CPL);
+  wire ag_stop;
   reg rewind_due_q;  // store data reads restart at the failed beat once quiet
   wire [PTR_W-1:0] data_avail = !store_q ? 6'd32 : rewind_due_q ? 6'd0 : st_done_i;
 
@@ -358,6 +368,14 @@ module rgv_lsu_ctl (
   // suppression itself also holds the load open.
   wire load_done = (w_free_i >= wend_q) && !w_lost_i;
   wire finished = ag_done_i && path_empty_i && seq_quiet_i && (store_q || load_done);
+  // A store with every write sent moves to the write tail in a cycle with no error response,
+  // so that each response has exactly one owner. An OKAY answered in this cycle stays with
+  // the main context, which needs nothing from it.
+  wire handoff = (state_q == S_RUN) && store_q && ag_done_i && seq_quiet_i && !rewind_due_q &&
+                 st_idle_i && st_queued_i && !st_err_now_i && !st_err_seen_i && !tail_busy_i;
+  // The generator leaves its done state with the hand-off, so that the next instruction
+  // does not see the end position before its own start.
+  assign ag_stop = flush_i || (state_q == S_CPL) || handoff;
 
   // A beat after the failed one that was answered OKAY while draining (and, for a load, whose
   // data was kept) is not sent again when the access continues after a clean retry.
@@ -456,6 +474,8 @@ module rgv_lsu_ctl (
               jlim_q  <= fault_j;
               wend_q  <= fault_wend;
             end
+          end else if (handoff) begin
+            state_q <= S_IDLE;
           end else if (finished) begin
             state_q <= S_CPL;
           end
@@ -480,7 +500,10 @@ module rgv_lsu_ctl (
             tval_q  <= (unit_q && !fault_mis_q) ? elem_addr : fault_addr_q;
           end
         end
-        S_CPL:   state_q <= S_IDLE;
+        // the write tail's completion goes first
+        S_CPL: begin
+          if (!cpl_hold_i) state_q <= S_IDLE;
+        end
         default: ;
       endcase
     end
@@ -499,7 +522,7 @@ module rgv_lsu_ctl (
     endcase
   end
 
-  assign cpl_valid_o = (state_q == S_CPL);
+  assign cpl_valid_o = (state_q == S_CPL) && !cpl_hold_i;
   assign cpl_rob_o = rob_q;
   assign cpl_trap_o = trap_q;
   assign cpl_data_o = trap_q ? tval_q : 32'd0;
@@ -588,6 +611,7 @@ module rgv_lsu_ctl (
   assign ag_run_o = ag_run;
   assign ag_take_o = ag_take;
   assign ag_retry_o = retry_go;
+  assign handoff_o = handoff && !flush_i;
   assign retry_addr_o = fault_addr_q;
   assign retry_jw_o = fault_jw_q;
   assign skip_o = beat_ok_q;

@@ -14,6 +14,8 @@ module rgv_lsu_ld (
     keep_i,
     drain_i,
     wfree_i,
+    block_valid_i,
+    block_addr_i,
     rsp_valid_o,
     rsp_err_o,
     rsp_addr_o,
@@ -53,6 +55,8 @@ module rgv_lsu_ld (
   localparam integer CNT_W = 4;
   localparam integer REC_W = 71;  // {single, elem, lanes, jw, addr}
   localparam integer JW_W = 12;
+  localparam integer BLOCK_W = 28;  // address of a 16-byte block
+  localparam integer WDEPTH = 8;  // write tracking queue entries
   localparam [CNT_W-1:0] MAX_OUT = 4'd8;
   localparam [1:0] BURST_INCR = 2'b01;
 
@@ -75,6 +79,8 @@ module rgv_lsu_ld (
   input wire keep_i;  // returned data goes into the load buffer
   input wire drain_i;  // answers are taken whether or not their data fits
   input wire [EGP_W-1:0] wfree_i;  // lowest element group not yet written back
+  input wire [WDEPTH-1:0] block_valid_i;  // blocks with a write unanswered or unresolved
+  input wire [WDEPTH*BLOCK_W-1:0] block_addr_i;
 
   // response stage
   output wire rsp_valid_o;
@@ -119,13 +125,26 @@ module rgv_lsu_ld (
   end
 
   // AR REGISTER
-  reg             ar_valid_q;
-  reg             ar_stale_q;  // belongs to a flushed instruction
-  reg [      2:0] ar_size_q;
-  reg [REC_W-1:0] ar_rec_q;
-  reg [CNT_W-1:0] out_q;  // accepted and not yet answered
+  reg                 ar_valid_q;
+  reg                 ar_stale_q;  // belongs to a flushed instruction
+  reg     [      2:0] ar_size_q;
+  reg     [REC_W-1:0] ar_rec_q;
+  reg     [CNT_W-1:0] out_q;  // accepted and not yet answered
+  reg                 ar_shown_q;  // offered and not yet accepted
 
-  assign m_axi_arvalid = ar_valid_q && (out_q < MAX_OUT);
+  // A read is held while its block has a write of an older store in the tracking queue. The
+  // queue gains no entry while a load runs, so a read once offered stays offered, and a read
+  // already offered for a flushed load is never held.
+  reg                 ar_hit;
+  integer             w;
+  always @* begin
+    ar_hit = 1'b0;
+    for (w = 0; w < WDEPTH; w = w + 1) begin
+      if (block_valid_i[w] && (block_addr_i[w*BLOCK_W+:BLOCK_W] == ar_rec_q[31:4])) ar_hit = 1'b1;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q && (out_q < MAX_OUT) && (ar_shown_q || !ar_hit);
   wire ar_hs = m_axi_arvalid && m_axi_arready;
   assign free_o = !ar_valid_q || ar_hs;
   assign m_axi_arid = 4'd0;
@@ -161,6 +180,7 @@ module rgv_lsu_ld (
       ar_stale_q <= 1'b0;
       ar_size_q <= 3'd0;
       ar_rec_q <= {REC_W{1'b0}};
+      ar_shown_q <= 1'b0;
       out_q <= {CNT_W{1'b0}};
       wr_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
@@ -168,6 +188,7 @@ module rgv_lsu_ld (
       drop_q <= {CNT_W{1'b0}};
     end else begin
       out_q <= out_q + {3'd0, ar_hs} - {3'd0, r_hs};
+      ar_shown_q <= m_axi_arvalid && !ar_hs;
 
       if (take_i) begin
         ar_valid_q <= 1'b1;
@@ -178,7 +199,8 @@ module rgv_lsu_ld (
         ar_valid_q <= 1'b0;
         ar_stale_q <= 1'b0;
       end else if (flush_i && ar_valid_q) begin
-        // A read held back by the outstanding limit is not yet on the bus and is dropped.
+        // A read held back by the outstanding limit or the block compare is not yet on the bus
+        // and is dropped.
         ar_valid_q <= m_axi_arvalid;
         ar_stale_q <= m_axi_arvalid;
       end
@@ -251,17 +273,17 @@ module rgv_lsu_ld (
   // LOAD BUFFER
   // Lane l of a beat holds register byte jw + l, so the beat is rotated up by jw mod 16
   // bytes and split between element groups jw/16 and jw/16 + 1.
-  wire    [          3:0] rot = rsp_jw[3:0];
-  wire    [          7:0] rot_bits = {4'd0, 4'd0 - rot} << 3;
-  wire    [        255:0] rsp_pair = {rsp_data_q, rsp_data_q};
-  wire    [        255:0] rsp_pair_sh = rsp_pair >> ((rot == 4'd0) ? 8'd128 : rot_bits);
-  wire    [        127:0] rot_data = rsp_pair_sh[127:0];
-  wire    [         31:0] lane_pair = {rsp_lanes, rsp_lanes};
-  wire    [         31:0] lane_pair_sh = lane_pair >> ((rot == 4'd0) ? 5'd16 : {1'b0, 4'd0 - rot});
-  wire    [         15:0] rot_lanes = lane_pair_sh[15:0];
-  wire    [          2:0] slot_lo = rsp_jw[6:4];
-  wire    [          2:0] slot_hi = slot_lo + 3'd1;
-  wire                    fill = rsp_valid_q && !rsp_err_q && keep_i && rsp_fit_q;
+  wire [  3:0] rot = rsp_jw[3:0];
+  wire [  7:0] rot_bits = {4'd0, 4'd0 - rot} << 3;
+  wire [255:0] rsp_pair = {rsp_data_q, rsp_data_q};
+  wire [255:0] rsp_pair_sh = rsp_pair >> ((rot == 4'd0) ? 8'd128 : rot_bits);
+  wire [127:0] rot_data = rsp_pair_sh[127:0];
+  wire [ 31:0] lane_pair = {rsp_lanes, rsp_lanes};
+  wire [ 31:0] lane_pair_sh = lane_pair >> ((rot == 4'd0) ? 5'd16 : {1'b0, 4'd0 - rot});
+  wire [ 15:0] rot_lanes = lane_pair_sh[15:0];
+  wire [  2:0] slot_lo = rsp_jw[6:4];
+  wire [  2:0] slot_hi = slot_lo + 3'd1;
+  wire         fill = rsp_valid_q && !rsp_err_q && keep_i && rsp_fit_q;
   assign rsp_kept_o = fill;
 
   reg     [DEPTH*128-1:0] buf_q;

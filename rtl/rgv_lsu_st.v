@@ -28,6 +28,27 @@ module rgv_lsu_st (
     head_elem_o,
     empty_o,
     owed_o,
+    tail_keep_i,
+    tail_hold_i,
+    tail_drop_i,
+    tail_clear_i,
+    tail_take_i,
+    tail_addr_i,
+    tail_size_i,
+    tail_lanes_i,
+    idle_o,
+    room_o,
+    count_o,
+    pop_o,
+    retry_answer_o,
+    answer_err_o,
+    front_addr_o,
+    front_jw_o,
+    front_elem_o,
+    front_single_o,
+    front_strb_o,
+    block_valid_o,
+    block_addr_o,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -56,6 +77,7 @@ module rgv_lsu_st (
   localparam integer CNT_W = 4;
   localparam integer REC_W = 55;  // {single, elem, jw, addr}
   localparam integer JW_W = 12;
+  localparam integer BLOCK_W = 28;  // address of a 16-byte block
   localparam [CNT_W-1:0] MAX_OUT = 4'd8;
   localparam [1:0] BURST_INCR = 2'b01;
 
@@ -99,6 +121,33 @@ module rgv_lsu_st (
   output wire [EL_W-1:0] head_elem_o;
   output wire empty_o;
   output wire owed_o;
+
+  // write tail
+  input wire tail_keep_i;  // a write answered with an error is pushed back as it pops
+  input wire tail_hold_i;  // answers belong to retries and pop nothing
+  input wire tail_drop_i;  // the entry at the head is resolved
+  input wire tail_clear_i;
+  input wire tail_take_i;  // a retry or resend of the entry at the head, never pushed
+  input wire [RGV_XLEN-1:0] tail_addr_i;
+  input wire [RGV_AXI_SIZE_W-1:0] tail_size_i;
+  input wire [RGV_EG_BYTES-1:0] tail_lanes_i;
+  output wire idle_o;  // every write taken has been accepted on AW and W
+  output wire room_o;  // a write taken now is offered in the next cycle
+  output wire [CNT_W-1:0] count_o;
+  output wire pop_o;
+  output wire retry_answer_o;
+  output wire answer_err_o;
+
+  // entry at the head of the tracking queue
+  output wire [RGV_XLEN-1:0] front_addr_o;
+  output wire [JW_W-1:0] front_jw_o;
+  output wire [EL_W-1:0] front_elem_o;
+  output wire front_single_o;
+  output wire [RGV_EG_BYTES-1:0] front_strb_o;
+
+  // 16-byte blocks of the valid entries, for the read hold
+  output wire [DEPTH-1:0] block_valid_o;
+  output wire [DEPTH*BLOCK_W-1:0] block_addr_o;
 
   // AXI4 write channels
   output wire [RGV_AXI_ID_W-1:0] m_axi_awid;
@@ -148,23 +197,32 @@ module rgv_lsu_st (
   end
   wire    [255:0] comp_pair = {composed, composed};
   wire    [255:0] comp_sh = comp_pair >> {rot, 3'b000};
+  wire    [ 15:0] take_lanes = tail_take_i ? tail_lanes_i : lanes_i;
   reg     [127:0] lane_bits;
   integer         k;
   always @* begin
-    for (k = 0; k < 16; k = k + 1) lane_bits[k*8+:8] = {8{lanes_i[k]}};
+    for (k = 0; k < 16; k = k + 1) lane_bits[k*8+:8] = {8{take_lanes[k]}};
   end
-  wire [    127:0] lane_data = comp_sh[127:0] & lane_bits;
+  wire [127:0] lane_data = comp_sh[127:0] & lane_bits;
 
   // A retry takes its bytes from the failed beat as it was sent, so it needs no register
   // file read while grants may be stopped for a pending register-file error.
-  reg  [    127:0] fault_data_q;
-  wire [    127:0] take_data = retry_i ? (fault_data_q & lane_bits) : lane_data;
+  // The tail takes its bytes from the kept entry for the same reason.
+  reg  [127:0] fault_data_q;
+  wire [127:0] front_data;
+  reg  [127:0] take_data;
+  always @* begin
+    if (tail_take_i) take_data = front_data & lane_bits;
+    else if (retry_i) take_data = fault_data_q & lane_bits;
+    else take_data = lane_data;
+  end
   wire             unused_comp = &{1'b0, comp_sh[255:128]};
 
   // AW AND W REGISTERS
   reg              aw_valid_q;
   reg              aw_stale_q;
   reg              aw_sent_q;  // the AW of the pending W has been accepted
+  reg              aw_tail_q;  // a retry or resend of the tail, not tracked
   reg  [      2:0] aw_size_q;
   reg  [REC_W-1:0] aw_rec_q;
   reg              w_valid_q;
@@ -195,6 +253,8 @@ module rgv_lsu_st (
   // TRACKING QUEUE
   reg  [DEPTH*REC_W-1:0] queue_q;
   reg  [  DEPTH*128-1:0] queue_data_q;  // data of each write, as sent
+  reg  [   DEPTH*16-1:0] queue_strb_q;
+  reg  [      DEPTH-1:0] slot_valid_q;
   reg  [      PTR_W-1:0] wr_ptr_q;
   reg  [      PTR_W-1:0] rd_ptr_q;
   reg  [      CNT_W-1:0] count_q;
@@ -204,9 +264,14 @@ module rgv_lsu_st (
   assign m_axi_bready = running_q;
   wire b_hs = m_axi_bvalid && m_axi_bready;
   wire owed_pop = b_hs && (owed_q != 0);
-  wire pop = b_hs && (owed_q == 0);
-  wire push = aw_hs && !aw_stale_q;
-  wire [CNT_W-1:0] count_next = count_q + {3'd0, push} - {3'd0, pop};
+  wire pop = b_hs && (owed_q == 0) && !tail_hold_i;
+  wire retry_answer = b_hs && (owed_q == 0) && tail_hold_i;
+  wire [CNT_W-1:0] out_next = out_q + {3'd0, aw_hs} - {3'd0, b_hs};
+  wire push = aw_hs && !aw_stale_q && !aw_tail_q;
+  wire push_back = pop && tail_keep_i && m_axi_bresp[1];
+  wire put = push || push_back;
+  wire take_out = pop || tail_drop_i;
+  wire [CNT_W-1:0] count_next = count_q + {3'd0, put} - {3'd0, take_out};
   assign err_now_o = pop && m_axi_bresp[1];
   wire aw_pending = m_axi_awvalid && !aw_hs && !aw_stale_q;
 
@@ -215,6 +280,7 @@ module rgv_lsu_st (
       aw_valid_q <= 1'b0;
       aw_stale_q <= 1'b0;
       aw_sent_q <= 1'b0;
+      aw_tail_q <= 1'b0;
       aw_size_q <= 3'd0;
       aw_rec_q <= {REC_W{1'b0}};
       w_valid_q <= 1'b0;
@@ -224,17 +290,19 @@ module rgv_lsu_st (
       rd_ptr_q <= {PTR_W{1'b0}};
       count_q <= {CNT_W{1'b0}};
       owed_q <= {CNT_W{1'b0}};
+      slot_valid_q <= {DEPTH{1'b0}};
     end else begin
-      out_q <= out_q + {3'd0, aw_hs} - {3'd0, b_hs};
+      out_q <= out_next;
 
-      if (take_i) begin
+      if (take_i || tail_take_i) begin
         aw_valid_q <= 1'b1;
         aw_stale_q <= 1'b0;
         aw_sent_q  <= 1'b0;
-        aw_size_q  <= size_i;
-        aw_rec_q   <= {single_i, elem_i, jw_i, addr_i};
+        aw_tail_q  <= tail_take_i;
+        aw_size_q  <= tail_take_i ? tail_size_i : size_i;
+        aw_rec_q   <= {single_i, elem_i, jw_i, tail_take_i ? tail_addr_i : addr_i};
         w_valid_q  <= 1'b1;
-        w_strb_q   <= lanes_i;
+        w_strb_q   <= take_lanes;
       end else if (withdraw) begin
         aw_valid_q <= 1'b0;
         w_valid_q  <= 1'b0;
@@ -255,21 +323,40 @@ module rgv_lsu_st (
       if (flush_i) begin
         wr_ptr_q <= {PTR_W{1'b0}};
         rd_ptr_q <= {PTR_W{1'b0}};
-        count_q  <= {CNT_W{1'b0}};
-        owed_q   <= owed_q - {3'd0, owed_pop} + count_next + {3'd0, aw_pending};
+        count_q <= {CNT_W{1'b0}};
+        owed_q <= owed_q - {3'd0, owed_pop} + count_next + {3'd0, aw_pending};
+        slot_valid_q <= {DEPTH{1'b0}};
+      end else if (tail_clear_i) begin
+        wr_ptr_q <= {PTR_W{1'b0}};
+        rd_ptr_q <= {PTR_W{1'b0}};
+        count_q <= {CNT_W{1'b0}};
+        slot_valid_q <= {DEPTH{1'b0}};
       end else begin
-        if (push) wr_ptr_q <= wr_ptr_q + 3'd1;
-        if (pop) rd_ptr_q <= rd_ptr_q + 3'd1;
+        if (put) wr_ptr_q <= wr_ptr_q + 3'd1;
+        if (take_out) rd_ptr_q <= rd_ptr_q + 3'd1;
         count_q <= count_next;
         owed_q  <= owed_q - {3'd0, owed_pop};
+        // A full queue pushes a failed entry back into the slot it pops from.
+        if (take_out) slot_valid_q[rd_ptr_q] <= 1'b0;
+        if (put) slot_valid_q[wr_ptr_q] <= 1'b1;
       end
     end
   end
 
+  assign front_data = queue_data_q[rd_ptr_q*128+:128];
+  wire [15:0] front_strb = queue_strb_q[rd_ptr_q*16+:16];
+
   always @(posedge clk_i) begin
-    if (take_i) w_data_q <= take_data;
-    if (push) queue_q[wr_ptr_q*REC_W+:REC_W] <= aw_rec_q;
-    if (push) queue_data_q[wr_ptr_q*128+:128] <= w_data_q;
+    if (take_i || tail_take_i) w_data_q <= take_data;
+    if (push) begin
+      queue_q[wr_ptr_q*REC_W+:REC_W]  <= aw_rec_q;
+      queue_data_q[wr_ptr_q*128+:128] <= w_data_q;
+      queue_strb_q[wr_ptr_q*16+:16]   <= w_strb_q;
+    end else if (push_back) begin
+      queue_q[wr_ptr_q*REC_W+:REC_W]  <= head;
+      queue_data_q[wr_ptr_q*128+:128] <= front_data;
+      queue_strb_q[wr_ptr_q*16+:16]   <= front_strb;
+    end
   end
 
   // RESPONSE
@@ -292,7 +379,7 @@ module rgv_lsu_st (
   end
 
   always @(posedge clk_i) begin
-    if (pop) rsp_data_q <= queue_data_q[rd_ptr_q*128+:128];
+    if (pop) rsp_data_q <= front_data;
     if (fault_keep_i) fault_data_q <= rsp_data_q;
   end
 
@@ -310,5 +397,26 @@ module rgv_lsu_st (
                        (count_q != 0) ? head[32+JW_W+:10] : aw_rec_q[32+JW_W+:10];
   assign empty_o = !head_valid_o && !(w_valid_q && !aw_stale_q);
   assign owed_o = (owed_q != 0) || (aw_valid_q && aw_stale_q);
+
+  // WRITE TAIL
+  assign idle_o = !aw_valid_q && !w_valid_q;
+  assign room_o = out_next < MAX_OUT;
+  assign count_o = count_q;
+  assign pop_o = pop;
+  assign retry_answer_o = retry_answer;
+  assign answer_err_o = m_axi_bresp[1];
+  assign front_addr_o = head[31:0];
+  assign front_jw_o = head[32+:JW_W];
+  assign front_elem_o = head[32+JW_W+:10];
+  assign front_single_o = head[REC_W-1];
+  assign front_strb_o = front_strb;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_block
+      assign block_addr_o[slot*BLOCK_W+:BLOCK_W] = queue_q[slot*REC_W+4+:BLOCK_W];
+    end
+  endgenerate
+  assign block_valid_o = slot_valid_q;
 
 endmodule
