@@ -1,4 +1,4 @@
-// AXI handshake, outstanding-limit, fault and request checks for the load-store unit.
+// AXI handshake, outstanding-limit, fault, write-tail and request checks for the load-store unit.
 
 // The properties sample rst_ni through disable iff while the design resets
 // asynchronously, which Verilator reports as a mixed use of one net.
@@ -19,8 +19,19 @@ module rgv_lsu_chk (
     input logic         rp_squash_i,
     input logic         flush_i,
     input logic         cpl_valid_o,
+    input logic [  2:0] cpl_rob_o,
     input logic         stop_valid_o,
+    input logic [  2:0] stop_rob_o,
+    input logic [  2:0] rob_head_i,
     input logic         store,
+    input logic [  2:0] rob,
+    input logic         main_take,
+    input logic         handoff,
+    input logic         tail_busy,
+    input logic         tail_keep,
+    input logic         tail_cpl_valid,
+    input logic [  7:0] block_valid,
+    input logic [223:0] block_addr,
     input logic [ 31:0] m_axi_awaddr,
     input logic [  7:0] m_axi_awlen,
     input logic [  2:0] m_axi_awsize,
@@ -220,12 +231,127 @@ module rgv_lsu_chk (
     failures++;
   end
 
-  // A store sends nothing in a cycle in which it offers its stop point.
+  // A store sends nothing in a cycle in which it offers its stop point. While the tail is busy,
+  // the writes are the tail's and commit does not take the younger store's stop point.
   a_no_write_after_stop_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stop_valid_o && store && !m_axi_awvalid |=> !m_axi_awvalid)
+      stop_valid_o && store && !tail_busy && !m_axi_awvalid |=> !m_axi_awvalid)
   else begin
     $error("store write offered right after the store offered its stop point");
+    failures++;
+  end
+
+  // WRITE TAIL
+  logic [2:0] tail_rob_q;
+  logic tail_failed_q;  // a retry of the tail was answered with an error
+  logic resend_out_q;  // a resent beat of the tail is unanswered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_rob_q <= '0;
+      tail_failed_q <= 1'b0;
+      resend_out_q <= 1'b0;
+    end else begin
+      if (handoff) tail_rob_q <= rob;
+      if (!tail_busy) tail_failed_q <= 1'b0;
+      else if (single_err && !tail_keep) tail_failed_q <= 1'b1;
+      if (b_hs) resend_out_q <= 1'b0;
+      if (aw_hs && tail_busy && m_axi_awsize == BeatSize) resend_out_q <= 1'b1;
+    end
+  end
+
+  a_handoff_free_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handoff |-> store && !tail_busy && rob == rob_head_i && !flush_i)
+  else begin
+    $error("store handed to the write tail while the tail is busy or the store is not the oldest");
+    failures++;
+  end
+
+  a_tail_no_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_busy && stop_valid_o |-> stop_rob_o != tail_rob_q)
+  else begin
+    $error("stop point offered for the store in the write tail");
+    failures++;
+  end
+
+  a_tail_not_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_busy |-> !flush_i)
+  else begin
+    $error("flush while the write tail holds a store");
+    failures++;
+  end
+
+  a_tail_cpl_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_cpl_valid |-> cpl_valid_o && tail_busy && cpl_rob_o == tail_rob_q)
+  else begin
+    $error("write tail completion lost or for another instruction");
+    failures++;
+  end
+
+  a_channel_not_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_busy |-> !main_take)
+  else begin
+    $error("main context took a write while the write tail owns the channel");
+    failures++;
+  end
+
+  a_tail_quiet_collecting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_keep |-> !m_axi_awvalid)
+  else begin
+    $error("write offered while the write tail collects responses");
+    failures++;
+  end
+
+  a_tail_none_after_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_failed_q && !m_axi_awvalid |=> !m_axi_awvalid)
+  else begin
+    $error("write tail sent a write after a retry was answered with an error");
+    failures++;
+  end
+
+  // A resent beat goes out alone and waits for its answer.
+  a_tail_resend_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (resend_out_q |-> !m_axi_awvalid) and
+      (aw_hs && tail_busy && m_axi_awsize == BeatSize |-> wr_out == 0))
+  else begin
+    $error("write tail resend overlaps another write");
+    failures++;
+  end
+
+  // READ HOLD
+  // A read offered for the first time never shares a 16-byte block with a valid tracking
+  // entry or with a write on the bus.
+  logic [27:0] out_block_q[MaxOut*2];
+  logic ar_offered_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ar_offered_q <= 1'b0;
+    else begin
+      ar_offered_q <= m_axi_arvalid && !m_axi_arready;
+      if (aw_hs) out_block_q[size_wr] <= m_axi_awaddr[31:4];
+    end
+  end
+
+  logic queue_hit, bus_hit;
+  always_comb begin
+    queue_hit = 1'b0;
+    bus_hit   = 1'b0;
+    for (int slot = 0; slot < MaxOut; slot++) begin
+      if (block_valid[slot] && block_addr[slot*28+:28] == m_axi_araddr[31:4]) queue_hit = 1'b1;
+    end
+    for (int k = 0; k < MaxOut * 2; k++) begin
+      if (k < wr_out && out_block_q[(size_rd+k)%(MaxOut*2)] == m_axi_araddr[31:4]) bus_hit = 1'b1;
+    end
+  end
+
+  a_read_held_by_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid && !ar_offered_q |-> !queue_hit && !bus_hit)
+  else begin
+    $error("read offered in the block of an unanswered or unresolved write");
     failures++;
   end
 
@@ -278,8 +404,19 @@ bind rgv_lsu rgv_lsu_chk u_lsu_chk (
     .rp_squash_i  (rp_squash_i),
     .flush_i      (flush_i),
     .cpl_valid_o  (cpl_valid_o),
+    .cpl_rob_o    (cpl_rob_o),
     .stop_valid_o (stop_valid_o),
+    .stop_rob_o   (stop_rob_o),
+    .rob_head_i   (rob_head_i),
     .store        (store),
+    .rob          (rob),
+    .main_take    (ag_take && store),
+    .handoff      (handoff),
+    .tail_busy    (tail_busy),
+    .tail_keep    (tail_keep),
+    .tail_cpl_valid(tail_cpl_valid),
+    .block_valid  (block_valid),
+    .block_addr   (block_addr),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awlen  (m_axi_awlen),
     .m_axi_awsize (m_axi_awsize),
