@@ -314,18 +314,18 @@ Load-store unit
 
 ``rgv_lsu`` is the AXI4 manager. It uses one ID, so reads and writes each return in order, and every transaction is a single beat (``AxLEN`` 0, INCR). Up to 8 reads and 8 writes are outstanding. Unit-stride accesses use aligned 16-byte beats with byte strobes for the active elements, so an EG at an unaligned base spans two beats. Strided and indexed accesses use one transaction per active element with ``AxSIZE`` equal to the element width.
 
-``rgv_lsu_ctl`` holds the instruction, the fault-resolution state machine, the completion and the stop point. ``rgv_lsu_agen`` forms the transactions, ``rgv_lsu_ld`` and ``rgv_lsu_st`` hold the read and write channels with their tracking queues and buffers, and ``rgv_lsu_seq`` sequences the micro-ops through RD and EX.
+``rgv_lsu_ctl`` holds the instruction, the fault-resolution state machine, the completion and the stop point. ``rgv_lsu_tail`` holds a store whose writes have all been sent (see Stores). ``rgv_lsu_agen`` forms the transactions, ``rgv_lsu_ld`` and ``rgv_lsu_st`` hold the read and write channels with their tracking queues and buffers, and ``rgv_lsu_seq`` sequences the micro-ops through RD and EX.
 
 Besides the common unit ports, the unit takes ``ds_rs2`` (the stride), ``ds_mop`` and ``ds_eew``, and ``ds_scalar`` carries rs1 (the base address). ``rob_head`` tells it when its instruction is the oldest. Its completion carries a fault: ``cpl_trap``, ``cpl_cause``, ``cpl_vstart`` and the element's address in ``cpl_data``.
 
 Loads
 ~~~~~
 
-- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. A load can meet an older store only while that store sits in the write tail (see Stores). A read is then held while its 16-byte block matches the block of any entry of the write tracking queue. The compare is on whole blocks, so a read next to a store's bytes can wait for a response it does not need. It keeps the compare at eight 28-bit comparators.
+- Reads are issued as soon as their addresses are known, before older instructions commit, because a read has no side effect on the RAM. A load can meet an older store only while that store sits in the write tail (see Stores). A read is then held while its 16-byte block matches the block of any entry of the write tracking queue. The compare is on whole blocks, so a read next to a store's bytes can wait for a response it does not need. It keeps the compare at eight 28-bit comparators. The read taken into the AR register is compared, so the compare uses registers only and holds ``ARVALID`` low. The queue gains no entry while a load runs, so a held read is released once and never withdrawn. A read already offered for a flushed load is not held.
 - Returned data is collected per destination EG in a load buffer. Each EG is written once, by a write-only micro-op, when all of its active elements have arrived. Masked-off, prestart and tail elements keep their old value.
 - Indexed loads read their index EGs (vs2, at the index EEW) through read micro-ops into an index buffer before the addresses that need them are formed.
 - A mask-buffer load micro-op comes before the first element that needs each v0 EG, as in the other units.
-- A read that is offered on AR in the flush cycle stays offered until it is accepted, and its answer is dropped. A read that the outstanding limit still holds back in the flush cycle is dropped. The trap response comes in the flush cycle at the earliest, so no read of a discarded or trapping load is offered for the first time after it.
+- A read that is offered on AR in the flush cycle stays offered until it is accepted, and its answer is dropped. A read that the outstanding limit or the block compare still holds back in the flush cycle is dropped. The trap response comes in the flush cycle at the earliest, so no read of a discarded or trapping load is offered for the first time after it.
 - A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it. The write pointer moves back one cycle after the suppression, so the suppression itself already keeps the load from completing or reporting an access fault.
 - Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. Between two loads the unit loses about 10 cycles (start-up of the address generator, the last write-back and the completion), because a load holds the unit until its last write-back. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
 
@@ -333,7 +333,7 @@ Stores
 ~~~~~~
 
 - A store reads its data EGs (chained, through RD) into an 8-EG store buffer as soon as they are ready, and sends addresses and data only once it is the oldest instruction.
-- Once every write of the store has been accepted on AW and W, with no data read left, no error response in the response stage and no write response handshake in the cycle, the store moves to the write tail (``rgv_lsu_tail``), if it has a write unanswered. Every response from the next cycle on belongs to the tail, so no response is seen by both owners or by neither. The main context is then free, and the unit takes its next instruction in the following cycle. A store with nothing unanswered completes from the main context as before. A store reaches this point only as the oldest instruction, after the tail's previous store has been committed, so the tail is always free then.
+- Once every write of the store has been accepted on AW and W, with no data read left, no error response in the response stage and none answered in the cycle, the store moves to the write tail (``rgv_lsu_tail``), if it still has a write unanswered after the cycle. An OKAY answered in the hand-off cycle is counted by the main context, which needs nothing more from it, and every response from the next cycle on belongs to the tail, so no response is seen by both owners or by neither. We allow the OKAY because write responses arrive every cycle while a store streams, and a hand-off that waited for a cycle without one would come only after the last response. The main context is then free, and the unit takes its next instruction in the following cycle. A store with nothing unanswered completes from the main context as before. A store reaches this point only as the oldest instruction, after the tail's previous store has been committed, so the tail is always free then.
 - The write tail holds the store's ROB index, base address, EEW and addressing mode, and owns the write tracking queue and the write channel until it completes. Each tracking-queue entry holds the write's address, its register byte offset, the index of its first element, whether it is a single element, its strobes and its data. It completes the store when the last response has arrived with no error. Its completion goes out ahead of the main context's, which waits one cycle when both fall in one cycle.
 - The main context can hold a younger load or store meanwhile. A younger store does not send until it is the oldest, which needs the tail's store to be committed, so the write channel is never shared. A younger load is only held back by the block compare under Loads.
 - The write tail never reports a stop point and is never flushed. Commit takes a stop point only when its ROB index (``stop_rob``) is the head, so a stop point of the younger instruction in the main context is not taken while the tail holds the head. The tail's store is the oldest instruction, and a trap can be taken at it only after the tail has completed it. If the completion carries a fault, the store traps with it (cause 7), as any instruction that completes with its own trap does. Otherwise the store commits, and a register-file error latched meanwhile is taken at the next instruction by the usual rule. Reset clears the tail.
@@ -353,7 +353,7 @@ Faults
 - A store that faults completes even if one of its data reads is still requested and not granted (grants stop for a pending register-file error). The unit keeps ``ex_busy_o`` high until that request has been granted or flushed, so it takes no new instruction before then.
 - An earlier element's fault wins over a later one.
 - The write tail resolves an error response without the address generator. It keeps each write answered with an error: the entry is pushed back at the tail of the tracking queue as it pops, which is free because the tail sends nothing while it collects responses. Once every write on the bus has been answered, the queue holds exactly the failed writes in the order they were sent. The tail then resolves them from the head. The first is resolved by element retries (AxSIZE the EEW, the element's address, and its bytes and strobes from the kept entry, or one transaction per byte at an unaligned base). Each later one is first sent again whole, and its elements are retried only if that write fails too. A failed strided or indexed element is the faulting element (its index is in the entry). Retries and resends are not pushed: the entry under resolution stays at the head of the queue, and in the block compare that holds younger reads, until its last retry has been answered, and only then is it popped.
-- The tail sends the retries of one entry at one per cycle, up to the outstanding limit, and matches the in-order write responses to them with a second pointer. The first retry answered with an error gives the fault (cause 7, the element's address as tval, its index as vstart). The tail sends nothing more, collects the responses still due, clears the queue and completes with the fault. When the queue has emptied without a failing retry, the tail completes the store.
+- The tail sends the retries of one entry at one per cycle, up to the outstanding limit, and matches the in-order write responses to them with a second pointer (two lane masks of the entry, one for the lanes still to send and one for the lanes still to be answered). A retry is taken only when it will be offered in the next cycle, so none is left to withdraw, and none is taken in a cycle that brings an error response. The first retry answered with an error gives the fault (cause 7, the element's address as tval, its index as vstart). The tail sends nothing more, collects the responses still due, clears the queue and completes with the fault. When the queue has emptied without a failing retry, the tail completes the store.
 - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
 - The fault is reported with the completion (cause 5 or 7 for an error response, the element's address as tval, its index as vstart), and the trap is taken when the instruction is the oldest.
 
