@@ -381,10 +381,17 @@ module rgv_lsu_ctl (
   // data was kept) is not sent again when the access continues after a clean retry.
   wire [JW_W-1:0] ok_dist = rsp_jw_i - fault_jw_q;
   wire [2:0] ok_index = ok_dist[6:4] - 3'd1;
-  wire ok_mark = (state_q == S_DRAIN) && rsp_valid_i && !rsp_err_i && !rsp_single_i && rsp_kept_i;
+  wire ok_far = |ok_dist[JW_W-1:7];
+  // After a clean retry the beats on the bus can reach past the 8 marks, and such a beat is
+  // not marked, so it is sent again rather than marked in the place of another beat.
+  wire ok_near = (ok_dist[JW_W-1:4] != 8'd0) && (ok_dist[JW_W-1:4] <= 8'd8);
+  wire ok_mark = (state_q == S_DRAIN) && rsp_valid_i && !rsp_err_i && !rsp_single_i && rsp_kept_i &&
+                 ok_near;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) beat_ok_q <= 8'd0;
-    else if (take_err) beat_ok_q <= 8'd0;
+    else if (ds_take) beat_ok_q <= 8'd0;
+    // a later failed beat keeps the marks of the beats after it, counted from itself
+    else if (take_err) beat_ok_q <= ok_far ? 8'd0 : (beat_ok_q >> ok_dist[6:4]);
     else if (ok_mark) beat_ok_q[ok_index] <= 1'b1;
   end
 
@@ -572,7 +579,6 @@ module rgv_lsu_ctl (
     ds_vl_last[EL_W-1],
     ds_vl_last[6:0],
     fault_jlast[JW_W-1:10],
-    ok_dist[JW_W-1:7],
     ok_dist[3:0],
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],
