@@ -404,7 +404,7 @@ module rgv_lsu (
       .single_i      (ag_single),
       .free_o        (st_free),
       .flush_i       (flush_i),
-      .cancel_i      (st_cancel),
+      .cancel_i      (st_cancel && !tail_busy),
       .retry_i       (ag_retrying),
       .fault_keep_i  (fault_keep),
       .fill_i        (st_fill),
@@ -461,7 +461,7 @@ module rgv_lsu (
   );
 
   // The write channel belongs to the tail while it is busy, and the main context then sees
-  // it empty.
+  // it empty and cannot withdraw a write from it.
   wire            main_rsp_valid = st_rsp_valid && !tail_busy;
   wire            main_err_now = st_err_now && !tail_busy;
   wire            main_head_valid = st_head_valid && !tail_busy;
