@@ -3,6 +3,7 @@ rgv_issue_pre.v
 rgv_iq.v
 rgv_issue_dec.v
 rgv_issue_clr.v
+rgv_issue_hazard.v
 rgv_issue.v
 rgv_secded_enc.v
 rgv_secded_dec.v

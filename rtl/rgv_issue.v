@@ -83,9 +83,6 @@ module rgv_issue (
 
   localparam integer NU = RGV_NUNIT;
   localparam [RGV_UNIT_W-1:0] UNIT_NONE = RGV_UNIT_NONE[RGV_UNIT_W-1:0];
-  localparam [RGV_UNIT_W-1:0] UNIT_ALU0 = RGV_UNIT_ALU0[RGV_UNIT_W-1:0];
-  localparam [RGV_UNIT_W-1:0] UNIT_ALU1 = RGV_UNIT_ALU1[RGV_UNIT_W-1:0];
-  localparam [RGV_UNIT_W-1:0] UNIT_LSU = RGV_UNIT_LSU[RGV_UNIT_W-1:0];
   localparam [RGV_XLEN-1:0] VLENB = RGV_VLEN / 8;
 
   input wire clk_i;
@@ -178,13 +175,6 @@ module rgv_issue (
 
   input wire vrf_clear_busy_i;
   output wire iq_busy_o;
-
-  function [NU-1:0] unit_onehot;
-    input [RGV_UNIT_W-1:0] unit;
-    begin
-      unit_onehot = (unit <= UNIT_LSU) ? ({{(NU - 1) {1'b0}}, 1'b1} << unit) : {NU{1'b0}};
-    end
-  endfunction
 
   // QUEUE
   wire                  ds_free;
@@ -599,87 +589,30 @@ module rgv_issue (
   assign st_mop_o = dec_mop;
   assign st_eew_o = dec_eew;
 
-  // IN-FLIGHT TABLE
-  wire                  ds_issue;
+  // HAZARDS AND UNIT CHOICE
+  wire ds_issue;
+  wire unit_go;
+  wire [NU-1:0] target;
   wire [RGV_UNIT_W-1:0] target_index;
-  wire [RGV_ROB_DEPTH-1:0] war_hit;
-  wire [NU-1:0] waw_unit_hit[0:RGV_ROB_DEPTH];
-  wire [NU-1:0] prod_unit_hit[0:RGV_ROB_DEPTH];
+  wire [NU-1:0] prod_units;
 
-  assign waw_unit_hit[0]  = {NU{1'b0}};
-  assign prod_unit_hit[0] = {NU{1'b0}};
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < RGV_ROB_DEPTH; slot = slot + 1) begin : g_fly
-      localparam [RGV_ROB_W-1:0] SLOT_INDEX = slot;
-      reg                   valid_q;
-      reg  [RGV_UNIT_W-1:0] unit_q;
-      reg  [  RGV_NREG-1:0] dst_q;
-      reg  [  RGV_NREG-1:0] src_q;
-      wire                  set = ds_issue && (rob_tail_i == SLOT_INDEX);
-      wire [        NU-1:0] done_hit;
-      wire                  waw_hit;
-      wire                  prod_hit;
-
-      genvar unit;
-      for (unit = 0; unit < NU; unit = unit + 1) begin : g_cpl
-        assign done_hit[unit] = cpl_valid_i[unit] && (cpl_rob_i[unit*RGV_ROB_W+:RGV_ROB_W] == SLOT_INDEX);
-      end
-
-      always @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          valid_q <= 1'b0;
-          unit_q  <= UNIT_NONE;
-          dst_q   <= {RGV_NREG{1'b0}};
-          src_q   <= {RGV_NREG{1'b0}};
-        end else if (flush_i) begin
-          valid_q <= 1'b0;
-        end else if (set) begin
-          valid_q <= 1'b1;
-          unit_q  <= target_index;
-          dst_q   <= ds_dst_q;
-          src_q   <= ds_src_q;
-        end else if (done_hit != {NU{1'b0}}) begin
-          valid_q <= 1'b0;
-        end
-      end
-
-      // hazards against this entry
-      assign war_hit[slot] = valid_q && ((src_q & ds_dst_q) != {RGV_NREG{1'b0}});
-      assign waw_hit = valid_q && ((dst_q & ds_dst_q) != {RGV_NREG{1'b0}});
-      assign prod_hit = valid_q && ((dst_q & ds_src_q) != {RGV_NREG{1'b0}});
-      assign waw_unit_hit[slot+1] = waw_unit_hit[slot] | (waw_hit ? unit_onehot(
-          unit_q
-      ) : {NU{1'b0}});
-      assign prod_unit_hit[slot+1] = prod_unit_hit[slot] | (prod_hit ? unit_onehot(
-          unit_q
-      ) : {NU{1'b0}});
-    end
-  endgenerate
-
-  wire          war = (war_hit != {RGV_ROB_DEPTH{1'b0}});
-  wire [NU-1:0] waw_units = waw_unit_hit[RGV_ROB_DEPTH];
-  wire [NU-1:0] prod_units = prod_unit_hit[RGV_ROB_DEPTH];
-
-  // UNIT SELECTION
-  // An ALU instruction follows an older in-flight writer of its destination to that
-  // ALU, since write-backs stay in order only within one unit.
-  wire ds_alu = (ds_unit_q == UNIT_ALU0);
-  wire [NU-1:0] unit_free = ~ex_busy_i;
-  wire alu0_pick = waw_units[RGV_UNIT_ALU0] ? unit_free[RGV_UNIT_ALU0] :
-                   (!waw_units[RGV_UNIT_ALU1] && unit_free[RGV_UNIT_ALU0]);
-  wire alu1_pick = waw_units[RGV_UNIT_ALU1] ? unit_free[RGV_UNIT_ALU1] :
-                   (!waw_units[RGV_UNIT_ALU0] && !unit_free[RGV_UNIT_ALU0] && unit_free[RGV_UNIT_ALU1]);
-  wire [NU-1:0] alu_target = {{(NU - 2) {1'b0}}, alu1_pick, alu0_pick};
-  wire [NU-1:0] alu_others = ~(unit_onehot(UNIT_ALU0) | unit_onehot(UNIT_ALU1));
-  wire alu_waw_block = ((waw_units & alu_others) != {NU{1'b0}}) ||
-                       (waw_units[RGV_UNIT_ALU0] && waw_units[RGV_UNIT_ALU1]);
-
-  wire [NU-1:0] own_unit = unit_onehot(ds_unit_q);
-  wire [NU-1:0] target = ds_alu ? alu_target : (own_unit & unit_free);
-  wire waw_block = ds_alu ? alu_waw_block : ((waw_units & ~own_unit) != {NU{1'b0}});
-  wire unit_go = !war && !waw_block && (target != {NU{1'b0}});
+  rgv_issue_hazard u_hazard (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .issue_i       (ds_issue),
+      .rob_tail_i    (rob_tail_i),
+      .cpl_valid_i   (cpl_valid_i),
+      .cpl_rob_i     (cpl_rob_i),
+      .unit_i        (ds_unit_q),
+      .dst_i         (ds_dst_q),
+      .src_i         (ds_src_q),
+      .ex_busy_i     (ex_busy_i),
+      .go_o          (unit_go),
+      .target_o      (target),
+      .target_index_o(target_index),
+      .prod_units_o  (prod_units)
+  );
 
   // DISPATCH DECISION
   // Each CSR access that touches vstart or the fixed-point state waits for an empty
@@ -695,8 +628,7 @@ module rgv_issue (
   wire ds_run = ds_go && !ds_err;
   assign ds_issue = ds_run && !ds_illegal_q && ds_vector_q;
   wire [NU-1:0] ds_target = ds_issue ? target : {NU{1'b0}};
-  assign target_index = target[RGV_UNIT_ALU1] ? UNIT_ALU1 : ds_unit_q;
-  assign csr_we = ds_run && !ds_illegal_q && ds_csr_q && ds_csr_write_q;
+  assign csr_we  = ds_run && !ds_illegal_q && ds_csr_q && ds_csr_write_q;
 
   assign ds_free = !ds_valid_q || ds_go;
 
