@@ -4,6 +4,7 @@ rgv_iq.v
 rgv_issue_dec.v
 rgv_issue_clr.v
 rgv_issue_hazard.v
+rgv_issue_csr.v
 rgv_issue.v
 rgv_secded_enc.v
 rgv_secded_dec.v

@@ -83,7 +83,6 @@ module rgv_issue (
 
   localparam integer NU = RGV_NUNIT;
   localparam [RGV_UNIT_W-1:0] UNIT_NONE = RGV_UNIT_NONE[RGV_UNIT_W-1:0];
-  localparam [RGV_XLEN-1:0] VLENB = RGV_VLEN / 8;
 
   input wire clk_i;
   input wire rst_ni;
@@ -257,12 +256,14 @@ module rgv_issue (
   );
 
   // VECTOR STATE
-  reg                     vill_q;
-  reg  [             7:0] vtype_q;  // vma, vta, vsew, vlmul
-  reg  [    RGV_VL_W-1:0] vl_q;
-  reg  [RGV_VSTART_W-1:0] vstart_q;
-  reg  [             1:0] vxrm_q;
-  reg                     vxsat_q;
+  wire                    vill;
+  wire [             7:0] vtype;  // vma, vta, vsew, vlmul
+  wire [    RGV_VL_W-1:0] vl;
+  wire [RGV_VSTART_W-1:0] vstart;
+  wire [             1:0] vxrm;
+  wire [    RGV_XLEN-1:0] csr_old;
+  wire                    csr_we_vstart;
+  wire                    csr_we_vxrm;
   reg                     stop_q;
 
   // DISPATCH-STAGE REGISTERS
@@ -359,11 +360,11 @@ module rgv_issue (
   wire                    ahead_vset = ahead_takes && ds_vset_q;
   wire                    ahead_zero = ahead_takes && !ds_csr_q;
 
-  wire                    fwd_vill = ahead_vset ? ds_vset_vill_q : vill_q;
-  wire [    RGV_VL_W-1:0] fwd_vl = ahead_vset ? ds_vset_vl_q : vl_q;
-  wire [RGV_VSTART_W-1:0] fwd_vstart = ahead_zero ? {RGV_VSTART_W{1'b0}} : vstart_q;
-  wire [             1:0] fwd_sew = ahead_vset ? ds_vset_vtype_q[4:3] : vtype_q[4:3];
-  wire [             1:0] fwd_lmul = ahead_vset ? ds_vset_vtype_q[1:0] : vtype_q[1:0];
+  wire                    fwd_vill = ahead_vset ? ds_vset_vill_q : vill;
+  wire [    RGV_VL_W-1:0] fwd_vl = ahead_vset ? ds_vset_vl_q : vl;
+  wire [RGV_VSTART_W-1:0] fwd_vstart = ahead_zero ? {RGV_VSTART_W{1'b0}} : vstart;
+  wire [             1:0] fwd_sew = ahead_vset ? ds_vset_vtype_q[4:3] : vtype[4:3];
+  wire [             1:0] fwd_lmul = ahead_vset ? ds_vset_vtype_q[1:0] : vtype[1:0];
 
   // DECODE
   wire                    dec_illegal;
@@ -423,34 +424,6 @@ module rgv_issue (
   wire [RGV_VL_W-1:0] dec_vset_vl = dec_vset_vill ? {RGV_VL_W{1'b0}} :
                                     dec_vset_keep ? fwd_vl :
                                     dec_vset_max ? new_vlmax : dec_scalar[RGV_VL_W-1:0];
-
-  // CSR ACCESS
-  wire [11:0] csr_num = ds_insn_q[31:20];
-  wire [1:0] csr_func = ds_insn_q[13:12];
-  reg [RGV_XLEN-1:0] csr_old;
-
-  always @(*) begin
-    case (csr_num)
-      RGV_CSR_VSTART: csr_old = {{(RGV_XLEN - RGV_VSTART_W) {1'b0}}, vstart_q};
-      RGV_CSR_VXSAT: csr_old = {{(RGV_XLEN - 1) {1'b0}}, vxsat_q};
-      RGV_CSR_VXRM: csr_old = {{(RGV_XLEN - 2) {1'b0}}, vxrm_q};
-      RGV_CSR_VCSR: csr_old = {{(RGV_XLEN - 3) {1'b0}}, vxrm_q, vxsat_q};
-      RGV_CSR_VL: csr_old = {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vl_q};
-      RGV_CSR_VTYPE: csr_old = {vill_q, 23'd0, vtype_q};
-      RGV_CSR_VLENB: csr_old = VLENB;
-      default: csr_old = {RGV_XLEN{1'b0}};
-    endcase
-  end
-
-  wire [RGV_VSTART_W-1:0] csr_src = ds_scalar_q[RGV_VSTART_W-1:0];
-  wire [RGV_VSTART_W-1:0] csr_cur = csr_old[RGV_VSTART_W-1:0];
-  wire [RGV_VSTART_W-1:0] csr_new = (csr_func == 2'b01) ? csr_src :
-                                    (csr_func == 2'b10) ? (csr_cur | csr_src) : (csr_cur & ~csr_src);
-  wire csr_we;
-  wire csr_we_vstart = csr_we && (csr_num == RGV_CSR_VSTART);
-  wire csr_we_vxsat = csr_we && ((csr_num == RGV_CSR_VXSAT) || (csr_num == RGV_CSR_VCSR));
-  wire csr_we_vxrm = csr_we && ((csr_num == RGV_CSR_VXRM) || (csr_num == RGV_CSR_VCSR));
-  wire [1:0] csr_vxrm = (csr_num == RGV_CSR_VCSR) ? csr_new[2:1] : csr_new[1:0];
 
   // An instruction decoded while a CSR write or a trap changes the state it was
   // decoded with is decoded again in the next cycle instead of dispatching.
@@ -562,7 +535,7 @@ module rgv_issue (
       ds_lmul_q        <= fwd_lmul;
       ds_vl_q          <= fwd_vl;
       ds_vstart_q      <= fwd_vstart;
-      ds_vxrm_q        <= vxrm_q;
+      ds_vxrm_q        <= vxrm;
       ds_vset_vill_q   <= dec_vset_vill;
       ds_vset_vtype_q  <= dec_vset_vill ? 8'd0 : new_vtype;
       ds_vset_vl_q     <= dec_vset_vl;
@@ -584,7 +557,7 @@ module rgv_issue (
   assign st_lmul_o = fwd_lmul;
   assign st_vl_o = fwd_vl;
   assign st_vstart_o = fwd_vstart;
-  assign st_vxrm_o = vxrm_q;
+  assign st_vxrm_o = vxrm;
   assign st_chk_o = dec_chk;
   assign st_mop_o = dec_mop;
   assign st_eew_o = dec_eew;
@@ -628,57 +601,41 @@ module rgv_issue (
   wire ds_run = ds_go && !ds_err;
   assign ds_issue = ds_run && !ds_illegal_q && ds_vector_q;
   wire [NU-1:0] ds_target = ds_issue ? target : {NU{1'b0}};
-  assign csr_we  = ds_run && !ds_illegal_q && ds_csr_q && ds_csr_write_q;
+  wire csr_we = ds_run && !ds_illegal_q && ds_csr_q && ds_csr_write_q;
 
   assign ds_free = !ds_valid_q || ds_go;
 
-  // STATE UPDATE
+  // VECTOR CSRS
   wire vset_we = ds_run && !ds_illegal_q && ds_vset_q;
   wire vector_done = ds_run && !ds_illegal_q && !ds_csr_q;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vill_q  <= 1'b1;
-      vtype_q <= 8'd0;
-      vl_q    <= {RGV_VL_W{1'b0}};
-    end else if (cmt_trap_i) begin
-      vill_q  <= cmt_trap_vtype_i[8];
-      vtype_q <= cmt_trap_vtype_i[7:0];
-      vl_q    <= cmt_trap_vl_i;
-    end else if (vset_we) begin
-      vill_q  <= ds_vset_vill_q;
-      vtype_q <= ds_vset_vtype_q;
-      vl_q    <= ds_vset_vl_q;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vstart_q <= {RGV_VSTART_W{1'b0}};
-    end else if (cmt_trap_i) begin
-      vstart_q <= cmt_trap_vstart_i;
-    end else if (csr_we_vstart) begin
-      vstart_q <= csr_new;
-    end else if (vector_done) begin
-      vstart_q <= {RGV_VSTART_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vxrm_q  <= RGV_VXRM_RNU;
-      vxsat_q <= 1'b0;
-    end else begin
-      if (csr_we_vxrm) begin
-        vxrm_q <= csr_vxrm;
-      end
-      if (csr_we_vxsat) begin
-        vxsat_q <= csr_new[0];
-      end else if (cmt_valid_i && cmt_vxsat_i) begin
-        vxsat_q <= 1'b1;
-      end
-    end
-  end
+  rgv_issue_csr u_csr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .csr_num_i        (ds_insn_q[31:20]),
+      .csr_func_i       (ds_insn_q[13:12]),
+      .csr_src_i        (ds_scalar_q[RGV_VSTART_W-1:0]),
+      .csr_we_i         (csr_we),
+      .vset_we_i        (vset_we),
+      .vset_vill_i      (ds_vset_vill_q),
+      .vset_vtype_i     (ds_vset_vtype_q),
+      .vset_vl_i        (ds_vset_vl_q),
+      .vector_done_i    (vector_done),
+      .cmt_valid_i      (cmt_valid_i),
+      .cmt_vxsat_i      (cmt_vxsat_i),
+      .cmt_trap_i       (cmt_trap_i),
+      .cmt_trap_vstart_i(cmt_trap_vstart_i),
+      .cmt_trap_vtype_i (cmt_trap_vtype_i),
+      .cmt_trap_vl_i    (cmt_trap_vl_i),
+      .vill_o           (vill),
+      .vtype_o          (vtype),
+      .vl_o             (vl),
+      .vstart_o         (vstart),
+      .vxrm_o           (vxrm),
+      .csr_old_o        (csr_old),
+      .vstart_write_o   (csr_we_vstart),
+      .vxrm_write_o     (csr_we_vxrm)
+  );
 
   // STOP BEHIND A TRAP
   always @(posedge clk_i or negedge rst_ni) begin
@@ -725,9 +682,9 @@ module rgv_issue (
                           ds_illegal_q ? ds_insn_q :
                           ds_vset_q ? {{(RGV_XLEN - RGV_VL_W) {1'b0}}, ds_vset_vl_q} :
                           ds_csr_q ? csr_old : {RGV_XLEN{1'b0}};
-  assign alloc_vstart_o = vstart_q;
-  assign alloc_vtype_o = {vill_q, vtype_q};
-  assign alloc_vl_o = vl_q;
+  assign alloc_vstart_o = vstart;
+  assign alloc_vtype_o = {vill, vtype};
+  assign alloc_vl_o = vl;
 
   // SCOREBOARD DISPATCH
   // The clear mask is ready well before the dispatch decision that qualifies it.
