@@ -15,7 +15,7 @@ Units
      - Modules
      - Job
    * - issue and configuration
-     - ``rgv_issue``, ``rgv_iq``, ``rgv_issue_pre``, ``rgv_issue_dec``
+     - ``rgv_issue``, ``rgv_iq``, ``rgv_issue_pre``, ``rgv_issue_dec``, ``rgv_issue_clr``, ``rgv_issue_hazard``, ``rgv_issue_csr``
      - 8-entry queue with predecode, decode and dispatch, vector CSRs, vset, illegal instructions, RAW/WAR/WAW checks
    * - register file
      - ``rgv_vrf``, ``rgv_vrf_lane``, ``rgv_vrf_wport``, ``rgv_vrf_arb``, ``rgv_secded_enc``, ``rgv_secded_dec``
