@@ -168,6 +168,18 @@ class Record:
             for element in plan.elements:
                 self.unacked.update(element.byte_addresses())
 
+        # stores: ordering against younger reads and resolution of failed writes
+        self.sent_all = None               # cycle in which every write had been sent once
+        self.failed_bytes = set()          # bytes of failed writes not written since
+        self.decided = False               # an element transaction failed, so the store traps
+        self.first_error = None            # cycle of the first error response
+        self.drain_error = None            # cycle of the latest error response
+        self.drain_writes = 0              # write addresses accepted up to that error
+        self.tail = False                  # the first error came after every write was sent
+        self.tail_failed = []              # tail: failed beats in the order they were sent
+        self.tail_resent = []              # tail: failed beats sent again whole, in order
+        self.tail_retried = 0              # tail: position of the latest failed beat with a retry
+
     @property
     def number(self):
         return getattr(self.pending, "number", self.seq)
@@ -182,6 +194,15 @@ class Record:
 
     def name(self):
         return f"#{self.number} {self.plan.text}"
+
+    def writes_sent(self):
+        """Every active element's bytes have gone out in at least one write."""
+        plan = self.plan
+        if plan.mode == "unit":
+            return all(beat in self.beats_issued for element in plan.elements for beat in element.beats)
+        if plan.stride_x0:
+            return not plan.elements or any(e.accessed for e in plan.elements)
+        return all(e.accessed for e in plan.elements)
 
 
 class AxiMonitor:
@@ -206,6 +227,9 @@ class AxiMonitor:
         self.w_queue = deque()
         self.aw_count = self.w_count = self.b_count = 0
         self.ar_offer_start = None     # cycle the read address now on AR was first offered
+        self.ar_offer = None           # (addr, size) of that read
+        self.ar_blockers = []          # (cycle, store, reason) for each cycle of that offer
+        self.aw_offer_start = None
         self.retired_loads = deque(maxlen=MAX_READS)
 
     def announce(self, plan, pending):
@@ -236,8 +260,9 @@ class AxiMonitor:
             ready = self._bit(cycle, f"m_axi_{channel}ready")
             fire[channel] = bool(valid and ready)
 
-        if self._field("m_axi_arvalid") and self.ar_offer_start is None:
-            self.ar_offer_start = cycle
+        self._track_ar_offer(cycle, fire["ar"])
+        if self._field("m_axi_awvalid") and self.aw_offer_start is None:
+            self.aw_offer_start = cycle
 
         if fire["r"]:
             self._on_r(cycle)
@@ -274,9 +299,12 @@ class AxiMonitor:
         address, size = self._address_fields(cycle, "ar")
         txn = Transaction(False, address, size, cycle)
         record = self._match_read(cycle, txn)
-        self.ar_offer_start = None
         if record is not None:
             self._check_read_order(cycle, txn, record)
+            self._check_read_offer(cycle, txn, record)
+        self.ar_offer_start = None
+        self.ar_offer = None
+        self.ar_blockers = []
         self.reads.append(txn)
         if len(self.reads) > MAX_READS:
             self.fail(cycle, f"{len(self.reads)} reads outstanding, at most {MAX_READS} are allowed")
@@ -324,13 +352,61 @@ class AxiMonitor:
         for older in self.records:
             if older.seq >= record.seq:
                 break
-            if not older.plan.store or older.finished:
+            # a store that will trap holds no younger read back (see _store_blocks)
+            if not older.plan.store or older.finished or older.decided:
                 continue
             clash = read_bytes & {address for address, left in older.unacked.items() if left > 0}
             if clash:
                 self.fail(cycle, f"{txn.describe()} of {record.name()} overlaps bytes "
                                  f"{min(clash):#010x}.. that the older store {older.name()} has "
                                  f"not yet written")
+
+    def _track_ar_offer(self, cycle, fire):
+        """Keeps, for each cycle of the read now offered on AR, the stores that may not be passed."""
+        if not self._field("m_axi_arvalid"):
+            if self.ar_offer is not None:
+                self.fail(cycle, f"read at {self.ar_offer[0]:#010x} withdrawn from AR before it was "
+                                 f"accepted")
+            return
+        offer = (self._field("m_axi_araddr"), self._field("m_axi_arsize"))
+        if None in offer:
+            self.fail(cycle, "araddr or arsize is not resolvable while arvalid is high")
+        if self.ar_offer_start is None:
+            self.ar_offer_start = cycle
+        elif self.ar_offer is not None and offer != self.ar_offer:
+            self.fail(cycle, f"read on AR changed from {self.ar_offer[0]:#010x} size {self.ar_offer[1]} "
+                             f"to {offer[0]:#010x} size {offer[1]} before it was accepted")
+        self.ar_offer = None if fire else offer
+        block = offer[0] & ~(BEAT_BYTES - 1)
+        for store in self.records:
+            if not store.plan.store or store.finished:
+                continue
+            reason = self._store_blocks(store, block, cycle)
+            if reason is not None:
+                self.ar_blockers.append((cycle, store, reason))
+
+    def _store_blocks(self, store, block, cycle):
+        """Why no younger read of the 16-byte block may be offered now, or None."""
+        if store.sent_all is None and store.writes_sent():
+            # a store with no active element sends nothing
+            store.sent_all = cycle
+        if store.sent_all is None:
+            return "has not sent each of its writes once"
+        for txn in store.transactions:
+            if txn.resp is None and txn.strobe and txn.address & ~(BEAT_BYTES - 1) == block:
+                return f"has its {txn.describe()} unanswered"
+        # A store whose element transaction failed will trap, and the trap discards every younger
+        # load, so a read of such a load is never seen and its failed bytes do not hold it back.
+        if not store.decided and any(a & ~(BEAT_BYTES - 1) == block for a in store.failed_bytes):
+            return "has a failed write to the block not yet resolved"
+        return None
+
+    def _check_read_offer(self, cycle, txn, record):
+        for offered, store, reason in self.ar_blockers:
+            if store.seq < record.seq:
+                self.fail(cycle, f"{txn.describe()} of {record.name()} was offered in cycle {offered}, "
+                                 f"while the older store {store.name()} {reason} (block "
+                                 f"{txn.address & ~(BEAT_BYTES - 1):#010x})")
 
     # WRITES
 
@@ -341,6 +417,13 @@ class AxiMonitor:
         if self.trace is not None:
             self.trace.append((cycle, "aw", None))
         self._check_store_turn(cycle, "write address")
+        offered, self.aw_offer_start = self.aw_offer_start, None
+        store = self._writing_store()
+        if (store.drain_error is not None and offered is not None and offered > store.drain_error
+                and self.b_count < store.drain_writes):
+            self.fail(cycle, f"write at {address:#010x} of {store.name()} first offered in cycle {offered}, "
+                             f"after the error response of cycle {store.drain_error} and before the "
+                             f"writes then on the bus were answered")
         if self.aw_count - self.b_count > MAX_WRITES:
             self.fail(cycle, f"{self.aw_count - self.b_count} writes outstanding, at most {MAX_WRITES} "
                              f"are allowed")
@@ -388,9 +471,44 @@ class AxiMonitor:
             reason = self._match(store, txn)
             if reason is not None:
                 self.fail(cycle, f"{txn.describe()} does not fit store {store.name()}: {reason}")
+            if store.tail and txn.cycle > store.first_error:
+                self._check_tail_write(cycle, store, txn)
+            if store.sent_all is None and store.writes_sent():
+                store.sent_all = cycle
             self.writes.append(txn)
             if self.trace is not None:
                 self.trace.append((cycle, "w", txn))
+
+    def _check_tail_write(self, cycle, store, txn):
+        """A store whose first error came after its last write was sent: its failed beats are taken
+        in the order they were sent, the first by element retries, each later one sent again whole
+        once before its elements are retried, and nothing else is sent again. Resends and retries
+        are each kept in send order, but a resend may go out before an earlier beat's retries."""
+        beat = txn.address & ~(BEAT_BYTES - 1)
+        where = f"{txn.describe()} of {store.name()}, after an error response to a store with every write sent"
+        if store.plan.mode != "unit":
+            self.fail(cycle, f"{where}: a strided or indexed store sends nothing again")
+        if beat not in store.tail_failed:
+            self.fail(cycle, f"{where}: beat {beat:#010x} was not answered with an error")
+        position = store.tail_failed.index(beat)
+        if txn.beat is not None:
+            if position == 0:
+                self.fail(cycle, f"{where}: the first failed beat is resolved by element retries, "
+                                 f"not sent again whole")
+            if beat in store.tail_resent:
+                self.fail(cycle, f"{where}: failed beat {beat:#010x} sent again whole a second time")
+            if store.tail_resent and position < store.tail_failed.index(store.tail_resent[-1]):
+                self.fail(cycle, f"{where}: failed beat {beat:#010x} sent again after the later-sent "
+                                 f"failed beat {store.tail_resent[-1]:#010x}")
+            store.tail_resent.append(beat)
+            return
+        if position < store.tail_retried:
+            self.fail(cycle, f"{where}: retried after an element of the later-sent failed beat "
+                             f"{store.tail_failed[store.tail_retried]:#010x}")
+        if position > 0 and beat not in store.tail_resent:
+            self.fail(cycle, f"{where}: an element of the later failed beat {beat:#010x} retried before "
+                             f"the beat was sent again whole")
+        store.tail_retried = position
 
     def _on_b(self, cycle):
         if not self.writes:
@@ -401,8 +519,28 @@ class AxiMonitor:
         txn = self.writes.popleft()
         resp = self._field("m_axi_bresp")
         self._complete(txn, resp)
+        self._resolve_write(cycle, txn, resp)
         if self.trace is not None:
             self.trace.append((cycle, "b", txn))
+
+    def _resolve_write(self, cycle, txn, resp):
+        store = txn.record
+        if store is None:
+            return
+        written = {txn.address & ~(BEAT_BYTES - 1) | lane for lane in range(BEAT_BYTES) if txn.strobe >> lane & 1}
+        if resp == 0:
+            store.failed_bytes -= written
+            return
+        store.failed_bytes |= written
+        if txn.beat is None:
+            store.decided = True
+        if store.first_error is None:
+            store.first_error = cycle
+            store.tail = store.sent_all is not None
+        if store.tail and txn.cycle <= store.first_error and txn.beat is not None:
+            store.tail_failed.append(txn.beat)
+        store.drain_error = cycle
+        store.drain_writes = self.aw_count
 
     # MATCHING
 
@@ -708,7 +846,7 @@ class _WritePort(AxiRamWrite):
                 for lane in range(BEAT_BYTES):
                     if strobe >> lane & 1:
                         self.write(base + lane, data[lane:lane + 1])
-            self.delayed.append((self.owner.edges + self.owner.latency(), b))
+            self.delayed.append((self.owner.edges + self.owner.latency(write=True), b))
             self.wake.set()
 
     async def _respond(self):
@@ -771,6 +909,7 @@ class AxiMemory:
         self.rng = random.Random(seed * 7919 + 17)
         self.max_latency = max_latency
         self.min_latency = 0
+        self.write_latency = None          # (min, max) for write responses, else as for reads
         self.pause_rate = pause_rate
         self.monitor = AxiMonitor(dut, head=head, seed=seed)
         self.scalar_writes = []
@@ -794,10 +933,12 @@ class AxiMemory:
         cocotb.start_soon(self._count_edges())
         self.env.edge_hooks.append(self.monitor.sample)
 
-    def set_traffic(self, max_latency, pause_rate, min_latency=0):
-        """Latency bounds in cycles and the chance of a pause on each channel in each cycle."""
+    def set_traffic(self, max_latency, pause_rate, min_latency=0, write_latency=None):
+        """Latency bounds in cycles and the chance of a pause on each channel in each cycle.
+        write_latency, a (min, max) pair, gives write responses bounds of their own."""
         self.max_latency = max_latency
         self.min_latency = min(min_latency, max_latency)
+        self.write_latency = None if write_latency is None else (min(write_latency), max(write_latency))
         self.pause_rate = pause_rate
         if self.read_port is None:
             return
@@ -811,7 +952,9 @@ class AxiMemory:
                 channel.clear_pause_generator()
                 channel.pause = False
 
-    def latency(self):
+    def latency(self, write=False):
+        if write and self.write_latency is not None:
+            return self.rng.randint(*self.write_latency)
         return self.rng.randint(self.min_latency, self.max_latency) if self.max_latency else 0
 
     def faults(self, address, count):
