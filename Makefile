@@ -92,7 +92,7 @@ test-unit-lsu:
 	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress dispatch
+TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress dispatch tail
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
