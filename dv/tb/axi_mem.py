@@ -171,7 +171,7 @@ class Record:
         # stores: ordering against younger reads and resolution of failed writes
         self.sent_all = None               # cycle in which every write had been sent once
         self.failed_bytes = set()          # bytes of failed writes not written since
-        self.decided = False               # an element transaction failed, so the store traps
+        self.decided = None                # cycle an element transaction failed, so the store traps
         self.first_error = None            # cycle of the first error response
         self.drain_error = None            # cycle of the latest error response
         self.drain_writes = 0              # write addresses accepted up to that error
@@ -353,7 +353,7 @@ class AxiMonitor:
             if older.seq >= record.seq:
                 break
             # a store that will trap holds no younger read back (see _store_blocks)
-            if not older.plan.store or older.finished or older.decided:
+            if not older.plan.store or older.finished or older.decided is not None:
                 continue
             clash = read_bytes & {address for address, left in older.unacked.items() if left > 0}
             if clash:
@@ -397,7 +397,7 @@ class AxiMonitor:
                 return f"has its {txn.describe()} unanswered"
         # A store whose element transaction failed will trap, and the trap discards every younger
         # load, so a read of such a load is never seen and its failed bytes do not hold it back.
-        if not store.decided and any(a & ~(BEAT_BYTES - 1) == block for a in store.failed_bytes):
+        if store.decided is None and any(a & ~(BEAT_BYTES - 1) == block for a in store.failed_bytes):
             return "has a failed write to the block not yet resolved"
         return None
 
@@ -424,6 +424,9 @@ class AxiMonitor:
             self.fail(cycle, f"write at {address:#010x} of {store.name()} first offered in cycle {offered}, "
                              f"after the error response of cycle {store.drain_error} and before the "
                              f"writes then on the bus were answered")
+        if store.tail and store.decided is not None and offered is not None and offered > store.decided:
+            self.fail(cycle, f"write at {address:#010x} of {store.name()} first offered in cycle {offered}, "
+                             f"after its retry was answered with an error in cycle {store.decided}")
         if self.aw_count - self.b_count > MAX_WRITES:
             self.fail(cycle, f"{self.aw_count - self.b_count} writes outstanding, at most {MAX_WRITES} "
                              f"are allowed")
@@ -532,8 +535,8 @@ class AxiMonitor:
             store.failed_bytes -= written
             return
         store.failed_bytes |= written
-        if txn.beat is None:
-            store.decided = True
+        if txn.beat is None and store.decided is None:
+            store.decided = cycle
         if store.first_error is None:
             store.first_error = cycle
             store.tail = store.sent_all is not None
