@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from model.rvv_model import CAUSE_LOAD_FAULT, Response
+from model.rvv_model import CAUSE_LOAD_FAULT, CAUSE_STORE_FAULT, Response
 from tb.radiation import (CAUSE_VRF, RadiationHarness, deposit_now, model_word, register_contents,
                           report_target, tval_of)
 from tb.runner import MismatchError, seed_from_environment
@@ -419,12 +419,12 @@ async def load_compute_store_traffic(dut, overlap):
 # below it written, or cause 24 at an element no higher than the faulting one.
 
 class EitherTrapHarness(RadiationHarness):
-    """Takes cause 24 also at a load that the model expects to fault."""
+    """Takes cause 24 also at a load or store that the model expects to fault."""
 
     def _on_response(self, response):
         pending = self.expected[0] if self.expected else None
-        if (response.trap and response.cause == CAUSE_VRF and pending is not None
-                and pending.expected.trap and pending.expected.cause == CAUSE_LOAD_FAULT):
+        if (response.trap and response.cause == CAUSE_VRF and pending is not None and pending.expected.trap
+                and pending.expected.cause in (CAUSE_LOAD_FAULT, CAUSE_STORE_FAULT)):
             self.expected.popleft()
             pending.seen = response
             if response.tag != pending.tag:
@@ -439,6 +439,46 @@ class EitherTrapHarness(RadiationHarness):
             pending.done.set()
             return
         super()._on_response(response)
+
+
+async def judge_meeting(harness, pending, faulting, tval, word, where):
+    """Checks the trap of a load or store that met an access fault with a register-file error pending,
+    takes a held error at the next instruction, and returns the outcome."""
+    response = pending.seen
+    where = f"{where}: {response}"
+    store = pending.expected.cause == CAUSE_STORE_FAULT
+    outcome = f"cause {response.cause} vstart {response.vstart}"
+    if response.cause == pending.expected.cause:
+        if response.vstart != faulting or response.data != tval:
+            raise MismatchError(f"{where}, expected the fault at element {faulting} ({tval:#010x})")
+        differences = harness.radiation.state_differences(harness.model)
+        if differences:
+            raise MismatchError(f"{where}: register file differs from the model after the fault:\n  "
+                                + "\n  ".join(differences))
+        # the error found meanwhile may be held and taken at the next instruction, which then
+        # traps with cause 24 and leaves vstart as the fault set it
+        harness.index = 0
+        read = harness.issue_op(csr_read(CSR_VSTART))
+        harness.index = None
+        await harness.drain()
+        if harness.trap_pending is read:
+            held = await harness.take_trap()
+            await harness.handle_trap(held)
+            outcome += f", then cause 24 at the next instruction with vstart {held.response.vstart}"
+        elif read.seen.data != faulting:
+            raise MismatchError(f"{where}: vstart reads {read.seen.data} after the fault")
+    elif response.cause == CAUSE_VRF:
+        if response.data != tval_of(word[1], word[0]):
+            raise MismatchError(f"{where}: tval names another word than lane {word[0]} address {word[1]}")
+        # every element of a store below its faulting element has been written when it completes
+        if response.vstart > faulting or (store and response.vstart != faulting):
+            raise MismatchError(f"{where}: vstart is not the lower of the faulting element {faulting} "
+                                f"and the first unwritten element")
+        record = await harness.take_trap()
+        await harness.handle_trap(record)
+    else:
+        raise MismatchError(f"{where}: neither the access fault nor cause 24")
+    return outcome
 
 
 # ("destination", faulting element) puts the bad word in the old destination word of that element;
@@ -493,37 +533,9 @@ async def load_fault_with_vrf_error_pending(dut):
                 younger(harness, [reader])
         await pending.done.wait()
         await harness.drain()
-        response = pending.seen
-        where = f"seed {harness.seed} case {source} {position}: {response}"
-        outcomes.append(f"{source} {position}: cause {response.cause} vstart {response.vstart}")
-        if response.cause == CAUSE_LOAD_FAULT:
-            if response.vstart != faulting or response.data != tval:
-                raise MismatchError(f"{where}, expected the fault at element {faulting} ({tval:#010x})")
-            differences = harness.radiation.state_differences(harness.model)
-            if differences:
-                raise MismatchError(f"{where}: register file differs from the load's elements below "
-                                    f"{faulting}:\n  " + "\n  ".join(differences))
-            # the error found meanwhile may be held and taken at the next instruction, which then
-            # traps with cause 24 and leaves vstart as the fault set it
-            harness.index = 0
-            read = harness.issue_op(csr_read(CSR_VSTART))
-            harness.index = None
-            await harness.drain()
-            if harness.trap_pending is read:
-                held = await harness.take_trap()
-                await harness.handle_trap(held)
-                outcomes[-1] += f", then cause 24 at the next instruction with vstart {held.response.vstart}"
-            elif read.seen.data != faulting:
-                raise MismatchError(f"{where}: vstart reads {read.seen.data} after the fault")
-        elif response.cause == CAUSE_VRF:
-            if response.data != tval_of(address, lane):
-                raise MismatchError(f"{where}: tval names another word than lane {lane} address {address}")
-            if response.vstart > faulting:
-                raise MismatchError(f"{where}: vstart is past the faulting element {faulting}")
-            record = await harness.take_trap()
-            await harness.handle_trap(record)
-        else:
-            raise MismatchError(f"{where}: neither the access fault nor cause 24")
+        outcome = await judge_meeting(harness, pending, faulting, tval, (lane, address),
+                                      f"seed {harness.seed} case {source} {position}")
+        outcomes.append(f"{source} {position}: {outcome}")
 
         harness.model.fault_addresses.clear()
         harness.radiation.refresh()
@@ -532,6 +544,74 @@ async def load_fault_with_vrf_error_pending(dut):
         await harness.run_restartable([load, reader])
         await harness.finish_radiation()
         harness.axi.check(f"case {source} {position}")
+    harness.log.info("outcomes: " + "; ".join(outcomes))
+
+
+# A STORE'S ACCESS FAULT IN THE WRITE TAIL WITH A REGISTER-FILE ERROR PENDING
+# Every element below the faulting one has been written, so it is also the first unwritten element, and
+# the trap is cause 7 or cause 24 at it. The younger reader finds the error once every write has been
+# sent, once the first error response has come, or once the first retry has been sent.
+
+STORE_MEET_POINTS = ("sent", "error", "retry")
+STORE_FAULT = 21
+
+
+def meet_point_reached(record, point):
+    if record is None or record.sent_all is None:
+        return False
+    if point == "sent":
+        return True
+    if point == "error":
+        return record.first_error is not None
+    return any(txn.beat is None for txn in record.transactions)
+
+
+@cocotb.test()
+async def store_fault_with_vrf_error_pending(dut):
+    harness = EitherTrapHarness(dut, seed=salted(130))
+    await harness.start()
+    outcomes = []
+    for number in range(2 * len(STORE_MEET_POINTS)):
+        point = STORE_MEET_POINTS[number % len(STORE_MEET_POINTS)]
+        rng = random.Random(f"store meet {harness.seed} {number}")
+        await harness.restart_from(register_contents(rng))
+        harness.axi.preload(WINDOW, rng.randbytes(WINDOW_BYTES // 4))
+        harness.axi.set_traffic(SHORT_READ, 0.0, write_latency=(20, 24))
+        await harness.run_restartable([set_vtype(32, 2)])
+        base = WINDOW + 0x200 * rng.randrange(8) + 4 * (number // len(STORE_MEET_POINTS))
+        tval = base + 4 * STORE_FAULT
+        harness.model.fault_addresses.add(tval + rng.randrange(4))
+        lane, address = rng.randrange(4), 4 * 24 + rng.randrange(8)
+        store = memory_op(True, "unit", 32, 8, base)
+        reader = alu("vxor", "v", 28, 24, 16)
+        harness.traps.clear()
+        harness.probes.clear()
+        harness.trap_pending = None
+
+        harness.index = 0
+        pending = harness.issue_op(store)
+        harness.index = None
+        while pending.seen is None and not meet_point_reached(store_record(harness, pending), point):
+            await RisingEdge(dut.clk_i)
+        if pending.seen is None:
+            await deposit_now(harness, lambda: harness.radiation.flip_word(lane, address, [5, 30]))
+            younger(harness, [reader])
+        await pending.done.wait()
+        await harness.drain()
+        outcome = await judge_meeting(harness, pending, STORE_FAULT, tval, (lane, address),
+                                      f"seed {harness.seed} point {point}")
+        outcomes.append(f"{point}: {outcome}")
+        loose = store_loose(harness, 8, 32, base, STORE_FAULT, vlmax(32, 2))
+        harness.axi.check(f"after the trap at point {point}", loose=loose)
+        accept_loose(harness, loose)
+
+        harness.model.fault_addresses.clear()
+        harness.radiation.refresh()
+        for key in list(harness.radiation.open):
+            harness.radiation.repair(*key, model_word(harness.model, key[0], key[1]))
+        await harness.run_restartable([store, reader])
+        await harness.finish_radiation()
+        harness.axi.check(f"point {point}")
     harness.log.info("outcomes: " + "; ".join(outcomes))
 
 
