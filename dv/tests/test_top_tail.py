@@ -439,6 +439,9 @@ class EitherTrapHarness(RadiationHarness):
             pending.done.set()
             return
         super()._on_response(response)
+        # the scalar core withdraws what it offered behind any trap, the access fault included
+        if response.trap:
+            self.env.withdraw()
 
 
 async def judge_meeting(harness, pending, faulting, tval, word, where):
