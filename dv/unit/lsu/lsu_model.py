@@ -71,6 +71,71 @@ def element_address(acc, egs, i):
     return (acc.base + elem(egs, acc.vs2, i, 1 << acc.eew)) & XLEN_MASK
 
 
+def active_elements(acc, egs):
+    return [i for i in range(acc.vstart, acc.vl) if not acc.masked or mask_bit(egs, i)]
+
+
+def register_groups(acc):
+    """Registers the access reads and the registers it writes."""
+    data = range(acc.vd, acc.vd + max(1, ((1 << acc.data_eew) << acc.lmul) >> acc.sew))
+    reads = {0} if acc.masked else set()
+    if acc.mop == MOP_INDEXED:
+        reads |= set(range(acc.vs2, acc.vs2 + max(1, ((1 << acc.eew) << acc.lmul) >> acc.sew)))
+    if acc.store:
+        return reads | set(data), set()
+    return reads, set(data)
+
+
+def first_pass_writes(acc, egs):
+    """Writes a store sends once when nothing fails: unit-stride beats with an active byte, or
+    strided and indexed elements up to the first misaligned one."""
+    nbytes = 1 << acc.data_eew
+    blocks = set()
+    count = 0
+    for i in active_elements(acc, egs):
+        addr = element_address(acc, egs, i)
+        if acc.mop == MOP_UNIT:
+            blocks |= {(addr + k) & ~0xF for k in range(nbytes)}
+        elif addr % nbytes:
+            break
+        else:
+            count += 1
+    return len(blocks) if acc.mop == MOP_UNIT else count
+
+
+def resolution(acc, egs, failed, fails):
+    """Writes a store sends once every write on the bus has been answered, given its failed writes
+    (address, AxSIZE, strobed bytes) in the order sent, and the faulting element or None. fails
+    tells whether the memory answers a write with an error."""
+    sent = []
+    nbytes = 1 << acc.data_eew
+    active = active_elements(acc, egs)
+    if acc.mop != MOP_UNIT:
+        addr = failed[0][0]
+        return sent, next(i for i in active if element_address(acc, egs, i) == addr)
+    for k, (beat, size, strobed) in enumerate(failed):
+        if k:
+            sent.append((beat, size))
+            if not fails(beat, size, strobed):
+                continue
+        block = beat & ~0xF
+        for i in active:
+            addr = element_address(acc, egs, i)
+            mine = [a for a in range(addr, addr + nbytes) if a & ~0xF == block]
+            if not mine:
+                continue
+            if addr % nbytes == 0:
+                sent.append((addr, acc.data_eew))
+                if fails(addr, acc.data_eew, mine):
+                    return sent, i
+                continue
+            for a in mine:
+                sent.append((a, 0))
+                if fails(a, 0, [a]):
+                    return sent, i
+    return sent, None
+
+
 def overlaps(addr, nbytes, errors):
     for lo, hi in errors:
         for k in range(nbytes):
@@ -96,8 +161,7 @@ def execute(acc, egs, mem, errors):
     out = Outcome()
     out.egs = list(egs)
     nbytes = 1 << acc.data_eew
-    active = [i for i in range(acc.vstart, acc.vl)
-              if not acc.masked or mask_bit(egs, i)]
+    active = active_elements(acc, egs)
     fault = None
     for i in active:
         addr = element_address(acc, egs, i)

@@ -11,12 +11,14 @@ from cocotb.triggers import FallingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 from lsu_model import (Access, execute, EG_BITS, EGS_PER_REG, NEG, MEM_SIZE, MOP_UNIT,
-                       MOP_INDEXED, MOP_STRIDED, elem)
+                       MOP_INDEXED, MOP_STRIDED, elem, first_pass_writes, register_groups,
+                       resolution)
 
 EG_MASK = (1 << EG_BITS) - 1
 WATCHDOG_CYCLES = 40000
 MAX_OUT = 8
 LAT = 3
+ROB_SIZE = 8
 
 
 def _read_codes():
@@ -47,44 +49,62 @@ def pause_source(rng, prob, burst=1):
 
 
 class FaultRam:
-    """AXI RAM that answers SLVERR for any access touching an error range."""
+    """AXI RAM that answers SLVERR for any access touching an error range. A write fails on its
+    strobed bytes, or with whole_beat set on every byte of its AxSIZE container, as a read does."""
 
     def __init__(self, dut, errors):
         self.errors = errors
+        self.whole_beat = False
+        self.held = set()              # channels stalled by the test until released
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk_i, dut.rst_ni,
                           reset_active_level=False, size=MEM_SIZE)
         logging.getLogger(f"cocotb.{dut._name}.m_axi").setLevel(logging.WARNING)
         self.read_ar = None
+        self.write_aw = None
         read_if = self.ram.read_if
         write_if = self.ram.write_if
         for channel in (read_if.ar_channel, read_if.r_channel, write_if.aw_channel,
                         write_if.w_channel, write_if.b_channel):
             channel.queue_occupancy_limit = 16
         ar_recv = read_if.ar_channel.recv
+        aw_recv = write_if.aw_channel.recv
 
         async def recv_ar():
             ar = await ar_recv()
             self.read_ar = (int(ar.araddr), int(ar.arsize))
             return ar
 
+        async def recv_aw():
+            aw = await aw_recv()
+            self.write_aw = (int(aw.awaddr), int(aw.awsize))
+            return aw
+
         read_if.ar_channel.recv = recv_ar
+        write_if.aw_channel.recv = recv_aw
         plain_read = read_if._read
         plain_write = write_if._write
 
         async def read(address, length):
             addr, size = self.read_ar
-            span = (1 << size) - (addr % (1 << size))
-            if self.touches(addr, span):
+            if self.touches(addr, self.span(addr, size)):
                 raise ValueError("error range")
             return await plain_read(address, length)
 
         async def write(address, data):
+            addr, size = self.write_aw
+            if self.whole_beat and self.touches(addr, self.span(addr, size)):
+                raise ValueError("error range")
             if self.touches(address, len(data)):
                 raise ValueError("error range")
             await plain_write(address, data)
 
         read_if._read = read
         write_if._write = write
+        self.pauses(None, 0)
+
+    @staticmethod
+    def span(addr, size):
+        return (1 << size) - (addr % (1 << size))
 
     def touches(self, addr, length):
         for lo, hi in self.errors:
@@ -93,13 +113,24 @@ class FaultRam:
                     return True
         return False
 
+    def write_fails(self, addr, size, strobed):
+        """Whether a write of these strobed bytes is answered with an error."""
+        if self.whole_beat and self.touches(addr, self.span(addr, size)):
+            return True
+        return any(self.touches(a, 1) for a in strobed)
+
     def pauses(self, rng, prob, burst=1, channels=("ar", "r", "aw", "w", "b")):
         read_if = self.ram.read_if
         write_if = self.ram.write_if
         table = {"ar": read_if.ar_channel, "r": read_if.r_channel, "aw": write_if.aw_channel,
                  "w": write_if.w_channel, "b": write_if.b_channel}
         for name, channel in table.items():
-            channel.set_pause_generator(pause_source(rng, prob if name in channels else 0, burst))
+            source = pause_source(rng, prob if name in channels else 0, burst)
+            channel.set_pause_generator(self.gated(name, source))
+
+    def gated(self, name, source):
+        for pause in source:
+            yield pause or name in self.held
 
 
 class Grant:
@@ -114,6 +145,25 @@ class Grant:
         self.lost = False
 
 
+class Write:
+    """One write transaction as seen on AW, W and B."""
+
+    def __init__(self):
+        self.owner = None
+        self.addr = None
+        self.size = None
+        self.aw_cycle = None
+        self.strb = None
+        self.data = None
+        self.resp = None
+        self.b_cycle = None
+        self.seq = None                # index among the writes of its store
+
+    def strobed(self):
+        block = self.addr & ~0xF
+        return [block + k for k in range(16) if (self.strb >> k) & 1]
+
+
 class Bench:
     def __init__(self, dut, seed, errors=None):
         self.dut = dut
@@ -123,9 +173,8 @@ class Bench:
         self.failures = []
         self.vrf = [0] * NEG
         self.grants = {}
-        self.current = None
-        self.ending = None
-        self.head_delay = 0
+        self.inflight = []             # dispatched and not committed, in program order
+        self.by_rob = {}               # ROB index -> latest instruction dispatched with it
         self.rd_out = 0
         self.wr_out = 0
         self.max_rd_out = 0
@@ -135,11 +184,31 @@ class Bench:
         self.aw_log = []
         self.gnt_prob = 0.8
         self.replay_prob = 0.0
+        self.dispatch_prob = 0.7
         self.rob_head = 0
         self.mem_ram = None
         self.flush_now = False
+        self.kill_now = False          # a register-file error: kill EX, squash RD
+        self.hold_grants = False       # grants stopped for a pending trap
+        self.hold_dispatch = False     # no instruction goes to the unit
+        self.trap_flush = False        # a trap at a completed instruction flushes the younger ones
+        self.requeue = []              # instructions discarded by such a flush, run again
+        self.hooks = []                # called once a cycle, before the flush and the grant
         self.wbkill_addr = None        # the register file suppresses the write-back of this EG
         self.wbkill_cycle = None
+        self.clear_axi()
+
+    def clear_axi(self):
+        self.writes = []
+        self.aw_count = 0
+        self.w_count = 0
+        self.b_count = 0
+        self.reads = []                # owner of each read, in the order sent
+        self.r_count = 0
+        self.unresolved = {}           # failed write -> strobed bytes not yet written again
+        self.draining = False          # an error response came back with writes still unanswered
+        self.aw_offered = False
+        self.ar_offered = False
 
     def error(self, text):
         if len(self.failures) < 20:
@@ -153,7 +222,9 @@ class Bench:
         self.mem_ram = FaultRam(dut, self.errors)
         await self.reset()
 
-    async def reset(self, cycles=3):
+    async def reset(self, cycles=3, early=False):
+        """Holds reset for some cycles. With early set it returns as reset is released, so the
+        next step drives the first cycle out of reset."""
         dut = self.dut
         dut.rst_ni.value = 0
         dut.ds_valid_i.value = 0
@@ -170,11 +241,13 @@ class Bench:
             self.check_reset_quiet()
         dut.rst_ni.value = 1
         self.grants = {}
-        self.current = None
-        self.ending = None
+        self.inflight = []
+        self.by_rob = {}
         self.rd_out = 0
         self.wr_out = 0
-        await FallingEdge(dut.clk_i)
+        self.clear_axi()
+        if not early:
+            await FallingEdge(dut.clk_i)
 
     def check_reset_quiet(self):
         dut = self.dut
@@ -223,31 +296,174 @@ class Bench:
     def memory(self):
         return bytearray(self.mem_ram.ram.read(0, MEM_SIZE))
 
+    def prepare(self, acc, rob, chk=0, prod=0, head_delay=None):
+        """Per-run state of an access about to be queued."""
+        acc.rob, acc.chk, acc.prod = rob, chk, prod
+        if head_delay is not None:
+            acc.head_delay = head_delay
+        acc.written = []
+        acc.wb_values = {}
+        acc.cpl_cycle = None
+        acc.cpl = None
+        acc.dispatch_cycle = None
+        acc.flushed = False
+        acc.late_cpl = False
+        acc.expect = None
+        acc.vrf_before = None
+        acc.mem_before = None
+        acc.first_pass = 0
+        acc.aw_sent = 0
+        acc.ar_cycles = []
+        acc.r_cycles = []
+        acc.stop_seen = None
+
+    # IN-FLIGHT INSTRUCTIONS
+    def pending_stores(self):
+        return [acc for acc in self.inflight if acc.store and acc.cpl_cycle is None]
+
+    def unanswered(self, acc=None):
+        """Writes sent on AW and not answered, of one store or of all."""
+        return [w for w in self.writes[self.b_count:self.aw_count] if acc is None or w.owner is acc]
+
+    def may_dispatch(self, acc):
+        """The issue unit's hazard rules against older instructions in flight. A register written
+        by an older load is also waited for, because the bench does not model chaining."""
+        reads, writes = register_groups(acc)
+        for older in self.inflight:
+            if older.cpl_cycle is not None:
+                continue
+            older_reads, older_writes = register_groups(older)
+            if writes & older_reads:
+                return False
+            if older_writes & (reads | writes):
+                return False
+        return True
+
+    # AXI MONITOR
+    def monitor_axi(self, c):
+        dut = self.dut
+        arvalid = int(dut.m_axi_arvalid.value)
+        awvalid = int(dut.m_axi_awvalid.value)
+        ar_hs = arvalid and int(dut.m_axi_arready.value)
+        r_hs = int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
+        aw_hs = awvalid and int(dut.m_axi_awready.value)
+        w_hs = int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value)
+        b_hs = int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value)
+
+        # reads: no block with an older store's write unanswered or failed and unresolved
+        if arvalid:
+            addr = int(dut.m_axi_araddr.value)
+            block = addr & ~0xF
+            for w in self.unanswered():
+                if w.addr & ~0xF == block:
+                    self.error(f"cycle {c}: read of {addr:#x} offered while the write to {w.addr:#x} "
+                               f"of the same block is unanswered")
+                    break
+            for w, left in self.unresolved.items():
+                if any(a & ~0xF == block for a in left):
+                    self.error(f"cycle {c}: read of {addr:#x} offered while the failed write to "
+                               f"{w.addr:#x} of the same block is unresolved")
+                    break
+            if not self.ar_offered:
+                self.check_first_read(c, addr)
+        if ar_hs:
+            self.ar_cycles.append(c)
+            self.ar_log.append((c, int(dut.m_axi_araddr.value), int(dut.m_axi_arsize.value)))
+            owner = self.reader()
+            self.reads.append(owner)
+            if owner is not None:
+                owner.ar_cycles.append(c)
+        if r_hs:
+            if self.r_count < len(self.reads) and self.reads[self.r_count] is not None:
+                self.reads[self.r_count].r_cycles.append(c)
+            self.r_count += 1
+        self.ar_offered = bool(arvalid and not ar_hs)
+
+        # writes: only the oldest store sends, and nothing new while an error is drained
+        if awvalid:
+            stores = self.pending_stores()
+            if stores and self.rob_head != stores[0].rob:
+                self.error(f"cycle {c}: store writes while not the oldest: {stores[0]}")
+            if not self.aw_offered:
+                if not stores:
+                    self.error(f"cycle {c}: write to {int(dut.m_axi_awaddr.value):#x} offered with no "
+                               f"store to send it")
+                if self.draining:
+                    self.error(f"cycle {c}: write to {int(dut.m_axi_awaddr.value):#x} offered after an "
+                               f"error response, with {len(self.unanswered())} writes unanswered")
+        if aw_hs:
+            write = self.write_slot(self.aw_count)
+            write.addr = int(dut.m_axi_awaddr.value)
+            write.size = int(dut.m_axi_awsize.value)
+            write.aw_cycle = c
+            stores = self.pending_stores()
+            write.owner = stores[0] if stores else None
+            if write.owner is not None:
+                write.seq = write.owner.aw_sent
+                write.owner.aw_sent += 1
+            self.aw_count += 1
+            self.aw_log.append((c, write.addr, write.size))
+        if w_hs:
+            write = self.write_slot(self.w_count)
+            write.strb = int(dut.m_axi_wstrb.value)
+            write.data = int(dut.m_axi_wdata.value)
+            self.w_count += 1
+        if b_hs:
+            write = self.write_slot(self.b_count)
+            write.resp = int(dut.m_axi_bresp.value)
+            write.b_cycle = c
+            self.b_count += 1
+            owner = write.owner
+            if write.resp:
+                self.draining = True
+                if owner is None or owner.mop != MOP_UNIT:
+                    pass
+                elif write.seq >= owner.first_pass and write.size < 4:
+                    # a failing element retry: the fault is known and nothing is left to resolve
+                    self.unresolved = {w: left for w, left in self.unresolved.items() if w.owner is not owner}
+                else:
+                    self.unresolved[write] = set(write.strobed())
+            else:
+                for left in self.unresolved.values():
+                    left.difference_update(write.strobed())
+                self.unresolved = {w: left for w, left in self.unresolved.items() if left}
+        if not self.unanswered():
+            self.draining = False
+        self.aw_offered = bool(awvalid and not aw_hs)
+
+        self.rd_out += ar_hs - r_hs
+        self.wr_out += aw_hs - b_hs
+        self.max_rd_out = max(self.max_rd_out, self.rd_out)
+        self.max_wr_out = max(self.max_wr_out, self.wr_out)
+
+    def write_slot(self, index):
+        while len(self.writes) <= index:
+            self.writes.append(Write())
+        return self.writes[index]
+
+    def reader(self):
+        loads = [acc for acc in self.inflight if not acc.store and acc.cpl_cycle is None]
+        return loads[-1] if loads else None
+
+    def check_first_read(self, c, addr):
+        """A load reads nothing until every older store has sent each of its writes once."""
+        load = self.reader()
+        if load is None:
+            return
+        for older in self.inflight:
+            if older is load:
+                break
+            if older.store and older.cpl_cycle is None and older.aw_sent < older.first_pass:
+                self.error(f"cycle {c}: read of {addr:#x} offered while the older store has sent "
+                           f"{older.aw_sent} of its {older.first_pass} writes: {load}")
+
     # ONE CYCLE
     def step(self, queue):
         dut = self.dut
         rng = self.rng
         c = self.cycle
 
-        # AXI monitor: handshakes at the coming edge
-        ar_hs = int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value)
-        r_hs = int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
-        aw_hs = int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value)
-        b_hs = int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value)
-        if int(dut.m_axi_awvalid.value) and self.current is not None:
-            if self.current.store and self.rob_head != self.current.rob:
-                self.error(f"cycle {c}: store writes while not the oldest: {self.current}")
-        if ar_hs:
-            self.ar_cycles.append(c)
-            self.ar_log.append((c, int(dut.m_axi_araddr.value), int(dut.m_axi_arsize.value)))
-            if self.wr_out:
-                self.error(f"cycle {c}: read issued with {self.wr_out} writes unacknowledged")
-        if aw_hs:
-            self.aw_log.append((c, int(dut.m_axi_awaddr.value), int(dut.m_axi_awsize.value)))
-        self.rd_out += ar_hs - r_hs
-        self.wr_out += aw_hs - b_hs
-        self.max_rd_out = max(self.max_rd_out, self.rd_out)
-        self.max_wr_out = max(self.max_wr_out, self.wr_out)
+        self.monitor_axi(c)
 
         # write-back of the micro-op granted LAT cycles ago
         grant = self.grants.get(c - LAT)
@@ -262,6 +478,7 @@ class Bench:
             old = self.vrf[grant.wr_addr]
             self.vrf[grant.wr_addr] = (old & ~bmask & EG_MASK) | (data & bmask)
             grant.acc.written.append(grant.wr_addr)
+            grant.acc.wb_values[grant.wr_addr] = self.vrf[grant.wr_addr]
         elif bmask:
             self.error(f"cycle {c}: bit mask {bmask:#x} without a write slot")
 
@@ -275,21 +492,13 @@ class Bench:
             [rng.getrandbits(EG_BITS) for _ in range(3)]
         dut.ex_opd_i.value = operands[0] | (operands[1] << EG_BITS) | (operands[2] << (2 * EG_BITS))
 
-        # completion
-        if int(dut.cpl_valid_o.value):
-            acc = self.current
-            if acc is None or acc.cpl_cycle is not None:
-                self.error(f"cycle {c}: completion with nothing outstanding")
-            else:
-                acc.cpl_cycle = c
-                acc.cpl = (int(dut.cpl_rob_o.value), int(dut.cpl_trap_o.value),
-                           int(dut.cpl_cause_o.value), int(dut.cpl_data_o.value),
-                           int(dut.cpl_vstart_o.value))
-                acc.stop_valid_at_cpl = int(dut.stop_valid_o.value)
-                self.current = None
-                self.ending = acc
+        self.take_completion(c)
+        self.check_stop_point(c)
+        self.commit(c)
+        for hook in list(self.hooks):
+            hook(c, queue)
 
-        # flush: the current instruction is discarded with its micro-ops in RD and EX
+        # flush: the unit drops its instruction with its micro-ops in RD and EX
         dut.flush_i.value = 0
         if self.flush_now:
             self.flush_now = False
@@ -297,17 +506,17 @@ class Bench:
             for age in (1, 2):
                 if self.grants.get(c - age) is not None:
                     self.grants[c - age].lost = True
-            if self.current is not None:
-                self.current.flushed = True
-            self.current = None
-            self.ending = None
+            self.flush(c, queue)
             dut.gr_gnt_i.value = 0
             dut.ds_valid_i.value = 0
+            dut.rp_kill_i.value = 0
+            dut.rp_squash_i.value = 0
             self.idle_bus()
             return
 
-        # replay: kill EX, squash RD, no grant
-        replay = self.replay_prob and rng.random() < self.replay_prob
+        # replay, or the first cycle of a register-file error: kill EX, squash RD, no grant
+        replay = self.kill_now or (self.replay_prob and rng.random() < self.replay_prob)
+        self.kill_now = False
         dut.rp_kill_i.value = 0
         dut.rp_squash_i.value = 0
         if replay:
@@ -322,43 +531,145 @@ class Bench:
         if int(dut.gr_req_o.value):
             rd_en = int(dut.gr_rd_en_o.value)
             addr = int(dut.gr_rd_addr_o.value)
-            acc = self.current
+            rob = int(dut.gr_rob_o.value)
+            acc = self.by_rob.get(rob)
+            if acc is not None and (acc.flushed or acc.dispatch_cycle is None):
+                acc = None
             # A store that faulted completes with its data reads still requested, and the unit
             # stays busy until they have been granted.
-            if acc is None and int(dut.ex_busy_o.value) and self.ending is not None and self.ending.store:
-                acc = self.ending
+            if acc is not None and acc.cpl_cycle is not None and not (acc.store and int(dut.ex_busy_o.value)):
+                acc = None
             if acc is None:
-                self.error(f"cycle {c}: request with no instruction")
-            elif not replay and rng.random() < self.gnt_prob:
+                self.error(f"cycle {c}: request with ROB {rob} and no instruction")
+            elif not replay and not self.hold_grants and rng.random() < self.gnt_prob:
                 gnt = 1
                 grant = Grant(c, acc, [(rd_en >> s) & 1 for s in range(3)],
                               [(addr >> (7 * s)) & 0x7F for s in range(3)],
                               int(dut.gr_wr_en_o.value), int(dut.gr_wr_addr_o.value))
                 self.grants[c] = grant
-                self.check_grant(grant, int(dut.gr_rd_chk_o.value), int(dut.gr_rob_o.value),
-                                 int(dut.gr_prod_o.value))
+                self.check_grant(grant, int(dut.gr_rd_chk_o.value), rob, int(dut.gr_prod_o.value))
         dut.gr_gnt_i.value = gnt
-
-        # oldest instruction
-        if self.current is not None and self.current.store:
-            if self.head_delay > 0:
-                self.head_delay -= 1
-                self.rob_head = (self.current.rob + 1) % 8
-            else:
-                self.rob_head = self.current.rob
-        dut.rob_head_i.value = self.rob_head
 
         # dispatch
         busy = int(dut.ex_busy_o.value)
-        if queue and not busy and self.current is None and rng.random() < 0.7:
+        if (queue and not busy and not self.hold_dispatch and self.may_dispatch(queue[0])
+                and rng.random() < self.dispatch_prob):
             acc = queue.pop(0)
             acc.dispatch_cycle = c
-            self.current = acc
-            self.head_delay = acc.head_delay
+            acc.vrf_before = list(self.vrf)
+            if not self.pending_stores():
+                acc.mem_before = self.memory()
+            acc.first_pass = first_pass_writes(acc, acc.vrf_before) if acc.store else 0
+            self.inflight.append(acc)
+            self.by_rob[acc.rob] = acc
             self.dispatch(acc)
         else:
             dut.ds_valid_i.value = 0
             self.idle_bus()
+
+    def take_completion(self, c):
+        dut = self.dut
+        if not int(dut.cpl_valid_o.value):
+            return
+        rob = int(dut.cpl_rob_o.value)
+        acc = self.by_rob.get(rob)
+        if acc is not None and acc.dispatch_cycle is None:
+            acc = None
+        if acc is not None and acc.flushed and acc.late_cpl:
+            # a store flushed with every write sent may have been in the write tail
+            dut._log.info(f"cycle {c}: completion of a flushed store from the write tail: {acc}")
+            acc.late_cpl = False
+            return
+        if acc is None or acc.flushed or acc.cpl_cycle is not None:
+            self.error(f"cycle {c}: completion with ROB {rob}, which names no instruction in the unit")
+            return
+        for older in self.inflight:
+            if older is acc:
+                break
+            if not older.store and older.cpl_cycle is None:
+                self.error(f"cycle {c}: completion ahead of an older load: {acc}")
+        acc.cpl_cycle = c
+        acc.cpl = (rob, int(dut.cpl_trap_o.value), int(dut.cpl_cause_o.value),
+                   int(dut.cpl_data_o.value), int(dut.cpl_vstart_o.value))
+        acc.stop_valid_at_cpl = int(dut.stop_valid_o.value) and int(dut.stop_rob_o.value) == rob
+        if acc.store:
+            left = [w for w in self.unresolved if w.owner is acc]
+            for w in left:
+                del self.unresolved[w]
+            # this cycle's responses are already counted
+            if self.unanswered(acc):
+                self.error(f"cycle {c}: store completed with {len(self.unanswered(acc))} writes "
+                           f"unanswered: {acc}")
+
+    def check_stop_point(self, c):
+        """A store offers no stop point while a write of it is unanswered, and the write tail
+        never offers one."""
+        dut = self.dut
+        if not int(dut.stop_valid_o.value):
+            return
+        acc = self.by_rob.get(int(dut.stop_rob_o.value))
+        if acc is None or acc.flushed or not acc.store or acc.cpl_cycle is not None:
+            return
+        owed = [w for w in self.writes[:self.aw_count] if w.owner is acc and
+                (w.b_cycle is None or w.b_cycle >= c)]
+        if owed:
+            self.error(f"cycle {c}: stop point offered with {len(owed)} writes unanswered: {acc}")
+
+    def commit(self, c):
+        """The oldest completed instruction commits, one per cycle, after its head delay. rob_head
+        follows one cycle later, as a registered head pointer would."""
+        dut = self.dut
+        if not self.inflight:
+            dut.rob_head_i.value = self.rob_head
+            return
+        head = self.inflight[0]
+        if head.head_delay > 0:
+            head.head_delay -= 1
+            self.rob_head = (head.rob - 1) % ROB_SIZE
+        else:
+            self.rob_head = head.rob
+            if head.cpl_cycle is not None and head.cpl_cycle < c:
+                self.inflight.pop(0)
+                self.check_access(head)
+                if head.store:
+                    mem = self.memory()
+                    for acc in self.inflight:
+                        if acc.mem_before is None:
+                            acc.mem_before = mem
+                if self.trap_flush and head.cpl[1]:
+                    # the trap at the oldest instruction discards every younger one
+                    self.flush_now = True
+        dut.rob_head_i.value = self.rob_head
+
+    def flush(self, c, queue):
+        """Every instruction in flight that has not completed is discarded."""
+        kept = []
+        for acc in self.inflight:
+            if acc.cpl_cycle is not None and not self.trap_flush:
+                kept.append(acc)
+                continue
+            acc.flushed = True
+            acc.flush_cycle = c
+            acc.late_cpl = acc.store and acc.cpl_cycle is None and acc.aw_sent >= acc.first_pass > 0
+            for w in list(self.unresolved):
+                if w.owner is acc:
+                    del self.unresolved[w]
+            self.requeue.append(acc)
+        self.inflight = kept
+        for acc in kept:
+            if acc.mem_before is None:
+                acc.mem_before = self.memory()
+        if self.trap_flush:
+            for acc in self.requeue:
+                if self.by_rob.get(acc.rob) is acc:
+                    del self.by_rob[acc.rob]
+            again = list(self.requeue)
+            self.requeue = []
+            for acc in reversed(again):
+                self.prepare(acc, acc.rob, acc.chk, acc.prod)
+                queue.insert(0, acc)
+        else:
+            self.requeue = []
 
     def check_grant(self, grant, chk, rob, prod):
         acc = grant.acc
@@ -388,7 +699,8 @@ class Bench:
             self.error(f"read check bit of slot {slot} wrong: {acc}")
 
     async def run(self, program, init=None, mem_init=None):
-        """Runs accesses one after another and checks registers, memory and completions."""
+        """Runs accesses in program order and checks each at its commit: registers, memory and
+        its completion."""
         dut = self.dut
         rng = self.rng
         if init is None:
@@ -396,33 +708,21 @@ class Bench:
         self.vrf = list(init)
         if mem_init is not None:
             self.mem_ram.ram.write(0, bytes(mem_init))
+        offset = 0
         for index, acc in enumerate(program):
-            acc.rob = (index + rng.randrange(8)) % 8
-            acc.chk = rng.getrandbits(4)
-            acc.prod = rng.getrandbits(5)
-            acc.written = []
-            acc.seen_mask = set()
-            acc.cpl_cycle = None
-            acc.cpl = None
-            acc.dispatch_cycle = None
+            draw = rng.randrange(ROB_SIZE)
+            offset = draw if index == 0 else offset
+            self.prepare(acc, (offset + index) % ROB_SIZE, rng.getrandbits(4), rng.getrandbits(5))
             if not hasattr(acc, "head_delay"):
                 acc.head_delay = rng.choice((0, 0, 0, 5))
         queue = list(program)
         start = self.cycle
-        while queue or self.current is not None:
-            if queue and self.current is None and not int(dut.ex_busy_o.value):
-                # expected outcome of the next access from the state just before it starts
-                acc = queue[0]
-                acc.expect = execute(acc, self.vrf, self.memory(), self.errors)
-                acc.mem_before = self.memory()
+        while queue or self.inflight:
             self.step(queue)
             await FallingEdge(dut.clk_i)
             self.cycle += 1
-            for acc in program:
-                if acc.cpl_cycle == self.cycle - 1:
-                    self.check_access(acc)
             if self.cycle - start > WATCHDOG_CYCLES:
-                self.error(f"watchdog: {WATCHDOG_CYCLES} cycles, current {self.current}")
+                self.error(f"watchdog: {WATCHDOG_CYCLES} cycles, in flight {self.inflight}")
                 break
         for _ in range(4):
             self.step([])
@@ -431,7 +731,10 @@ class Bench:
         return self.cycle - start
 
     def check_access(self, acc):
-        exp = acc.expect
+        mem = self.memory()
+        before = acc.mem_before if acc.store else mem
+        exp = execute(acc, acc.vrf_before, before, self.errors)
+        acc.expect = exp
         rob, trap, cause, tval, vstart = acc.cpl
         name = repr(acc)
         if rob != acc.rob:
@@ -443,8 +746,6 @@ class Bench:
         if acc.stop_valid_at_cpl:
             self.error(f"stop point still offered at completion: {name}")
         if acc.store:
-            mem = self.memory()
-            before = acc.mem_before
             for a in range(MEM_SIZE):
                 allowed = exp.allowed.get(a)
                 if allowed is None:
@@ -457,9 +758,9 @@ class Bench:
         else:
             if acc.written != exp.writes:
                 self.error(f"writes {acc.written}, expected {exp.writes}: {name}")
-            for eg in range(NEG):
-                if self.vrf[eg] != exp.egs[eg]:
-                    self.error(f"EG {eg} is {self.vrf[eg]:032x}, expected {exp.egs[eg]:032x}: {name}")
+            for eg in exp.writes:
+                if eg in acc.wb_values and acc.wb_values[eg] != exp.egs[eg]:
+                    self.error(f"EG {eg} is {acc.wb_values[eg]:032x}, expected {exp.egs[eg]:032x}: {name}")
                     break
 
     def finish(self):
@@ -765,8 +1066,7 @@ async def test_reset_outstanding(dut):
         init, mem = random_state(rng)
         bench.vrf = init
         bench.mem_ram.ram.write(0, bytes(mem))
-        acc.rob, acc.chk, acc.prod, acc.head_delay = 0, 0, 0, 0
-        acc.written, acc.seen_mask, acc.cpl_cycle, acc.cpl = [], set(), None, None
+        bench.prepare(acc, 0, head_delay=0)
         queue = [acc]
         for _ in range(60):
             bench.step(queue)
@@ -785,9 +1085,7 @@ async def test_reset_outstanding(dut):
 async def run_until_flush(bench, acc, settle):
     """Starts one access and flushes it once reads or writes are outstanding; returns the counts."""
     dut = bench.dut
-    acc.rob, acc.chk, acc.prod, acc.head_delay = 0, 0, 0, 0
-    acc.written, acc.seen_mask, acc.cpl_cycle, acc.cpl = [], set(), None, None
-    acc.dispatch_cycle = None
+    bench.prepare(acc, 0, head_delay=0)
     queue = [acc]
     for _ in range(400):
         bench.step(queue)
@@ -867,9 +1165,7 @@ async def test_suppressed_write_back(dut):
         # 16 elements of 32 bits fill the four groups of one register
         acc = random_access(rng, False, mop, 2, 2, 1, vl=16, masked=False,
                             base=0x4000 + 4 * rng.randrange(0x100), stride=4)
-        acc.rob, acc.chk, acc.prod, acc.head_delay = 0, 0, 0, 0
-        acc.written, acc.seen_mask, acc.cpl_cycle, acc.cpl = [], set(), None, None
-        acc.dispatch_cycle = None
+        bench.prepare(acc, 0, head_delay=0)
         bench.wbkill_addr = acc.vd * EGS_PER_REG + 3
         bench.wbkill_cycle = None
         queue = [acc]
@@ -995,4 +1291,462 @@ async def test_write_error_with_writes_queued(dut):
         if bench.failures:
             break
     errors[:] = []
+    bench.finish()
+
+
+# WRITE TAIL
+
+class ResponseGate:
+    """Holds write responses until a store has sent each of its writes once, then releases them
+    at release_at: all at once, or one every spacing cycles."""
+
+    def __init__(self, bench, store, delay=None, spacing=0, limit=600):
+        self.bench = bench
+        self.store = store
+        self.delay = delay
+        self.spacing = spacing
+        self.limit = limit
+        self.sent = None               # cycle in which the store had sent every write once
+        self.release_at = None
+        bench.mem_ram.held.add("b")
+        bench.hooks.append(self.tick)
+
+    def tick(self, c, queue):
+        store = self.store
+        bench = self.bench
+        if (self.sent is None and store.dispatch_cycle is not None and store.aw_sent >= store.first_pass
+                and bench.w_count >= bench.aw_count):
+            self.sent = c
+            if self.delay is not None:
+                self.release_at = c + self.delay
+        if self.release_at is None and store.dispatch_cycle is not None and c > store.dispatch_cycle + self.limit:
+            bench.error(f"test setup: write responses held {self.limit} cycles: {store}")
+            self.release_at = c
+        if self.release_at is None or c < self.release_at:
+            bench.mem_ram.held.add("b")
+        elif self.spacing and (c - self.release_at) % self.spacing:
+            bench.mem_ram.held.add("b")
+        else:
+            bench.mem_ram.held.discard("b")
+
+    def close(self):
+        self.bench.mem_ram.held.discard("b")
+        if self.tick in self.bench.hooks:
+            self.bench.hooks.remove(self.tick)
+
+
+def set_mask(init, vl, active):
+    """v0 bits of elements 0 to vl-1: set for the elements listed."""
+    bits = 0
+    for i in active:
+        bits |= 1 << i
+    init[0] = (init[0] & ~((1 << vl) - 1)) | bits
+
+
+def check_resolution(bench, acc):
+    """The writes a store sends after an error response that came back once every write had been
+    sent: exactly those the specification lists, and none after the faulting retry beyond a retry
+    already on the bus."""
+    name = repr(acc)
+    writes = [w for w in bench.writes if w.owner is acc]
+    first, after = writes[:acc.first_pass], writes[acc.first_pass:]
+    failed = [w for w in first if w.resp]
+    if not failed:
+        if after:
+            bench.error(f"{len(after)} writes sent again with no error response: {name}")
+        return None
+    first_error = min(w.b_cycle for w in writes if w.resp)
+    if any(w.aw_cycle is None or w.aw_cycle > first_error for w in first):
+        bench.error(f"test setup: an error response came back before the last write was sent: {name}")
+        return None
+    want, fault = resolution(acc, acc.vrf_before, [(w.addr, w.size, w.strobed()) for w in failed],
+                             bench.mem_ram.write_fails)
+    got = [(w.addr, w.size) for w in after]
+    text = ", ".join(f"{a:#x}/{s}" for a, s in got)
+    if got[:len(want)] != want:
+        bench.error(f"writes after the error response [{text}], expected "
+                    f"[{', '.join(f'{a:#x}/{s}' for a, s in want)}]: {name}")
+    elif len(got) > len(want):
+        # only a retry of a later element that was already on the bus may follow
+        last_answer = after[len(want) - 1].b_cycle if want else first_error
+        for w in after[len(want):]:
+            if w.aw_cycle > last_answer:
+                bench.error(f"write to {w.addr:#x} sent in cycle {w.aw_cycle}, after the fault was known "
+                            f"in cycle {last_answer} (writes [{text}]): {name}")
+            elif fault is None or w.size == 4 or w.addr & ~0xF != want[-1][0] & ~0xF:
+                bench.error(f"write to {w.addr:#x} size {w.size} sent in cycle {w.aw_cycle}, which is "
+                            f"no retry of the failed beat (writes [{text}]): {name}")
+            else:
+                continue
+            log_writes(bench, writes)
+            break
+    for w in after:
+        original = next((f for f in failed if (f.addr, f.size) == (w.addr, w.size)), None)
+        if original is not None and w.strb != original.strb:
+            bench.error(f"beat {w.addr:#x} sent again with strobes {w.strb:#x}, first sent with "
+                        f"{original.strb:#x}: {name}")
+    expected = acc.expect.vstart if acc.expect is not None and acc.expect.trap else None
+    if fault != expected:
+        bench.error(f"test setup: resolution ends at element {fault}, the model at {expected}: {name}")
+    return fault
+
+
+def log_writes(bench, writes):
+    for w in writes:
+        bench.dut._log.info(f"write {w.seq}: {w.addr:#x} size {w.size} strobes {w.strb:#06x} "
+                            f"sent in cycle {w.aw_cycle}, answered {w.resp} in {w.b_cycle}")
+
+
+async def run_with_gate(bench, program, store, init, mem, delay, spacing=0):
+    gate = ResponseGate(bench, store, delay, spacing)
+    await bench.run(program, init=init, mem_init=mem)
+    gate.close()
+    return gate
+
+
+@cocotb.test()
+async def test_tail_blocks(dut):
+    """A store then a load with long write-response latency, the load on the same, an adjacent or
+    a disjoint 16-byte block, or on the store's block but none of its bytes."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    cases = []
+    for unaligned in (0, 2):
+        base = 0x4000 + 0x800 * unaligned + unaligned
+        store = Access(True, MOP_UNIT, 2, 2, 0, 16, 8, base)
+        # four or five beats from base
+        end = ((base + 64 - 1) | 0xF) + 1
+        cases.append(("same", store, Access(False, MOP_UNIT, 2, 2, 0, 8, 16, base + 20)))
+        cases.append(("same, strided", store, Access(False, MOP_STRIDED, 2, 2, 0, 5, 16, (base & ~3) + 4,
+                                                     stride=16)))
+        cases.append(("adjacent", store, Access(False, MOP_UNIT, 2, 2, 0, 4, 16, end)))
+        cases.append(("disjoint", store, Access(False, MOP_UNIT, 2, 2, 0, 16, 16, base + 0x400)))
+    cases.append(("same block, other bytes", Access(True, MOP_UNIT, 2, 2, 0, 2, 8, 0x5104),
+                  Access(False, MOP_UNIT, 2, 2, 0, 1, 16, 0x510C)))
+    for kind, shape, load_shape in cases:
+        for spacing in (0, 5):
+            init, mem = random_state(rng)
+            store, load = (Access(a.store, a.mop, a.eew, a.sew, a.lmul, a.vl, a.vd, a.base, a.stride)
+                           for a in (shape, load_shape))
+            store.head_delay = load.head_delay = 0
+            await run_with_gate(bench, [store, load], store, init, mem, delay=40, spacing=spacing)
+            dut._log.info(f"{kind}, responses {'one every 5 cycles' if spacing else 'together'}: store "
+                          f"completed in cycle {store.cpl_cycle}, load dispatched in "
+                          f"{load.dispatch_cycle} and read first in "
+                          f"{load.ar_cycles[0] if load.ar_cycles else None}")
+    # the load's block is written by the store and a write to it sits behind others
+    for spacing in (3, 7):
+        init, mem = random_state(rng)
+        store = Access(True, MOP_STRIDED, 2, 2, 0, 8, 8, 0x5000, stride=32)
+        load = Access(False, MOP_UNIT, 2, 2, 0, 4, 16, 0x50E0)
+        store.head_delay = load.head_delay = 0
+        await run_with_gate(bench, [store, load], store, init, mem, delay=20, spacing=spacing)
+    bench.finish()
+
+
+def tail_store_cases():
+    """Unit-stride stores of six or seven beats with errors that come back once every write has
+    been sent: (name, base, masked-off elements, error ranges, whole-beat errors, faulting element)."""
+    return [
+        ("last write", 0x4000, (), [(0x4058, 0x4059)], False, 22),
+        ("middle write", 0x4000, (), [(0x4024, 0x4025)], False, 9),
+        ("two writes, first faults", 0x4000, (), [(0x4014, 0x4015), (0x4044, 0x4045)], False, 5),
+        ("two writes, first clean", 0x4000, (5,), [(0x4014, 0x4015), (0x4044, 0x4045)], True, 17),
+        ("two writes, both clean", 0x4000, (5, 17), [(0x4014, 0x4015), (0x4044, 0x4045)], True, None),
+        ("last write, inactive bytes", 0x4000, (22,), [(0x4058, 0x4059)], True, None),
+        ("unaligned, earlier beat's element", 0x4102, (), [(0x4110, 0x4111)], False, 3),
+        ("unaligned, last write", 0x4102, (), [(0x4160, 0x4161)], False, 23),
+        ("unaligned, second byte of a spanning element", 0x4102, (), [(0x4131, 0x4132)], False, 11),
+        ("unaligned, inactive bytes", 0x4102, (3,), [(0x4110, 0x4111)], True, None),
+    ]
+
+
+@cocotb.test()
+async def test_tail_write_errors(dut):
+    """SLVERR on the last, the middle and two writes of a unit-stride store whose writes have all
+    been sent, followed by a load: aligned and unaligned bases, and beats whose failed bytes are
+    all inactive, which complete clean."""
+    errors = []
+    bench = Bench(dut, 14, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.trap_flush = True
+    for name, base, inactive, ranges, whole_beat, want in tail_store_cases():
+        for load_base, spacing in ((base + 0x800, 0), (base + 0x40, 2)):
+            errors[:] = ranges
+            bench.mem_ram.whole_beat = whole_beat
+            init, mem = random_state(rng)
+            set_mask(init, 24, [i for i in range(24) if i not in inactive])
+            store = Access(True, MOP_UNIT, 2, 2, 1, 24, 8, base, masked=True)
+            load = Access(False, MOP_UNIT, 2, 2, 0, 8, 16, load_base)
+            store.head_delay = load.head_delay = 0
+            await run_with_gate(bench, [store, load], store, init, mem, delay=rng.randint(5, 30),
+                                spacing=spacing)
+            fault = check_resolution(bench, store)
+            if store.expect is None or fault != want:
+                bench.error(f"test setup: {name}: expected a fault at {want}, resolved to {fault}")
+            dut._log.info(f"{name}: store completion {store.cpl}, load dispatched in "
+                          f"{load.dispatch_cycle}")
+    errors[:] = []
+    bench.mem_ram.whole_beat = False
+    bench.finish()
+
+
+@cocotb.test()
+async def test_tail_element_errors(dut):
+    """SLVERR on a strided and on an indexed store element (the middle one, the last one, and two
+    of them) once every write has been sent, followed by a load: the first failed element faults
+    and nothing of the store is sent again."""
+    errors = []
+    bench = Bench(dut, 15, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.trap_flush = True
+    indices = [0x00, 0x24, 0x08, 0x5C, 0x10, 0x40, 0x30]
+    for mop, bad, want in ((MOP_STRIDED, [3], 3), (MOP_STRIDED, [6], 6), (MOP_STRIDED, [2, 5], 2),
+                           (MOP_INDEXED, [3], 3), (MOP_INDEXED, [6], 6), (MOP_INDEXED, [1, 4], 1)):
+        for load_base in (0x4800, 0x42C0):
+            init, mem = random_state(rng)
+            if mop == MOP_STRIDED:
+                store = Access(True, MOP_STRIDED, 2, 2, 0, 7, 8, 0x4300, stride=-24)
+            else:
+                store = Access(True, MOP_INDEXED, 0, 2, 0, 7, 8, 0x4300, vs2=16)
+                for i, value in enumerate(indices):
+                    init[16 * 4] = (init[16 * 4] & ~(0xFF << (8 * i))) | (value << (8 * i))
+            errors[:] = []
+            for i in bad:
+                addr = 0x4300 + (-24 * i if mop == MOP_STRIDED else indices[i])
+                errors.append((addr + 1, addr + 2))
+            load = Access(False, MOP_UNIT, 2, 2, 1, 32, 16, load_base)
+            store.head_delay = load.head_delay = 0
+            await run_with_gate(bench, [store, load], store, init, mem, delay=rng.randint(5, 30),
+                                spacing=rng.choice((0, 3)))
+            fault = check_resolution(bench, store)
+            if fault != want:
+                bench.error(f"test setup: expected a fault at {want}, resolved to {fault}: {store}")
+    errors[:] = []
+    bench.finish()
+
+
+@cocotb.test()
+async def test_tail_completion_collision(dut):
+    """The write tail completes a store in the cycle the younger load completes: the store's
+    completion goes first and the load's follows one cycle later. The responses are released at
+    every offset from the load's first read, so one offset puts both completions in one cycle."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.dispatch_prob = 1.0
+    points = []
+    for offset in range(0, 24):
+        init, mem = random_state(rng)
+        store = Access(True, MOP_UNIT, 2, 2, 0, 16, 8, 0x4000)
+        load = Access(False, MOP_UNIT, 2, 2, 0, 4, 16, 0x6000)
+        store.head_delay = load.head_delay = 0
+        gate = ResponseGate(bench, store, delay=80)
+
+        def anchor(c, queue, gate=gate, load=load, offset=offset):
+            if load.ar_cycles and gate.release_at is not None and gate.release_at > load.ar_cycles[0] + offset:
+                gate.release_at = max(c, load.ar_cycles[0] + offset)
+
+        bench.hooks.append(anchor)
+        await bench.run([store, load], init=init, mem_init=mem)
+        bench.hooks.remove(anchor)
+        gate.close()
+        if store.cpl_cycle is None or load.cpl_cycle is None or not load.ar_cycles:
+            bench.error(f"offset {offset}: store or load did not complete")
+            break
+        points.append((offset, store.cpl_cycle, load.cpl_cycle, load.cpl_cycle - load.ar_cycles[0]))
+    dut._log.info("offset, store completion, load completion, load latency from its first read: "
+                  + "; ".join(f"{o} {s} {l} {t}" for o, s, l, t in points))
+    if points:
+        alone = [t for _, s, l, t in points if abs(s - l) > 2]
+        fastest = min(alone) if alone else min(t for *_, t in points)
+        for offset, store_cpl, load_cpl, latency in points:
+            if latency > fastest + 1 or (latency == fastest + 1 and store_cpl != load_cpl - 1):
+                bench.error(f"offset {offset}: load completed {latency} cycles after its first read "
+                            f"(alone {fastest}), store completed in {store_cpl}, load in {load_cpl}")
+        if not any(latency == fastest + 1 and store_cpl == load_cpl - 1 for _, store_cpl, load_cpl, latency in points):
+            bench.error("no offset made the store's and the load's completions fall in one cycle")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_tail_trap_at_younger_load(dut):
+    """A register-file error while a store's write responses are due and a younger load runs:
+    the store in the write tail completes with grants stopped and offers no stop point, and the
+    trap is then taken at the load, whose stop point is its first unwritten group, with a flush.
+    A trap is never taken at a younger instruction before the store has completed, so the bench
+    flushes only after the store's completion."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.dispatch_prob = 1.0
+    stops = 0
+    for round_ in range(6):
+        init, mem = random_state(rng)
+        store = Access(True, MOP_UNIT, 2, 2, 0, 16, 8, 0x4000 + 0x100 * round_ + (round_ % 3))
+        load = Access(False, MOP_UNIT, 2, 2, 2, 64, 16, 0x6000 + 0x100 * round_, masked=round_ % 2 == 1)
+        later = Access(False, MOP_UNIT, 2, 2, 0, 8, 24, store.base)
+        for acc in (store, load, later):
+            acc.head_delay = 0
+        gate = ResponseGate(bench, store)
+        state = {"error": None, "flush": None}
+
+        def trap(c, queue, gate=gate, store=store, load=load, later=later, state=state,
+                 wait=rng.randint(1, 6), settle=rng.randint(0, 12)):
+            if state["error"] is None:
+                if gate.sent is None:
+                    return
+                started = load.dispatch_cycle is not None and len(load.written) >= 1
+                if not started and c < gate.sent + 40 + settle:
+                    return
+                # the error: kill and squash, then no grant and no dispatch until the trap
+                state["error"] = c
+                bench.kill_now = True
+                bench.hold_grants = True
+                bench.hold_dispatch = True
+                gate.release_at = c + 10 + settle
+                return
+            if state["flush"] is not None or store.cpl_cycle is None or store in bench.inflight:
+                return
+            if c < store.cpl_cycle + wait:
+                return
+            state["flush"] = c
+            if load.dispatch_cycle is not None and load.cpl_cycle is None:
+                check_load_stop(bench, load)
+                state["stopped"] = True
+            elif load in queue:
+                # the held error goes with the next instruction, which no unit receives
+                queue.remove(load)
+            bench.flush_now = True
+            bench.hold_grants = False
+            bench.hold_dispatch = False
+
+        bench.hooks.append(trap)
+        await bench.run([store, load, later], init=init, mem_init=mem)
+        bench.hooks.remove(trap)
+        gate.close()
+        if state["error"] is None or state["flush"] is None:
+            bench.error(f"round {round_}: the error or the trap was not raised: {state}")
+        if load.cpl_cycle is not None and load.flushed:
+            bench.error(f"round {round_}: the flushed load completed: {load}")
+        stops += int(state.get("stopped", False))
+        dut._log.info(f"round {round_}: error in cycle {state['error']}, store completed in "
+                      f"{store.cpl_cycle}, load dispatched in {load.dispatch_cycle} with "
+                      f"{len(load.written)} groups written, flush in {state['flush']}")
+        if bench.failures:
+            break
+    dut._log.info(f"{stops} of 6 traps taken at a load in the unit")
+    bench.finish()
+
+
+def check_load_stop(bench, load):
+    """The stop point of a load stopped by a trap: the first element of its first group not
+    written."""
+    dut = bench.dut
+    writes = execute(load, load.vrf_before, bench.memory(), bench.errors).writes
+    if load.written != writes[:len(load.written)]:
+        bench.error(f"writes {load.written} are not the first of {writes}: {load}")
+        return
+    stop = (int(dut.stop_valid_o.value), int(dut.stop_rob_o.value), int(dut.stop_vstart_o.value))
+    if len(load.written) == len(writes):
+        return
+    nbytes = 1 << load.data_eew
+    group = writes[len(load.written)] - load.vd * EGS_PER_REG
+    want = (1, load.rob, max(load.vstart, group * 16 // nbytes))
+    if stop != want:
+        bench.error(f"cycle {bench.cycle}: stop point {stop}, expected {want}: {load}")
+
+
+@cocotb.test()
+async def test_tail_reset(dut):
+    """Reset while the write tail holds a store with responses due, once with a younger load
+    reading and once while a failed write is being resolved: nothing is offered during reset, no
+    completion comes afterwards, and an access dispatched in the first cycle out of reset runs
+    exactly."""
+    errors = []
+    bench = Bench(dut, 18, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.dispatch_prob = 1.0
+    for round_ in range(4):
+        failing = round_ % 2 == 1
+        errors[:] = [(0x4024, 0x4025)] if failing else []
+        init, mem = random_state(rng)
+        bench.vrf = list(init)
+        bench.mem_ram.ram.write(0, bytes(mem))
+        store = Access(True, MOP_UNIT, 2, 2, 0, 16, 8, 0x4000)
+        load = Access(False, MOP_UNIT, 2, 2, 2, 64, 16, 0x6000)
+        bench.prepare(store, round_ % ROB_SIZE, head_delay=0)
+        bench.prepare(load, (round_ + 1) % ROB_SIZE, head_delay=0)
+        gate = ResponseGate(bench, store, delay=None if not failing else rng.randint(2, 8))
+        queue = [store, load]
+        ready = None
+        for _ in range(400):
+            bench.step(queue)
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+            if failing:
+                if any(w.resp for w in bench.writes) and ready is None:
+                    ready = bench.cycle + rng.randint(0, 3)
+            elif gate.sent is not None and ready is None:
+                ready = bench.cycle + rng.randint(5, 30)
+            if ready is not None and bench.cycle >= ready:
+                break
+        if ready is None or store.cpl_cycle is not None:
+            bench.error(f"round {round_}: the store was not left with responses due "
+                        f"(completed in {store.cpl_cycle})")
+        owed = len(bench.unanswered())
+        gate.close()
+        await bench.reset(cycles=rng.randint(1, 4), early=True)
+        errors[:] = []
+        dut._log.info(f"round {round_}: reset with {owed} writes unanswered, load dispatched in "
+                      f"{load.dispatch_cycle}")
+        out = bench.cycle
+        first = Access(False, MOP_UNIT, 2, 2, 0, 16, 20, 0x4000)
+        program = [first, Access(True, MOP_UNIT, 2, 2, 0, 12, 8, 0x4010),
+                   Access(False, MOP_UNIT, 2, 2, 0, 16, 24, 0x4000)]
+        await bench.run(program, init=bench.vrf)
+        if first.dispatch_cycle != out:
+            bench.error(f"round {round_}: the first access was dispatched in cycle "
+                        f"{first.dispatch_cycle}, not in the first cycle out of reset")
+        if bench.failures:
+            break
+    bench.finish()
+
+
+@cocotb.test()
+async def test_tail_overlap(dut):
+    """The unit takes the next memory instruction while the store's write responses are due: a
+    younger load on another block is dispatched before the store completes and reads before the
+    store's last write response."""
+    bench = Bench(dut, 19)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.dispatch_prob = 1.0
+    for round_ in range(4):
+        init, mem = random_state(rng)
+        store = Access(True, rng.choice((MOP_UNIT, MOP_STRIDED)), 2, 2, 0, 6, 8, 0x4000 + 0x100 * round_,
+                       stride=20)
+        load = Access(False, MOP_UNIT, 2, 2, 0, 8, 16, 0x6000 + 0x100 * round_)
+        store.head_delay = load.head_delay = 0
+        await run_with_gate(bench, [store, load], store, init, mem, delay=80)
+        last_b = max((w.b_cycle for w in bench.writes if w.owner is store and w.b_cycle is not None),
+                     default=None)
+        if load.dispatch_cycle is None or store.cpl_cycle is None or load.dispatch_cycle > store.cpl_cycle:
+            bench.error(f"round {round_}: load dispatched in cycle {load.dispatch_cycle}, after the "
+                        f"store completed in {store.cpl_cycle}")
+        if not load.ar_cycles or last_b is None or load.ar_cycles[0] > last_b:
+            bench.error(f"round {round_}: load read first in cycle "
+                        f"{load.ar_cycles[0] if load.ar_cycles else None}, after the store's last "
+                        f"write response in {last_b}")
+        if bench.failures:
+            break
     bench.finish()
