@@ -153,6 +153,8 @@ class Write:
         self.addr = None
         self.size = None
         self.aw_cycle = None
+        self.offer_cycle = None        # first cycle in which AW was offered
+        self.w_cycle = None
         self.strb = None
         self.data = None
         self.resp = None
@@ -208,6 +210,7 @@ class Bench:
         self.unresolved = {}           # failed write -> strobed bytes not yet written again
         self.draining = False          # an error response came back with writes still unanswered
         self.aw_offered = False
+        self.aw_offer_cycle = None
         self.ar_offered = False
 
     def error(self, text):
@@ -385,6 +388,7 @@ class Bench:
             if stores and self.rob_head != stores[0].rob:
                 self.error(f"cycle {c}: store writes while not the oldest: {stores[0]}")
             if not self.aw_offered:
+                self.aw_offer_cycle = c
                 if not stores:
                     self.error(f"cycle {c}: write to {int(dut.m_axi_awaddr.value):#x} offered with no "
                                f"store to send it")
@@ -396,6 +400,7 @@ class Bench:
             write.addr = int(dut.m_axi_awaddr.value)
             write.size = int(dut.m_axi_awsize.value)
             write.aw_cycle = c
+            write.offer_cycle = self.aw_offer_cycle
             stores = self.pending_stores()
             write.owner = stores[0] if stores else None
             if write.owner is not None:
@@ -407,6 +412,7 @@ class Bench:
             write = self.write_slot(self.w_count)
             write.strb = int(dut.m_axi_wstrb.value)
             write.data = int(dut.m_axi_wdata.value)
+            write.w_cycle = c
             self.w_count += 1
         if b_hs:
             write = self.write_slot(self.b_count)
@@ -1343,10 +1349,10 @@ def set_mask(init, vl, active):
     init[0] = (init[0] & ~((1 << vl) - 1)) | bits
 
 
-def check_resolution(bench, acc):
+def check_resolution(bench, acc, early_error_allowed=False):
     """The writes a store sends after an error response that came back once every write had been
     sent: exactly those the specification lists, and none after the faulting retry beyond a retry
-    already on the bus."""
+    already on the bus. Returns the faulting element, or None."""
     name = repr(acc)
     writes = [w for w in bench.writes if w.owner is acc]
     first, after = writes[:acc.first_pass], writes[acc.first_pass:]
@@ -1356,9 +1362,10 @@ def check_resolution(bench, acc):
             bench.error(f"{len(after)} writes sent again with no error response: {name}")
         return None
     first_error = min(w.b_cycle for w in writes if w.resp)
-    if any(w.aw_cycle is None or w.aw_cycle > first_error for w in first):
-        bench.error(f"test setup: an error response came back before the last write was sent: {name}")
-        return None
+    if any(w.aw_cycle is None or w.aw_cycle > first_error or w.w_cycle > first_error for w in first):
+        if not early_error_allowed:
+            bench.error(f"test setup: an error response came back before the last write was sent: {name}")
+        return "early"
     want, fault = resolution(acc, acc.vrf_before, [(w.addr, w.size, w.strobed()) for w in failed],
                              bench.mem_ram.write_fails)
     got = [(w.addr, w.size) for w in after]
@@ -1370,12 +1377,14 @@ def check_resolution(bench, acc):
         # only a retry of a later element that was already on the bus may follow
         last_answer = after[len(want) - 1].b_cycle if want else first_error
         for w in after[len(want):]:
-            if w.aw_cycle > last_answer:
-                bench.error(f"write to {w.addr:#x} sent in cycle {w.aw_cycle}, after the fault was known "
-                            f"in cycle {last_answer} (writes [{text}]): {name}")
+            if w.offer_cycle > last_answer:
+                bench.error(f"write to {w.addr:#x} offered in cycle {w.offer_cycle}, after the fault was "
+                            f"known in cycle {last_answer} (writes [{text}]): {name}")
             elif fault is None or w.size == 4 or w.addr & ~0xF != want[-1][0] & ~0xF:
-                bench.error(f"write to {w.addr:#x} size {w.size} sent in cycle {w.aw_cycle}, which is "
-                            f"no retry of the failed beat (writes [{text}]): {name}")
+                answered = next((f for f in first if (f.addr, f.size) == (w.addr, w.size) and not f.resp), None)
+                again = f", answered OKAY in cycle {answered.b_cycle} and" if answered else ""
+                bench.error(f"write to {w.addr:#x} size {w.size}{again} sent again in cycle {w.aw_cycle}, "
+                            f"which is no retry of a failed beat (writes [{text}]): {name}")
             else:
                 continue
             log_writes(bench, writes)
@@ -1394,7 +1403,8 @@ def check_resolution(bench, acc):
 def log_writes(bench, writes):
     for w in writes:
         bench.dut._log.info(f"write {w.seq}: {w.addr:#x} size {w.size} strobes {w.strb:#06x} "
-                            f"sent in cycle {w.aw_cycle}, answered {w.resp} in {w.b_cycle}")
+                            f"offered in cycle {w.offer_cycle}, sent in {w.aw_cycle}, data in {w.w_cycle}, "
+                            f"answered {w.resp} in {w.b_cycle}")
 
 
 async def run_with_gate(bench, program, store, init, mem, delay, spacing=0):
@@ -1474,13 +1484,19 @@ async def test_tail_write_errors(dut):
     rng = bench.rng
     bench.trap_flush = True
     for name, base, inactive, ranges, whole_beat, want in tail_store_cases():
-        for load_base, spacing in ((base + 0x800, 0), (base + 0x40, 2)):
+        # a load elsewhere, a load over the later beats, and one element of the first failed
+        # block that the error misses, which must see the retried data
+        block = ranges[0][0] & ~0xF
+        free = next(a for a in range(block, block + 16, 4) if not any(lo < a + 4 and a < hi for lo, hi in ranges))
+        loads = ((Access(False, MOP_UNIT, 2, 2, 0, 8, 16, base + 0x800), 0),
+                 (Access(False, MOP_UNIT, 2, 2, 0, 8, 16, base + 0x40), 2),
+                 (Access(False, MOP_STRIDED, 2, 2, 0, 1, 16, free, stride=4), rng.choice((0, 1, 3))))
+        for load, spacing in loads:
             errors[:] = ranges
             bench.mem_ram.whole_beat = whole_beat
             init, mem = random_state(rng)
             set_mask(init, 24, [i for i in range(24) if i not in inactive])
             store = Access(True, MOP_UNIT, 2, 2, 1, 24, 8, base, masked=True)
-            load = Access(False, MOP_UNIT, 2, 2, 0, 8, 16, load_base)
             store.head_delay = load.head_delay = 0
             await run_with_gate(bench, [store, load], store, init, mem, delay=rng.randint(5, 30),
                                 spacing=spacing)
@@ -1526,6 +1542,64 @@ async def test_tail_element_errors(dut):
             fault = check_resolution(bench, store)
             if fault != want:
                 bench.error(f"test setup: expected a fault at {want}, resolved to {fault}: {store}")
+    errors[:] = []
+    bench.finish()
+
+
+@cocotb.test()
+async def test_tail_handoff_race(dut):
+    """An error response on an earlier write lands around the cycle in which the store's last
+    write is accepted, so the store either resolves the error itself or hands it to the write
+    tail: every response has one owner, the fault and memory are exact, and no write is sent
+    while the error is drained or after the fault is known."""
+    errors = []
+    bench = Bench(dut, 20, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.trap_flush = True
+    same_cycle = 0
+    early = 0
+    for round_ in range(40):
+        base = 0x4000 + 0x100 * (round_ % 16)
+        failed = rng.choice((0, 0, 1, 2))
+        mop = MOP_UNIT if round_ % 4 else MOP_STRIDED
+        if mop == MOP_UNIT:
+            store = Access(True, MOP_UNIT, 2, 2, 1, 24, 8, base)
+            lo = base + 16 * failed + 4 * rng.randrange(4)
+        else:
+            store = Access(True, MOP_STRIDED, 2, 2, 0, 6, 8, base, stride=36)
+            lo = base + 36 * failed
+        errors[:] = [(lo + 1, lo + 2)]
+        load = Access(False, MOP_UNIT, 2, 2, 0, 8, 16, base + rng.choice((0x800, 0x40)))
+        store.head_delay = load.head_delay = 0
+        init, mem = random_state(rng)
+        gate = ResponseGate(bench, store)
+        # the responses flow from a random cycle near the store's last write
+        lead = rng.randint(0, 6)
+
+        def release(c, queue, gate=gate, store=store, lead=lead):
+            if gate.release_at is None and store.aw_sent >= store.first_pass - 1 - lead // 3:
+                gate.release_at = c + lead
+
+        bench.hooks.append(release)
+        await bench.run([store, load], init=init, mem_init=mem)
+        bench.hooks.remove(release)
+        gate.close()
+        writes = [w for w in bench.writes if w.owner is store]
+        first = writes[:store.first_pass]
+        first_error = min((w.b_cycle for w in writes if w.resp), default=None)
+        if first_error is None:
+            bench.error(f"round {round_}: no error response: {store}")
+            continue
+        if first and first[-1].w_cycle == first_error:
+            same_cycle += 1
+        if check_resolution(bench, store, early_error_allowed=True) == "early":
+            early += 1
+    dut._log.info(f"{same_cycle} of 40 error responses fell in the cycle of the last write's data, "
+                  f"{early} came back before it")
+    if same_cycle < 3:
+        bench.error(f"only {same_cycle} of 40 error responses fell in the cycle of the last write's data")
     errors[:] = []
     bench.finish()
 
@@ -1579,17 +1653,22 @@ async def test_tail_trap_at_younger_load(dut):
     """A register-file error while a store's write responses are due and a younger load runs:
     the store in the write tail completes with grants stopped and offers no stop point, and the
     trap is then taken at the load, whose stop point is its first unwritten group, with a flush.
+    When the store's completion carries a fault, the trap is the store's and the load is flushed.
     A trap is never taken at a younger instruction before the store has completed, so the bench
     flushes only after the store's completion."""
-    bench = Bench(dut, 17)
+    errors = []
+    bench = Bench(dut, 17, errors)
     await bench.start()
     rng = bench.rng
     bench.gnt_prob = 1.0
     bench.dispatch_prob = 1.0
     stops = 0
-    for round_ in range(6):
+    for round_ in range(8):
         init, mem = random_state(rng)
         store = Access(True, MOP_UNIT, 2, 2, 0, 16, 8, 0x4000 + 0x100 * round_ + (round_ % 3))
+        # in the last rounds the store's completion carries a fault, so the trap is the store's
+        faulting = round_ >= 6
+        errors[:] = [(store.base + 0x21, store.base + 0x22)] if faulting else []
         load = Access(False, MOP_UNIT, 2, 2, 2, 64, 16, 0x6000 + 0x100 * round_, masked=round_ % 2 == 1)
         later = Access(False, MOP_UNIT, 2, 2, 0, 8, 24, store.base)
         for acc in (store, load, later):
@@ -1617,7 +1696,10 @@ async def test_tail_trap_at_younger_load(dut):
             if c < store.cpl_cycle + wait:
                 return
             state["flush"] = c
-            if load.dispatch_cycle is not None and load.cpl_cycle is None:
+            if store.cpl[1]:
+                if load in queue:
+                    queue.remove(load)
+            elif load.dispatch_cycle is not None and load.cpl_cycle is None:
                 check_load_stop(bench, load)
                 state["stopped"] = True
             elif load in queue:
@@ -1639,9 +1721,12 @@ async def test_tail_trap_at_younger_load(dut):
         dut._log.info(f"round {round_}: error in cycle {state['error']}, store completed in "
                       f"{store.cpl_cycle}, load dispatched in {load.dispatch_cycle} with "
                       f"{len(load.written)} groups written, flush in {state['flush']}")
-        if bench.failures:
-            break
-    dut._log.info(f"{stops} of 6 traps taken at a load in the unit")
+        if faulting and not (store.cpl and store.cpl[1]):
+            bench.error(f"round {round_}: the store did not fault: {store}")
+    errors[:] = []
+    # the load is in the unit only if it was taken while the store's responses were due
+    if stops < 6:
+        bench.error(f"only {stops} of 6 register-file traps were taken at a load in the unit")
     bench.finish()
 
 
