@@ -318,7 +318,6 @@ class Bench:
         acc.aw_sent = 0
         acc.ar_cycles = []
         acc.r_cycles = []
-        acc.stop_seen = None
 
     # IN-FLIGHT INSTRUCTIONS
     def pending_stores(self):
@@ -420,15 +419,16 @@ class Bench:
             write.b_cycle = c
             self.b_count += 1
             owner = write.owner
+            # A failed strided or indexed element, or a failed element retry, is the fault
+            # itself, so nothing of the store is left to resolve.
             if write.resp:
                 self.draining = True
-                if owner is None or owner.mop != MOP_UNIT:
-                    pass
-                elif write.seq >= owner.first_pass and write.size < 4:
-                    # a failing element retry: the fault is known and nothing is left to resolve
-                    self.unresolved = {w: left for w, left in self.unresolved.items() if w.owner is not owner}
-                else:
-                    self.unresolved[write] = set(write.strobed())
+                if owner is not None and owner.mop == MOP_UNIT:
+                    if write.seq >= owner.first_pass and write.size < 4:
+                        self.unresolved = {w: left for w, left in self.unresolved.items()
+                                           if w.owner is not owner}
+                    else:
+                        self.unresolved[write] = set(write.strobed())
             else:
                 for left in self.unresolved.values():
                     left.difference_update(write.strobed())
@@ -455,6 +455,7 @@ class Bench:
         """A load reads nothing until every older store has sent each of its writes once."""
         load = self.reader()
         if load is None:
+            self.error(f"cycle {c}: read of {addr:#x} offered with no load in the unit")
             return
         for older in self.inflight:
             if older is load:
@@ -512,7 +513,7 @@ class Bench:
             for age in (1, 2):
                 if self.grants.get(c - age) is not None:
                     self.grants[c - age].lost = True
-            self.flush(c, queue)
+            self.flush(queue)
             dut.gr_gnt_i.value = 0
             dut.ds_valid_i.value = 0
             dut.rp_kill_i.value = 0
@@ -533,6 +534,7 @@ class Bench:
                     self.grants[c - age].lost = True
 
         # grant
+        busy = int(dut.ex_busy_o.value)
         gnt = 0
         if int(dut.gr_req_o.value):
             rd_en = int(dut.gr_rd_en_o.value)
@@ -543,7 +545,7 @@ class Bench:
                 acc = None
             # A store that faulted completes with its data reads still requested, and the unit
             # stays busy until they have been granted.
-            if acc is not None and acc.cpl_cycle is not None and not (acc.store and int(dut.ex_busy_o.value)):
+            if acc is not None and acc.cpl_cycle is not None and not (acc.store and busy):
                 acc = None
             if acc is None:
                 self.error(f"cycle {c}: request with ROB {rob} and no instruction")
@@ -557,7 +559,6 @@ class Bench:
         dut.gr_gnt_i.value = gnt
 
         # dispatch
-        busy = int(dut.ex_busy_o.value)
         if (queue and not busy and not self.hold_dispatch and self.may_dispatch(queue[0])
                 and rng.random() < self.dispatch_prob):
             acc = queue.pop(0)
@@ -647,7 +648,7 @@ class Bench:
                     self.flush_now = True
         dut.rob_head_i.value = self.rob_head
 
-    def flush(self, c, queue):
+    def flush(self, queue):
         """Every instruction in flight that has not completed is discarded."""
         kept = []
         for acc in self.inflight:
@@ -655,7 +656,6 @@ class Bench:
                 kept.append(acc)
                 continue
             acc.flushed = True
-            acc.flush_cycle = c
             acc.late_cpl = acc.store and acc.cpl_cycle is None and acc.aw_sent >= acc.first_pass > 0
             for w in list(self.unresolved):
                 if w.owner is acc:
@@ -714,11 +714,11 @@ class Bench:
         self.vrf = list(init)
         if mem_init is not None:
             self.mem_ram.ram.write(0, bytes(mem_init))
-        offset = 0
+        # consecutive ROB indices from a random start, one draw per access
+        starts = []
         for index, acc in enumerate(program):
-            draw = rng.randrange(ROB_SIZE)
-            offset = draw if index == 0 else offset
-            self.prepare(acc, (offset + index) % ROB_SIZE, rng.getrandbits(4), rng.getrandbits(5))
+            starts.append(rng.randrange(ROB_SIZE))
+            self.prepare(acc, (starts[0] + index) % ROB_SIZE, rng.getrandbits(4), rng.getrandbits(5))
             if not hasattr(acc, "head_delay"):
                 acc.head_delay = rng.choice((0, 0, 0, 5))
         queue = list(program)
@@ -1325,7 +1325,8 @@ class ResponseGate:
             self.sent = c
             if self.delay is not None:
                 self.release_at = c + self.delay
-        if self.release_at is None and store.dispatch_cycle is not None and c > store.dispatch_cycle + self.limit:
+        started = store.dispatch_cycle
+        if self.release_at is None and started is not None and c > started + self.limit:
             bench.error(f"test setup: write responses held {self.limit} cycles: {store}")
             self.release_at = c
         if self.release_at is None or c < self.release_at:
@@ -1381,7 +1382,8 @@ def check_resolution(bench, acc, early_error_allowed=False):
                 bench.error(f"write to {w.addr:#x} offered in cycle {w.offer_cycle}, after the fault was "
                             f"known in cycle {last_answer} (writes [{text}]): {name}")
             elif fault is None or w.size == 4 or w.addr & ~0xF != want[-1][0] & ~0xF:
-                answered = next((f for f in first if (f.addr, f.size) == (w.addr, w.size) and not f.resp), None)
+                answered = next((f for f in first if (f.addr, f.size) == (w.addr, w.size) and not f.resp),
+                                None)
                 again = f", answered OKAY in cycle {answered.b_cycle} and" if answered else ""
                 bench.error(f"write to {w.addr:#x} size {w.size}{again} sent again in cycle {w.aw_cycle}, "
                             f"which is no retry of a failed beat (writes [{text}]): {name}")
@@ -1487,7 +1489,8 @@ async def test_tail_write_errors(dut):
         # a load elsewhere, a load over the later beats, and one element of the first failed
         # block that the error misses, which must see the retried data
         block = ranges[0][0] & ~0xF
-        free = next(a for a in range(block, block + 16, 4) if not any(lo < a + 4 and a < hi for lo, hi in ranges))
+        free = next(a for a in range(block, block + 16, 4)
+                    if not any(lo < a + 4 and a < hi for lo, hi in ranges))
         loads = ((Access(False, MOP_UNIT, 2, 2, 0, 8, 16, base + 0x800), 0),
                  (Access(False, MOP_UNIT, 2, 2, 0, 8, 16, base + 0x40), 2),
                  (Access(False, MOP_STRIDED, 2, 2, 0, 1, 16, free, stride=4), rng.choice((0, 1, 3))))
@@ -1623,8 +1626,8 @@ async def test_tail_completion_collision(dut):
         gate = ResponseGate(bench, store, delay=80)
 
         def anchor(c, queue, gate=gate, load=load, offset=offset):
-            if load.ar_cycles and gate.release_at is not None and gate.release_at > load.ar_cycles[0] + offset:
-                gate.release_at = max(c, load.ar_cycles[0] + offset)
+            if load.ar_cycles and gate.release_at is not None:
+                gate.release_at = min(gate.release_at, max(c, load.ar_cycles[0] + offset))
 
         bench.hooks.append(anchor)
         await bench.run([store, load], init=init, mem_init=mem)
@@ -1643,7 +1646,8 @@ async def test_tail_completion_collision(dut):
             if latency > fastest + 1 or (latency == fastest + 1 and store_cpl != load_cpl - 1):
                 bench.error(f"offset {offset}: load completed {latency} cycles after its first read "
                             f"(alone {fastest}), store completed in {store_cpl}, load in {load_cpl}")
-        if not any(latency == fastest + 1 and store_cpl == load_cpl - 1 for _, store_cpl, load_cpl, latency in points):
+        if not any(latency == fastest + 1 and store_cpl == load_cpl - 1
+                   for _, store_cpl, load_cpl, latency in points):
             bench.error("no offset made the store's and the load's completions fall in one cycle")
     bench.finish()
 
