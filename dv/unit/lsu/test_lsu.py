@@ -11,8 +11,8 @@ from cocotb.triggers import FallingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 from lsu_model import (Access, execute, EG_BITS, EGS_PER_REG, NEG, MEM_SIZE, MOP_UNIT,
-                       MOP_INDEXED, MOP_STRIDED, elem, first_pass_writes, register_groups,
-                       resolution)
+                       MOP_INDEXED, MOP_STRIDED, active_elements, elem, element_address,
+                       first_pass_writes, register_groups, resolution)
 
 EG_MASK = (1 << EG_BITS) - 1
 WATCHDOG_CYCLES = 40000
@@ -310,7 +310,6 @@ class Bench:
         acc.cpl = None
         acc.dispatch_cycle = None
         acc.flushed = False
-        acc.late_cpl = False
         acc.expect = None
         acc.vrf_before = None
         acc.mem_before = None
@@ -582,11 +581,6 @@ class Bench:
         acc = self.by_rob.get(rob)
         if acc is not None and acc.dispatch_cycle is None:
             acc = None
-        if acc is not None and acc.flushed and acc.late_cpl:
-            # a store flushed with every write sent may have been in the write tail
-            dut._log.info(f"cycle {c}: completion of a flushed store from the write tail: {acc}")
-            acc.late_cpl = False
-            return
         if acc is None or acc.flushed or acc.cpl_cycle is not None:
             self.error(f"cycle {c}: completion with ROB {rob}, which names no instruction in the unit")
             return
@@ -656,7 +650,6 @@ class Bench:
                 kept.append(acc)
                 continue
             acc.flushed = True
-            acc.late_cpl = acc.store and acc.cpl_cycle is None and acc.aw_sent >= acc.first_pass > 0
             for w in list(self.unresolved):
                 if w.owner is acc:
                     del self.unresolved[w]
@@ -1839,3 +1832,123 @@ async def test_tail_overlap(dut):
         if bench.failures:
             break
     bench.finish()
+
+
+@cocotb.test()
+async def test_tail_flush_after_stop_point(dut):
+    """A register-file error while a store is the oldest: the trap takes the store's stop point,
+    and the flush comes up to 8 cycles later with write responses held. A store that offered its
+    stop point with data left to send may send it in between, and may even have sent every write
+    by the flush, but it is discarded with the flush: no completion of it follows, no write is
+    offered for the first time afterwards, and every active element below the stop point is in
+    memory. A store that finishes its writes first completes, and the trap goes to the next
+    instruction."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    rng = bench.rng
+    counts = {"stopped": 0, "handed": 0, "finished": 0}
+    for round_ in range(24):
+        init, mem = random_state(rng)
+        bench.vrf = list(init)
+        bench.mem_ram.ram.write(0, bytes(mem))
+        before = bytearray(mem)
+        base = 0x4000 + 0x100 * round_ + rng.choice((0, 0, 1, 2))
+        store = Access(True, MOP_UNIT, 2, 2, 1, rng.choice((12, 16, 28)), 8, base)
+        # with slow grants the oldest store waits for data and offers its stop point
+        bench.gnt_prob = rng.choice((1.0, 0.3, 0.15))
+        bench.prepare(store, round_ % ROB_SIZE, head_delay=rng.randint(4, 12))
+        queue = [store]
+        state = {"error": None, "stop": None, "flush": None, "sent_at_flush": None}
+        for _ in range(600):
+            c = bench.cycle
+            started = store.dispatch_cycle is not None
+            head = started and store.head_delay == 0 and bench.rob_head == store.rob
+            if state["error"] is None and started and c >= store.dispatch_cycle + state.setdefault(
+                    "error_after", rng.randint(4, 40)):
+                bench.kill_now = True
+                bench.hold_grants = True
+                bench.hold_dispatch = True
+                state["error"] = c
+            elif state["error"] is not None and state["stop"] is None:
+                # commit takes a stop point only from the oldest instruction
+                if head and (int(dut.stop_valid_o.value), int(dut.stop_rob_o.value)) == (1, store.rob):
+                    state["stop"] = (c, int(dut.stop_vstart_o.value))
+                    bench.mem_ram.held.add("b")
+                    state["flush_at"] = c + rng.randint(1, 8)
+                elif store.cpl_cycle is not None:
+                    state["finished"] = True
+                    break
+                elif c > state["error"] + 80:
+                    bench.error(f"round {round_}: no stop point and no completion: {store}")
+                    break
+            elif state["stop"] is not None and state["flush"] is None and c >= state["flush_at"]:
+                bench.flush_now = True
+                state["flush"] = c
+                state["sent_at_flush"] = (store.aw_sent, store.first_pass)
+                bench.hold_grants = False
+                bench.hold_dispatch = False
+            elif state["flush"] is not None and c > state["flush"] + 3:
+                bench.mem_ram.held.discard("b")
+                quiet = not (int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value) or bench.unanswered())
+                if quiet and c > state["flush"] + 40:
+                    break
+            if store.cpl_cycle is not None and state["stop"] is not None and state["flush"] is None:
+                bench.error(f"round {round_}: the store completed in cycle {store.cpl_cycle}, after its "
+                            f"stop point was taken and before the flush: {store}")
+                break
+            bench.step(queue)
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+        bench.mem_ram.held.clear()
+        bench.hold_grants = False
+        bench.hold_dispatch = False
+        if state.get("finished"):
+            # the store commits, and the trap is taken at the next instruction
+            for _ in range(4):
+                bench.step([])
+                await FallingEdge(dut.clk_i)
+                bench.cycle += 1
+            bench.flush_now = True
+            bench.step([])
+            await FallingEdge(dut.clk_i)
+            bench.cycle += 1
+            counts["finished"] += 1
+            continue
+        if state["flush"] is None:
+            bench.error(f"round {round_}: the flush was not reached: {state}")
+            break
+        sent, total = state["sent_at_flush"]
+        counts["stopped"] += 1
+        counts["handed"] += int(sent >= total)
+        dut._log.info(f"round {round_}: error in cycle {state['error']}, stop point {state['stop']}, "
+                      f"flush in {state['flush']} with {sent} of {total} writes sent")
+        check_stopped_store(bench, store, state["stop"][1], before)
+        if bench.failures:
+            break
+    dut._log.info(f"of 24 stores, {counts['stopped']} were stopped by the trap, {counts['handed']} of them "
+                  f"with every write sent by the flush, and {counts['finished']} finished first")
+    if counts["stopped"] < 6:
+        bench.error(f"only {counts['stopped']} of 24 traps took the store's stop point")
+    bench.finish()
+
+
+def check_stopped_store(bench, acc, stop, before):
+    """After a trap at a store's stop point: the active elements below it hold the store's data,
+    those above hold either, and nothing else changed."""
+    if not acc.vstart <= stop < acc.vl:
+        bench.error(f"stop point {stop} outside the body of {acc}")
+        return
+    mem = bench.memory()
+    nbytes = 1 << acc.data_eew
+    allowed = {}
+    for i in active_elements(acc, acc.vrf_before):
+        addr = element_address(acc, acc.vrf_before, i)
+        value = elem(acc.vrf_before, acc.vd, i, nbytes)
+        for k in range(nbytes):
+            new = (value >> (8 * k)) & 0xFF
+            allowed[(addr + k) % MEM_SIZE] = {new} if i < stop else {new, before[(addr + k) % MEM_SIZE]}
+    for a in range(MEM_SIZE):
+        if mem[a] not in allowed.get(a, {before[a]}):
+            bench.error(f"byte {a:#x} is {mem[a]:#x}, allowed {sorted(allowed.get(a, {before[a]}))} after "
+                        f"a trap at element {stop}: {acc}")
+            break
