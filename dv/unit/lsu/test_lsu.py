@@ -1451,34 +1451,32 @@ async def test_tail_blocks(dut):
     bench.finish()
 
 
-def tail_store_cases():
-    """Unit-stride stores of six or seven beats with errors that come back once every write has
-    been sent: (name, base, masked-off elements, error ranges, whole-beat errors, faulting element)."""
-    return [
-        ("last write", 0x4000, (), [(0x4058, 0x4059)], False, 22),
-        ("middle write", 0x4000, (), [(0x4024, 0x4025)], False, 9),
-        ("two writes, first faults", 0x4000, (), [(0x4014, 0x4015), (0x4044, 0x4045)], False, 5),
-        ("two writes, first clean", 0x4000, (5,), [(0x4014, 0x4015), (0x4044, 0x4045)], True, 17),
-        ("two writes, both clean", 0x4000, (5, 17), [(0x4014, 0x4015), (0x4044, 0x4045)], True, None),
-        ("last write, inactive bytes", 0x4000, (22,), [(0x4058, 0x4059)], True, None),
-        ("unaligned, earlier beat's element", 0x4102, (), [(0x4110, 0x4111)], False, 3),
-        ("unaligned, last write", 0x4102, (), [(0x4160, 0x4161)], False, 23),
-        ("unaligned, second byte of a spanning element", 0x4102, (), [(0x4131, 0x4132)], False, 11),
-        ("unaligned, inactive bytes", 0x4102, (3,), [(0x4110, 0x4111)], True, None),
-    ]
+# Unit-stride stores of six or seven beats with errors that come back once every write has been
+# sent: name, base, masked-off elements, error ranges, whole-beat errors, faulting element.
+ONE_FAILED_BEAT = (
+    ("last write", 0x4000, (), [(0x4058, 0x4059)], False, 22),
+    ("middle write", 0x4000, (), [(0x4024, 0x4025)], False, 9),
+    ("last write, inactive bytes", 0x4000, (22,), [(0x4058, 0x4059)], True, None),
+    ("unaligned, earlier beat's element", 0x4102, (), [(0x4110, 0x4111)], False, 3),
+    ("unaligned, last write", 0x4102, (), [(0x4160, 0x4161)], False, 23),
+    ("unaligned, second byte of a spanning element", 0x4102, (), [(0x4131, 0x4132)], False, 11),
+    ("unaligned, inactive bytes", 0x4102, (3,), [(0x4110, 0x4111)], True, None),
+)
+TWO_FAILED_BEATS = (
+    ("two writes, first faults", 0x4000, (), [(0x4014, 0x4015), (0x4044, 0x4045)], False, 5),
+    ("two writes, first clean", 0x4000, (5,), [(0x4014, 0x4015), (0x4044, 0x4045)], True, 17),
+    ("two writes, both clean", 0x4000, (5, 17), [(0x4014, 0x4015), (0x4044, 0x4045)], True, None),
+    ("two unaligned writes, first clean", 0x4102, (3,), [(0x4110, 0x4111), (0x4140, 0x4141)], True, 15),
+)
 
 
-@cocotb.test()
-async def test_tail_write_errors(dut):
-    """SLVERR on the last, the middle and two writes of a unit-stride store whose writes have all
-    been sent, followed by a load: aligned and unaligned bases, and beats whose failed bytes are
-    all inactive, which complete clean."""
+async def run_tail_store_cases(dut, seed, cases):
     errors = []
-    bench = Bench(dut, 14, errors)
+    bench = Bench(dut, seed, errors)
     await bench.start()
     rng = bench.rng
     bench.trap_flush = True
-    for name, base, inactive, ranges, whole_beat, want in tail_store_cases():
+    for name, base, inactive, ranges, whole_beat, want in cases:
         # a load elsewhere, a load over the later beats, and one element of the first failed
         # block that the error misses, which must see the retried data
         block = ranges[0][0] & ~0xF
@@ -1504,6 +1502,22 @@ async def test_tail_write_errors(dut):
     errors[:] = []
     bench.mem_ram.whole_beat = False
     bench.finish()
+
+
+@cocotb.test()
+async def test_tail_write_errors(dut):
+    """SLVERR on the last or the middle write of a unit-stride store whose writes have all been
+    sent, followed by a load: aligned and unaligned bases, and beats whose failed bytes are all
+    inactive, which complete clean."""
+    await run_tail_store_cases(dut, 14, ONE_FAILED_BEAT)
+
+
+@cocotb.test()
+async def test_tail_two_failed_writes(dut):
+    """SLVERR on two writes of a unit-stride store whose writes have all been sent, followed by a
+    load: the first failed beat faults, or its retries are clean and the second is sent again
+    whole before its own retries. Beats answered OKAY are not sent again."""
+    await run_tail_store_cases(dut, 22, TWO_FAILED_BEATS)
 
 
 @cocotb.test()
