@@ -127,7 +127,7 @@ test-verilator: cases
 # top-level tests miss. Each run writes its own data file, and the report
 # merges them and judges the floors and the cover points.
 COV_DIR := $(BUILD)/coverage
-COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory cover
+COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory tail cover
 COV_UNITS := lsu
 COV_DATA := $(foreach test,$(COV_TESTS),$(COV_DIR)/data/top_$(test).dat) \
 	$(foreach unit,$(COV_UNITS),$(COV_DIR)/data/unit_$(unit).dat)

@@ -168,7 +168,7 @@ The load-store unit was given a write tail, so that a store's write responses ov
      - ``test_top_tail`` (double-bit error while the tail is busy), README known issues
    * - The last W accepted in the cycle in which an earlier write is answered with SLVERR: the response had no owner, so its entry could be lost or resolved twice.
      - wrong data
-     - The hand-off waits for a cycle with no write response handshake and no error in the response stage, so every response belongs to exactly one owner.
+     - The hand-off waits for a cycle with no error response, in the response stage or answered in the cycle. An OKAY answered in the hand-off cycle is counted by the main context and every later response belongs to the tail, so every response has exactly one owner. A first version waited for a cycle with no response at all, which never comes while a store streams its writes.
      - ``dv/unit/lsu`` tail tests with random B timing, ``test_top_tail`` (SLVERR on the last write)
    * - ``vse8`` at vl 128 with beat 0 answered SLVERR at element 3: elements 16 to 127 are already in memory at the trap, which reads against "stores drain only up to the faulting element".
      - unclear requirement

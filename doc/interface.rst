@@ -180,7 +180,7 @@ A trap is precise. When the response with ``resp_trap_o`` set is offered, every 
 
 A reduction that traps with cause 24 or 25 reports vstart 0 and has written nothing.
 
-When a load or store meets both an access fault and an uncorrectable register-file error, the trap names the lower of two elements: the faulting element (cause 4 to 7) or the first unwritten element (cause 24). On a tie the access fault is named. A store that has sent and finished every write before the error is found has no unwritten element, so its access fault is named, or it completes and the error is taken at the next instruction.
+When a load or store meets both an access fault and an uncorrectable register-file error, the trap names the lower of two elements: the faulting element (cause 4 to 7) or the first unwritten element (cause 24). On a tie the access fault is named. An access fault is met only by an access that is made. An element is not accessed when an element group that holds its store data, index or mask has an uncorrectable word, and a unit-stride beat is not sent when any data element group it touches has one, so the register-file error is then named. A store that has sent and finished every write before the error is found has no unwritten element, so its access fault is named, or it completes and the error is taken at the next instruction.
 
 An uncorrectable error that a trap does not name is not dropped. It is taken at the next instruction accepted after the trap, whatever that instruction is (a CSR access included), with cause 24 or 25 and that instruction's vstart.
 

@@ -33,7 +33,7 @@ Units
      - ``rgv_rdp``, ``rgv_rdp_pipe``, ``rgv_rdp_dp``
      - reductions, slides, ``vmv.x.s``, ``vmv.s.x``
    * - load-store
-     - ``rgv_lsu``, ``rgv_lsu_ctl``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``
+     - ``rgv_lsu``, ``rgv_lsu_ctl``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``, ``rgv_lsu_tail``
      - AXI4 manager, all addressing modes
    * - commit
      - ``rgv_cmt``, ``rgv_undo``

@@ -9,14 +9,14 @@ from cocotb.triggers import RisingEdge
 from model.memory import SparseMemory
 from model.rvv_model import (CAUSE_ILLEGAL, CAUSE_LOAD_FAULT, CAUSE_LOAD_MISALIGNED, CAUSE_STORE_FAULT,
                              CAUSE_STORE_MISALIGNED, REDUCTIONS, RvvModel, decode)
-from tb.axi_mem import access_plan
+from tb.axi_mem import BEAT_BYTES, access_plan
 from tb.radiation import (CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, Group, RadiationHarness,
                           RandomCopyFlips, TrapRecord, model_word, operand_groups, restore, sew_lmul,
                           sweep_ops, tval_word)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import (CSR_VSTART, CSRRWI, Op, StreamGenerator, csr_insn, csr_write, memory_op,
                         set_vtype)
-from tb.vrf_access import LANES, REGS
+from tb.vrf_access import EG_BYTES, LANES, REGS
 
 WINDOW = 0x0020_0000
 WINDOW_BYTES = 0x1_0000
@@ -74,6 +74,29 @@ def reading_elements(decoded, group, first, rs1, vl):
         else:
             low, high = max(0, low - offset), max(0, high - offset)
     return low, min(high, vl)
+
+
+def blocks_access(pending, decoded, before, address, element):
+    """The bad word's element group holds the store data, index or mask of an access at or below the
+    element, so that access is never made and its fault never met (interface specification, Traps)."""
+    if decoded is None or decoded.kind not in ("load", "store"):
+        return False
+    sew, lmul = sew_lmul(before.vtype)
+    for group in memory_groups(pending.op.insn, sew, lmul):
+        if group.role == "vd" or not 4 * group.base <= address < 4 * (group.base + group.regs):
+            continue
+        eg = address - 4 * group.base
+        first = eg * EG_BYTES * 8 // group.eew
+        reach = element
+        if group.role == "vs3" and decoded.name == "unit":
+            # a beat is sent only with every data group it touches
+            width = group.eew // 8
+            base = pending.op.rs1 & 0xFFFF_FFFF
+            beat_end = (base + (element + 1) * width - 1) | (BEAT_BYTES - 1)
+            reach = (beat_end - base) // width
+        if max(first, before.vstart) <= reach:
+            return True
+    return False
 
 
 def split_store(pending):
@@ -358,7 +381,8 @@ class RegressHarness(RadiationHarness):
         vstart = response.vstart
         decoded = decode(pending.op.insn)
         want = pending.expected
-        if want.trap and want.cause in MISALIGNED + ACCESS_FAULTS and want.vstart <= vstart:
+        if (want.trap and want.cause in MISALIGNED + ACCESS_FAULTS and want.vstart <= vstart
+                and not blocks_access(pending, decoded, before, address, want.vstart)):
             raise MismatchError(f"{where}: the model takes cause {want.cause} at element {want.vstart} "
                                 f"(tval {want.data:#010x}), which is not past the stop point, and an "
                                 f"earlier memory fault wins over a register-file error")
