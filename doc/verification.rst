@@ -19,7 +19,7 @@ Levels
      - each unit against an independent Python model in its own test: the register file and arbiter, the check code, the scoreboard with deposited upsets, the commit unit and undo log, the issue unit (with a legality sweep against the reference model), the ALU, multiply, reduction/permute and load-store units
    * - top
      - ``dv/tests/test_top_*.py``
-     - the whole block through its ports: random streams on fixed seeds, programs, directed review cases, targets, reset, radiation, memory, configuration
+     - the whole block through its ports: random streams on fixed seeds, programs, directed review cases, targets, reset, radiation, memory, the load-store write tail, configuration
    * - assertions
      - ``dv/checkers``
      - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (exactly once per committed instruction, undo-log restore, no read before the producer's write, issue handshake)
@@ -103,6 +103,15 @@ Mutants
 
 Nine rows change a reset value or a default that is written before it is read. Each is proved equal to the original module at every output from reset with ABC's dprove on a miter (``make mutants-equiv``, ``dv/mutants/equiv``), and the runner checks such a row by running its proof. Registers without reset start equal in both copies. One proof (M05) assumes that dispatch never sends to a unit that reports ``ex_busy_o``. No row is waived.
 
+Memory ordering and the write tail
+----------------------------------
+
+The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the access plans of the instructions in flight, which it builds from the interface specification. Besides the shape, strobes and data of each beat, it checks the ordering rules. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block, and a load reads nothing until every older store has sent each of its writes once. After an error response a store sends nothing until the writes on the bus are answered, and a store whose error arrives after its last write resolves its failed beats in the order they were sent, sending nothing else again. A read stays on AR, unchanged, until it is accepted.
+
+``dv/tests/test_top_tail.py`` (``make test-top-tail``) drives a store followed by a load to the same, an adjacent and a disjoint block, a store followed by a store, and a store followed by an indexed load whose index reads chain, with write responses 16 to 24 cycles late. It puts SLVERR on the last, the middle and two writes of a unit-stride store at aligned and unaligned bases, on a strided and an indexed element, and on the younger load itself. It deposits a double-bit upset while a store's responses are due, resets the block with eight writes outstanding, and runs a load-compute-store loop on overlapping and disjoint buffers under random latency and backpressure. It also measures the overlap (``tail_overlap_figures``) and checks that a load's first read comes before the older store's last write response when responses take 16 cycles.
+
+The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, drives ``rob_head`` from an in-order commit and checks each access when it commits, so a store may complete after a younger access. Its tail tests cover the same block cases, write errors in the tail, an error response in the cycle of the last write's data (the hand-off race), completions of the tail and the main context in one cycle, a trap at a younger load, reset with the tail busy, and a flush after a store's stop point.
+
 Random regression
 -----------------
 
@@ -161,7 +170,7 @@ Coverage
 Known failures
 --------------
 
-A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact.
+A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. The list is empty on this RTL. The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
 
 Netlists and layout
 -------------------

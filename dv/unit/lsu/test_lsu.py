@@ -15,7 +15,7 @@ from lsu_model import (Access, execute, EG_BITS, EGS_PER_REG, NEG, MEM_SIZE, MOP
                        first_pass_writes, register_groups, resolution)
 
 EG_MASK = (1 << EG_BITS) - 1
-WATCHDOG_CYCLES = 40000
+WATCHDOG_CYCLES = 3000  # cycles without a dispatch or a completion
 MAX_OUT = 8
 LAT = 3
 ROB_SIZE = 8
@@ -716,13 +716,18 @@ class Bench:
                 acc.head_delay = rng.choice((0, 0, 0, 5))
         queue = list(program)
         start = self.cycle
+        progress, seen = self.cycle, None
         while queue or self.inflight:
             self.step(queue)
             await FallingEdge(dut.clk_i)
             self.cycle += 1
-            if self.cycle - start > WATCHDOG_CYCLES:
-                self.error(f"watchdog: {WATCHDOG_CYCLES} cycles, in flight {self.inflight}")
-                break
+            state = (len(queue), len(self.inflight))
+            if state != seen:
+                progress, seen = self.cycle, state
+            # a hang ends the test, so that a hanging fault costs one watchdog and not one per program
+            if self.cycle - progress > WATCHDOG_CYCLES:
+                self.error(f"watchdog: {WATCHDOG_CYCLES} cycles without progress, in flight {self.inflight}")
+                raise AssertionError(f"watchdog after {self.cycle - start} cycles")
         for _ in range(4):
             self.step([])
             await FallingEdge(dut.clk_i)

@@ -32,6 +32,7 @@ Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload proces
 - A decoded dispatch stage: the first micro-op of an ALU or multiply instruction is staged in its unit a cycle ahead, and the register-file arbiter grants from registered state with a registered grant order.
 - Register file in flip-flops with 7 check bits per 32-bit word. A single-bit error in an operand is corrected and replayed. An uncorrectable word or a scoreboard entry lost in two copies raises a precise trap, and younger work is undone from an undo log.
 - AXI4 manager with 8 reads and 8 writes outstanding and element-precise access faults, with the element retries of a faulting beat served from the write tracking queue.
+- A write tail in the load-store unit: a store whose writes have all been sent collects its write responses and resolves their errors on its own, while the next memory instruction starts. A younger load reads any 16-byte block that the store has no unanswered write to.
 
 ## Documents
 
@@ -73,7 +74,11 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Store with a double-bit data error, last write response to trap response | at most 8 cycles | 3 cycles | `make test-top-radiation` |
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
 | Unit-stride, strided and indexed transfers within one instruction, RAM answering 7 cycles after the request | one per cycle | 1.000 | `make test-top-memory` |
-| Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.757 loads, 0.800 stores | `make test-top-memory` |
+| Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.757 loads, 0.865 stores | `make test-top-memory` |
+| Unit-stride pairs at a fixed answer delay, beats per cycle: store then load, store then store, load then load | (no target) | 0.776, 0.776, 0.677 | `make test-top-tail` |
+| Store's last W handshake to the next load's first AR, answers at a fixed delay | (no target) | 7 cycles | `make test-top-tail` |
+| Next load's first AR against the store's last B, write responses 16 cycles late | before the last B | 11 cycles before | `make test-top-tail` |
+| vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 21 killed, 9 proved equivalent, none waived | `make mutants` |
@@ -122,14 +127,17 @@ The register file misses setup at the slow corner on paths from its unit ports (
 ## Known issues
 
 - Timing is not met at 400 MHz after two attempts (see Synthesis). The last whole-design figure of `make synth` is -492 ps and the best -388 ps. The worst path is the load-store unit's request, whose fields are still built combinationally from its sequencer, into the arbiter's read selects. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths, the arbiter's own state and the ROB tail into the grant also miss.
-- A load behind a store waits for all the store's write responses, because the load-store unit holds one instruction at a time. The overlap of a load with an older store's unacknowledged writes is not built, about 10 cycles are lost at each load-store instruction boundary (0.757 and 0.800 beats per cycle across instructions, `make test-top-memory`), and the store in a vadd-to-vse chain sends its first data 34 cycles after the add's first write-back.
-- A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this outcome, but the access fault does not win there. Found by reasoning, not tested.
+- Two loads in a row still lose about 18 cycles at the boundary (0.757 beats per cycle across instructions, `make test-top-memory`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
+- In the main context, a store beat that is answered OKAY more than 8 beats after a second failed beat of the same store is sent again with the same data, because the unit keeps OKAY marks for only the 8 beats after the failed one. The interface specification (Memory accesses) says such a beat is not sent again. Memory ends up correct. Found by reasoning and a scratch test during design, not reached by the committed tests.
+- A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution, several hundred cycles for eight failed beats retried byte by byte, past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
+- A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
-- `rgv_issue.v` has grown to 815 lines (about 640 of logic) with the decoded dispatch stage and has not been split again. `rgv_top.v` (734 lines) is mostly instance connections.
+- `rgv_top.v` (734 lines) is mostly instance connections and has not been split.
 - The register file misses setup at the slow corner in its own layout by 397.5 ps, on paths from its unit ports (`make pnr-summary`). The block budget cannot see the cross-unit paths that `make synth` reports, so the other blocks pass at block level while the whole design misses.
 - A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
 - The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
 - The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
 - The equivalence of the routed netlists is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
+- The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
