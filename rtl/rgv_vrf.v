@@ -259,7 +259,10 @@ module rgv_vrf #(
   // WRITE-PORT SELECTS
   // Entry 1 of a port's reservations is written next cycle: its address
   // selects the old-word read now and becomes the registered write select.
+  // The read select leaves out the entry's valid bit, which a flush clears
+  // late in the cycle. Only the capture enable of the old word sees the flush.
   wire [NWR*NEG-1:0] old_sel_wb;
+  wire [NWR*NEG-1:0] old_read_sel;
   reg [NWR*NEG-1:0] wr_sel_q;
   wire [NWR*NEG-1:0] lane_sel_wb;
   wire [NWR-1:0] wp_valid_wb;
@@ -290,7 +293,8 @@ module rgv_vrf #(
 
       for (address = 0; address < NEG; address = address + 1) begin : g_sel
         localparam [EGA_W-1:0] ADDRESS = address;
-        assign old_sel_wb[port*NEG+address] = next_valid[port] && old_addr == ADDRESS;
+        assign old_read_sel[port*NEG+address] = old_addr == ADDRESS;
+        assign old_sel_wb[port*NEG+address] = next_valid[port] && old_read_sel[port*NEG+address];
 
         // suppressed instruction write, scrub and undo-log restore
         assign lane_sel_wb[port*NEG+address] = (wr_sel_q[port*NEG+address] && !wp_fail[port] && !wp_drop[port])
@@ -420,7 +424,7 @@ module rgv_vrf #(
           .clk_i     (clk_i),
           .rd_sel_i  (rd_sel_rd),
           .rd_word_o (lane_rd_word[lane*NRD*WORD_W+:NRD*WORD_W]),
-          .old_sel_i (old_sel_wb),
+          .old_sel_i (old_read_sel),
           .old_word_o(lane_old_word[lane*NWR*WORD_W+:NWR*WORD_W]),
           .wr_sel_i  (lane_sel_wb),
           .wr_word_i (wr_word)

@@ -59,7 +59,6 @@ module rgv_vrf_arb #(
   localparam integer NLAT = DEPTH + 1;
   localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
-  localparam integer RANK_W = NUNIT + 1;  // thermometer, bit k: at least k units ahead
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
   localparam integer NREG = NEG / EGS;
@@ -274,16 +273,11 @@ module rgv_vrf_arb #(
   reg [NUNIT-1:0] unit_ok;
   reg [NUNIT-1:0] first_ok;  // before the dispatch decision
   reg [NUNIT-1:0] unit_chain;
-  reg [NUNIT*READS_W-1:0] unit_reads;
   reg [NUNIT*NLAT-1:0] unit_write;
-  reg [READS_W-1:0] reads_count;
   reg reads_ready;
   integer summary_unit;
-  integer summary_slot;
-  integer summary_bit;
 
   always @* begin
-    unit_reads = {NUNIT * READS_W{1'b0}};
     unit_write = {NUNIT * NLAT{1'b0}};
     for (summary_unit = 0; summary_unit < NUNIT; summary_unit = summary_unit + 1) begin
       log_write[summary_unit] = req_wr_en_i[summary_unit]
@@ -293,14 +287,6 @@ module rgv_vrf_arb #(
       unit_ok[summary_unit] = reads_ready && !req_first_i[summary_unit];
       first_ok[summary_unit] = reads_ready && req_first_i[summary_unit];
       unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
-      reads_count = {{(READS_W - 1) {1'b0}}, 1'b1};
-      for (summary_slot = 0; summary_slot < NRD; summary_slot = summary_slot + 1) begin
-        for (summary_bit = NRD; summary_bit > 0; summary_bit = summary_bit - 1) begin
-          reads_count[summary_bit] = reads_count[summary_bit]
-              || (reads_count[summary_bit-1] && slot_array[summary_unit*NRD+summary_slot]);
-        end
-      end
-      unit_reads[summary_unit*READS_W+:READS_W] = reads_count;
     end
   end
 
@@ -336,62 +322,21 @@ module rgv_vrf_arb #(
     end
   end
 
-  // RANKS
+  // SERVICE ORDER
   // Chain readers go first, since a chain register holds its value for one
-  // cycle only, then the registered order. The ranks form a permutation,
-  // kept one-hot by rank.
-  reg [NUNIT*NUNIT-1:0] at_rank;  // bit r*NUNIT+u: unit u holds rank r
-  reg [RANK_W-1:0] rank_count;
-  reg unit_behind;
-  integer rank_unit;
-  integer rank_other;
-  integer rank_bit;
+  // cycle only, then the registered order. First micro-ops come after every
+  // other request.
+  reg [NUNIT*NUNIT-1:0] ahead;  // bit v*NUNIT+u: unit v is served before unit u
+  integer ahead_unit;
+  integer ahead_other;
 
   always @* begin
-    at_rank = {NUNIT * NUNIT{1'b0}};
-    rank_count = {RANK_W{1'b0}};
-    unit_behind = 1'b0;
-    for (rank_unit = 0; rank_unit < NUNIT; rank_unit = rank_unit + 1) begin
-      rank_count = {{(RANK_W - 1) {1'b0}}, 1'b1};
-      for (rank_other = 0; rank_other < NUNIT; rank_other = rank_other + 1) begin
-        if (rank_other != rank_unit) begin
-          unit_behind = (unit_chain[rank_other] && !unit_chain[rank_unit])
-              || (unit_chain[rank_other] == unit_chain[rank_unit]
-                  && order_q[rank_other*NUNIT+rank_unit]);
-          for (rank_bit = NUNIT; rank_bit > 0; rank_bit = rank_bit - 1) begin
-            rank_count[rank_bit] = rank_count[rank_bit] || (rank_count[rank_bit-1] && unit_behind);
-          end
-        end
-      end
-      for (rank_bit = 0; rank_bit < NUNIT; rank_bit = rank_bit + 1) begin
-        at_rank[rank_bit*NUNIT+rank_unit] = rank_count[rank_bit] && !rank_count[rank_bit+1];
-      end
-    end
-  end
-
-  // DEMANDS BY RANK
-  reg [NUNIT-1:0] rank_ok;
-  reg [NUNIT-1:0] rank_log;
-  reg [NUNIT*READS_W-1:0] rank_reads;
-  reg [NUNIT*NLAT-1:0] rank_write;
-  integer pick_rank;
-  integer pick_unit;
-
-  always @* begin
-    rank_ok = {NUNIT{1'b0}};
-    rank_log = {NUNIT{1'b0}};
-    rank_reads = {NUNIT * READS_W{1'b0}};
-    rank_write = {NUNIT * NLAT{1'b0}};
-    for (pick_rank = 0; pick_rank < NUNIT; pick_rank = pick_rank + 1) begin
-      for (pick_unit = 0; pick_unit < NUNIT; pick_unit = pick_unit + 1) begin
-        if (at_rank[pick_rank*NUNIT+pick_unit]) begin
-          rank_ok[pick_rank] = rank_ok[pick_rank] || unit_ok[pick_unit];
-          rank_log[pick_rank] = rank_log[pick_rank] || log_write[pick_unit];
-          rank_reads[pick_rank*READS_W+:READS_W] = rank_reads[pick_rank*READS_W+:READS_W]
-              | unit_reads[pick_unit*READS_W+:READS_W];
-          rank_write[pick_rank*NLAT+:NLAT] = rank_write[pick_rank*NLAT+:NLAT]
-              | unit_write[pick_unit*NLAT+:NLAT];
-        end
+    for (ahead_other = 0; ahead_other < NUNIT; ahead_other = ahead_other + 1) begin
+      for (ahead_unit = 0; ahead_unit < NUNIT; ahead_unit = ahead_unit + 1) begin
+        ahead[ahead_other*NUNIT+ahead_unit] = ahead_other != ahead_unit
+            && ((unit_chain[ahead_other] && !unit_chain[ahead_unit])
+                || (unit_chain[ahead_other] == unit_chain[ahead_unit]
+                    && order_q[ahead_other*NUNIT+ahead_unit]));
       end
     end
   end
@@ -428,13 +373,11 @@ module rgv_vrf_arb #(
     end
   end
 
-  // GRANT CHAIN
-  wire [NUNIT-1:0] rank_gnt;
-  wire [NUNIT*READS_W-1:0] rank_base;  // array reads granted to higher ranks
-  wire [NUNIT*NLAT*WRITES_W-1:0] rank_writes;  // writes granted to higher ranks, by latency
-  wire [READS_W-1:0] left_reads;
-  wire [NLAT*WRITES_W-1:0] left_writes;
+  // GRANT DECISION
+  wire [NUNIT-1:0] ranked_gnt;
   wire [NUNIT-1:0] first_gnt;
+  wire [NUNIT*READS_W-1:0] unit_base;  // array reads granted before the unit
+  wire [NUNIT*WRITES_W-1:0] unit_writes;  // writes at its latency granted before it
 
   rgv_vrf_grant #(
       .NUNIT(NUNIT),
@@ -442,55 +385,32 @@ module rgv_vrf_arb #(
       .NWR  (NWR),
       .DEPTH(DEPTH)
   ) u_grant (
-      .rank_ok_i      (rank_ok),
-      .rank_reads_i   (rank_reads),
-      .rank_write_i   (rank_write),
-      .rank_log_i     (rank_log),
+      .unit_ok_i      (unit_ok),
+      .ahead_i        (ahead),
+      .first_i        (req_first_i),
       .first_ok_i     (first_ok),
       .ds_valid_i     (ds_valid_i),
-      .unit_reads_i   (unit_reads),
+      .slot_array_i   (slot_array),
       .unit_write_i   (unit_write),
       .unit_log_i     (log_write),
       .free_count_i   (free_count),
       .log_credits_i  (log_credits),
-      .rank_gnt_o     (rank_gnt),
-      .rank_base_o    (rank_base),
-      .rank_writes_o  (rank_writes),
-      .left_reads_o   (left_reads),
-      .left_writes_o  (left_writes),
+      .gnt_o          (ranked_gnt),
       .first_gnt_o    (first_gnt),
+      .unit_base_o    (unit_base),
+      .unit_writes_o  (unit_writes),
       .credits_taken_o(credits_taken)
   );
 
-  // GRANTS AND PORTS BY UNIT
-  reg [NUNIT*READS_W-1:0] unit_base;
-  reg [NUNIT*WRITES_W-1:0] unit_writes;
+  // PORTS BY UNIT
   reg [WRITES_W-1:0] writes_ahead;
   integer back_unit;
-  integer back_rank;
   integer back_bit;
 
   always @* begin
-    unit_base   = {NUNIT * READS_W{1'b0}};
-    unit_writes = {NUNIT * WRITES_W{1'b0}};
-    unit_wport  = {NUNIT * NWR{1'b0}};
+    unit_wport = {NUNIT * NWR{1'b0}};
     for (back_unit = 0; back_unit < NUNIT; back_unit = back_unit + 1) begin
-      gnt_o[back_unit] = first_gnt[back_unit];
-      if (req_first_i[back_unit]) begin
-        unit_base[back_unit*READS_W+:READS_W] = left_reads;
-        unit_writes[back_unit*WRITES_W+:WRITES_W] =
-            left_writes[unit_latency(back_unit)*WRITES_W+:WRITES_W];
-      end
-      for (back_rank = 0; back_rank < NUNIT; back_rank = back_rank + 1) begin
-        if (at_rank[back_rank*NUNIT+back_unit]) begin
-          gnt_o[back_unit] = gnt_o[back_unit] || rank_gnt[back_rank];
-          if (!req_first_i[back_unit]) begin
-            unit_base[back_unit*READS_W+:READS_W] = rank_base[back_rank*READS_W+:READS_W];
-            unit_writes[back_unit*WRITES_W+:WRITES_W] =
-                rank_writes[(back_rank*NLAT+unit_latency(back_unit))*WRITES_W+:WRITES_W];
-          end
-        end
-      end
+      gnt_o[back_unit] = ranked_gnt[back_unit] || first_gnt[back_unit];
       writes_ahead = unit_writes[back_unit*WRITES_W+:WRITES_W];
       for (back_bit = 0; back_bit < NWR; back_bit = back_bit + 1) begin
         if (writes_ahead[back_bit] && !writes_ahead[back_bit+1]) begin

@@ -1,27 +1,24 @@
-// Grant chain of the register-file arbiter: the ranked requests, then a first micro-op from what is left.
+// Grant decision of the register-file arbiter: the ranked requests in priority order, then a first micro-op from what is left.
 module rgv_vrf_grant #(
     parameter integer NUNIT = 5,
     parameter integer NRD   = 3,
     parameter integer NWR   = 2,
     parameter integer DEPTH = 5
 ) (
-    rank_ok_i,
-    rank_reads_i,
-    rank_write_i,
-    rank_log_i,
+    unit_ok_i,
+    ahead_i,
+    first_i,
     first_ok_i,
     ds_valid_i,
-    unit_reads_i,
+    slot_array_i,
     unit_write_i,
     unit_log_i,
     free_count_i,
     log_credits_i,
-    rank_gnt_o,
-    rank_base_o,
-    rank_writes_o,
-    left_reads_o,
-    left_writes_o,
+    gnt_o,
     first_gnt_o,
+    unit_base_o,
+    unit_writes_o,
     credits_taken_o
 );
 
@@ -31,224 +28,186 @@ module rgv_vrf_grant #(
   localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
-  localparam integer NNODE = (1 << (NUNIT + 1)) - 1;
+  localparam integer NSET = 1 << NUNIT;
+  localparam integer LOGS_W = $clog2(CREDIT_W);
 
-  // requests by rank
-  input wire [NUNIT-1:0] rank_ok_i;  // ready and allowed, the late inputs
-  input wire [NUNIT*READS_W-1:0] rank_reads_i;
-  input wire [NUNIT*NLAT-1:0] rank_write_i;
-  input wire [NUNIT-1:0] rank_log_i;
-
-  // first micro-ops by unit
+  // requests
+  input wire [NUNIT-1:0] unit_ok_i;  // ready and allowed, not a first micro-op
+  input wire [NUNIT*NUNIT-1:0] ahead_i;  // bit v*NUNIT+u: unit v is served before unit u
+  input wire [NUNIT-1:0] first_i;  // a first micro-op, served after every ranked request
   input wire [NUNIT-1:0] first_ok_i;
   input wire [NUNIT-1:0] ds_valid_i;
-  input wire [NUNIT*READS_W-1:0] unit_reads_i;
-  input wire [NUNIT*NLAT-1:0] unit_write_i;
-  input wire [NUNIT-1:0] unit_log_i;
+
+  // demands
+  input wire [NUNIT*NRD-1:0] slot_array_i;  // slots read through an array port
+  input wire [NUNIT*NLAT-1:0] unit_write_i;  // one-hot write latency
+  input wire [NUNIT-1:0] unit_log_i;  // the write takes a log credit
 
   // resources
   input wire [NLAT*WRITES_W-1:0] free_count_i;
   input wire [CREDIT_W-1:0] log_credits_i;
 
-  output reg [NUNIT-1:0] rank_gnt_o;
-  output reg [NUNIT*READS_W-1:0] rank_base_o;  // array reads granted to higher ranks
-  output reg [NUNIT*NLAT*WRITES_W-1:0] rank_writes_o;  // writes granted to higher ranks, by latency
-  output reg [READS_W-1:0] left_reads_o;
-  output reg [NLAT*WRITES_W-1:0] left_writes_o;
+  output reg [NUNIT-1:0] gnt_o;  // ranked requests
   output reg [NUNIT-1:0] first_gnt_o;
+  output reg [NUNIT*READS_W-1:0] unit_base_o;  // array reads granted before the unit
+  output reg [NUNIT*WRITES_W-1:0] unit_writes_o;  // writes at its latency granted before it
   output reg [CREDIT_W-1:0] credits_taken_o;  // thermometer: credits this cycle's grants took
 
-  // FIT OF ONE MICRO-OP IN WHAT HIGHER RANKS LEFT
-  // Read ports and write ports used, and log credits left, are thermometer
-  // counts. The oldest instruction needs no credit.
-  function automatic fits;
-    input [READS_W-1:0] reads_used;
-    input [NLAT*WRITES_W-1:0] writes_used;
-    input credit_left;  // at least one log credit
-    input [READS_W-1:0] want_reads;
-    input [NLAT-1:0] want_write;
-    input want_log;
-    input [NLAT*WRITES_W-1:0] free;
-    integer fit_bit;
-    integer fit_lat;
-    begin
-      fits = !want_log || credit_left;
-      for (fit_bit = 1; fit_bit <= NRD; fit_bit = fit_bit + 1) begin
-        if (reads_used[fit_bit] && want_reads[NRD+1-fit_bit]) fits = 1'b0;
-      end
-      for (fit_lat = 0; fit_lat < NLAT; fit_lat = fit_lat + 1) begin
-        if (want_write[fit_lat]
-            && !(|(free[fit_lat*WRITES_W+1+:NWR] & ~writes_used[fit_lat*WRITES_W+1+:NWR])))
-          fits = 1'b0;
-      end
-    end
-  endfunction
-
-  function automatic [READS_W-1:0] reads_add;
-    input [READS_W-1:0] reads_used;
-    input [READS_W-1:0] want_reads;
-    integer add_bit;
-    integer add_part;
-    begin
-      reads_add = {{(READS_W - 1) {1'b0}}, 1'b1};
-      for (add_bit = 1; add_bit <= NRD; add_bit = add_bit + 1) begin
-        for (add_part = 0; add_part <= add_bit; add_part = add_part + 1) begin
-          if (reads_used[add_part] && want_reads[add_bit-add_part]) reads_add[add_bit] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  function automatic [NLAT*WRITES_W-1:0] writes_add;
-    input [NLAT*WRITES_W-1:0] writes_used;
-    input [NLAT-1:0] want_write;
-    integer add_lat;
-    begin
-      writes_add = writes_used;
-      for (add_lat = 0; add_lat < NLAT; add_lat = add_lat + 1) begin
-        if (want_write[add_lat])
-          writes_add[add_lat*WRITES_W+:WRITES_W] = {
-            writes_used[add_lat*WRITES_W+:WRITES_W-1], 1'b1
-          };
-      end
-    end
-  endfunction
-
-  // GRANT TREE
-  // The resources used by the ranks above rank r depend only on which of
-  // them were ready, so they are worked out for every such history from the
-  // demands alone. The ready bits, which come last, then only select a node.
-  // Node 2^q-1+m stands for ranks 0 to q-1 with ready bits m.
-  reg [NNODE*READS_W-1:0] node_reads;
-  reg [NNODE*NLAT*WRITES_W-1:0] node_writes;
-  reg [NNODE*CREDIT_W-1:0] node_credits;
-  reg [NNODE-1:0] node_fit;
-  integer tree_level;
-  integer tree_history;
-  integer tree_node;
-  integer tree_child;
+  // FEASIBLE UNIT SETS
+  // Bit s is set when the units of set s fit together: their array reads in
+  // the read ports, their writes in the free ports of each latency, and their
+  // logged writes in the credits. The read count is a thermometer that
+  // saturates one above the ports, so no adder sits on the path.
+  reg [NSET-1:0] feasible;
+  reg [NRD+1:0] reads_held;  // thermometer, bit k: at least k array reads
+  reg [NUNIT-1:0] logs_held;  // thermometer, bit k-1: at least k logged writes
+  reg [NWR+1:0] writes_held;  // thermometer, bit k: at least k writes
+  integer set_index;
+  integer set_unit;
+  integer set_slot;
+  integer set_lat;
+  integer set_bit;
 
   always @* begin
-    node_reads = {NNODE * READS_W{1'b0}};
-    node_writes = {NNODE * NLAT * WRITES_W{1'b0}};
-    node_credits = {NNODE * CREDIT_W{1'b0}};
-    node_fit = {NNODE{1'b0}};
-    node_reads[0+:READS_W] = {{(READS_W - 1) {1'b0}}, 1'b1};
-    node_writes[0+:NLAT*WRITES_W] = {NLAT{{(WRITES_W - 1) {1'b0}}, 1'b1}};
-    node_credits[0+:CREDIT_W] = log_credits_i;
-    for (tree_level = 0; tree_level < NUNIT; tree_level = tree_level + 1) begin
-      for (
-          tree_history = 0; tree_history < (1 << tree_level); tree_history = tree_history + 1
-      ) begin
-        tree_node = (1 << tree_level) - 1 + tree_history;
-        node_fit[tree_node] = fits(
-          node_reads[tree_node*READS_W+:READS_W],
-          node_writes[tree_node*NLAT*WRITES_W+:NLAT*WRITES_W],
-          node_credits[tree_node*CREDIT_W+1],
-          rank_reads_i[tree_level*READS_W+:READS_W],
-          rank_write_i[tree_level*NLAT+:NLAT],
-          rank_log_i[tree_level],
-          free_count_i
-        );
-
-        tree_child = (1 << (tree_level + 1)) - 1 + tree_history;
-        node_reads[tree_child*READS_W+:READS_W] = node_reads[tree_node*READS_W+:READS_W];
-        node_writes[tree_child*NLAT*WRITES_W+:NLAT*WRITES_W] =
-            node_writes[tree_node*NLAT*WRITES_W+:NLAT*WRITES_W];
-        node_credits[tree_child*CREDIT_W+:CREDIT_W] = node_credits[tree_node*CREDIT_W+:CREDIT_W];
-
-        tree_child = tree_child + (1 << tree_level);
-        node_reads[tree_child*READS_W+:READS_W] = node_reads[tree_node*READS_W+:READS_W];
-        node_writes[tree_child*NLAT*WRITES_W+:NLAT*WRITES_W] =
-            node_writes[tree_node*NLAT*WRITES_W+:NLAT*WRITES_W];
-        node_credits[tree_child*CREDIT_W+:CREDIT_W] = node_credits[tree_node*CREDIT_W+:CREDIT_W];
-        if (node_fit[tree_node]) begin
-          node_reads[tree_child*READS_W+:READS_W] = reads_add(
-              node_reads[tree_node*READS_W+:READS_W], rank_reads_i[tree_level*READS_W+:READS_W]);
-          node_writes[tree_child*NLAT*WRITES_W+:NLAT*WRITES_W] =
-              writes_add(node_writes[tree_node*NLAT*WRITES_W+:NLAT*WRITES_W],
-                         rank_write_i[tree_level*NLAT+:NLAT]);
-          if (rank_log_i[tree_level])
-            node_credits[tree_child*CREDIT_W+:CREDIT_W] = {
-              1'b0, node_credits[tree_node*CREDIT_W+1+:CREDIT_W-1]
-            };
-        end
-      end
-    end
-  end
-
-  // GRANTS IN RANK ORDER
-  // A micro-op that does not fit takes nothing and lower ranks may still be
-  // granted.
-  reg [CREDIT_W-1:0] left_credits;
-  reg [NUNIT-1:0] history;
-  integer grant_rank;
-  integer grant_history;
-
-  always @* begin
-    rank_gnt_o = {NUNIT{1'b0}};
-    rank_base_o = {NUNIT * READS_W{1'b0}};
-    rank_writes_o = {NUNIT * NLAT * WRITES_W{1'b0}};
-    left_reads_o = {READS_W{1'b0}};
-    left_writes_o = {NLAT * WRITES_W{1'b0}};
-    left_credits = {CREDIT_W{1'b0}};
-    for (grant_rank = 0; grant_rank <= NUNIT; grant_rank = grant_rank + 1) begin
-      for (
-          grant_history = 0; grant_history < (1 << grant_rank); grant_history = grant_history + 1
-      ) begin
-        history = grant_history[NUNIT-1:0];
-        if ((rank_ok_i & ~({NUNIT{1'b1}} << grant_rank)) == history) begin
-          if (grant_rank < NUNIT) begin
-            rank_gnt_o[grant_rank] = rank_ok_i[grant_rank]
-                && node_fit[(1<<grant_rank)-1+grant_history];
-            rank_base_o[grant_rank*READS_W+:READS_W] =
-                node_reads[((1<<grant_rank)-1+grant_history)*READS_W+:READS_W];
-            rank_writes_o[grant_rank*NLAT*WRITES_W+:NLAT*WRITES_W] =
-                node_writes[((1<<grant_rank)-1+grant_history)*NLAT*WRITES_W+:NLAT*WRITES_W];
-          end else begin
-            left_reads_o = node_reads[((1<<grant_rank)-1+grant_history)*READS_W+:READS_W];
-            left_writes_o =
-                node_writes[((1<<grant_rank)-1+grant_history)*NLAT*WRITES_W+:NLAT*WRITES_W];
-            left_credits = node_credits[((1<<grant_rank)-1+grant_history)*CREDIT_W+:CREDIT_W];
+    for (set_index = 0; set_index < NSET; set_index = set_index + 1) begin
+      reads_held = {{(NRD + 1) {1'b0}}, 1'b1};
+      logs_held  = {NUNIT{1'b0}};
+      for (set_unit = 0; set_unit < NUNIT; set_unit = set_unit + 1) begin
+        if (set_index[set_unit]) begin
+          for (set_slot = 0; set_slot < NRD; set_slot = set_slot + 1) begin
+            if (slot_array_i[set_unit*NRD+set_slot])
+              reads_held = {reads_held[NRD:0], 1'b1};
           end
+          if (unit_log_i[set_unit]) logs_held = {logs_held[NUNIT-2:0], 1'b1};
+        end
+      end
+      feasible[set_index] = !reads_held[NRD+1];
+      for (set_bit = 1; set_bit <= NUNIT; set_bit = set_bit + 1) begin
+        if (logs_held[set_bit-1] && !log_credits_i[set_bit]) feasible[set_index] = 1'b0;
+      end
+      for (set_lat = 0; set_lat < NLAT; set_lat = set_lat + 1) begin
+        writes_held = {{(NWR + 1) {1'b0}}, 1'b1};
+        for (set_unit = 0; set_unit < NUNIT; set_unit = set_unit + 1) begin
+          if (set_index[set_unit] && unit_write_i[set_unit*NLAT+set_lat])
+            writes_held = {writes_held[NWR:0], 1'b1};
+        end
+        if (writes_held[NWR+1]) feasible[set_index] = 1'b0;
+        for (set_bit = 1; set_bit <= NWR; set_bit = set_bit + 1) begin
+          if (writes_held[set_bit] && !free_count_i[set_lat*WRITES_W+set_bit])
+            feasible[set_index] = 1'b0;
         end
       end
     end
   end
 
-  // FIRST MICRO-OPS
-  // A first request takes only what every other request left, so the late
+  // GRANTED SET
+  // The ranked requests are served in the order given by ahead_i, and each
+  // one is granted when it is ready and fits beside those granted before it.
+  // Rather than ripple through that order, every set of units is tested at
+  // once: a set is the granted one when each unit is in it exactly when it is
+  // ready and fits beside the members served before it. Taken in order, only
+  // the greedy result passes, so the sets tested are one-hot.
+  reg [NSET-1:0] chosen;
+  reg [NUNIT-1:0] served_set;  // the unit and the members served before it
+  reg member_fits;
+  integer cand_index;
+  integer cand_unit;
+  integer cand_other;
+
+  always @* begin
+    for (cand_index = 0; cand_index < NSET; cand_index = cand_index + 1) begin
+      chosen[cand_index] = 1'b1;
+      for (cand_unit = 0; cand_unit < NUNIT; cand_unit = cand_unit + 1) begin
+        for (cand_other = 0; cand_other < NUNIT; cand_other = cand_other + 1) begin
+          served_set[cand_other] = cand_other != cand_unit && cand_index[cand_other]
+              && ahead_i[cand_other*NUNIT+cand_unit];
+        end
+        served_set[cand_unit] = 1'b1;
+        member_fits = unit_ok_i[cand_unit] && feasible[served_set];
+        if (member_fits != cand_index[cand_unit]) chosen[cand_index] = 1'b0;
+      end
+    end
+  end
+
+  // PORTS TAKEN BEFORE EACH UNIT
+  // Worked out for every set from the demands, so the chosen set only
+  // selects them. A first micro-op follows every ranked grant.
+  reg [NSET*NUNIT*READS_W-1:0] set_base;
+  reg [NSET*NUNIT*WRITES_W-1:0] set_writes;
+  reg [READS_W-1:0] base_reads;
+  reg [WRITES_W-1:0] base_writes;
+  reg ahead_member;
+  integer base_index;
+  integer base_unit;
+  integer base_other;
+  integer base_slot;
+
+  always @* begin
+    for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
+      for (base_unit = 0; base_unit < NUNIT; base_unit = base_unit + 1) begin
+        base_reads  = {{(READS_W - 1) {1'b0}}, 1'b1};
+        base_writes = {{(WRITES_W - 1) {1'b0}}, 1'b1};
+        for (base_other = 0; base_other < NUNIT; base_other = base_other + 1) begin
+          ahead_member = base_other != base_unit && base_index[base_other]
+              && (first_i[base_unit] || ahead_i[base_other*NUNIT+base_unit]);
+          for (base_slot = 0; base_slot < NRD; base_slot = base_slot + 1) begin
+            if (ahead_member && slot_array_i[base_other*NRD+base_slot])
+              base_reads = {base_reads[READS_W-2:0], 1'b1};
+          end
+          if (ahead_member
+              && (|(unit_write_i[base_other*NLAT+:NLAT] & unit_write_i[base_unit*NLAT+:NLAT])))
+            base_writes = {base_writes[WRITES_W-2:0], 1'b1};
+        end
+        set_base[(base_index*NUNIT+base_unit)*READS_W+:READS_W] = base_reads;
+        set_writes[(base_index*NUNIT+base_unit)*WRITES_W+:WRITES_W] = base_writes;
+      end
+    end
+  end
+
+  always @* begin
+    unit_base_o   = {NUNIT * READS_W{1'b0}};
+    unit_writes_o = {NUNIT * WRITES_W{1'b0}};
+    for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
+      unit_base_o = unit_base_o
+          | ({NUNIT * READS_W{chosen[base_index]}} & set_base[base_index*NUNIT*READS_W+:NUNIT*READS_W]);
+      unit_writes_o = unit_writes_o
+          | ({NUNIT * WRITES_W{chosen[base_index]}}
+             & set_writes[base_index*NUNIT*WRITES_W+:NUNIT*WRITES_W]);
+    end
+  end
+
+  // GRANTS
+  // A first request takes only what every ranked request left, so the late
   // dispatch decision reaches nothing but its own grant, read selects and
   // reservation. Dispatch is one-hot, so at most one is granted.
-  reg [NUNIT-1:0] first_fit;
-  reg [CREDIT_W-1:0] final_credits;
-  integer taken_bit;
-  integer taken_left;
-  integer first_unit;
+  reg [LOGS_W-1:0] taken_count;
+  integer grant_index;
+  integer grant_unit;
+  integer grant_bit;
 
   always @* begin
-    for (first_unit = 0; first_unit < NUNIT; first_unit = first_unit + 1) begin
-      first_fit[first_unit] = fits(
-        left_reads_o,
-        left_writes_o,
-        left_credits[1],
-        unit_reads_i[first_unit*READS_W+:READS_W],
-        unit_write_i[first_unit*NLAT+:NLAT],
-        unit_log_i[first_unit],
-        free_count_i
-      );
-      first_gnt_o[first_unit] = first_ok_i[first_unit] && first_fit[first_unit]
-          && ds_valid_i[first_unit];
-    end
-    final_credits = left_credits;
-    if (|(first_gnt_o & unit_log_i)) final_credits = {1'b0, left_credits[CREDIT_W-1:1]};
-    credits_taken_o = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
-    for (taken_bit = 1; taken_bit < CREDIT_W; taken_bit = taken_bit + 1) begin
-      for (taken_left = 0; taken_left + taken_bit < CREDIT_W; taken_left = taken_left + 1) begin
-        if (final_credits[taken_left] && !final_credits[taken_left+1]
-            && log_credits_i[taken_left+taken_bit])
-          credits_taken_o[taken_bit] = 1'b1;
+    gnt_o = {NUNIT{1'b0}};
+    first_gnt_o = {NUNIT{1'b0}};
+    for (grant_index = 0; grant_index < NSET; grant_index = grant_index + 1) begin
+      for (grant_unit = 0; grant_unit < NUNIT; grant_unit = grant_unit + 1) begin
+        if (grant_index[grant_unit]) begin
+          gnt_o[grant_unit] = gnt_o[grant_unit] || chosen[grant_index];
+        end else begin
+          first_gnt_o[grant_unit] = first_gnt_o[grant_unit] || (chosen[grant_index]
+              && feasible[grant_index|(1<<grant_unit)]);
+        end
       end
+    end
+    first_gnt_o = first_gnt_o & first_ok_i & ds_valid_i;
+
+    taken_count = {LOGS_W{1'b0}};
+    for (grant_unit = 0; grant_unit < NUNIT; grant_unit = grant_unit + 1) begin
+      taken_count = taken_count
+          + {{(LOGS_W - 1) {1'b0}}, (gnt_o[grant_unit] || first_gnt_o[grant_unit])
+             && unit_log_i[grant_unit]};
+    end
+    for (grant_bit = 0; grant_bit < CREDIT_W; grant_bit = grant_bit + 1) begin
+      credits_taken_o[grant_bit] = taken_count >= grant_bit[LOGS_W-1:0];
     end
   end
 
