@@ -176,24 +176,18 @@ module rgv_vrf_arb #(
 
   // OWN-TAG LOOKUP
   // A register tagged with the requesting unit's own ROB index is ready
-  // without its ready bit. The tags are compared per register and merged
-  // into a ready vector per unit, all from registers, so a slot still makes
-  // one lookup by its address.
+  // without its ready bit. The tags are compared per register, and a slot
+  // looks up its register beside its ready bit rather than after a merged
+  // ready vector, which keeps the compare off the ready lookup.
   reg [NUNIT*NREG-1:0] own_reg;
-  reg [NUNIT*NEG-1:0] unit_ready;
   integer own_unit;
   integer own_index;
-  integer own_eg;
 
   always @* begin
     for (own_unit = 0; own_unit < NUNIT; own_unit = own_unit + 1) begin
       for (own_index = 0; own_index < NREG; own_index = own_index + 1) begin
         own_reg[own_unit*NREG+own_index] = sb_busy_i[own_index]
             && sb_tag_i[own_index*ROB_W+:ROB_W] == req_rob_i[own_unit*ROB_W+:ROB_W];
-        for (own_eg = 0; own_eg < EGS; own_eg = own_eg + 1) begin
-          unit_ready[own_unit*NEG+own_index*EGS+own_eg] = sb_ready_i[own_index*EGS+own_eg]
-              || own_reg[own_unit*NREG+own_index];
-        end
       end
     end
   end
@@ -216,7 +210,6 @@ module rgv_vrf_arb #(
   reg [EGA_W-1:0] slot_addr;
   reg [REG_W-1:0] slot_reg;
   reg [NREG-1:0] slot_own_regs;
-  reg [NEG-1:0] slot_unit_ready;
   reg port_hit;
   reg slot_hit;
   reg slot_due_ready;
@@ -235,7 +228,6 @@ module rgv_vrf_arb #(
       slot_reg = slot_addr[EGA_W-1-:REG_W];
       slot_own_regs = own_reg[(lookup_slot/NRD)*NREG+:NREG];
       slot_own[lookup_slot] = slot_own_regs[slot_reg];
-      slot_unit_ready = unit_ready[(lookup_slot/NRD)*NEG+:NEG];
       slot_retag[lookup_slot] = sb_retag_i[slot_reg];
       slot_hit = 1'b0;
       slot_due_ready = 1'b0;
@@ -248,7 +240,8 @@ module rgv_vrf_arb #(
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
       slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
-          && (!req_rd_chk_i[lookup_slot] || slot_unit_ready[slot_addr] || slot_due_ready));
+          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_own[lookup_slot]
+              || slot_due_ready));
     end
   end
 

@@ -29,6 +29,10 @@ module rgv_vrf_grant #(
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer NSET = 1 << NUNIT;
+  localparam integer HELD_W = NRD + 2;  // thermometer counts, one above the read ports
+  localparam integer LOW_UNITS = NUNIT / 2;
+  localparam integer NLOW = 1 << LOW_UNITS;
+  localparam integer NHIGH = NSET / NLOW;
   localparam integer LOGS_W = $clog2(CREDIT_W);
 
   // requests
@@ -53,38 +57,92 @@ module rgv_vrf_grant #(
   output reg [NUNIT*WRITES_W-1:0] unit_writes_o;  // writes at its latency granted before it
   output reg [CREDIT_W-1:0] credits_taken_o;  // thermometer: credits this cycle's grants took
 
+  // THERMOMETER SUMS
+  // Counts are thermometers, bit k: at least k. A sum over a set of units is
+  // formed from the sums over its lower and its upper units, each worked out
+  // for every subset, so no count ripples through all five units.
+  function automatic [HELD_W-1:0] held_sum;
+    input [HELD_W-1:0] left;
+    input [HELD_W-1:0] right;
+    integer sum_bit;
+    integer sum_part;
+    begin
+      held_sum = {HELD_W{1'b0}};
+      for (sum_bit = 0; sum_bit < HELD_W; sum_bit = sum_bit + 1) begin
+        for (sum_part = 0; sum_part <= sum_bit; sum_part = sum_part + 1) begin
+          if (left[sum_part] && right[sum_bit-sum_part]) held_sum[sum_bit] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  localparam [HELD_W-1:0] HELD_NONE = {{(HELD_W - 1) {1'b0}}, 1'b1};
+  localparam [HELD_W-1:0] HELD_ONE = {{(HELD_W - 2) {1'b0}}, 2'b11};
+
+  reg [NUNIT*HELD_W-1:0] unit_reads;
+  integer reads_unit;
+  integer reads_slot;
+
+  always @* begin
+    for (reads_unit = 0; reads_unit < NUNIT; reads_unit = reads_unit + 1) begin
+      unit_reads[reads_unit*HELD_W+:HELD_W] = HELD_NONE;
+      for (reads_slot = 0; reads_slot < NRD; reads_slot = reads_slot + 1) begin
+        if (slot_array_i[reads_unit*NRD+reads_slot])
+          unit_reads[reads_unit*HELD_W+:HELD_W] = held_sum(
+              unit_reads[reads_unit*HELD_W+:HELD_W], HELD_ONE);
+      end
+    end
+  end
+
   // FEASIBLE UNIT SETS
   // Bit s is set when the units of set s fit together: their array reads in
   // the read ports, their writes in the free ports of each latency, and their
-  // logged writes in the credits. The read count is a thermometer that
-  // saturates one above the ports, so no adder sits on the path.
+  // logged writes in the credits.
   reg [NSET-1:0] feasible;
-  reg [NRD+1:0] reads_held;  // thermometer, bit k: at least k array reads
+  reg [NLOW*HELD_W-1:0] low_reads;
+  reg [NHIGH*HELD_W-1:0] high_reads;
+  reg [HELD_W-1:0] set_reads;
   reg [NUNIT-1:0] logs_held;  // thermometer, bit k-1: at least k logged writes
   reg [NWR+1:0] writes_held;  // thermometer, bit k: at least k writes
+  integer part_index;
+  integer part_unit;
   integer set_index;
   integer set_unit;
-  integer set_slot;
   integer set_lat;
   integer set_bit;
 
   always @* begin
-    for (set_index = 0; set_index < NSET; set_index = set_index + 1) begin
-      reads_held = {{(NRD + 1) {1'b0}}, 1'b1};
-      logs_held  = {NUNIT{1'b0}};
-      for (set_unit = 0; set_unit < NUNIT; set_unit = set_unit + 1) begin
-        if (set_index[set_unit]) begin
-          for (set_slot = 0; set_slot < NRD; set_slot = set_slot + 1) begin
-            if (slot_array_i[set_unit*NRD+set_slot])
-              reads_held = {reads_held[NRD:0], 1'b1};
-          end
-          if (unit_log_i[set_unit]) logs_held = {logs_held[NUNIT-2:0], 1'b1};
-        end
+    for (part_index = 0; part_index < NLOW; part_index = part_index + 1) begin
+      low_reads[part_index*HELD_W+:HELD_W] = HELD_NONE;
+      for (part_unit = 0; part_unit < LOW_UNITS; part_unit = part_unit + 1) begin
+        if (part_index[part_unit])
+          low_reads[part_index*HELD_W+:HELD_W] = held_sum(
+              low_reads[part_index*HELD_W+:HELD_W], unit_reads[part_unit*HELD_W+:HELD_W]);
       end
-      feasible[set_index] = !reads_held[NRD+1];
+    end
+    for (part_index = 0; part_index < NHIGH; part_index = part_index + 1) begin
+      high_reads[part_index*HELD_W+:HELD_W] = HELD_NONE;
+      for (part_unit = 0; part_unit < NUNIT - LOW_UNITS; part_unit = part_unit + 1) begin
+        if (part_index[part_unit])
+          high_reads[part_index*HELD_W+:HELD_W] = held_sum(
+              high_reads[part_index*HELD_W+:HELD_W],
+              unit_reads[(LOW_UNITS+part_unit)*HELD_W+:HELD_W]);
+      end
+    end
+
+    for (set_index = 0; set_index < NSET; set_index = set_index + 1) begin
+      set_reads = held_sum(low_reads[(set_index%NLOW)*HELD_W+:HELD_W],
+                           high_reads[(set_index/NLOW)*HELD_W+:HELD_W]);
+      feasible[set_index] = !set_reads[NRD+1];
+
+      logs_held = {NUNIT{1'b0}};
+      for (set_unit = 0; set_unit < NUNIT; set_unit = set_unit + 1) begin
+        if (set_index[set_unit] && unit_log_i[set_unit]) logs_held = {logs_held[NUNIT-2:0], 1'b1};
+      end
       for (set_bit = 1; set_bit <= NUNIT; set_bit = set_bit + 1) begin
         if (logs_held[set_bit-1] && !log_credits_i[set_bit]) feasible[set_index] = 1'b0;
       end
+
       for (set_lat = 0; set_lat < NLAT; set_lat = set_lat + 1) begin
         writes_held = {{(NWR + 1) {1'b0}}, 1'b1};
         for (set_unit = 0; set_unit < NUNIT; set_unit = set_unit + 1) begin
@@ -134,32 +192,70 @@ module rgv_vrf_grant #(
   // selects them. A first micro-op follows every ranked grant.
   reg [NSET*NUNIT*READS_W-1:0] set_base;
   reg [NSET*NUNIT*WRITES_W-1:0] set_writes;
-  reg [READS_W-1:0] base_reads;
-  reg [WRITES_W-1:0] base_writes;
+  reg [NUNIT*HELD_W-1:0] other_reads;  // reads of each other unit served before this one
+  reg [NUNIT*HELD_W-1:0] other_writes;  // its write, when at this unit's latency
+  reg [NLOW*HELD_W-1:0] low_base;
+  reg [NHIGH*HELD_W-1:0] high_base;
+  reg [NLOW*HELD_W-1:0] low_writes;
+  reg [NHIGH*HELD_W-1:0] high_writes;
+
+  // A granted set holds no more reads or writes than there are ports, so the
+  // top bits of these sums are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [HELD_W-1:0] base_reads;
+  reg [HELD_W-1:0] base_writes;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg ahead_member;
   integer base_index;
   integer base_unit;
   integer base_other;
-  integer base_slot;
 
   always @* begin
-    for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
-      for (base_unit = 0; base_unit < NUNIT; base_unit = base_unit + 1) begin
-        base_reads  = {{(READS_W - 1) {1'b0}}, 1'b1};
-        base_writes = {{(WRITES_W - 1) {1'b0}}, 1'b1};
-        for (base_other = 0; base_other < NUNIT; base_other = base_other + 1) begin
-          ahead_member = base_other != base_unit && base_index[base_other]
-              && (first_i[base_unit] || ahead_i[base_other*NUNIT+base_unit]);
-          for (base_slot = 0; base_slot < NRD; base_slot = base_slot + 1) begin
-            if (ahead_member && slot_array_i[base_other*NRD+base_slot])
-              base_reads = {base_reads[READS_W-2:0], 1'b1};
+    for (base_unit = 0; base_unit < NUNIT; base_unit = base_unit + 1) begin
+      for (base_other = 0; base_other < NUNIT; base_other = base_other + 1) begin
+        ahead_member = base_other != base_unit
+            && (first_i[base_unit] || ahead_i[base_other*NUNIT+base_unit]);
+        other_reads[base_other*HELD_W+:HELD_W] = ahead_member
+            ? unit_reads[base_other*HELD_W+:HELD_W] : HELD_NONE;
+        other_writes[base_other*HELD_W+:HELD_W] = ahead_member
+            && (|(unit_write_i[base_other*NLAT+:NLAT] & unit_write_i[base_unit*NLAT+:NLAT]))
+            ? HELD_ONE : HELD_NONE;
+      end
+
+      for (base_index = 0; base_index < NLOW; base_index = base_index + 1) begin
+        low_base[base_index*HELD_W+:HELD_W]   = HELD_NONE;
+        low_writes[base_index*HELD_W+:HELD_W] = HELD_NONE;
+        for (base_other = 0; base_other < LOW_UNITS; base_other = base_other + 1) begin
+          if (base_index[base_other]) begin
+            low_base[base_index*HELD_W+:HELD_W] = held_sum(
+                low_base[base_index*HELD_W+:HELD_W], other_reads[base_other*HELD_W+:HELD_W]);
+            low_writes[base_index*HELD_W+:HELD_W] = held_sum(
+                low_writes[base_index*HELD_W+:HELD_W], other_writes[base_other*HELD_W+:HELD_W]);
           end
-          if (ahead_member
-              && (|(unit_write_i[base_other*NLAT+:NLAT] & unit_write_i[base_unit*NLAT+:NLAT])))
-            base_writes = {base_writes[WRITES_W-2:0], 1'b1};
         end
-        set_base[(base_index*NUNIT+base_unit)*READS_W+:READS_W] = base_reads;
-        set_writes[(base_index*NUNIT+base_unit)*WRITES_W+:WRITES_W] = base_writes;
+      end
+      for (base_index = 0; base_index < NHIGH; base_index = base_index + 1) begin
+        high_base[base_index*HELD_W+:HELD_W]   = HELD_NONE;
+        high_writes[base_index*HELD_W+:HELD_W] = HELD_NONE;
+        for (base_other = 0; base_other < NUNIT - LOW_UNITS; base_other = base_other + 1) begin
+          if (base_index[base_other]) begin
+            high_base[base_index*HELD_W+:HELD_W] = held_sum(
+                high_base[base_index*HELD_W+:HELD_W],
+                other_reads[(LOW_UNITS+base_other)*HELD_W+:HELD_W]);
+            high_writes[base_index*HELD_W+:HELD_W] = held_sum(
+                high_writes[base_index*HELD_W+:HELD_W],
+                other_writes[(LOW_UNITS+base_other)*HELD_W+:HELD_W]);
+          end
+        end
+      end
+
+      for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
+        base_reads = held_sum(low_base[(base_index%NLOW)*HELD_W+:HELD_W],
+                              high_base[(base_index/NLOW)*HELD_W+:HELD_W]);
+        base_writes = held_sum(low_writes[(base_index%NLOW)*HELD_W+:HELD_W],
+                               high_writes[(base_index/NLOW)*HELD_W+:HELD_W]);
+        set_base[(base_index*NUNIT+base_unit)*READS_W+:READS_W] = base_reads[READS_W-1:0];
+        set_writes[(base_index*NUNIT+base_unit)*WRITES_W+:WRITES_W] = base_writes[WRITES_W-1:0];
       end
     end
   end
