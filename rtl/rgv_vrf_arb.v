@@ -369,7 +369,7 @@ module rgv_vrf_arb #(
   // GRANT DECISION
   wire [NUNIT-1:0] ranked_gnt;
   wire [NUNIT-1:0] first_gnt;
-  wire [NUNIT*READS_W-1:0] unit_base;  // array reads granted before the unit
+  wire [NSLOT*READS_W-1:0] slot_ports;  // thermometer: read port of an array slot
   wire [NUNIT*WRITES_W-1:0] unit_writes;  // writes at its latency granted before it
 
   rgv_vrf_grant #(
@@ -390,7 +390,7 @@ module rgv_vrf_arb #(
       .log_credits_i  (log_credits),
       .gnt_o          (ranked_gnt),
       .first_gnt_o    (first_gnt),
-      .unit_base_o    (unit_base),
+      .slot_port_o    (slot_ports),
       .unit_writes_o  (unit_writes),
       .credits_taken_o(credits_taken)
   );
@@ -431,21 +431,16 @@ module rgv_vrf_arb #(
   end
 
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
-  // A unit's array reads take consecutive ports from the count granted to
-  // higher ranks, in slot order. At most one slot takes a port, so the port
-  // fields are an AND-OR of the slots rather than a priority mux.
+  // At most one slot takes a port, so the port fields are an AND-OR of the
+  // slots rather than a priority mux.
   reg [NRD-1:0] rd_valid_d;
   reg [NRD*EGA_W-1:0] rd_addr_d;
   reg [NRD-1:0] rd_chk_d;
   reg [NSLOT*NSRC-1:0] opd_src_d;
-  reg [READS_W-1:0] before_slot;
-  reg [READS_W-1:0] slot_base;
   reg [READS_W-1:0] slot_port;
   reg [NRD-1:0] slot_onehot;
   integer assign_unit;
   integer assign_slot;
-  integer assign_bit;
-  integer assign_part;
   integer assign_port;
 
   always @* begin
@@ -454,16 +449,8 @@ module rgv_vrf_arb #(
     rd_chk_d   = {NRD{1'b0}};
     opd_src_d  = {NSLOT * NSRC{1'b0}};
     for (assign_unit = 0; assign_unit < NUNIT; assign_unit = assign_unit + 1) begin
-      slot_base   = unit_base[assign_unit*READS_W+:READS_W];
-      before_slot = {{(READS_W - 1) {1'b0}}, 1'b1};
       for (assign_slot = 0; assign_slot < NRD; assign_slot = assign_slot + 1) begin
-        for (assign_bit = 0; assign_bit <= NRD; assign_bit = assign_bit + 1) begin
-          slot_port[assign_bit] = 1'b0;
-          for (assign_part = 0; assign_part <= assign_bit; assign_part = assign_part + 1) begin
-            if (slot_base[assign_part] && before_slot[assign_bit-assign_part])
-              slot_port[assign_bit] = 1'b1;
-          end
-        end
+        slot_port = slot_ports[(assign_unit*NRD+assign_slot)*READS_W+:READS_W];
         for (assign_port = 0; assign_port < NRD; assign_port = assign_port + 1) begin
           slot_onehot[assign_port] = gnt_o[assign_unit] && slot_array[assign_unit*NRD+assign_slot]
           && slot_port[assign_port] && !slot_port[assign_port+1];
@@ -479,10 +466,6 @@ module rgv_vrf_arb #(
               & {NWR{gnt_o[assign_unit] && slot_chain[assign_unit*NRD+assign_slot]}},
           slot_onehot
         };
-        for (assign_bit = NRD; assign_bit > 0; assign_bit = assign_bit - 1) begin
-          before_slot[assign_bit] = before_slot[assign_bit]
-              || (before_slot[assign_bit-1] && slot_array[assign_unit*NRD+assign_slot]);
-        end
       end
     end
   end

@@ -17,7 +17,7 @@ module rgv_vrf_grant #(
     log_credits_i,
     gnt_o,
     first_gnt_o,
-    unit_base_o,
+    slot_port_o,
     unit_writes_o,
     credits_taken_o
 );
@@ -53,7 +53,7 @@ module rgv_vrf_grant #(
 
   output reg [NUNIT-1:0] gnt_o;  // ranked requests
   output reg [NUNIT-1:0] first_gnt_o;
-  output reg [NUNIT*READS_W-1:0] unit_base_o;  // array reads granted before the unit
+  output reg [NUNIT*NRD*READS_W-1:0] slot_port_o;  // thermometer: read port of an array slot
   output reg [NUNIT*WRITES_W-1:0] unit_writes_o;  // writes at its latency granted before it
   output reg [CREDIT_W-1:0] credits_taken_o;  // thermometer: credits this cycle's grants took
 
@@ -189,8 +189,10 @@ module rgv_vrf_grant #(
 
   // PORTS TAKEN BEFORE EACH UNIT
   // Worked out for every set from the demands, so the chosen set only
-  // selects them. A first micro-op follows every ranked grant.
-  reg [NSET*NUNIT*READS_W-1:0] set_base;
+  // selects them. A first micro-op follows every ranked grant. A unit's array
+  // reads take consecutive ports after those granted before it, in slot
+  // order.
+  reg [NSET*NUNIT*NRD*READS_W-1:0] set_port;
   reg [NSET*NUNIT*WRITES_W-1:0] set_writes;
   reg [NUNIT*HELD_W-1:0] other_reads;  // reads of each other unit served before this one
   reg [NUNIT*HELD_W-1:0] other_writes;  // its write, when at this unit's latency
@@ -204,11 +206,13 @@ module rgv_vrf_grant #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HELD_W-1:0] base_reads;
   reg [HELD_W-1:0] base_writes;
+  reg [HELD_W-1:0] slot_reads;
   /* verilator lint_on UNUSEDSIGNAL */
   reg ahead_member;
   integer base_index;
   integer base_unit;
   integer base_other;
+  integer base_slot;
 
   always @* begin
     for (base_unit = 0; base_unit < NUNIT; base_unit = base_unit + 1) begin
@@ -254,18 +258,23 @@ module rgv_vrf_grant #(
                               high_base[(base_index/NLOW)*HELD_W+:HELD_W]);
         base_writes = held_sum(low_writes[(base_index%NLOW)*HELD_W+:HELD_W],
                                high_writes[(base_index/NLOW)*HELD_W+:HELD_W]);
-        set_base[(base_index*NUNIT+base_unit)*READS_W+:READS_W] = base_reads[READS_W-1:0];
+        slot_reads = base_reads;
+        for (base_slot = 0; base_slot < NRD; base_slot = base_slot + 1) begin
+          set_port[((base_index*NUNIT+base_unit)*NRD+base_slot)*READS_W+:READS_W] =
+              slot_reads[READS_W-1:0];
+          if (slot_array_i[base_unit*NRD+base_slot]) slot_reads = held_sum(slot_reads, HELD_ONE);
+        end
         set_writes[(base_index*NUNIT+base_unit)*WRITES_W+:WRITES_W] = base_writes[WRITES_W-1:0];
       end
     end
   end
 
   always @* begin
-    unit_base_o   = {NUNIT * READS_W{1'b0}};
+    slot_port_o   = {NUNIT * NRD * READS_W{1'b0}};
     unit_writes_o = {NUNIT * WRITES_W{1'b0}};
     for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
-      unit_base_o = unit_base_o
-          | ({NUNIT * READS_W{chosen[base_index]}} & set_base[base_index*NUNIT*READS_W+:NUNIT*READS_W]);
+      slot_port_o = slot_port_o | ({NUNIT * NRD * READS_W{chosen[base_index]}}
+          & set_port[base_index*NUNIT*NRD*READS_W+:NUNIT*NRD*READS_W]);
       unit_writes_o = unit_writes_o
           | ({NUNIT * WRITES_W{chosen[base_index]}}
              & set_writes[base_index*NUNIT*WRITES_W+:NUNIT*WRITES_W]);
