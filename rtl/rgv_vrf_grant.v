@@ -166,23 +166,36 @@ module rgv_vrf_grant #(
   // ready and fits beside the members served before it. Taken in order, only
   // the greedy result passes, so the sets tested are one-hot.
   reg [NSET-1:0] chosen;
+  reg [NSET-1:0] members_fit;  // every member fits beside those served before it
+  reg [NSET*NUNIT-1:0] outside_fits;  // a unit outside the set would fit in it
   reg [NUNIT-1:0] served_set;  // the unit and the members served before it
-  reg member_fits;
   integer cand_index;
   integer cand_unit;
   integer cand_other;
 
+  // The ready bits arrive last, so they meet the fits in the final AND.
   always @* begin
     for (cand_index = 0; cand_index < NSET; cand_index = cand_index + 1) begin
-      chosen[cand_index] = 1'b1;
+      members_fit[cand_index] = 1'b1;
       for (cand_unit = 0; cand_unit < NUNIT; cand_unit = cand_unit + 1) begin
         for (cand_other = 0; cand_other < NUNIT; cand_other = cand_other + 1) begin
           served_set[cand_other] = cand_other != cand_unit && cand_index[cand_other]
               && ahead_i[cand_other*NUNIT+cand_unit];
         end
         served_set[cand_unit] = 1'b1;
-        member_fits = unit_ok_i[cand_unit] && feasible[served_set];
-        if (member_fits != cand_index[cand_unit]) chosen[cand_index] = 1'b0;
+        outside_fits[cand_index*NUNIT+cand_unit] = 1'b0;
+        if (cand_index[cand_unit]) members_fit[cand_index] = members_fit[cand_index]
+            && feasible[served_set];
+        else outside_fits[cand_index*NUNIT+cand_unit] = feasible[served_set];
+      end
+    end
+    for (cand_index = 0; cand_index < NSET; cand_index = cand_index + 1) begin
+      chosen[cand_index] = members_fit[cand_index];
+      for (cand_unit = 0; cand_unit < NUNIT; cand_unit = cand_unit + 1) begin
+        if (cand_index[cand_unit]) chosen[cand_index] = chosen[cand_index] && unit_ok_i[cand_unit];
+        else
+          chosen[cand_index] = chosen[cand_index]
+              && !(unit_ok_i[cand_unit] && outside_fits[cand_index*NUNIT+cand_unit]);
       end
     end
   end
