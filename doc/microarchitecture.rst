@@ -256,7 +256,14 @@ When the grant is held (replay, scrub, trap), the first request is not granted a
 Dispatch and grant timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, registered ready bits and due-write tag results), the chain test against the reservations falling due, the ranks from the chain bits and the registered order, the grant chain, and the read selects. ``ds_valid`` enters only at the last rank, in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
+The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, registered ready bits and due-write tag results), the chain test against the reservations falling due, the service order from the chain bits and the registered order, the grant decision, and the read selects. ``ds_valid`` enters only in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
+
+The request fields reach ``gr_gnt`` in the same cycle, so the grant decision avoids a ripple through the five units in priority order. We form it in ``rgv_vrf_grant`` from sets of units:
+
+- For each of the 32 sets of units, the arbiter checks that the set fits as a whole: its array reads in the three read ports, its writes at each latency in the ports free at that latency, and its writes for instructions other than the oldest in the undo-log credits. The counts are thermometers summed over the lower and upper units of the set.
+- A set is the granted one when each ranked unit is in it exactly when the unit is ready and the unit together with the members served before it fits. Taken along the service order, only the greedy result passes this test, so exactly one set passes.
+- The ready bits of the slots arrive last and meet the fits in the final AND. A unit's grant is the OR of the sets that hold it.
+- The read port of each array slot and the write port of each unit are worked out for every set and selected by the granted set. A first micro-op is checked against the granted set together with itself.
 
 Operands and write-back
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -308,6 +315,8 @@ Register file
 -------------
 
 Each lane slice holds 128 words of 39 bits in flip-flops, one register per word so that synthesis infers no memory. Reads use registered one-hot selects. The RD stage carries the raw word to the operand registers and computes the syndrome and corrected word beside it, registering both. After reset both write ports clear the file in 64 cycles.
+
+Each write port reads the old word of its next reservation one cycle before the write. The old-word read is selected by the reservation's address alone. Its valid bit, which a flush can clear late in the cycle, only enables the capture of the old word and the registered write select.
 
 Load-store unit
 ---------------

@@ -128,8 +128,8 @@ module rgv_vrf_arb #(
 
   // RESERVATIONS
   wire [NWR*DEPTH-1:0] res_valid;
+  wire [NWR*DEPTH*EGA_W-1:0] res_addr;
   wire [NWR-1:0] due_ok;
-  wire [NEG-1:0] later;
   wire [NUNIT*LIMIT_W-1:0] log_limit;
   reg [NUNIT-1:0] new_write;
   reg [NUNIT*NWR-1:0] unit_wport;  // one-hot write port of a granted write
@@ -163,8 +163,8 @@ module rgv_vrf_arb #(
       .flush_i     (flush_i),
       .busy_o      (busy_o),
       .res_valid_o (res_valid),
+      .res_addr_o  (res_addr),
       .due_ok_o    (due_ok),
-      .later_o     (later),
       .log_limit_o (log_limit),
       .due_valid_o (due_valid_o),
       .due_unit_o  (due_unit_o),
@@ -177,8 +177,8 @@ module rgv_vrf_arb #(
   // OWN-TAG LOOKUP
   // A register tagged with the requesting unit's own ROB index is ready
   // without its ready bit. The tags are compared per register, and a slot
-  // looks up its register beside its ready bit rather than after a merged
-  // ready vector, which keeps the compare off the ready lookup.
+  // looks up its register's result beside its ready bit, so the compare runs
+  // in parallel with the ready lookup.
   reg [NUNIT*NREG-1:0] own_reg;
   integer own_unit;
   integer own_index;
@@ -194,7 +194,8 @@ module rgv_vrf_arb #(
 
   // SLOT LOOKUPS
   // A read is served by a chain register when a port writes its EG in this
-  // cycle, and stalls while a write to it is reserved for a later cycle. A
+  // cycle, and stalls while a write to it is reserved for a later cycle, that
+  // is, while any entry past the due one holds its EG. A
   // checked read also needs its EG ready: set in the stored state, tagged with
   // the reader's own ROB index, or written now by the writer its register is
   // tagged with. A due write whose old word is uncorrectable may be
@@ -212,9 +213,11 @@ module rgv_vrf_arb #(
   reg [NREG-1:0] slot_own_regs;
   reg port_hit;
   reg slot_hit;
+  reg slot_later;
   reg slot_due_ready;
   integer lookup_slot;
   integer lookup_port;
+  integer lookup_entry;
 
   always @* begin
     slot_chain = {NSLOT{1'b0}};
@@ -237,9 +240,17 @@ module rgv_vrf_arb #(
         slot_hit = slot_hit || port_hit;
         slot_due_ready = slot_due_ready || (port_hit && due_made[lookup_port]);
       end
+      slot_later = 1'b0;
+      for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
+        for (lookup_entry = 1; lookup_entry < DEPTH; lookup_entry = lookup_entry + 1) begin
+          if (res_valid[lookup_port*DEPTH+lookup_entry]
+              && res_addr[(lookup_port*DEPTH+lookup_entry)*EGA_W+:EGA_W] == slot_addr)
+            slot_later = 1'b1;
+        end
+      end
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
-      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
+      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!slot_later
           && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_own[lookup_slot]
               || slot_due_ready));
     end
@@ -317,8 +328,7 @@ module rgv_vrf_arb #(
 
   // SERVICE ORDER
   // Chain readers go first, since a chain register holds its value for one
-  // cycle only, then the registered order. First micro-ops come after every
-  // other request.
+  // cycle only, then the registered order.
   reg [NUNIT*NUNIT-1:0] ahead;  // bit v*NUNIT+u: unit v is served before unit u
   integer ahead_unit;
   integer ahead_other;

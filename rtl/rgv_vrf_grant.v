@@ -162,11 +162,12 @@ module rgv_vrf_grant #(
   // The ranked requests are served in the order given by ahead_i, and each
   // one is granted when it is ready and fits beside those granted before it.
   // Rather than ripple through that order, every set of units is tested at
-  // once: a set is the granted one when each unit is in it exactly when it is
-  // ready and fits beside the members served before it. Taken in order, only
-  // the greedy result passes, so the sets tested are one-hot.
+  // once: a set is the granted one when it fits, its members are ready, and
+  // every other ready unit fails to fit beside the members served before it.
+  // Taken in order, only the greedy result passes, so the sets tested are
+  // one-hot. A set that fits also fits without any of its members, so the
+  // members need no test of their own.
   reg [NSET-1:0] chosen;
-  reg [NSET-1:0] members_fit;  // every member fits beside those served before it
   reg [NSET*NUNIT-1:0] outside_fits;  // a unit outside the set would fit in it
   reg [NUNIT-1:0] served_set;  // the unit and the members served before it
   integer cand_index;
@@ -176,21 +177,18 @@ module rgv_vrf_grant #(
   // The ready bits arrive last, so they meet the fits in the final AND.
   always @* begin
     for (cand_index = 0; cand_index < NSET; cand_index = cand_index + 1) begin
-      members_fit[cand_index] = 1'b1;
       for (cand_unit = 0; cand_unit < NUNIT; cand_unit = cand_unit + 1) begin
         for (cand_other = 0; cand_other < NUNIT; cand_other = cand_other + 1) begin
           served_set[cand_other] = cand_other != cand_unit && cand_index[cand_other]
               && ahead_i[cand_other*NUNIT+cand_unit];
         end
         served_set[cand_unit] = 1'b1;
-        outside_fits[cand_index*NUNIT+cand_unit] = 1'b0;
-        if (cand_index[cand_unit]) members_fit[cand_index] = members_fit[cand_index]
+        outside_fits[cand_index*NUNIT+cand_unit] = !cand_index[cand_unit]
             && feasible[served_set];
-        else outside_fits[cand_index*NUNIT+cand_unit] = feasible[served_set];
       end
     end
     for (cand_index = 0; cand_index < NSET; cand_index = cand_index + 1) begin
-      chosen[cand_index] = members_fit[cand_index];
+      chosen[cand_index] = feasible[cand_index];
       for (cand_unit = 0; cand_unit < NUNIT; cand_unit = cand_unit + 1) begin
         if (cand_index[cand_unit]) chosen[cand_index] = chosen[cand_index] && unit_ok_i[cand_unit];
         else

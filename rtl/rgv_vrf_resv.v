@@ -1,4 +1,4 @@
-// Write-port reservations of the register-file arbiter, with the later-write vector and the due-write tag results.
+// Write-port reservations of the register-file arbiter, with the due-write tag results and the undo-log credit limits.
 module rgv_vrf_resv #(
     parameter integer NUNIT  = 5,
     parameter integer NWR    = 2,
@@ -27,8 +27,8 @@ module rgv_vrf_resv #(
     flush_i,
     busy_o,
     res_valid_o,
+    res_addr_o,
     due_ok_o,
-    later_o,
     log_limit_o,
     due_valid_o,
     due_unit_o,
@@ -72,8 +72,8 @@ module rgv_vrf_resv #(
 
   // arbiter lookups
   output wire [NWR*DEPTH-1:0] res_valid_o;
+  output wire [NWR*DEPTH*EGA_W-1:0] res_addr_o;
   output wire [NWR-1:0] due_ok_o;  // the due write is made by its register's tagged writer
-  output wire [NEG-1:0] later_o;  // a write to the EG is reserved for a later cycle
   output wire [NLIMIT*LIMIT_W-1:0] log_limit_o;  // entry k-1: most entries in use that leave k credits
 
   // reservations falling due in this cycle and in the next
@@ -100,7 +100,6 @@ module rgv_vrf_resv #(
   reg [NWR*DEPTH*EGA_W-1:0] res_addr_q;
   reg [NWR*DEPTH*ROB_W-1:0] res_rob_q;
   reg [NWR-1:0] due_ok_q;
-  reg [NEG-1:0] later_q;
   reg [NLIMIT*LIMIT_W-1:0] log_limit_q;
 
   // CANCELLED RESERVATIONS
@@ -191,34 +190,6 @@ module rgv_vrf_resv #(
     end
   end
 
-  // LATER-WRITE VECTOR
-  // Built from the shifted entries and the granted writes directly, so the
-  // grant reaches it through one gate.
-  reg [NEG-1:0] later_d;
-  integer later_port;
-  integer later_entry;
-  integer later_unit;
-  integer later_address;
-
-  always @* begin
-    later_d = {NEG{1'b0}};
-    for (later_address = 0; later_address < NEG; later_address = later_address + 1) begin
-      for (later_port = 0; later_port < NWR; later_port = later_port + 1) begin
-        for (later_entry = 2; later_entry < DEPTH; later_entry = later_entry + 1) begin
-          if (res_live[later_port*DEPTH+later_entry]
-              && res_addr_q[(later_port*DEPTH+later_entry)*EGA_W+:EGA_W]
-                 == later_address[EGA_W-1:0])
-            later_d[later_address] = 1'b1;
-        end
-      end
-      for (later_unit = 0; later_unit < NUNIT; later_unit = later_unit + 1) begin
-        if (new_write_i[later_unit]
-            && new_addr_i[later_unit*EGA_W+:EGA_W] == later_address[EGA_W-1:0])
-          later_d[later_address] = 1'b1;
-      end
-    end
-  end
-
   // LOG CREDIT LIMITS FOR THE NEXT CYCLE
   // The reserved writes of instructions other than the oldest are counted
   // from the shifted entries, judged against this cycle's head, and from the
@@ -264,7 +235,6 @@ module rgv_vrf_resv #(
       res_addr_q <= {NWR * DEPTH * EGA_W{1'b0}};
       res_rob_q <= {NWR * DEPTH * ROB_W{1'b0}};
       due_ok_q <= {NWR{1'b0}};
-      later_q <= {NEG{1'b0}};
       for (resv_bit = 1; resv_bit < NEW_W; resv_bit = resv_bit + 1) begin
         log_limit_q[(resv_bit-1)*LIMIT_W+:LIMIT_W] <= RGV_UL_DEPTH[LIMIT_W-1:0]
             - resv_bit[LIMIT_W-1:0];
@@ -275,14 +245,13 @@ module rgv_vrf_resv #(
       res_addr_q <= res_addr_d;
       res_rob_q <= res_rob_d;
       due_ok_q <= due_ok_d;
-      later_q <= later_d;
       log_limit_q <= log_limit_d;
     end
   end
 
   assign res_valid_o = res_valid_q;
+  assign res_addr_o = res_addr_q;
   assign due_ok_o = due_ok_q;
-  assign later_o = later_q;
   assign log_limit_o = log_limit_q;
 
   genvar due_port;
