@@ -261,8 +261,9 @@ The dispatch cycle carries, from registers: the hazard checks and producer units
 The request fields reach ``gr_gnt`` in the same cycle, so the grant decision avoids a ripple through the five units in priority order. We form it in ``rgv_vrf_grant`` from sets of units:
 
 - For each of the 32 sets of units, the arbiter checks that the set fits as a whole: its array reads in the three read ports, its writes at each latency in the ports free at that latency, and its writes for instructions other than the oldest in the undo-log credits. The counts are thermometers summed over the lower and upper units of the set.
-- A set is the granted one when each ranked unit is in it exactly when the unit is ready and the unit together with the members served before it fits. Taken along the service order, only the greedy result passes this test, so exactly one set passes.
+- A set is the granted one when it fits, its members are ready, and every other ready unit fails to fit beside the members served before it. Taken along the service order, only the greedy result passes this test, so exactly one set passes. A set that fits also fits without any of its members, so the members need no test of their own.
 - The ready bits of the slots arrive last and meet the fits in the final AND. A unit's grant is the OR of the sets that hold it.
+- A read finds a write reserved for a later cycle by comparing its EG with the reservation entries past the due one, beside the ready-bit lookup.
 - The read port of each array slot and the write port of each unit are worked out for every set and selected by the granted set. A first micro-op is checked against the granted set together with itself.
 
 Operands and write-back

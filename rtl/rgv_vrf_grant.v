@@ -53,8 +53,8 @@ module rgv_vrf_grant #(
 
   output reg [NUNIT-1:0] gnt_o;  // ranked requests
   output reg [NUNIT-1:0] first_gnt_o;
-  output reg [NUNIT*NRD*READS_W-1:0] slot_port_o;  // thermometer: read port of an array slot
-  output reg [NUNIT*WRITES_W-1:0] unit_writes_o;  // writes at its latency granted before it
+  output wire [NUNIT*NRD*READS_W-1:0] slot_port_o;  // thermometer: read port of an array slot
+  output wire [NUNIT*WRITES_W-1:0] unit_writes_o;  // writes at its latency granted before it
   output reg [CREDIT_W-1:0] credits_taken_o;  // thermometer: credits this cycle's grants took
 
   // THERMOMETER SUMS
@@ -203,94 +203,102 @@ module rgv_vrf_grant #(
   // selects them. A first micro-op follows every ranked grant. A unit's array
   // reads take consecutive ports after those granted before it, in slot
   // order.
-  reg [NSET*NUNIT*NRD*READS_W-1:0] set_port;
-  reg [NSET*NUNIT*WRITES_W-1:0] set_writes;
-  reg [NUNIT*HELD_W-1:0] other_reads;  // reads of each other unit served before this one
-  reg [NUNIT*HELD_W-1:0] other_writes;  // its write, when at this unit's latency
-  reg [NLOW*HELD_W-1:0] low_base;
-  reg [NHIGH*HELD_W-1:0] high_base;
-  reg [NLOW*HELD_W-1:0] low_writes;
-  reg [NHIGH*HELD_W-1:0] high_writes;
+  genvar port_unit;
+  generate
+    for (port_unit = 0; port_unit < NUNIT; port_unit = port_unit + 1) begin : g_ports
+      reg [NUNIT*HELD_W-1:0] other_reads;  // reads of each other unit served before this one
+      reg [NUNIT-1:0] other_writes;  // its write, when at this unit's latency
+      reg [NLOW*HELD_W-1:0] low_before;
+      reg [NHIGH*HELD_W-1:0] high_before;
+      reg [NLOW*HELD_W-1:0] low_writes;
+      reg [NHIGH*HELD_W-1:0] high_writes;
+      reg [NSET*NRD*READS_W-1:0] set_port;
+      reg [NSET*WRITES_W-1:0] set_writes;
+      reg [NRD*READS_W-1:0] chosen_port;
+      reg [WRITES_W-1:0] chosen_writes;
 
-  // A granted set holds no more reads or writes than there are ports, so the
-  // top bits of these sums are never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [HELD_W-1:0] base_reads;
-  reg [HELD_W-1:0] base_writes;
-  reg [HELD_W-1:0] slot_reads;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg ahead_member;
-  integer base_index;
-  integer base_unit;
-  integer base_other;
-  integer base_slot;
+      // A granted set holds no more reads or writes than there are ports, so
+      // the top bits of these sums are never read.
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [HELD_W-1:0] base_reads;
+      reg [HELD_W-1:0] base_writes;
+      reg [HELD_W-1:0] slot_reads;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg ahead_member;
+      integer base_index;
+      integer base_other;
+      integer base_slot;
 
-  always @* begin
-    for (base_unit = 0; base_unit < NUNIT; base_unit = base_unit + 1) begin
-      for (base_other = 0; base_other < NUNIT; base_other = base_other + 1) begin
-        ahead_member = base_other != base_unit
-            && (first_i[base_unit] || ahead_i[base_other*NUNIT+base_unit]);
-        other_reads[base_other*HELD_W+:HELD_W] = ahead_member
-            ? unit_reads[base_other*HELD_W+:HELD_W] : HELD_NONE;
-        other_writes[base_other*HELD_W+:HELD_W] = ahead_member
-            && (|(unit_write_i[base_other*NLAT+:NLAT] & unit_write_i[base_unit*NLAT+:NLAT]))
-            ? HELD_ONE : HELD_NONE;
-      end
+      always @* begin
+        for (base_other = 0; base_other < NUNIT; base_other = base_other + 1) begin
+          ahead_member = base_other != port_unit
+              && (first_i[port_unit] || ahead_i[base_other*NUNIT+port_unit]);
+          other_reads[base_other*HELD_W+:HELD_W] = ahead_member
+              ? unit_reads[base_other*HELD_W+:HELD_W] : HELD_NONE;
+          other_writes[base_other] = ahead_member
+              && (|(unit_write_i[base_other*NLAT+:NLAT] & unit_write_i[port_unit*NLAT+:NLAT]));
+        end
 
-      for (base_index = 0; base_index < NLOW; base_index = base_index + 1) begin
-        low_base[base_index*HELD_W+:HELD_W]   = HELD_NONE;
-        low_writes[base_index*HELD_W+:HELD_W] = HELD_NONE;
-        for (base_other = 0; base_other < LOW_UNITS; base_other = base_other + 1) begin
-          if (base_index[base_other]) begin
-            low_base[base_index*HELD_W+:HELD_W] = held_sum(
-                low_base[base_index*HELD_W+:HELD_W], other_reads[base_other*HELD_W+:HELD_W]);
-            low_writes[base_index*HELD_W+:HELD_W] = held_sum(
-                low_writes[base_index*HELD_W+:HELD_W], other_writes[base_other*HELD_W+:HELD_W]);
+        for (base_index = 0; base_index < NLOW; base_index = base_index + 1) begin
+          low_before[base_index*HELD_W+:HELD_W]  = HELD_NONE;
+          low_writes[base_index*HELD_W+:HELD_W] = HELD_NONE;
+          for (base_other = 0; base_other < LOW_UNITS; base_other = base_other + 1) begin
+            if (base_index[base_other]) begin
+              low_before[base_index*HELD_W+:HELD_W] = held_sum(
+                  low_before[base_index*HELD_W+:HELD_W], other_reads[base_other*HELD_W+:HELD_W]);
+              if (other_writes[base_other])
+                low_writes[base_index*HELD_W+:HELD_W] = {
+                  low_writes[base_index*HELD_W+:HELD_W-1], 1'b1
+                };
+            end
           end
         end
-      end
-      for (base_index = 0; base_index < NHIGH; base_index = base_index + 1) begin
-        high_base[base_index*HELD_W+:HELD_W]   = HELD_NONE;
-        high_writes[base_index*HELD_W+:HELD_W] = HELD_NONE;
-        for (base_other = 0; base_other < NUNIT - LOW_UNITS; base_other = base_other + 1) begin
-          if (base_index[base_other]) begin
-            high_base[base_index*HELD_W+:HELD_W] = held_sum(
-                high_base[base_index*HELD_W+:HELD_W],
-                other_reads[(LOW_UNITS+base_other)*HELD_W+:HELD_W]);
-            high_writes[base_index*HELD_W+:HELD_W] = held_sum(
-                high_writes[base_index*HELD_W+:HELD_W],
-                other_writes[(LOW_UNITS+base_other)*HELD_W+:HELD_W]);
+        for (base_index = 0; base_index < NHIGH; base_index = base_index + 1) begin
+          high_before[base_index*HELD_W+:HELD_W]  = HELD_NONE;
+          high_writes[base_index*HELD_W+:HELD_W] = HELD_NONE;
+          for (base_other = 0; base_other < NUNIT - LOW_UNITS; base_other = base_other + 1) begin
+            if (base_index[base_other]) begin
+              high_before[base_index*HELD_W+:HELD_W] = held_sum(
+                  high_before[base_index*HELD_W+:HELD_W],
+                  other_reads[(LOW_UNITS+base_other)*HELD_W+:HELD_W]);
+              if (other_writes[LOW_UNITS+base_other])
+                high_writes[base_index*HELD_W+:HELD_W] = {
+                  high_writes[base_index*HELD_W+:HELD_W-1], 1'b1
+                };
+            end
           end
         end
-      end
 
-      for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
-        base_reads = held_sum(low_base[(base_index%NLOW)*HELD_W+:HELD_W],
-                              high_base[(base_index/NLOW)*HELD_W+:HELD_W]);
-        base_writes = held_sum(low_writes[(base_index%NLOW)*HELD_W+:HELD_W],
-                               high_writes[(base_index/NLOW)*HELD_W+:HELD_W]);
-        slot_reads = base_reads;
-        for (base_slot = 0; base_slot < NRD; base_slot = base_slot + 1) begin
-          set_port[((base_index*NUNIT+base_unit)*NRD+base_slot)*READS_W+:READS_W] =
-              slot_reads[READS_W-1:0];
-          if (slot_array_i[base_unit*NRD+base_slot]) slot_reads = held_sum(slot_reads, HELD_ONE);
+        for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
+          base_reads = held_sum(low_before[(base_index%NLOW)*HELD_W+:HELD_W],
+                                high_before[(base_index/NLOW)*HELD_W+:HELD_W]);
+          base_writes = held_sum(low_writes[(base_index%NLOW)*HELD_W+:HELD_W],
+                                 high_writes[(base_index/NLOW)*HELD_W+:HELD_W]);
+          slot_reads = base_reads;
+          for (base_slot = 0; base_slot < NRD; base_slot = base_slot + 1) begin
+            set_port[(base_index*NRD+base_slot)*READS_W+:READS_W] = slot_reads[READS_W-1:0];
+            if (slot_array_i[port_unit*NRD+base_slot])
+              slot_reads = {slot_reads[HELD_W-2:0], 1'b1};
+          end
+          set_writes[base_index*WRITES_W+:WRITES_W] = base_writes[WRITES_W-1:0];
         end
-        set_writes[(base_index*NUNIT+base_unit)*WRITES_W+:WRITES_W] = base_writes[WRITES_W-1:0];
       end
-    end
-  end
 
-  always @* begin
-    slot_port_o   = {NUNIT * NRD * READS_W{1'b0}};
-    unit_writes_o = {NUNIT * WRITES_W{1'b0}};
-    for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
-      slot_port_o = slot_port_o | ({NUNIT * NRD * READS_W{chosen[base_index]}}
-          & set_port[base_index*NUNIT*NRD*READS_W+:NUNIT*NRD*READS_W]);
-      unit_writes_o = unit_writes_o
-          | ({NUNIT * WRITES_W{chosen[base_index]}}
-             & set_writes[base_index*NUNIT*WRITES_W+:NUNIT*WRITES_W]);
+      always @* begin
+        chosen_port   = {NRD * READS_W{1'b0}};
+        chosen_writes = {WRITES_W{1'b0}};
+        for (base_index = 0; base_index < NSET; base_index = base_index + 1) begin
+          chosen_port = chosen_port
+              | ({NRD * READS_W{chosen[base_index]}} & set_port[base_index*NRD*READS_W+:NRD*READS_W]);
+          chosen_writes = chosen_writes
+              | ({WRITES_W{chosen[base_index]}} & set_writes[base_index*WRITES_W+:WRITES_W]);
+        end
+      end
+
+      assign slot_port_o[port_unit*NRD*READS_W+:NRD*READS_W] = chosen_port;
+      assign unit_writes_o[port_unit*WRITES_W+:WRITES_W] = chosen_writes;
     end
-  end
+  endgenerate
 
   // GRANTS
   // A first request takes only what every ranked request left, so the late
