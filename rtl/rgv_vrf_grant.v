@@ -304,25 +304,30 @@ module rgv_vrf_grant #(
   // A first request takes only what every ranked request left, so the late
   // dispatch decision reaches nothing but its own grant, read selects and
   // reservation. Dispatch is one-hot, so at most one is granted.
+  reg [NUNIT-1:0] first_fit;
   reg [LOGS_W-1:0] taken_count;
   integer grant_index;
   integer grant_unit;
   integer grant_bit;
+  integer first_unit;
 
   always @* begin
     gnt_o = {NUNIT{1'b0}};
-    first_gnt_o = {NUNIT{1'b0}};
+    first_fit = {NUNIT{1'b0}};
     for (grant_index = 0; grant_index < NSET; grant_index = grant_index + 1) begin
       for (grant_unit = 0; grant_unit < NUNIT; grant_unit = grant_unit + 1) begin
         if (grant_index[grant_unit]) begin
           gnt_o[grant_unit] = gnt_o[grant_unit] || chosen[grant_index];
         end else begin
-          first_gnt_o[grant_unit] = first_gnt_o[grant_unit] || (chosen[grant_index]
+          first_fit[grant_unit] = first_fit[grant_unit] || (chosen[grant_index]
               && feasible[grant_index|(1<<grant_unit)]);
         end
       end
     end
-    first_gnt_o = first_gnt_o & first_ok_i & ds_valid_i;
+    for (first_unit = 0; first_unit < NUNIT; first_unit = first_unit + 1) begin
+      first_gnt_o[first_unit] = first_ok_i[first_unit] && first_fit[first_unit]
+          && ds_valid_i[first_unit];
+    end
 
     taken_count = {LOGS_W{1'b0}};
     for (grant_unit = 0; grant_unit < NUNIT; grant_unit = grant_unit + 1) begin
