@@ -76,6 +76,21 @@ module rgv_vrf_grant #(
     end
   endfunction
 
+  function automatic [CREDIT_W-1:0] logs_sum;
+    input [CREDIT_W-1:0] left;
+    input [CREDIT_W-1:0] right;
+    integer sum_bit;
+    integer sum_part;
+    begin
+      logs_sum = {CREDIT_W{1'b0}};
+      for (sum_bit = 0; sum_bit < CREDIT_W; sum_bit = sum_bit + 1) begin
+        for (sum_part = 0; sum_part <= sum_bit; sum_part = sum_part + 1) begin
+          if (left[sum_part] && right[sum_bit-sum_part]) logs_sum[sum_bit] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   localparam [HELD_W-1:0] HELD_NONE = {{(HELD_W - 1) {1'b0}}, 1'b1};
   localparam [HELD_W-1:0] HELD_ONE = {{(HELD_W - 2) {1'b0}}, 2'b11};
 
@@ -102,7 +117,9 @@ module rgv_vrf_grant #(
   reg [NLOW*HELD_W-1:0] low_reads;
   reg [NHIGH*HELD_W-1:0] high_reads;
   reg [HELD_W-1:0] set_reads;
-  reg [NUNIT-1:0] logs_held;  // thermometer, bit k-1: at least k logged writes
+  reg [NLOW*CREDIT_W-1:0] low_logs;
+  reg [NHIGH*CREDIT_W-1:0] high_logs;
+  reg [CREDIT_W-1:0] set_logs;  // thermometer, bit k: at least k logged writes
   reg [NWR+1:0] writes_held;  // thermometer, bit k: at least k writes
   integer part_index;
   integer part_unit;
@@ -112,6 +129,25 @@ module rgv_vrf_grant #(
   integer set_bit;
 
   always @* begin
+    for (part_index = 0; part_index < NLOW; part_index = part_index + 1) begin
+      low_logs[part_index*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
+      for (part_unit = 0; part_unit < LOW_UNITS; part_unit = part_unit + 1) begin
+        if (part_index[part_unit] && unit_log_i[part_unit])
+          low_logs[part_index*CREDIT_W+:CREDIT_W] = {
+            low_logs[part_index*CREDIT_W+:CREDIT_W-1], 1'b1
+          };
+      end
+    end
+    for (part_index = 0; part_index < NHIGH; part_index = part_index + 1) begin
+      high_logs[part_index*CREDIT_W+:CREDIT_W] = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
+      for (part_unit = 0; part_unit < NUNIT - LOW_UNITS; part_unit = part_unit + 1) begin
+        if (part_index[part_unit] && unit_log_i[LOW_UNITS+part_unit])
+          high_logs[part_index*CREDIT_W+:CREDIT_W] = {
+            high_logs[part_index*CREDIT_W+:CREDIT_W-1], 1'b1
+          };
+      end
+    end
+
     for (part_index = 0; part_index < NLOW; part_index = part_index + 1) begin
       low_reads[part_index*HELD_W+:HELD_W] = HELD_NONE;
       for (part_unit = 0; part_unit < LOW_UNITS; part_unit = part_unit + 1) begin
@@ -135,12 +171,10 @@ module rgv_vrf_grant #(
                            high_reads[(set_index/NLOW)*HELD_W+:HELD_W]);
       feasible[set_index] = !set_reads[NRD+1];
 
-      logs_held = {NUNIT{1'b0}};
-      for (set_unit = 0; set_unit < NUNIT; set_unit = set_unit + 1) begin
-        if (set_index[set_unit] && unit_log_i[set_unit]) logs_held = {logs_held[NUNIT-2:0], 1'b1};
-      end
-      for (set_bit = 1; set_bit <= NUNIT; set_bit = set_bit + 1) begin
-        if (logs_held[set_bit-1] && !log_credits_i[set_bit]) feasible[set_index] = 1'b0;
+      set_logs = logs_sum(low_logs[(set_index%NLOW)*CREDIT_W+:CREDIT_W],
+                          high_logs[(set_index/NLOW)*CREDIT_W+:CREDIT_W]);
+      for (set_bit = 1; set_bit < CREDIT_W; set_bit = set_bit + 1) begin
+        if (set_logs[set_bit] && !log_credits_i[set_bit]) feasible[set_index] = 1'b0;
       end
 
       for (set_lat = 0; set_lat < NLAT; set_lat = set_lat + 1) begin
