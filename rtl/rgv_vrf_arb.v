@@ -59,7 +59,6 @@ module rgv_vrf_arb #(
   localparam integer NLAT = DEPTH + 1;
   localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
-  localparam integer RANK_W = NUNIT + 1;  // thermometer, bit k: at least k units ahead
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
   localparam integer NREG = NEG / EGS;
@@ -129,8 +128,8 @@ module rgv_vrf_arb #(
 
   // RESERVATIONS
   wire [NWR*DEPTH-1:0] res_valid;
+  wire [NWR*DEPTH*EGA_W-1:0] res_addr;
   wire [NWR-1:0] due_ok;
-  wire [NEG-1:0] later;
   wire [NUNIT*LIMIT_W-1:0] log_limit;
   reg [NUNIT-1:0] new_write;
   reg [NUNIT*NWR-1:0] unit_wport;  // one-hot write port of a granted write
@@ -164,8 +163,8 @@ module rgv_vrf_arb #(
       .flush_i     (flush_i),
       .busy_o      (busy_o),
       .res_valid_o (res_valid),
+      .res_addr_o  (res_addr),
       .due_ok_o    (due_ok),
-      .later_o     (later),
       .log_limit_o (log_limit),
       .due_valid_o (due_valid_o),
       .due_unit_o  (due_unit_o),
@@ -177,31 +176,26 @@ module rgv_vrf_arb #(
 
   // OWN-TAG LOOKUP
   // A register tagged with the requesting unit's own ROB index is ready
-  // without its ready bit. The tags are compared per register and merged
-  // into a ready vector per unit, all from registers, so a slot still makes
-  // one lookup by its address.
+  // without its ready bit. The tags are compared per register, and a slot
+  // looks up its register's result beside its ready bit, so the compare runs
+  // in parallel with the ready lookup.
   reg [NUNIT*NREG-1:0] own_reg;
-  reg [NUNIT*NEG-1:0] unit_ready;
   integer own_unit;
   integer own_index;
-  integer own_eg;
 
   always @* begin
     for (own_unit = 0; own_unit < NUNIT; own_unit = own_unit + 1) begin
       for (own_index = 0; own_index < NREG; own_index = own_index + 1) begin
         own_reg[own_unit*NREG+own_index] = sb_busy_i[own_index]
             && sb_tag_i[own_index*ROB_W+:ROB_W] == req_rob_i[own_unit*ROB_W+:ROB_W];
-        for (own_eg = 0; own_eg < EGS; own_eg = own_eg + 1) begin
-          unit_ready[own_unit*NEG+own_index*EGS+own_eg] = sb_ready_i[own_index*EGS+own_eg]
-              || own_reg[own_unit*NREG+own_index];
-        end
       end
     end
   end
 
   // SLOT LOOKUPS
   // A read is served by a chain register when a port writes its EG in this
-  // cycle, and stalls while a write to it is reserved for a later cycle. A
+  // cycle, and stalls while a write to it is reserved for a later cycle, that
+  // is, while any entry past the due one holds its EG. A
   // checked read also needs its EG ready: set in the stored state, tagged with
   // the reader's own ROB index, or written now by the writer its register is
   // tagged with. A due write whose old word is uncorrectable may be
@@ -217,12 +211,13 @@ module rgv_vrf_arb #(
   reg [EGA_W-1:0] slot_addr;
   reg [REG_W-1:0] slot_reg;
   reg [NREG-1:0] slot_own_regs;
-  reg [NEG-1:0] slot_unit_ready;
   reg port_hit;
   reg slot_hit;
+  reg slot_later;
   reg slot_due_ready;
   integer lookup_slot;
   integer lookup_port;
+  integer lookup_entry;
 
   always @* begin
     slot_chain = {NSLOT{1'b0}};
@@ -236,7 +231,6 @@ module rgv_vrf_arb #(
       slot_reg = slot_addr[EGA_W-1-:REG_W];
       slot_own_regs = own_reg[(lookup_slot/NRD)*NREG+:NREG];
       slot_own[lookup_slot] = slot_own_regs[slot_reg];
-      slot_unit_ready = unit_ready[(lookup_slot/NRD)*NEG+:NEG];
       slot_retag[lookup_slot] = sb_retag_i[slot_reg];
       slot_hit = 1'b0;
       slot_due_ready = 1'b0;
@@ -246,10 +240,19 @@ module rgv_vrf_arb #(
         slot_hit = slot_hit || port_hit;
         slot_due_ready = slot_due_ready || (port_hit && due_made[lookup_port]);
       end
+      slot_later = 1'b0;
+      for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
+        for (lookup_entry = 1; lookup_entry < DEPTH; lookup_entry = lookup_entry + 1) begin
+          if (res_valid[lookup_port*DEPTH+lookup_entry]
+              && res_addr[(lookup_port*DEPTH+lookup_entry)*EGA_W+:EGA_W] == slot_addr)
+            slot_later = 1'b1;
+        end
+      end
       slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
       slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
-      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!later[slot_addr]
-          && (!req_rd_chk_i[lookup_slot] || slot_unit_ready[slot_addr] || slot_due_ready));
+      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!slot_later
+          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_own[lookup_slot]
+              || slot_due_ready));
     end
   end
 
@@ -274,16 +277,11 @@ module rgv_vrf_arb #(
   reg [NUNIT-1:0] unit_ok;
   reg [NUNIT-1:0] first_ok;  // before the dispatch decision
   reg [NUNIT-1:0] unit_chain;
-  reg [NUNIT*READS_W-1:0] unit_reads;
   reg [NUNIT*NLAT-1:0] unit_write;
-  reg [READS_W-1:0] reads_count;
   reg reads_ready;
   integer summary_unit;
-  integer summary_slot;
-  integer summary_bit;
 
   always @* begin
-    unit_reads = {NUNIT * READS_W{1'b0}};
     unit_write = {NUNIT * NLAT{1'b0}};
     for (summary_unit = 0; summary_unit < NUNIT; summary_unit = summary_unit + 1) begin
       log_write[summary_unit] = req_wr_en_i[summary_unit]
@@ -293,14 +291,6 @@ module rgv_vrf_arb #(
       unit_ok[summary_unit] = reads_ready && !req_first_i[summary_unit];
       first_ok[summary_unit] = reads_ready && req_first_i[summary_unit];
       unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
-      reads_count = {{(READS_W - 1) {1'b0}}, 1'b1};
-      for (summary_slot = 0; summary_slot < NRD; summary_slot = summary_slot + 1) begin
-        for (summary_bit = NRD; summary_bit > 0; summary_bit = summary_bit - 1) begin
-          reads_count[summary_bit] = reads_count[summary_bit]
-              || (reads_count[summary_bit-1] && slot_array[summary_unit*NRD+summary_slot]);
-        end
-      end
-      unit_reads[summary_unit*READS_W+:READS_W] = reads_count;
     end
   end
 
@@ -336,62 +326,20 @@ module rgv_vrf_arb #(
     end
   end
 
-  // RANKS
+  // SERVICE ORDER
   // Chain readers go first, since a chain register holds its value for one
-  // cycle only, then the registered order. The ranks form a permutation,
-  // kept one-hot by rank.
-  reg [NUNIT*NUNIT-1:0] at_rank;  // bit r*NUNIT+u: unit u holds rank r
-  reg [RANK_W-1:0] rank_count;
-  reg unit_behind;
-  integer rank_unit;
-  integer rank_other;
-  integer rank_bit;
+  // cycle only, then the registered order.
+  reg [NUNIT*NUNIT-1:0] ahead;  // bit v*NUNIT+u: unit v is served before unit u
+  integer ahead_unit;
+  integer ahead_other;
 
   always @* begin
-    at_rank = {NUNIT * NUNIT{1'b0}};
-    rank_count = {RANK_W{1'b0}};
-    unit_behind = 1'b0;
-    for (rank_unit = 0; rank_unit < NUNIT; rank_unit = rank_unit + 1) begin
-      rank_count = {{(RANK_W - 1) {1'b0}}, 1'b1};
-      for (rank_other = 0; rank_other < NUNIT; rank_other = rank_other + 1) begin
-        if (rank_other != rank_unit) begin
-          unit_behind = (unit_chain[rank_other] && !unit_chain[rank_unit])
-              || (unit_chain[rank_other] == unit_chain[rank_unit]
-                  && order_q[rank_other*NUNIT+rank_unit]);
-          for (rank_bit = NUNIT; rank_bit > 0; rank_bit = rank_bit - 1) begin
-            rank_count[rank_bit] = rank_count[rank_bit] || (rank_count[rank_bit-1] && unit_behind);
-          end
-        end
-      end
-      for (rank_bit = 0; rank_bit < NUNIT; rank_bit = rank_bit + 1) begin
-        at_rank[rank_bit*NUNIT+rank_unit] = rank_count[rank_bit] && !rank_count[rank_bit+1];
-      end
-    end
-  end
-
-  // DEMANDS BY RANK
-  reg [NUNIT-1:0] rank_ok;
-  reg [NUNIT-1:0] rank_log;
-  reg [NUNIT*READS_W-1:0] rank_reads;
-  reg [NUNIT*NLAT-1:0] rank_write;
-  integer pick_rank;
-  integer pick_unit;
-
-  always @* begin
-    rank_ok = {NUNIT{1'b0}};
-    rank_log = {NUNIT{1'b0}};
-    rank_reads = {NUNIT * READS_W{1'b0}};
-    rank_write = {NUNIT * NLAT{1'b0}};
-    for (pick_rank = 0; pick_rank < NUNIT; pick_rank = pick_rank + 1) begin
-      for (pick_unit = 0; pick_unit < NUNIT; pick_unit = pick_unit + 1) begin
-        if (at_rank[pick_rank*NUNIT+pick_unit]) begin
-          rank_ok[pick_rank] = rank_ok[pick_rank] || unit_ok[pick_unit];
-          rank_log[pick_rank] = rank_log[pick_rank] || log_write[pick_unit];
-          rank_reads[pick_rank*READS_W+:READS_W] = rank_reads[pick_rank*READS_W+:READS_W]
-              | unit_reads[pick_unit*READS_W+:READS_W];
-          rank_write[pick_rank*NLAT+:NLAT] = rank_write[pick_rank*NLAT+:NLAT]
-              | unit_write[pick_unit*NLAT+:NLAT];
-        end
+    for (ahead_other = 0; ahead_other < NUNIT; ahead_other = ahead_other + 1) begin
+      for (ahead_unit = 0; ahead_unit < NUNIT; ahead_unit = ahead_unit + 1) begin
+        ahead[ahead_other*NUNIT+ahead_unit] = ahead_other != ahead_unit
+            && ((unit_chain[ahead_other] && !unit_chain[ahead_unit])
+                || (unit_chain[ahead_other] == unit_chain[ahead_unit]
+                    && order_q[ahead_other*NUNIT+ahead_unit]));
       end
     end
   end
@@ -428,13 +376,11 @@ module rgv_vrf_arb #(
     end
   end
 
-  // GRANT CHAIN
-  wire [NUNIT-1:0] rank_gnt;
-  wire [NUNIT*READS_W-1:0] rank_base;  // array reads granted to higher ranks
-  wire [NUNIT*NLAT*WRITES_W-1:0] rank_writes;  // writes granted to higher ranks, by latency
-  wire [READS_W-1:0] left_reads;
-  wire [NLAT*WRITES_W-1:0] left_writes;
+  // GRANT DECISION
+  wire [NUNIT-1:0] ranked_gnt;
   wire [NUNIT-1:0] first_gnt;
+  wire [NSLOT*READS_W-1:0] slot_ports;  // thermometer: read port of an array slot
+  wire [NUNIT*WRITES_W-1:0] unit_writes;  // writes at its latency granted before it
 
   rgv_vrf_grant #(
       .NUNIT(NUNIT),
@@ -442,55 +388,32 @@ module rgv_vrf_arb #(
       .NWR  (NWR),
       .DEPTH(DEPTH)
   ) u_grant (
-      .rank_ok_i      (rank_ok),
-      .rank_reads_i   (rank_reads),
-      .rank_write_i   (rank_write),
-      .rank_log_i     (rank_log),
+      .unit_ok_i      (unit_ok),
+      .ahead_i        (ahead),
+      .first_i        (req_first_i),
       .first_ok_i     (first_ok),
       .ds_valid_i     (ds_valid_i),
-      .unit_reads_i   (unit_reads),
+      .slot_array_i   (slot_array),
       .unit_write_i   (unit_write),
       .unit_log_i     (log_write),
       .free_count_i   (free_count),
       .log_credits_i  (log_credits),
-      .rank_gnt_o     (rank_gnt),
-      .rank_base_o    (rank_base),
-      .rank_writes_o  (rank_writes),
-      .left_reads_o   (left_reads),
-      .left_writes_o  (left_writes),
+      .gnt_o          (ranked_gnt),
       .first_gnt_o    (first_gnt),
+      .slot_port_o    (slot_ports),
+      .unit_writes_o  (unit_writes),
       .credits_taken_o(credits_taken)
   );
 
-  // GRANTS AND PORTS BY UNIT
-  reg [NUNIT*READS_W-1:0] unit_base;
-  reg [NUNIT*WRITES_W-1:0] unit_writes;
+  // PORTS BY UNIT
   reg [WRITES_W-1:0] writes_ahead;
   integer back_unit;
-  integer back_rank;
   integer back_bit;
 
   always @* begin
-    unit_base   = {NUNIT * READS_W{1'b0}};
-    unit_writes = {NUNIT * WRITES_W{1'b0}};
-    unit_wport  = {NUNIT * NWR{1'b0}};
+    unit_wport = {NUNIT * NWR{1'b0}};
     for (back_unit = 0; back_unit < NUNIT; back_unit = back_unit + 1) begin
-      gnt_o[back_unit] = first_gnt[back_unit];
-      if (req_first_i[back_unit]) begin
-        unit_base[back_unit*READS_W+:READS_W] = left_reads;
-        unit_writes[back_unit*WRITES_W+:WRITES_W] =
-            left_writes[unit_latency(back_unit)*WRITES_W+:WRITES_W];
-      end
-      for (back_rank = 0; back_rank < NUNIT; back_rank = back_rank + 1) begin
-        if (at_rank[back_rank*NUNIT+back_unit]) begin
-          gnt_o[back_unit] = gnt_o[back_unit] || rank_gnt[back_rank];
-          if (!req_first_i[back_unit]) begin
-            unit_base[back_unit*READS_W+:READS_W] = rank_base[back_rank*READS_W+:READS_W];
-            unit_writes[back_unit*WRITES_W+:WRITES_W] =
-                rank_writes[(back_rank*NLAT+unit_latency(back_unit))*WRITES_W+:WRITES_W];
-          end
-        end
-      end
+      gnt_o[back_unit] = ranked_gnt[back_unit] || first_gnt[back_unit];
       writes_ahead = unit_writes[back_unit*WRITES_W+:WRITES_W];
       for (back_bit = 0; back_bit < NWR; back_bit = back_bit + 1) begin
         if (writes_ahead[back_bit] && !writes_ahead[back_bit+1]) begin
@@ -518,21 +441,16 @@ module rgv_vrf_arb #(
   end
 
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
-  // A unit's array reads take consecutive ports from the count granted to
-  // higher ranks, in slot order. At most one slot takes a port, so the port
-  // fields are an AND-OR of the slots rather than a priority mux.
+  // At most one slot takes a port, so the port fields are an AND-OR of the
+  // slots rather than a priority mux.
   reg [NRD-1:0] rd_valid_d;
   reg [NRD*EGA_W-1:0] rd_addr_d;
   reg [NRD-1:0] rd_chk_d;
   reg [NSLOT*NSRC-1:0] opd_src_d;
-  reg [READS_W-1:0] before_slot;
-  reg [READS_W-1:0] slot_base;
   reg [READS_W-1:0] slot_port;
   reg [NRD-1:0] slot_onehot;
   integer assign_unit;
   integer assign_slot;
-  integer assign_bit;
-  integer assign_part;
   integer assign_port;
 
   always @* begin
@@ -541,16 +459,8 @@ module rgv_vrf_arb #(
     rd_chk_d   = {NRD{1'b0}};
     opd_src_d  = {NSLOT * NSRC{1'b0}};
     for (assign_unit = 0; assign_unit < NUNIT; assign_unit = assign_unit + 1) begin
-      slot_base   = unit_base[assign_unit*READS_W+:READS_W];
-      before_slot = {{(READS_W - 1) {1'b0}}, 1'b1};
       for (assign_slot = 0; assign_slot < NRD; assign_slot = assign_slot + 1) begin
-        for (assign_bit = 0; assign_bit <= NRD; assign_bit = assign_bit + 1) begin
-          slot_port[assign_bit] = 1'b0;
-          for (assign_part = 0; assign_part <= assign_bit; assign_part = assign_part + 1) begin
-            if (slot_base[assign_part] && before_slot[assign_bit-assign_part])
-              slot_port[assign_bit] = 1'b1;
-          end
-        end
+        slot_port = slot_ports[(assign_unit*NRD+assign_slot)*READS_W+:READS_W];
         for (assign_port = 0; assign_port < NRD; assign_port = assign_port + 1) begin
           slot_onehot[assign_port] = gnt_o[assign_unit] && slot_array[assign_unit*NRD+assign_slot]
           && slot_port[assign_port] && !slot_port[assign_port+1];
@@ -566,10 +476,6 @@ module rgv_vrf_arb #(
               & {NWR{gnt_o[assign_unit] && slot_chain[assign_unit*NRD+assign_slot]}},
           slot_onehot
         };
-        for (assign_bit = NRD; assign_bit > 0; assign_bit = assign_bit - 1) begin
-          before_slot[assign_bit] = before_slot[assign_bit]
-              || (before_slot[assign_bit-1] && slot_array[assign_unit*NRD+assign_slot]);
-        end
       end
     end
   end
