@@ -60,8 +60,8 @@ First review
      - ``test_top_mulrdp.mul_macc_add`` (LMUL 1 and 8), ``test_top_mulrdp.vmacc_chain`` (throughput), ``test_top_review.same_destination_twice``
    * - Stores could read only once oldest, and the next iteration's load waited for every write response.
      - lost throughput
-     - Stores read their data chained into an 8-EG store buffer and send once oldest. The second half of the fix, a load that waits only for overlapping unacknowledged writes, is not built: the load-store unit holds one instruction at a time, so a load behind a store waits for its write responses (see the known issues).
-     - ``test_top_memory.add_to_store_chain`` (measured, 34 cycles from the add's first write-back to the store's first data), ``test_top_memory.load_compute_store_loop`` (disjoint and overlapping buffers, against the model), ``test_top_memory.throughput_targets`` (one beat or element per cycle within an instruction)
+     - Stores read their data chained into an 8-EG store buffer and send once oldest. A store whose writes have all been sent moves to the write tail (see the fourth review), and a younger load waits only while its 16-byte block has an unanswered or unresolved write of the store.
+     - ``test_top_memory.add_to_store_chain`` (measured, 35 cycles from the add's first write-back to the store's first data), ``test_top_memory.load_compute_store_loop`` (disjoint and overlapping buffers, against the model), ``test_top_memory.throughput_targets`` (one beat or element per cycle within an instruction), ``test_top_tail.load_starts_before_store_responses``, ``test_top_tail.store_then_load``
 
 Second review
 -------------

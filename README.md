@@ -113,16 +113,16 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 
 | Block | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rgv_vrf (with the arbiter) | 211,098 | 27,330 | -397.5 ps | 39.9 ps | 230.8 ps | 16.3 ps | 0 | 0 | miss |
+| rgv_vrf (with the arbiter) | 198,668 | 26,562 | 6.6 ps | 17.7 ps | 425.9 ps | 3.9 ps | 0 | 0 | pass |
 | rgv_sb | 9,683 | 1,262 | 974.1 ps | 30.7 ps | 1302.9 ps | 17.3 ps | 0 | 0 | pass |
 | rgv_cmt | 31,251 | 4,524 | 503.4 ps | 29.0 ps | 721.6 ps | 16.4 ps | 0 | 0 | pass |
-| rgv_issue | 10,784 | 1,458 | 80.7 ps | 22.8 ps | 521.2 ps | 14.7 ps | 0 | 0 | pass |
+| rgv_issue | 10,556 | 1,439 | 66.6 ps | 20.1 ps | 516.0 ps | 16.0 ps | 0 | 0 | pass |
 | rgv_alu (one instance) | 17,135 | 2,079 | 196.7 ps | 16.8 ps | 818.4 ps | 13.5 ps | 0 | 0 | pass |
 | rgv_mul | 22,756 | 2,953 | 182.7 ps | 33.8 ps | 783.3 ps | 16.4 ps | 0 | 0 | pass |
 | rgv_rdp | 8,425 | 1,077 | 681.9 ps | 11.4 ps | 839.2 ps | 12.1 ps | 0 | 0 | pass |
-| rgv_lsu | 36,403 | 4,880 | 329.5 ps | 36.7 ps | 1112.6 ps | 15.6 ps | 0 | 0 | pass |
+| rgv_lsu (with the write tail) | 39,877 | 5,289 | 312.2 ps | 32.3 ps | 1131.8 ps | 15.6 ps | 0 | 0 | pass |
 
-The register file misses setup at the slow corner on paths from its unit ports (`flush_i` into the write ports' old-word registers, and the units' request addresses into the grant), which the block budget gives 70% of the period. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
+Every block passes at both corners. The register file's worst path at the slow corner runs from a port to a port (the scoreboard tag into the grant output), which the block budget gives 40% of the period, and its margin of 6.6 ps is thin: layouts of earlier versions of the same grant logic landed between -19.1 ps and +19.1 ps. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
 
 ## Known issues
 
@@ -134,7 +134,7 @@ The register file misses setup at the slow corner on paths from its unit ports (
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
 - `rgv_top.v` (734 lines) is mostly instance connections and has not been split.
-- The register file misses setup at the slow corner in its own layout by 397.5 ps, on paths from its unit ports (`make pnr-summary`). The block budget cannot see the cross-unit paths that `make synth` reports, so the other blocks pass at block level while the whole design misses.
+- The register file meets setup at the slow corner in its own layout by only 6.6 ps (`make pnr-summary`), on port-to-port paths into the grant. Layout runs of the same logic vary by about 20 ps, so a re-run can miss. The block budget cannot see the cross-unit paths that `make synth` reports, so every block passes at block level while the whole design misses.
 - A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
 - The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
