@@ -153,27 +153,27 @@ The load-store unit was given a write tail, so that a store's write responses ov
    * - ``vse8`` in the tail as the head, a load in the main context offering its stop point, and a double-bit error pending: the text did not say whose stop point commit takes, nor what happens when the tail then resolves a fault at element 35.
      - broken precise trap
      - Commit takes a stop point only when ``stop_rob`` is the head, so it waits for the tail's completion. A completion with a fault traps at the store with cause 7, and the latched error is taken at the next instruction by the usual rule.
-     - ``test_top_tail`` (double-bit error while the tail is busy), the stop-point assertions in ``rgv_lsu_chk``
+     - ``test_top_tail.vrf_double_while_store_responses_due``, ``test_top_tail.store_fault_with_vrf_error_pending``, ``dv/unit/lsu`` ``test_tail_trap_at_younger_load``, the stop-point assertion of ``rgv_lsu_chk``
    * - ``vse32`` at 0x1000 in the tail with beat 0 answered SLVERR, then ``vle32`` from 0x1000: once the tail took the failed entry out of the queue to retry it, the load's block compare no longer matched, and the load read the old data.
      - wrong data
      - The entry under resolution stays at the head of the queue, and in the compare, until its last retry has been answered.
-     - ``test_top_tail`` (same-block load behind a failed beat), ``dv/unit/lsu`` tail tests, the read-order check of the AXI monitor
+     - ``test_top_tail.unit_store_error_then_load`` (the load reads the store's blocks), ``dv/unit/lsu`` ``test_tail_blocks`` and ``test_tail_write_errors``, the read-order check of the AXI monitor
    * - ``vsse32`` with element 5 answered SLVERR in the tail: the tail held no element index, and a stride cannot be divided back out.
      - broken precise trap
      - Each tracking-queue entry keeps the index of its first element, and the tail reports it.
-     - ``test_top_tail`` (strided and indexed store faults in the tail)
+     - ``test_top_tail.element_store_error_then_load`` (strided and indexed), ``dv/unit/lsu`` ``test_tail_element_errors``
    * - Eight failed beats resolved one retry at a time delay a pending double-bit trap by hundreds of cycles, past the 8-cycle target, and the exception was not stated.
      - missed target
      - Retries of an entry go out at one per cycle up to the outstanding limit. The exception for an oldest store with writes outstanding, which already existed, now names the end of the fault resolution and is listed as a known issue with its worst case.
-     - ``test_top_tail`` (double-bit error while the tail is busy), README known issues
+     - ``test_top_tail.vrf_double_while_store_responses_due`` (4 cycles from the store's completion), README known issues
    * - The last W accepted in the cycle in which an earlier write is answered with SLVERR: the response had no owner, so its entry could be lost or resolved twice.
      - wrong data
      - The hand-off waits for a cycle with no error response, in the response stage or answered in the cycle. An OKAY answered in the hand-off cycle is counted by the main context and every later response belongs to the tail, so every response has exactly one owner. A first version waited for a cycle with no response at all, which never comes while a store streams its writes.
-     - ``dv/unit/lsu`` tail tests with random B timing, ``test_top_tail`` (SLVERR on the last write)
+     - ``dv/unit/lsu`` ``test_tail_handoff_race`` (error responses in the cycle of the last write's data), ``test_top_tail.unit_store_error_then_load`` (SLVERR on the last write)
    * - ``vse8`` at vl 128 with beat 0 answered SLVERR at element 3: elements 16 to 127 are already in memory at the trap, which reads against "stores drain only up to the faulting element".
      - unclear requirement
      - None in the design. We read the requirement as no write being sent once a fault is known, which the tail keeps, while writes already on the bus complete, as the interface specification (Ordering) allows and RVV 1.0 permits for idempotent memory. The tail only sends more of the store before the fault is known.
-     - ``test_top_tail`` and ``test_top_memory`` fault cases (the AXI monitor fails any write sent after a known fault)
+     - ``test_top_tail.unit_store_error_then_load``, ``test_top_memory`` fault cases (the AXI monitor fails any write sent after a known fault)
 
 Found in verification
 ---------------------
