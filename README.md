@@ -2,6 +2,8 @@
 
 Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload processor. It executes a subset of RVV 1.0 Zve32x (SEW 8, 16 and 32, LMUL 1 to 8) at VLEN 512 on a four-lane, 128-bit datapath, next to the scalar core and on its clock. The register file is protected by a SECDED code, the scoreboard is held in three voted copies, and traps are precise to the element.
 
+Version 1.0. Every feature of the specification is built and tested at the top level, `make pnr` passes for every block at both corners, and no data corruption or hang is known. The whole design does not meet 400 MHz in `make synth`, and that and the other open points are listed under Known issues.
+
 ```
                  issue port (insn, rs1, rs2, tag)                 response port
                           |                                             ^
@@ -71,7 +73,8 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | vset then vadd with the queue empty, issue to first write-back (no separate target) | 4 cycles | 4 cycles | `make test-top-dispatch` |
 | Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 5 (chained pair) | `make test-top-radiation` |
 | Double-bit upset, detection to trap response, worst over the seeds | at most 8 cycles | 4 cycles | `make test-top-radiation` |
-| Store with a double-bit data error, last write response to trap response | at most 8 cycles | 3 cycles | `make test-top-radiation` |
+| Store with a double-bit data error, last write response to trap response | at most 8 cycles | 4 cycles (6 with SLVERR on an earlier beat) | `make test-top-radiation` |
+| Double-bit upset while a store's write responses are due, the store's completion to the trap response | at most 8 cycles | 4 cycles | `make test-top-tail` |
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
 | Unit-stride, strided and indexed transfers within one instruction, RAM answering 7 cycles after the request | one per cycle | 1.000 | `make test-top-memory` |
 | Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.757 loads, 0.865 stores | `make test-top-memory` |
@@ -79,33 +82,34 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Store's last W handshake to the next load's first AR, answers at a fixed delay | (no target) | 7 cycles | `make test-top-tail` |
 | Next load's first AR against the store's last B, write responses 16 cycles late | before the last B | 11 cycles before | `make test-top-tail` |
 | vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
-| Line and branch coverage of `rtl/` | 90% each | 99.3% of lines, 99.5% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.2% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 21 killed, 9 proved equivalent, none waived | `make mutants` |
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: the worst slack is -492 ps (269,780 cells, 45,469 flops). The best whole-design figure was -388 ps, on the same RTL before the ALU and multiply files were split (code moved between modules, nothing else). The same runs' estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 33 ps and 19 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: on this RTL the worst slack is -399 ps (265,770 cells, 45,632 flops), on the ALU datapath. The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 18 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
 
 | Stage (endpoint registers) | Worst slack | Path |
 | --- | --- | --- |
-| dispatch (DS) | -301 ps | issue port through predecode and legality into the dispatch stage |
-| grant (GR) | -492 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
-| grant from arbiter state | -200 ps | reservations into the read selects |
-| grant from scoreboard | -38 ps | scoreboard copies into the read selects |
-| grant from ROB | -220 ps | ROB tail into the read selects |
-| grant to units | -49 ps | reservations into the ALU request registers |
-| ALU result (EX to WB) | -255 ps | ALU datapath |
-| multiply datapath | -206 ps | multiply EX1 to EX2 |
-| reduction and permute | -322 ps | load-store request into the reduction unit's request registers through the grant |
-| load-store | -226 ps | load-store controls into the store data |
-| read stage (RD) | +1528 ps | |
-| write-back (WB) | +269 ps | |
-| write ports | +289 ps | |
-| scoreboard | +162 ps | |
-| commit | +317 ps | |
+| dispatch (DS) | -329 ps | issue port through predecode and legality into the dispatch stage |
+| grant (GR) | -319 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
+| grant from arbiter state | -14 ps | reservations into the read selects |
+| grant from scoreboard | +154 ps | |
+| grant from ROB | +67 ps | |
+| grant to units | -49 ps | reservations into the reduction unit's request registers |
+| ALU result (EX to WB) | -399 ps | ALU datapath |
+| multiply (EX1 to EX3) | -312 ps | multiply EX3 product into the write-back register |
+| multiply datapath | -296 ps | multiply EX1 to EX2 |
+| reduction and permute | -335 ps | load-store request into the reduction unit's request registers through the grant |
+| load-store | -170 ps | the write tail's fault address (base plus shifted element index) |
+| read stage (RD) | +1433 ps | |
+| write-back (WB) | +236 ps | |
+| write ports | +305 ps | |
+| scoreboard | -17 ps | dispatch-stage register into the scoreboard copies |
+| commit | -8 ps | ROB head into the cause registers |
 
-Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Results move by 100 to 300 ps between runs of similar RTL.
+Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL.
 
 ### Layout
 
@@ -126,8 +130,8 @@ Every block passes at both corners. The register file's worst path at the slow c
 
 ## Known issues
 
-- Timing is not met at 400 MHz after two attempts (see Synthesis). The last whole-design figure of `make synth` is -492 ps and the best -388 ps. The worst path is the load-store unit's request, whose fields are still built combinationally from its sequencer, into the arbiter's read selects. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths, the arbiter's own state and the ROB tail into the grant also miss.
-- Two loads in a row still lose about 18 cycles at the boundary (0.757 beats per cycle across instructions, `make test-top-memory`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
+- Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -399 ps, on the ALU datapath. The load-store unit's request, whose fields are still built combinationally from its sequencer, misses by 319 ps into the arbiter's read selects and by 335 ps into the reduction unit through the grant. The dispatch port path (predecode and legality behind the 750 ps input delay), the multiply datapath and the write tail's fault address also miss.
+- Two loads in a row still lose cycles at the boundary (0.757 beats per cycle across instructions in `make test-top-memory`, 0.677 for load-load pairs in `make test-top-tail`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - In the main context, a store beat that is answered OKAY more than 8 beats after a second failed beat of the same store is sent again with the same data, because the unit keeps OKAY marks for only the 8 beats after the failed one. The interface specification (Memory accesses) says such a beat is not sent again. Memory ends up correct. Found by reasoning and a scratch test during design, not reached by the committed tests.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution, several hundred cycles for eight failed beats retried byte by byte, past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
