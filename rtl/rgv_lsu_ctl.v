@@ -372,7 +372,7 @@ module rgv_lsu_ctl (
   // so that each response has exactly one owner. An OKAY answered in this cycle stays with
   // the main context, which needs nothing from it.
   wire handoff = (state_q == S_RUN) && store_q && ag_done_i && seq_quiet_i && !rewind_due_q &&
-                 st_idle_i && st_queued_i && !st_err_now_i && !st_err_seen_i && !tail_busy_i;
+                 st_idle_i && st_queued_i && !st_err_now_i && !st_err_seen_i && !tail_busy_i && !flush_i;
   // The generator leaves its done state with the hand-off, so that the next instruction
   // does not see the end position before its own start.
   assign ag_stop = flush_i || (state_q == S_CPL) || handoff;

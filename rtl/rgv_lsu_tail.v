@@ -129,6 +129,7 @@ module rgv_lsu_tail (
   reg [LANES-1:0] wait_q;  // lanes of the head entry not yet answered
   reg trap_q;
   reg [EL_W-1:0] elem_q;
+  reg [9:0] offset_q;  // register byte of the faulting element's first byte
   reg [31:0] fault_addr_q;  // a failed strided or indexed element
   reg [31:0] tval_q;
 
@@ -141,9 +142,11 @@ module rgv_lsu_tail (
   wire [LANES-1:0] wait_rest = wait_q & ~wait_group;
   wire [JW_W-1:0] wait_j = front_jw_i + {8'd0, lane_index(wait_low)};
   wire [JW_W-1:0] wait_elem = wait_j >> eew_q;
+  wire [JW_W-1:0] wait_first = wait_elem << eew_q;
 
   wire [1:0] elow = {eew_i[1], eew_i[1] | eew_i[0]};  // element bytes minus one
-  wire [31:0] elem_addr = base_q + ({22'd0, elem_q} << eew_q);
+  // The element's offset is registered with its index, so the address is one adder.
+  wire [31:0] elem_addr = base_q + {22'd0, offset_q};
 
   // CONTROL
   wire in_collect = (state_q == T_COLLECT);
@@ -178,6 +181,7 @@ module rgv_lsu_tail (
       wait_q <= {LANES{1'b0}};
       trap_q <= 1'b0;
       elem_q <= {EL_W{1'b0}};
+      offset_q <= 10'd0;
       fault_addr_q <= 32'd0;
       tval_q <= 32'd0;
     end else begin
@@ -230,9 +234,10 @@ module rgv_lsu_tail (
           if (retry_go) send_q <= send_q & ~send_group;
           if (answer_i) wait_q <= wait_rest;
           if (answer_bad) begin
-            state_q <= T_DRAIN;
-            trap_q  <= 1'b1;
-            elem_q  <= wait_elem[EL_W-1:0];
+            state_q  <= T_DRAIN;
+            trap_q   <= 1'b1;
+            elem_q   <= wait_elem[EL_W-1:0];
+            offset_q <= wait_first[9:0];
           end else if (resolved) begin
             state_q <= T_PICK;
           end
@@ -251,7 +256,7 @@ module rgv_lsu_tail (
   end
 
   // Byte offsets stay below 512, so the top bits of the element index are never needed.
-  wire unused_bits = &{1'b0, wait_j[JW_W-1:10], wait_elem[JW_W-1:EL_W]};
+  wire unused_bits = &{1'b0, wait_j[JW_W-1:10], wait_elem[JW_W-1:EL_W], wait_first[JW_W-1:10], elem_q[EL_W-1]};
 
   // OUTPUTS
   assign keep_o = in_collect;
