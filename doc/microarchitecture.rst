@@ -362,7 +362,7 @@ Faults
 - While an access fault is being resolved (misaligned element waiting for older answers, draining, retrying, and the cycle that reports the fault) a store withholds ``stop_valid``. A pending register-file error cannot then stop the store at the failed beat, and the access fault at an earlier element wins over cause 24. A load keeps reporting its stop point, because its write-backs below the fault need grants.
 - A store that faults completes even if one of its data reads is still requested and not granted (grants stop for a pending register-file error). The unit keeps ``ex_busy_o`` high until that request has been granted or flushed, so it takes no new instruction before then.
 - An earlier element's fault wins over a later one.
-- The write tail resolves an error response without the address generator. It keeps each write answered with an error: the entry is pushed back at the tail of the tracking queue as it pops, which is free because the tail sends nothing while it collects responses. Once every write on the bus has been answered, the queue holds exactly the failed writes in the order they were sent. The tail then resolves them from the head. The first is resolved by element retries (AxSIZE the EEW, the element's address, and its bytes and strobes from the kept entry, or one transaction per byte at an unaligned base). Each later one is first sent again whole, and its elements are retried only if that write fails too. A failed strided or indexed element is the faulting element (its index is in the entry). Retries and resends are not pushed: the entry under resolution stays at the head of the queue, and in the block compare that holds younger reads, until its last retry has been answered, and only then is it popped.
+- The write tail resolves an error response without the address generator. It keeps each write answered with an error: the entry is pushed back at the tail of the tracking queue as it pops, which is free because the tail sends nothing while it collects responses. Once every write on the bus has been answered, the queue holds exactly the failed writes in the order they were sent. The tail then resolves them from the head. The first is resolved by element retries (AxSIZE the EEW, the element's address, and its bytes and strobes from the kept entry, or one transaction per byte at an unaligned base). Each later one is first sent again whole, and its elements are retried only if that write fails too. A failed single-element write (a strided or indexed element, or an element retry that the main context sent before the hand-off) is the faulting element (its index is in the entry). Retries and resends are not pushed: the entry under resolution stays at the head of the queue, and in the block compare that holds younger reads, until its last retry has been answered, and only then is it popped.
 - The tail sends the retries of one entry at one per cycle, up to the outstanding limit, and matches the in-order write responses to them with a second pointer (two lane masks of the entry, one for the lanes still to send and one for the lanes still to be answered). A retry is taken only when it will be offered in the next cycle, so none is left to withdraw, and none is taken in a cycle that brings an error response. The first retry answered with an error gives the fault (cause 7, the element's address as tval, its index as vstart). The tail sends nothing more, collects the responses still due, clears the queue and completes with the fault. When the queue has emptied without a failing retry, the tail completes the store.
 - A misaligned strided or indexed element raises cause 4 or 6 before any transaction for it is issued.
 - The fault is reported with the completion (cause 5 or 7 for an error response, the element's address as tval, its index as vstart), and the trap is taken when the instruction is the oldest.

@@ -143,6 +143,7 @@ module rgv_lsu_tail (
   wire [JW_W-1:0] wait_j = front_jw_i + {8'd0, lane_index(wait_low)};
   wire [JW_W-1:0] wait_elem = wait_j >> eew_q;
   wire [JW_W-1:0] wait_first = wait_elem << eew_q;
+  wire [JW_W-1:0] front_first = {{(JW_W - EL_W) {1'b0}}, front_elem_i} << eew_q;
 
   wire [1:0] elow = {eew_i[1], eew_i[1] | eew_i[0]};  // element bytes minus one
   // The element's offset is registered with its index, so the address is one adder.
@@ -211,6 +212,7 @@ module rgv_lsu_tail (
             state_q <= T_DRAIN;
             trap_q <= 1'b1;
             elem_q <= front_elem_i;
+            offset_q <= front_first[9:0];
             fault_addr_q <= front_addr_i;
             send_q <= {LANES{1'b0}};
             wait_q <= {LANES{1'b0}};
@@ -256,7 +258,7 @@ module rgv_lsu_tail (
   end
 
   // Byte offsets stay below 512, so the top bits of the element index are never needed.
-  wire unused_bits = &{1'b0, wait_j[JW_W-1:10], wait_elem[JW_W-1:EL_W], wait_first[JW_W-1:10], elem_q[EL_W-1]};
+  wire unused_bits = &{1'b0, wait_j[JW_W-1:10], wait_elem[JW_W-1:EL_W], wait_first[JW_W-1:10], front_first[JW_W-1:10], elem_q[EL_W-1]};
 
   // OUTPUTS
   assign keep_o = in_collect;
