@@ -178,7 +178,7 @@ The load-store unit was given a write tail, so that a store's write responses ov
 Found in verification
 ---------------------
 
-These faults were found by the block checker and the random regression after the restructure. Each is fixed in the design and kept as a test.
+These faults were found by the block checker, the random regression and the write-tail tests after the restructure. Each is fixed in the design and kept as a test.
 
 .. list-table::
    :header-rows: 1
@@ -200,3 +200,11 @@ These faults were found by the block checker and the random regression after the
      - broken precise trap
      - A suppressed write-back holds the load open in its own cycle, and a store whose writes are all answered drops its stop point. A store never sends a write in the cycle its stop point is taken.
      - ``test_top_regress`` (the full mix, default seeds), ``dv/unit/lsu`` (suppressed write-back)
+   * - A unit-stride store with two beats answered SLVERR whose failed bytes were inactive: after the second beat's retries, the unit sent again a later beat that had been answered OKAY, and one OKAY mark could land on the wrong beat, so a failed beat could be skipped.
+     - wrong data
+     - A later failed beat keeps the OKAY marks of the beats after it, counted from itself, and an answer past the eight marks is not marked. A beat answered more than 8 beats past the second failed beat is still sent again with the same data (README known issues).
+     - ``test_top_tail.unit_store_error_then_load`` (case two, inactive, offsets 0 and 2), ``dv/unit/lsu`` ``test_tail_two_failed_writes``
+   * - Random regression seed 25, ``vse16.v v0`` at 0x20b86c: an element retry sent by the main context before the hand-off failed in the write tail, and the tail reported the previous element's address as tval.
+     - wrong trap value
+     - A failed single-element write in the tail registers its element's offset with its index, as a failed element retry of a beat does.
+     - ``test_top_regress`` seed 25 (default seeds)
