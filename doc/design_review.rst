@@ -204,7 +204,7 @@ These faults were found by the block checker, the random regression and the writ
      - wrong data
      - A later failed beat keeps the OKAY marks of the beats after it, counted from itself, and an answer past the eight marks is not marked. A beat answered more than 8 beats past the second failed beat is still sent again with the same data (README known issues).
      - ``test_top_tail.unit_store_error_then_load`` (case two, inactive, offsets 0 and 2), ``dv/unit/lsu`` ``test_tail_two_failed_writes``
-   * - Random regression seed 25, ``vse16.v v0`` at 0x20b86c: an element retry sent by the main context before the hand-off failed in the write tail, and the tail reported the previous element's address as tval.
+   * - Random regression seed 25, ``vse16.v v0`` at 0x20b86c: an element retry sent by the main context before the hand-off failed in the write tail, and the tail reported a stale offset in its tval (the previous element's address in that run). The fault came with the change that registered the offset for timing.
      - wrong trap value
      - A failed single-element write in the tail registers its element's offset with its index, as a failed element retry of a beat does.
      - ``test_top_regress`` seed 25 (default seeds)
