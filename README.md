@@ -88,28 +88,27 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: on this RTL the worst slack is -399 ps (265,770 cells, 45,632 flops), on the ALU datapath. The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 18 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: on this RTL the worst slack is -434 ps (264,106 cells, 45,641 flops), on the multiply datapath. The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 9 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
 
 | Stage (endpoint registers) | Worst slack | Path |
 | --- | --- | --- |
-| dispatch (DS) | -329 ps | issue port through predecode and legality into the dispatch stage |
-| grant (GR) | -319 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
-| grant from arbiter state | -14 ps | reservations into the read selects |
-| grant from scoreboard | +154 ps | |
-| grant from ROB | +67 ps | |
-| grant to units | -49 ps | reservations into the reduction unit's request registers |
-| ALU result (EX to WB) | -399 ps | ALU datapath |
-| multiply (EX1 to EX3) | -312 ps | multiply EX3 product into the write-back register |
-| multiply datapath | -296 ps | multiply EX1 to EX2 |
-| reduction and permute | -335 ps | load-store request into the reduction unit's request registers through the grant |
-| load-store | -170 ps | the write tail's fault address (base plus shifted element index) |
-| read stage (RD) | +1433 ps | |
-| write-back (WB) | +236 ps | |
-| write ports | +305 ps | |
-| scoreboard | -17 ps | dispatch-stage register into the scoreboard copies |
-| commit | -8 ps | ROB head into the cause registers |
+| dispatch (DS) | -400 ps | issue port through predecode and legality into the dispatch stage |
+| grant (GR) | -190 ps | load-store request fields, built from its read channel and sequencer, into the arbiter's read selects |
+| grant from arbiter state | +68 ps | |
+| grant from scoreboard | +33 ps | |
+| grant from ROB | -39 ps | ROB tail into the read selects |
+| grant to units | +98 ps | |
+| ALU result (EX to WB) | -418 ps | ALU datapath |
+| multiply datapath (EX1 to EX3) | -434 ps | multiply EX1 to EX2 |
+| reduction and permute | -114 ps | reduction datapath |
+| load-store | -411 ps | load-store controls into the store data |
+| read stage (RD) | +1496 ps | |
+| write-back (WB) | +220 ps | |
+| write ports | +207 ps | |
+| scoreboard | -66 ps | dispatch-stage register into the scoreboard copies |
+| commit | +142 ps | |
 
-Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL.
+Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL: three runs this session on RTL that differed only in the write tail's fault-address register and one hand-off term gave -399 ps, -453 ps and -434 ps (this RTL), and single stages moved by up to 240 ps between them.
 
 ### Layout
 
@@ -124,13 +123,13 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 | rgv_alu (one instance) | 17,135 | 2,079 | 196.7 ps | 16.8 ps | 818.4 ps | 13.5 ps | 0 | 0 | pass |
 | rgv_mul | 22,756 | 2,953 | 182.7 ps | 33.8 ps | 783.3 ps | 16.4 ps | 0 | 0 | pass |
 | rgv_rdp | 8,425 | 1,077 | 681.9 ps | 11.4 ps | 839.2 ps | 12.1 ps | 0 | 0 | pass |
-| rgv_lsu (with the write tail) | 40,681 | 5,352 | 346.6 ps | 34.6 ps | 1119.5 ps | 17.5 ps | 0 | 0 | pass |
+| rgv_lsu (with the write tail) | 39,598 | 5,263 | 265.0 ps | 36.6 ps | 1121.9 ps | 13.0 ps | 0 | 0 | pass |
 
 Every block passes at both corners. The register file's worst path at the slow corner runs from a port to a port (the scoreboard tag into the grant output), which the block budget gives 40% of the period, and its margin of 6.6 ps is thin: layouts of earlier versions of the same grant logic landed between -19.1 ps and +19.1 ps. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
 
 ## Known issues
 
-- Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -399 ps, on the ALU datapath. The load-store unit's request, whose fields are still built combinationally from its sequencer, misses by 319 ps into the arbiter's read selects and by 335 ps into the reduction unit through the grant. The dispatch port path (predecode and legality behind the 750 ps input delay), the multiply datapath and the write tail's fault address also miss.
+- Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -434 ps, on the multiply datapath. The ALU datapath, the dispatch port path (predecode and legality behind the 750 ps input delay) and the load-store controls into the store data miss by about 400 ps as well, and the load-store unit's request, whose fields are still built combinationally, misses into the arbiter's read selects.
 - Two loads in a row still lose cycles at the boundary (0.757 beats per cycle across instructions in `make test-top-memory`, 0.677 for load-load pairs in `make test-top-tail`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - In the main context, a store beat that is answered OKAY more than 8 beats after a second failed beat of the same store is sent again with the same data, because the unit keeps OKAY marks for only the 8 beats after the failed one. The interface specification (Memory accesses) says such a beat is not sent again. Memory ends up correct. Found by reasoning and a scratch test during design, not reached by the committed tests.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution, several hundred cycles for eight failed beats retried byte by byte, past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
