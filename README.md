@@ -108,7 +108,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | scoreboard | -66 ps | dispatch-stage register into the scoreboard copies |
 | commit | +142 ps | |
 
-Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL: three runs this session on RTL that differed only in the write tail's fault-address register and one hand-off term gave -399 ps, -453 ps and -434 ps (this RTL), and single stages moved by up to 240 ps between them.
+Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL: three recent runs on RTL that differed only in the write tail's fault-address register and one hand-off term gave -399 ps, -453 ps and -434 ps (this RTL), and single stages moved by up to 240 ps between them.
 
 ### Layout
 
