@@ -320,13 +320,11 @@ module rgv_lsu_st (
         end
       end
 
-      if (flush_i) begin
-        wr_ptr_q <= {PTR_W{1'b0}};
-        rd_ptr_q <= {PTR_W{1'b0}};
-        count_q <= {CNT_W{1'b0}};
-        owed_q <= owed_q - {3'd0, owed_pop} + count_next + {3'd0, aw_pending};
-        slot_valid_q <= {DEPTH{1'b0}};
-      end else if (tail_clear_i) begin
+      // a flush turns every write still to be answered into an owed response
+      owed_q <= owed_q - {3'd0, owed_pop} +
+          (flush_i ? (count_next + {3'd0, aw_pending}) : {CNT_W{1'b0}});
+
+      if (flush_i || tail_clear_i) begin
         wr_ptr_q <= {PTR_W{1'b0}};
         rd_ptr_q <= {PTR_W{1'b0}};
         count_q <= {CNT_W{1'b0}};
@@ -335,7 +333,6 @@ module rgv_lsu_st (
         if (put) wr_ptr_q <= wr_ptr_q + 3'd1;
         if (take_out) rd_ptr_q <= rd_ptr_q + 3'd1;
         count_q <= count_next;
-        owed_q  <= owed_q - {3'd0, owed_pop};
         // A full queue pushes a failed entry back into the slot it pops from.
         if (take_out) slot_valid_q[rd_ptr_q] <= 1'b0;
         if (put) slot_valid_q[wr_ptr_q] <= 1'b1;
