@@ -95,6 +95,18 @@ class Harness:
             await self.env.wait_ready()
         self.model.reset()
 
+    def first_high(self, port):
+        """A list that takes the first cycle, from now on, in which the port is high. The watch
+        leaves the edge hooks once it has seen that cycle."""
+        cycles = []
+
+        def watch(cycle):
+            if int(getattr(self.dut, port).value):
+                cycles.append(cycle)
+                self.env.edge_hooks.remove(watch)
+        self.env.edge_hooks.append(watch)
+        return cycles
+
     def randomize_vrf(self):
         """Fills the register file and the model with the same random contents; the block must be idle."""
         contents = [bytearray(self.rng.getrandbits(8) for _ in range(VLENB)) for _ in range(REGS)]

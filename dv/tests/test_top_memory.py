@@ -482,7 +482,7 @@ async def reset_with_transactions_outstanding(dut, channel):
     monitor = harness.axi.monitor
     await harness.run_ops([set_vtype(32, 8)])
 
-    # the load-store unit holds one instruction, so reads and writes are never outstanding together
+    # each case puts one channel's transactions on the bus, reads or writes
     if channel == "write":
         harness.issue_op(memory_op(True, "unit", 32, 8, WINDOW + 0x8000))
     else:
@@ -498,12 +498,7 @@ async def reset_with_transactions_outstanding(dut, channel):
                      f"{monitor.aw_count - monitor.b_count} writes outstanding")
 
     await harness.reset(wait_ready=False)
-    ready = []
-
-    def first_ready(cycle):
-        if not ready and int(dut.issue_ready_o.value):
-            ready.append(cycle)
-    harness.env.edge_hooks.append(first_ready)
+    ready = harness.first_high("issue_ready_o")
     first = harness.issue_op(set_vtype(32, 4))
     await harness.run_ops([memory_op(False, "unit", 32, 8, WINDOW + 0xA000), alu("vadd", "v", 16, 8, 8),
                            alu("vxor", "v", 20, 16, 12), memory_op(True, "unit", 32, 20, WINDOW + 0xE000)])

@@ -486,26 +486,14 @@ class RegressHarness(RadiationHarness):
         self.memory.forget()
         self.model.fault_addresses.clear()
 
-        ready = []
-
-        def first_ready(cycle):
-            if not ready and int(self.dut.issue_ready_o.value):
-                ready.append(cycle)
-        self.env.edge_hooks.append(first_ready)
-        first_reads = []
-
-        def first_read(cycle):
-            if not first_reads and int(self.dut.m_axi_arvalid.value):
-                first_reads.append(cycle)
-        self.env.edge_hooks.append(first_read)
+        ready = self.first_high("issue_ready_o")
+        first_reads = self.first_high("m_axi_arvalid")
 
         vd = self.rng.randrange(1, 32)
         first = [set_vtype(8, 1), memory_op(False, "unit", 8, vd, WINDOW + self.rng.randrange(0, 0x1000))]
         self.index = None
         pendings = [self.issue_op(op) for op in first]
         await self.settle()
-        self.env.edge_hooks.remove(first_ready)
-        self.env.edge_hooks.remove(first_read)
         if not ready or pendings[0].item.accept_cycle != ready[0]:
             raise MismatchError(f"seed {self.seed}: the first instruction after reset was accepted in cycle "
                                 f"{pendings[0].item.accept_cycle}, issue_ready_o rose in "

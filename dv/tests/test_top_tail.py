@@ -377,12 +377,7 @@ async def reset_while_store_responses_due(dut):
                      f"writes and {len(monitor.reads)} reads outstanding")
 
     await harness.reset(wait_ready=False)
-    ready = []
-
-    def first_ready(cycle):
-        if not ready and int(dut.issue_ready_o.value):
-            ready.append(cycle)
-    harness.env.edge_hooks.append(first_ready)
+    ready = harness.first_high("issue_ready_o")
     first = harness.issue_op(set_vtype(32, 2))
     access = harness.issue_op(memory_op(False, "unit", 32, 16, base))
     await harness.run_ops([memory_op(True, "unit", 32, 16, base + 8), memory_op(False, "unit", 8, 4, base),
