@@ -123,7 +123,7 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 | rgv_alu (one instance) | 17,135 | 2,079 | 196.7 ps | 16.8 ps | 818.4 ps | 13.5 ps | 0 | 0 | pass |
 | rgv_mul | 22,756 | 2,953 | 182.7 ps | 33.8 ps | 783.3 ps | 16.4 ps | 0 | 0 | pass |
 | rgv_rdp | 8,425 | 1,077 | 681.9 ps | 11.4 ps | 839.2 ps | 12.1 ps | 0 | 0 | pass |
-| rgv_lsu (with the write tail) | 39,598 | 5,263 | 265.0 ps | 36.6 ps | 1121.9 ps | 13.0 ps | 0 | 0 | pass |
+| rgv_lsu (with the write tail) | 40,849 | 5,353 | 372.5 ps | 37.5 ps | 1104.9 ps | 19.1 ps | 0 | 0 | pass |
 
 Every block passes at both corners. The register file's worst path at the slow corner runs from a port to a port (the scoreboard tag into the grant output), which the block budget gives 40% of the period, and its margin of 6.6 ps is thin: layouts of earlier versions of the same grant logic landed between -19.1 ps and +19.1 ps. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
 
