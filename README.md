@@ -88,27 +88,28 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: on this RTL the worst slack is -434 ps (264,106 cells, 45,641 flops), on the multiply datapath. The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 9 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: on this RTL the worst slack is -416 ps (267,663 cells, 45,641 flops), on the load-store request into the grant. The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 70 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
 
 | Stage (endpoint registers) | Worst slack | Path |
 | --- | --- | --- |
-| dispatch (DS) | -400 ps | issue port through predecode and legality into the dispatch stage |
-| grant (GR) | -190 ps | load-store request fields, built from its read channel and sequencer, into the arbiter's read selects |
-| grant from arbiter state | +68 ps | |
-| grant from scoreboard | +33 ps | |
-| grant from ROB | -39 ps | ROB tail into the read selects |
-| grant to units | +98 ps | |
-| ALU result (EX to WB) | -418 ps | ALU datapath |
-| multiply datapath (EX1 to EX3) | -434 ps | multiply EX1 to EX2 |
-| reduction and permute | -114 ps | reduction datapath |
-| load-store | -411 ps | load-store controls into the store data |
-| read stage (RD) | +1496 ps | |
-| write-back (WB) | +220 ps | |
-| write ports | +207 ps | |
-| scoreboard | -66 ps | dispatch-stage register into the scoreboard copies |
-| commit | +142 ps | |
+| dispatch (DS) | -364 ps | issue port through predecode and legality into the dispatch stage |
+| grant (GR) | -416 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
+| grant from arbiter state | +114 ps | |
+| grant from scoreboard | -0.3 ps | scoreboard copies into the read selects |
+| grant from ROB | -161 ps | ROB tail into the read selects |
+| grant to units | +243 ps | |
+| ALU execute (EX) | -322 ps | issue port into the ALU's staged first micro-op |
+| ALU result (EX to WB) | -294 ps | ALU datapath |
+| multiply datapath (EX1 to EX3) | -279 ps | multiply EX1 to EX2 |
+| reduction and permute | -321 ps | load-store request into the reduction unit's request registers through the grant |
+| load-store | -121 ps | load-store controls into the address generator's start product |
+| read stage (RD) | +1477 ps | |
+| write-back (WB) | +492 ps | |
+| write ports | +398 ps | |
+| scoreboard | +233 ps | |
+| commit | +167 ps | |
 
-Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL: three recent runs on RTL that differed only in the write tail's fault-address register and one hand-off term gave -399 ps, -453 ps and -434 ps (this RTL), and single stages moved by up to 240 ps between them.
+Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL: four recent runs on RTL that differed only in the write tail's fault-address register, one hand-off term and the tracking queue's clear gave -399 ps, -453 ps, -434 ps and -416 ps (this RTL), and single stages moved by up to 290 ps between them.
 
 ### Layout
 
@@ -129,7 +130,7 @@ Every block passes at both corners. The register file's worst path at the slow c
 
 ## Known issues
 
-- Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -434 ps, on the multiply datapath. The ALU datapath, the dispatch port path (predecode and legality behind the 750 ps input delay) and the load-store controls into the store data miss by about 400 ps as well, and the load-store unit's request, whose fields are still built combinationally, misses into the arbiter's read selects.
+- Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -416 ps, on the load-store unit's request, whose fields are still built combinationally, into the arbiter's read selects and through the grant into the reduction unit. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths and the ROB tail into the grant also miss, and each stage moves by up to 290 ps between runs.
 - Two loads in a row still lose cycles at the boundary (0.757 beats per cycle across instructions in `make test-top-memory`, 0.677 for load-load pairs in `make test-top-tail`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - In the main context, a store beat that is answered OKAY more than 8 beats after a second failed beat of the same store is sent again with the same data, because the unit keeps OKAY marks for only the 8 beats after the failed one. The interface specification (Memory accesses) says such a beat is not sent again. Memory ends up correct. Found by reasoning and a scratch test during design, not reached by the committed tests.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
