@@ -16,13 +16,13 @@ Units
      - Job
    * - issue and configuration
      - ``rgv_issue``, ``rgv_iq``, ``rgv_issue_pre``, ``rgv_issue_dec``, ``rgv_issue_clr``, ``rgv_issue_hazard``, ``rgv_issue_csr``
-     - 8-entry queue with predecode, decode and dispatch, vector CSRs, vset, illegal instructions, RAW/WAR/WAW checks
+     - 8-entry queue with predecode, decode and dispatch, vector CSRs, vset, illegal instructions, RAW/WAR/WAW checks, in-flight table and generation table
    * - register file
      - ``rgv_vrf``, ``rgv_vrf_lane``, ``rgv_vrf_wport``, ``rgv_vrf_arb``, ``rgv_secded_enc``, ``rgv_secded_dec``
      - 4 lane slices of 128 words of 39 bits, 3 operand read ports and 2 read-modify-write ports, RD stage, chain registers, port arbiter, post-reset clear
    * - scoreboard
      - ``rgv_sb``, ``rgv_sb_copy``
-     - writer tag and per-EG ready bits per register, three voted copies with parity
+     - pending-write count per EG, three voted copies with parity
    * - ALU
      - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
      - integer and fixed-point operations, compares, widening and narrowing
@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) holds one instruction at a time in its own sequencer (the load-store unit can also hold an older store in its write tail) and emits one micro-op per cycle at most. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
 
 Pipeline
 --------
@@ -100,20 +100,90 @@ The choice among these uses registered state alone (a valid, current, legal inst
 Dispatch
 ~~~~~~~~
 
-Dispatch sends one instruction per cycle at most to one unit. It needs a current decode, a free ROB entry, an idle target unit, no flush, no ``trap_hold`` and no hazard. While an internal error is latched, no instruction goes to a unit, and the next instruction is allocated without a unit into an empty ROB to carry the trap (see Uncorrectable error and memory fault). ``flush``, ``trap_hold`` and the latched error are registered. Because ``trap_hold`` includes the latched error, the allocation that carries a held error is the one allocation made under ``trap_hold``. The hazards are:
+Dispatch sends one instruction per cycle at most to one unit. It needs a current decode, a free ROB entry, a target unit that can take an instruction (``ex_busy`` low), no flush, no ``trap_hold`` and no hazard. While an internal error is latched, no instruction goes to a unit, and the next instruction is allocated without a unit into an empty ROB to carry the trap (see Uncorrectable error and memory fault). ``flush``, ``trap_hold`` and the latched error are registered. Because ``trap_hold`` includes the latched error, the allocation that carries a held error is the one allocation made under ``trap_hold``. The hazards are:
 
-- WAR: no older in-flight instruction reads a register of the new instruction's destination group.
-- WAW: no older in-flight instruction of another unit writes a register of the destination group. An older writer in the same unit is allowed, and an ALU instruction is steered to the ALU that holds such a writer.
+- WAR: an older in-flight instruction in another unit reads a register of the new instruction's destination group, and the pair is not per-EG (see Hazards per element group). An older reader in the same unit is never a hazard.
+- WAW: an older in-flight instruction writes a register of the destination group, and the new instruction may not become its second writer (see Hazards per element group).
 - Vector CSR reads and writes of vstart, vxrm, vxsat and vcsr wait until the ROB is empty.
 
-"In flight" means dispatched and not yet completed. An ALU instruction with no WAW constraint goes to an idle ALU, ALU 0 first.
+"In flight" means dispatched and not yet completed. A per-EG WAR or WAW pair dispatches at once, and the order of its writes and reads is kept per EG by the scoreboard counts and the write gates under Micro-op requests and grants.
 
-The hazard checks compare the registered register sets of the dispatch stage with the in-flight table, which holds for each ROB entry its unit and the registered sets of registers it reads and writes. The table is written at dispatch and cleared at completion and flush, so a check sees every instruction dispatched up to the previous cycle, and a completion in the dispatch cycle is seen one cycle later. The producer units of an instruction (``ds_prod``) are the units of the in-flight entries whose written registers meet its read registers, without the unit that receives the instruction. This can name an older writer whose result was already overwritten, which only moves the instruction ahead of that unit in the grant order. The scoreboard tags are not read at dispatch.
+For an ALU instruction the hazards are evaluated with each ALU as the target, because an older reader or writer in the same ALU is a different pair from one in the other ALU. Among the ALUs that can take the instruction and give no hazard, an idle one (``ex_idle``) goes first, ALU 0 first, and then one that holds an instruction. We no longer send an ALU writer after an older writer of its destination into the same ALU. That would serialize ``vadd.vv v8, v8, v16`` and ``vadd.vv v8, v8, v24`` at LMUL 8, whose second instruction must follow the first by a few cycles and therefore needs the other ALU.
+
+The hazard checks compare the registered register sets and shapes of the dispatch stage with the in-flight table, which holds for each ROB entry its unit, the registered sets of registers it reads and writes, and the fields of the table below. The table is written at dispatch and cleared at completion and flush, so a check sees every instruction dispatched up to the previous cycle, and a completion in the dispatch cycle is seen one cycle later. The producer units of an instruction (``ds_prod``) are the units of the in-flight entries whose written registers meet its read registers, without the unit that receives the instruction. This can name an older writer whose result was already overwritten, which only moves the instruction ahead of that unit in the grant order.
+
+.. list-table:: In-flight table, per ROB entry
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``fly_valid``, ``fly_unit``
+     - 1, 3
+     - dispatched and not completed, and its unit
+   * - ``fly_dst``, ``fly_src``
+     - 32, 32
+     - registers written and registers read (mask source v0 included)
+   * - ``fly_aligned``
+     - 1
+     - the instruction is in the aligned class
+   * - ``fly_emul``
+     - 2
+     - EMUL code of its destination group (LMUL for the aligned class)
+   * - ``fly_mask``
+     - 1
+     - it reads v0 as a mask, carry or merge select
+   * - ``fly_first_eg``, ``fly_last_eg``
+     - 5, 5
+     - first and last destination EG it writes, counted within its destination group (the EGs that hold a body element, vstart to vl-1)
+
+Besides the table, the issue unit keeps ``iss_last_rob`` (3 bits per unit), the ROB index of the last instruction dispatched to each unit, for the WAR records below.
+
+Hazards per element group
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aligned class holds the single-width element-wise instructions in which micro-op k reads EG k of every vector source group and writes EG k of the destination group, all groups having the instruction's LMUL:
+
+- ALU: ``RGV_ALU_ADD``, ``_SUB``, ``_RSUB``, ``_AND``, ``_OR``, ``_XOR``, ``_SLL``, ``_SRL``, ``_SRA``, ``_MINU``, ``_MIN``, ``_MAXU``, ``_MAX``, ``_MERGE`` (``vmerge`` and ``vmv.v.*``), ``_SADDU``, ``_SADD``, ``_SSUBU``, ``_SSUB``, ``_AADDU``, ``_AADD``, ``_ASUBU``, ``_ASUB``;
+- multiply: ``RGV_MUL_MUL``, ``_MULH``, ``_MULHU``, ``_MULHSU``, ``_MACC``, ``_NMSAC``, ``_SMUL``.
+
+Every other instruction is outside it: widening and narrowing operations (``.w*`` forms included), compares, reductions, slides, ``vmv.x.s``, ``vmv.s.x``, loads and stores of every addressing mode. Register groups are aligned to their EMUL, so two groups of the same EMUL are either the same group or disjoint.
+
+A pair is an older in-flight instruction O and the instruction N in the dispatch stage. O reads or writes a register of N's destination group D.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Per-EG when
+     - Otherwise
+   * - WAR, O in the same unit as N
+     - always (a unit sequences its instructions in order)
+     - (no hold)
+   * - WAR, O in another unit
+     - O and N are in the aligned class, O's EMUL equals N's, and O is not masked or D does not hold v0
+     - N waits at dispatch until O completes
+   * - WAW (O writes a register of D)
+     - O's destination group equals D (same base and EMUL), O's ``fly_first_eg`` and ``fly_last_eg`` equal N's, O is the only in-flight writer of each register of D, and either O and N are both in the aligned class or N goes to O's unit
+     - N waits at dispatch until O completes
+
+So the pairs that keep the whole-instruction hold are exactly these:
+
+- an older reader in another unit that is outside the aligned class (a widening or narrowing operation, a compare, a reduction, a slide, ``vmv.x.s``, a store of any addressing mode, an indexed load reading its index group) or a younger writer outside it;
+- an older aligned reader in another unit whose EMUL differs from the writer's, whatever the bases (this includes every pair with different group bases);
+- an older masked reader in another unit (mask, carry or ``vmerge`` select in v0) and a younger writer of v0;
+- a younger writer whose destination differs from the older writer's in base, EMUL, first EG or last EG (a different vstart or a vl in another EG, widening against single-width, a mask destination against a vector one);
+- a younger writer of a register that already has two in-flight writers;
+- a second writer outside the aligned class in another unit than the first (loads, reductions, slides and ``vmv.s.x`` have one unit each, so this concerns a widening or narrowing ALU pair sent to different ALUs, which steering avoids, and a multiply against an ALU writer).
+
+At most two writers of a register are in flight, and both write the same EGs of it. The scoreboard counts and the generation table rely on this.
+
+A per-EG WAR pair with O in another unit gives N a WAR record for that unit: O's ROB index, which N's unit keeps with the instruction until O completes. Of two older readers of D in one unit the younger is recorded. It is ``iss_last_rob`` of that unit when that entry is in flight and reads D, and otherwise the other in-flight entry of the unit that reads D (a unit holds at most two instructions and completes them in order). Only the ALUs and the multiply unit can hold an aligned reader, so N has at most three records. The record gate is under Micro-op requests and grants.
 
 Dispatch bus
 ~~~~~~~~~~~~
 
-``rgv_issue`` drives one bus to all units, with a one-hot valid. Every field except ``ds_rob`` and ``ds_prod`` comes from the dispatch-stage register. ``ds_prod`` is formed in the dispatch cycle from the in-flight table and the registered read set, and drops the unit chosen for the instruction. Only ``ds_valid`` and that last step depend on the dispatch decision.
+``rgv_issue`` drives one bus to all units, with a one-hot valid. Every field except ``ds_rob``, ``ds_prod`` and the WAR records comes from the dispatch-stage register. ``ds_prod`` and the records are formed in the dispatch cycle from the in-flight table and the registered read and write sets, and drop the unit chosen for the instruction. Only ``ds_valid`` and that last step depend on the dispatch decision.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +196,10 @@ Dispatch bus
      - one-hot: the unit takes the instruction at this edge
    * - ``ex_busy``
      - 5 (in)
-     - the unit cannot take an instruction this cycle (registered in the unit)
+     - the unit cannot take an instruction this cycle (registered in the unit): it has micro-ops of an instruction left to grant, or it holds two instructions, or (reduction and permute, and load-store for anything but a load after a load) it holds one
+   * - ``ex_idle``
+     - 5 (in)
+     - the unit holds no instruction (registered in the unit); used only for the ALU choice
    * - ``ds_op``
      - 6
      - unit operation (``RGV_ALU_*``, ``RGV_MUL_*``, ``RGV_RDP_*``, ``RGV_LSU_*``)
@@ -162,7 +235,7 @@ Dispatch bus
      - rounding mode
    * - ``ds_rob``
      - 3
-     - ROB index, which is also the scoreboard writer tag
+     - ROB index
    * - ``ds_chk``
      - 4
      - per operand group {v0, vd, vs1, vs2}: the instruction reads the group, and each read of it is checked as Micro-op requests and grants says
@@ -172,8 +245,14 @@ Dispatch bus
    * - ``ds_mop``, ``ds_eew``
      - 2, 2
      - load-store addressing mode and EEW code
+   * - ``ds_war_valid``, ``ds_war_rob``
+     - 3, 3 x 3
+     - WAR records, one per aligned unit (ALU 0, ALU 1, multiply): the ROB index of the youngest older per-EG reader of the destination in that unit. Formed in the dispatch cycle from the in-flight table and ``iss_last_rob``
+   * - ``ds_first_hold``
+     - 1
+     - OR of ``ds_war_valid``: the staged first micro-op may not be granted in the dispatch cycle
 
-The staging bus (``st_*``) carries the same fields, except ``ds_rob`` and ``ds_prod``, for the instruction entering the dispatch stage, with ``st_valid`` in the cycle it is decoded. ``st_valid`` is raised for every instruction that enters the stage, and again when a stale instruction is decoded anew, so a unit stages what the bus carries without looking at the unit class. A unit that stages an instruction keeps it until the next ``st_valid`` or a flush. ``ds_rob`` is the ROB tail register, which does not change while an instruction waits in the dispatch stage, so a first request takes its ``gr_rob`` from it.
+The staging bus (``st_*``) carries the same fields, except ``ds_rob``, ``ds_prod``, ``ds_war_valid``, ``ds_war_rob`` and ``ds_first_hold``, for the instruction entering the dispatch stage, with ``st_valid`` in the cycle it is decoded. ``st_valid`` is raised for every instruction that enters the stage, and again when a stale instruction is decoded anew, so a unit stages what the bus carries without looking at the unit class. A unit that stages an instruction keeps it until the next ``st_valid`` or a flush. ``ds_rob`` is the ROB tail register, which does not change while an instruction waits in the dispatch stage, so a first request takes its ``gr_rob`` from it.
 
 A unit whose instruction writes nothing (vl is 0, vstart is not below vl) still signals completion, in the cycle after dispatch or later.
 
@@ -202,7 +281,7 @@ Each unit requests a grant in the GR stage. The arbiter (``rgv_vrf_arb``) grants
      - EG address of each slot
    * - ``gr_rd_chk``
      - 3
-     - the slot's read waits for the scoreboard ready bit
+     - the slot's read is subject to the read rule
    * - ``gr_wr_en``
      - 1
      - the micro-op writes back
@@ -211,29 +290,101 @@ Each unit requests a grant in the GR stage. The arbiter (``rgv_vrf_arb``) grants
      - EG address it writes
    * - ``gr_rob``
      - 3
-     - ROB index of the unit's instruction
+     - ROB index of the instruction the micro-op belongs to
+   * - ``gr_wr_ok``
+     - 1
+     - the micro-op's write passes the unit's WAR records (see The WAR gate); always set for a request without a write
    * - ``gr_gnt``
      - 1 (in)
      - granted; the sequencer advances
 
-Every request field comes from a register in the unit. While a unit runs an instruction, it computes during the cycle the request of the micro-op after the present one, from registered state alone, and the grant only selects whether the request register holds or advances. A rewind selects the request of the micro-op it rewinds to. An idle ALU or multiply unit presents its staged first micro-op with ``gr_first`` set. In the cycle the unit receives ``ds_valid``, the instruction's fields move into the sequencer, and the request register takes the staged first micro-op if it was not granted, or the micro-op after it if it was.
+Every request field comes from a register in the unit. While a unit runs an instruction, it computes during the cycle the request of the micro-op after the present one, from registered state alone, and the grant only selects whether the request register holds or advances. A rewind selects the request of the micro-op it rewinds to. A unit with no micro-op of its own left to request and ``ex_busy`` low presents its staged first micro-op with ``gr_first`` set (the ALUs and the multiply unit). In the cycle the unit receives ``ds_valid``, the instruction's fields move into a free context of the unit, and the request register takes the staged first micro-op if it was not granted, or the micro-op after it if it was.
 
-A read of EG x by a requested micro-op is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or x is ready. x is ready when its ready bit in the scoreboard's stored state is set, when x's register is tagged with the reading instruction's own ROB index, or when the write falling due at x in this cycle is made by the writer that x's register is tagged with. The second condition is decided one cycle ahead: when a reservation reaches the entry before its due entry, its ROB index is compared with the scoreboard tag of its register, which must be valid, and the result is registered beside the reservation. A dispatch in that cycle that tags the register anew clears the result. The arbiter therefore reads no scoreboard output that depends on this cycle's write-backs. A due write whose old word has a double-bit error in any lane makes nothing ready, because the write port may suppress it and the write mask that decides this arrives too late for the grant. That flag is registered from the old-word read in the cycle before, and a reader of x then waits for the stored ready bit.
+Pending writes and generations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read of a register that the reading instruction has tagged itself needs no ready bit. The instruction cleared those ready bits for its own writes at dispatch, and no older writer of the register is still writing: the WAW rule leaves only an older writer in the same unit, and a unit takes a new instruction only after the last write-back of the previous one. Every other source read waits for its ready bit, also when the source group overlaps the destination group, because the part of the source group outside the destination can have an older writer in another unit (the vs2 group of a narrowing instruction, a compare into a register of its own vs2 group, an index group that reaches past the data group). A first micro-op in its dispatch cycle reads its own destination before the tag is written, so it waits for the ready bit, which no older writer holds clear.
+The read and write rules use two counts, both at most 2 in a correct state:
 
-The arbiter passes the check to the read stage (``rd_chk``) only for a read that needed the ready bit. Two reads are not passed on:
+- ``sb_pend[x]``, from the scoreboard: the in-flight writers that have not yet written EG x;
+- ``own[e][r]``, from the generation table: the in-flight writers of register r that are instruction e itself or younger than e. It is 0 when e neither writes r nor has a younger writer of it.
 
-- a read of a register tagged with the reader's own ROB index;
-- a read by a first micro-op of a register that its own dispatch tags in the grant cycle (``sb_retag``), because that dispatch clears the register's ready bits at the same clock edge.
+Writers of one EG write it in program order (the write gate below), and every in-flight writer of a register writes the same EGs of it (Hazards per element group). So the writers still owing x are always the youngest ``sb_pend[x]`` writers of x's register, and "every writer of r older than e has written x" is exactly ``sb_pend[x] <= own[e][r]``. When an older writer still owes x, at most one other writer of r is in flight and no younger writer of r has completed (it would have written x after the older one), so ``own`` never needs a value above 2 for the test and saturates at 3.
 
-The guard vote in RD reads the stored ready bits of the RD cycle, that is, the scoreboard after the grant cycle's dispatch, write-backs and completions. A read that was passed on finds its bit clear there only after a scoreboard upset, because the WAR rule keeps a younger dispatch from clearing it, and a read of the reader's own destination never fails the vote.
+The generation table (``iss_own``, 8 entries x 32 registers x 2 bits) sits in ``rgv_issue_hazard`` beside the in-flight table and is ordinary state:
 
-When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs x to be ready, so the chain register of an older writer in the same unit, which the register is no longer tagged with, is never used by a checked read.
+- dispatch of instruction w writing register set S sets ``own[w][r]`` to 1 for r in S and 0 otherwise, and adds 1, saturating at 3, to ``own[e][r]`` for r in S in every other valid entry e;
+- completion and flush free the entry; its values are not read again;
+- completion of a younger writer does not decrement anything, which is harmless by the argument above.
 
-In the scoreboard a dispatch that tags a register wins over a write-back or a completion of the register's old writer in the same cycle: neither sets a ready bit that the new writer has just cleared, and the completion does not clear the new valid bit.
+An upset in ``iss_own`` or in a WAR record can let a read or a write go early, and nothing detects it. This is a known weakness, of the same kind as an upset in the in-flight table.
 
-A micro-op is granted when all its reads are ready, the array reads fit in the read ports left over by higher-priority micro-ops, a write port is free at its write cycle, and, for a write of an instruction other than the oldest, an undo-log credit is left. Priority, in order:
+The arbiter takes ``iss_own`` as a flat vector and, per unit, selects the row of ``gr_rob`` (an 8:1 select of 64 bits) and then, per slot and for the write, the register's 2 bits (a 32:1 select). Both selects come from registers and run beside the ``sb_pend`` lookup of the slot.
+
+The read rule
+~~~~~~~~~~~~~
+
+A read of EG x (register r) by a requested micro-op of instruction e is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or one of these holds:
+
+- ``sb_pend[x] <= own[e][r]``: every older writer of r has written x;
+- ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle (``due_made``). The due write is then the one older writer still owing x, because a younger writer of x is granted its write only after e has read x (the WAR rules), and it lands first: the read takes it from the chain register.
+
+A due write is made when it is an instruction write whose old word is correctable in every lane (``due_bad`` clear, registered from the old-word read in the cycle before, as today). The write port may suppress a write with a bad old word, and the write mask that decides this arrives too late for the grant. A scrub write is not an instruction write and makes nothing ready.
+
+A first micro-op in its dispatch cycle has no ``own`` entry yet and its own dispatch has not been counted. It uses 0 for ``own``: a checked read is ready when ``sb_pend[x] == 0``, or ``sb_pend[x] == 1`` and a made write falls due at x. Because its own pending writes are not yet counted, ``sb_pend`` then counts only older writers.
+
+There is no self-tag rule, due-tag result (``due_ok``) or ``sb_retag`` any more. A read of e's own destination needs no special case: ``own[e][r]`` counts e itself, so once every older writer has written x the read is ready, and e's own pending write of x (counted in ``sb_pend``) does not hold it.
+
+Every source read waits as above, also when the source group overlaps the destination group.
+
+The arbiter passes every checked read to the read stage (``rd_chk``), with ``rd_own``, the ``own`` value used at the grant (0 for a first micro-op), and ``rd_inc``, set when this cycle's dispatch adds a pending write at x (``ds_valid`` of any unit and x in ``sb_inc``). The guard vote in RD fails when the voted ``sb_pend[x]`` of the RD cycle is above ``rd_own + rd_inc``. Between grant and RD, ``sb_pend[x]`` falls by the due write the grant relied on and rises only by that dispatch, so a read that was granted fails the vote only after a scoreboard upset.
+
+When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs the read rule above.
+
+The write gate
+~~~~~~~~~~~~~~
+
+A micro-op of instruction e writing EG x (register r) is granted only when every older writer of x has written it or writes it now:
+
+- ``sb_pend[x] <= own[e][r]``, or
+- ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle.
+
+Its write lands at grant + L, at least three cycles later, so the write port's old-word read, one cycle before the write, sees the older writer's data, and two instruction writes of one EG never fall in one cycle. A first micro-op in its dispatch cycle uses 0 for ``own`` as in the read rule. The write gate uses the same ``sb_pend`` lookup as the reads, on the write address.
+
+The WAR gate
+~~~~~~~~~~~~
+
+A younger writer W writes EG x of its destination only after every older reader has read x. Readers in W's own unit have read it because the unit sequences in order. For readers in other units, W's unit keeps the records it received on ``ds_war_valid`` and ``ds_war_rob``, and each aligned unit publishes its position from registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``ex_pub_valid``
+     - 3
+     - ALU 0, ALU 1, multiply, to the other two and to the issue unit's checker
+     - the unit holds an instruction
+   * - ``ex_pub_rob``
+     - 3 x 3
+     - same
+     - ROB index of the instruction the unit sequences, or of its last instruction once that has been granted its last micro-op and no next one has been taken
+   * - ``ex_pub_pos``
+     - 3 x 6
+     - same
+     - EG index, within the destination group, of that instruction's next data micro-op. Every data micro-op below it has been granted. 32 once its last micro-op has been granted
+
+A record for unit u with ROB index q passes a write micro-op of relative EG index k when ``ex_pub_rob[u] == q`` and ``ex_pub_pos[u] > k``. A record is cleared when unit u reports completion of q, and a cleared record passes. While u shows another ROB index, the record does not pass, even after a rewind of u into an older instruction: completion is final, and a published index is not. ``gr_wr_ok`` is the AND over the valid records, formed in the unit from registers (``ex_pub_*``, the records and the request register's EG index), so it reaches the arbiter as early as the other request fields. Aligned-class micro-op k writes relative EG k, so no index translation is needed.
+
+The published position is registered, so a write is granted at least one cycle after the reader's micro-op that reads x. A killed micro-op is killed two cycles after its grant, and a squashed one one cycle after, and no grant is made in the kill cycle. The writer's micro-op, granted in between, is then in RD and squashed with it, and the rewound reader publishes the lower position from the next cycle. A reader that read x from a chain register has also finished with x at its grant + 1, before the writer's write lands at its grant + L.
+
+A first micro-op of an instruction with any WAR record (``ds_first_hold``) is not granted in its dispatch cycle. The unit requests it from its sequencer from the next cycle, gated like any other micro-op. Where this applies the first micro-op waits for its producer anyway in the cases we measure.
+
+Grant
+~~~~~
+
+A micro-op is granted when all its reads are ready, its write passes the write gate and ``gr_wr_ok``, the array reads fit in the read ports left over by higher-priority micro-ops, a write port is free at its write cycle, and, for a write of an instruction other than the oldest, an undo-log credit is left. Priority, in order:
 
 1. a micro-op that reads a chain register, since the chain register holds that value for one cycle only;
 2. otherwise the registered grant order of the units;
@@ -242,7 +393,7 @@ A micro-op is granted when all its reads are ready, the array reads fit in the r
 Grant order
 ~~~~~~~~~~~
 
-The arbiter keeps the order of the five units as a registered matrix, one bit per pair. Reset orders the units by index, ALU 0 highest, and the matrix changes only at dispatch. The unit receiving an instruction is placed directly above the highest-placed unit named in ``ds_prod`` (which never names the receiving unit), or at the bottom when ``ds_prod`` is empty. Every other pair keeps its order. A consumer therefore stands above each of its producers, so it catches up with them, and otherwise the unit that received its instruction earlier stands higher, which is the older-first rule. The place of an idle unit does not matter, because an idle unit requests only with ``gr_first``, at the lowest rank. No ROB index is compared in the grant cycle.
+The arbiter keeps the order of the five units as a registered matrix, one bit per pair. Reset orders the units by index, ALU 0 highest, and the matrix changes only at dispatch. The unit receiving an instruction is placed directly above the highest-placed unit named in ``ds_prod`` (which never names the receiving unit), or at the bottom when ``ds_prod`` is empty. Every other pair keeps its order. A consumer therefore stands above each of its producers, so it catches up with them, and otherwise the unit that received its instruction earlier stands higher, which is the older-first rule. The place of an idle unit does not matter, because an idle unit requests only with ``gr_first``, at the lowest rank. A unit that takes its next instruction while the previous one drains is placed for the new one. If a rewind then brings it back into the previous instruction, those micro-ops are requested at the new place, which can only raise them, and they are few (at most the two that were killed or squashed, plus the ones after them). No ROB index is compared in the grant cycle.
 
 A consumer above its producer cannot starve it: the consumer is granted only while its reads are ready, and it reaches the first EG its producer has not written within the producer's own progress, after which every grant goes past it to the producer.
 
@@ -256,13 +407,13 @@ When the grant is held (replay, scrub, trap), the first request is not granted a
 Dispatch and grant timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, registered ready bits and due-write tag results), the chain test against the reservations falling due, the service order from the chain bits and the registered order, the grant decision, and the read selects. ``ds_valid`` enters only in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
+The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, ``sb_pend`` of each read and of the write, the ``iss_own`` row and register selects, ``due_made``), the chain test against the reservations falling due, ``gr_wr_ok``, the service order from the chain bits and the registered order, the grant decision, and the read selects. The 2-bit compares of ``sb_pend`` with ``own`` and ``own + 1`` are small, and each slot's result still enters the grant at the final AND. Nothing is precomputed a cycle ahead any more: ``due_made`` is the registered ``due_bad`` and the due entry's valid bit, and the other inputs are registers. If synthesis shows the 128:1 select of 2-bit counts and the 8:1 row select too slow, the per-unit ``iss_own`` row can be registered at the cycle the unit's ``gr_rob`` changes (dispatch and rewind), one cycle ahead, and the first micro-op uses 0 anyway. ``ds_valid`` enters only in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
 
 The request fields reach ``gr_gnt`` in the same cycle, so the grant decision avoids a ripple through the five units in priority order. We form it in ``rgv_vrf_grant`` from sets of units:
 
 - For each of the 32 sets of units, the arbiter checks that the set fits as a whole: its array reads in the three read ports, its writes at each latency in the ports free at that latency, and its writes for instructions other than the oldest in the undo-log credits. The counts are thermometers summed over the lower and upper units of the set.
 - A set is the granted one when it fits, its members are ready, and every other ready unit fails to fit beside the members served before it. Taken along the service order, only the greedy result passes this test, so exactly one set passes. A set that fits also fits without any of its members, so the members need no test of their own.
-- The ready bits of the slots arrive last and meet the fits in the final AND. A unit's grant is the OR of the sets that hold it.
+- The ready results of the slots and the write gate arrive last and meet the fits in the final AND. A unit's grant is the OR of the sets that hold it.
 - A read finds a write reserved for a later cycle by comparing its EG with the reservation entries past the due one, beside the ready-bit lookup.
 - The read port of each array slot and the write port of each unit are worked out for every set and selected by the granted set. A first micro-op is checked against the granted set together with itself.
 
@@ -296,14 +447,41 @@ A unit registers its result at the end of its last execute stage, so ``wb_data``
 Scoreboard and chaining
 -----------------------
 
-For each register the scoreboard holds a valid bit and writer tag (the ROB index of its latest dispatched writer) and one ready bit per EG, with one parity bit over the nine bits. There are three copies, each in its own module instance. Each cycle every copy is written with the bitwise majority of the three copies, with that cycle's updates applied and parity recomputed, so a single upset is outvoted on the read and repaired at the next edge.
+For each EG the scoreboard holds ``sb_pend``, the number of in-flight writers that have not yet written it (0, 1 or 2, two bits), with one parity bit over the four counts of a register (nine bits per register, as before). There are three copies, each in its own module instance. Each cycle every copy is written with the bitwise majority of the three copies, with that cycle's updates applied and parity recomputed, so a single upset is outvoted on the read and repaired at the next edge.
 
-- Dispatch of a writer sets valid and the tag of every register of its destination group, and clears the ready bits of the EGs that it will write (the EGs that hold a body element, from vstart to vl-1).
-- A write-back sets the ready bit of its EG when the register's tag names the writer.
-- Completion of an instruction sets every ready bit and clears valid for each register whose tag names it.
-- With nothing in flight every entry is invalid and ready.
+- Dispatch of a writer adds 1 to every EG it will write (``sb_inc``: the EGs that hold a body element, from vstart to vl-1).
+- Every write reported on ``wp_valid`` subtracts 1 from its EG. This includes a write suppressed for an uncorrectable old word and a due write dropped after one, because grants stop at the next cycle until the flush.
+- A dispatch and a write-back of the same EG in one cycle apply both. Two instruction writes of one EG never fall in one cycle (the write gate), and a scrub write is not reported.
+- Completion changes nothing. Flush returns every count to 0, and so does reset.
 
-A WAR dispatch rule and the scoreboard together mean that any source read either belongs to an older producer or is ready. A read of a register that the instruction has tagged itself is ready by the rule in Micro-op requests and grants.
+The writer tag and valid bit are gone: no rule reads them. ``sb_pend`` replaces ``ready_o``, ``tag_o`` and ``busy_o``, and the scoreboard no longer takes the ROB indices of the writes or the completions.
+
+An instruction's writes must match its ``sb_inc`` set exactly when it completes without a trap, or a count stays up and its readers wait until the next flush. Every unit writes each destination EG of its body exactly once today (the write-once rule), so the sets agree. An instruction that completes with a memory fault leaves counts up, and the fault's trap flushes them when that instruction becomes the oldest. Nothing younger can commit first, so no reader is held forever.
+
+A voted count of 3 can only follow an undetected multi-bit upset. The scoreboard checker flags it.
+
+Synthesis must keep all three copies, as before: ``make synth`` checks 864 scoreboard flops (three copies of 32 entries of 9 bits).
+
+Back-to-back instructions
+-------------------------
+
+The two ALUs and the multiply unit take their next instruction in the cycle after the previous one has been granted its last micro-op, so the micro-ops of consecutive instructions follow each other without a bubble. The staged first micro-op of the next instruction is granted in its dispatch cycle, as in an idle unit.
+
+- A unit has two contexts, each with the sequencer fields, ROB index, saturation and stop-point state of one instruction, and a pointer to the one it sequences. ``ex_busy`` is high while the sequenced context has micro-ops left to grant or both contexts hold an instruction. At most two instructions are held. In the multiply unit a third instruction that follows one of four micro-ops or fewer (LMUL 1 at SEW 32) therefore starts one cycle late, because the first is still writing back.
+- Every micro-op carries its context bit through RD, EX and the later stages with the sequencer state from before its grant, as today. ``wb_*``, ``sat_rob``, ``cpl_rob``, ``rp_wbkill`` and the stop point use the context of the micro-op concerned.
+- The older context is kept until its last write-back, then freed. Completions leave a unit in program order, one per cycle. A younger instruction without micro-ops (vl 0) completes only after the older context.
+- ``stop_valid``, ``stop_rob`` and ``stop_vstart`` name the older context while it has writes left, and otherwise the younger. Commit takes a stop point only for the ROB head, and the head can only be the older one while both are held.
+
+Rewind with two contexts:
+
+- A kill or squash rewinds to the oldest killed or squashed micro-op, whichever context it belongs to. When it belongs to the older context, every micro-op of the younger context was granted after it and is squashed with it: the younger instruction's first micro-op can be granted one cycle after the older one's last at the earliest, and the kill cycle makes no grant. The unit sequences the older context again from the rewind point, and the younger context restarts at its first micro-op once the older has been granted its last micro-op again. The younger has written nothing and collected nothing, so it needs only its first-micro-op state, which the context keeps (first index, mask group, cleared collect state).
+- A dispatch to the unit in the kill cycle is possible when the older context had finished granting. The new instruction enters the free context and waits as above.
+- While the unit sequences the older context again, ``ex_busy`` is high.
+- A write-back suppressed for an uncorrectable old word (``rp_wbkill``) belongs to the context of the due write. The register file drops every later write of the unit, and those belong to that context or the younger one, which the trap flushes.
+
+The reduction and permute unit keeps "busy until last write-back". The load-store unit overlaps only a load after a load (see Loads). A store keeps its write-tail hand-off.
+
+Together, every checked read follows every older writer's write of its EG, and every write follows every older writer's write and every older reader's read of its EG.
 
 Commit
 ------
@@ -337,7 +515,10 @@ Loads
 - A mask-buffer load micro-op comes before the first element that needs each v0 EG, as in the other units.
 - A read that is offered on AR in the flush cycle stays offered until it is accepted, and its answer is dropped. A read that the outstanding limit or the block compare still holds back in the flush cycle is dropped. The trap response comes in the flush cycle at the earliest, so no read of a discarded or trapping load is offered for the first time after it.
 - A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it. The write pointer moves back one cycle after the suppression, so the suppression itself already keeps the load from completing or reporting an access fault.
-- Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. Between two loads the unit loses about 10 cycles (start-up of the address generator, the last write-back and the completion), because a load holds the unit until its last write-back. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
+- Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
+- A load after a load overlaps. The unit takes the next load once the address generator has formed the last read of the previous one and that load is not resolving a fault (not in S_DRAIN or S_RETRY). The first read of the next load is offered at most two cycles after the last read of the previous one, within the 8 reads outstanding, so back-to-back unit-stride loads at LMUL 8 reach at least 0.95 beats per cycle with answers 7 cycles after the request. Each read tracking-queue entry carries its context bit, and the in-order answers are taken into the load buffer of that context. The load buffer gains a second bank so that the two loads collect in separate EGs. Write micro-ops of the older load come first. The two loads are in different destination groups, because a load after a load into the same registers is a WAW pair outside the aligned class and waits at dispatch.
+- An error response on a read of the older load makes it drain as today. Answers of the younger load that arrive meanwhile are taken and dropped, and the younger restarts at its first read after the older completes. An error on a read of the younger load is resolved by the younger once the older has completed. The older load's completion always comes first.
+- The load-store unit keeps ``ex_busy`` high for any other pair (a store or an indexed or strided access after a load, and anything after a store until the hand-off to the write tail), and the overlap may land after the arithmetic units' change. Until then the unit holds a load until its last write-back and loses about 10 cycles between two loads.
 
 Stores
 ~~~~~~
@@ -396,9 +577,11 @@ The RD stage finds a correctable error in a word read from the array in cycle c,
 
 The corrected EG is then written back through a write port at the first cycle in which a port has no reservation, and grants are held until that scrub write has been made. If an instruction write to the same EG falls due first, the scrub is dropped, because that write already merges into the corrected old word. A micro-op granted in the scrub cycle reads the corrected EG from the port's chain register. Units that collect one destination EG over several micro-ops (compares, narrowing, reductions) update what they collect only in EX and only from micro-ops that were not killed, so they resume at the faulting source EG and the cost does not depend on where the upset was.
 
-A unit keeps the sequencer state of the micro-ops in its RD and EX stages so that it can rewind to either. It takes a new instruction only once the last write-back of the previous one has been made, so the micro-op it rewinds to always belongs to the instruction it holds, and a write-back suppressed for an uncorrectable old word (``rp_wbkill``) always finds its instruction still in the unit, which then reports that EG as its stop point. This costs one cycle between two instructions in the same ALU and three in the multiply unit, against taking the next instruction once the last micro-op has left EX.
+A unit keeps the sequencer state of the micro-ops in its RD and EX stages, with their context, so that it can rewind to either. It keeps an instruction's context until its last write-back, so the micro-op it rewinds to always belongs to an instruction it holds, and a write-back suppressed for an uncorrectable old word (``rp_wbkill``) always finds its instruction still in the unit, which then reports that EG as its stop point (see Back-to-back instructions).
 
-A failed guard vote (a read from the array that the arbiter passed on as checked, whose ready bit is clear in the RD cycle) is handled in the same way, without the scrub write.
+No write of a chained consumer or of a younger writer of the same EG can have been granted on a killed or squashed micro-op's behalf. A consumer reads EG x only after its producer's write of x, which is cancelled with the producer's micro-op and made again. A younger writer of x is held by the write gate until the older write of x is made, and by the WAR gate until the older reader's micro-op for x was granted in an earlier cycle, and that grant is at most two cycles before its kill, so the younger writer's micro-op is still in RD and squashed.
+
+A failed guard vote (a read from the array that the arbiter passed on as checked, whose ``sb_pend`` in the RD cycle is above ``rd_own + rd_inc``) is handled in the same way, without the scrub write.
 
 The cost is 3 to 4 cycles for one instruction, and a chained consumer catches up by priority rule 2. The budget is 14 cycles.
 
@@ -409,7 +592,7 @@ Four events raise a trap: an uncorrectable operand word found in RD (cause 24), 
 
 1. In the cycle after detection the error is latched with its cause and tval, all grants stop, and every unit's micro-ops in RD and EX are killed. Units rewind as for a replay. Later stages drain within four cycles.
 2. The trap is taken at the oldest uncommitted instruction. Its unit reports the first element it has not written (``stop_vstart``) with ``stop_valid``, and drops ``stop_valid`` once the instruction has finished all its writes. An instruction that has finished all its writes is committed normally, and the trap is taken at the next instruction, because restarting it would apply its effect twice (a reduction into its own source, an in-place add at VLMAX). If no instruction is in flight, the error is held and taken at the next instruction dispatched, with that instruction's vstart.
-3. Every younger instruction is flushed: the units discard their instructions (``flush``), the ROB drops its younger entries, the issue unit empties its queue and dispatch stage, and the scoreboard returns to idle (every register invalid and ready). vtype and vl are restored to the values the trapping instruction was dispatched with, and vstart is set to its ``stop_vstart``.
+3. Every younger instruction is flushed: the units discard their instructions, both contexts (``flush``), the ROB drops its younger entries, the issue unit empties its queue, dispatch stage, in-flight table and generation table, and the scoreboard returns every count to 0. A unit can hold the trapping instruction in its older context and a younger one in the other. Both are dropped, as the trapping instruction is sent again by the scalar core after the trap. vtype and vl are restored to the values the trapping instruction was dispatched with, and vstart is set to its ``stop_vstart``.
 4. The trap response is offered. The issue port stays not ready until step 5 has finished.
 5. The undo log is written back, newest entry first, two EGs per cycle through the two write ports.
 
@@ -424,11 +607,29 @@ Undo log
 
 The undo log holds up to 32 EGs that instructions other than the oldest uncommitted one have overwritten. Each entry holds the EG address, the writer's ROB index and the four raw 39-bit words read by the write port before the write, so the log is protected by the same check code as the register file. A word that is uncorrectable but only needed by the log (a write with every bit enabled) is logged raw and raises nothing.
 
-Entries are pushed in write order and freed when their writer becomes the oldest instruction. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle still takes room until the tail reaches it. The log reports its occupancy as a registered count of the entries from the tail to the head, freed ones included (``ul_used``).
+Entries are pushed in write order (port 0 before port 1 in one cycle) and freed when their writer becomes the oldest instruction.
+
+Two in-flight writers of one EG write it in program order, the younger only after the older's write has been made. The younger's entry therefore holds the older writer's result, and the older's entry, if logged, holds the value before both. Restoring newest first writes the older's result back and then the earlier value, and a restore stops at the oldest entry that is not freed:
+
+- a trap at the older writer I (the oldest, so not logged) restores the younger writer's entries, which gives back I's results for the EGs I wrote, and I restarts at its stop point. The younger wrote only EGs that I had written, so every restored EG is below I's stop point;
+- a trap at an instruction older than both restores both entries of an EG, the younger first, and the EG ends with the value before both;
+- two entries of one EG restored in one cycle (ports 0 and 1) keep the older entry, as today. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle still takes room until the tail reaches it. The log reports its occupancy as a registered count of the entries from the tail to the head, freed ones included (``ul_used``).
 
 The arbiter grants log space as credits. It keeps a registered count of the reserved writes whose ROB index is not the oldest, built from its next-state reservations. At the start of each cycle the credits are 32 minus the occupancy and that count, saturated at the number of units, so they are known before the requests arrive. In the grant chain every granted write of an instruction other than the oldest takes one credit, in the same way as a granted array read takes a read port. The log therefore never holds more than 32 entries. A reservation that a kill or squash cancels is still counted for one cycle, which can only withhold a credit.
 
 The oldest instruction needs no credit, so the log cannot deadlock the block.
+
+Cases with two writers in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We worked these through the rules above, with P = ``vadd.vv v8, v8, v16`` in ALU 0 and C = ``vadd.vv v8, v8, v24`` in ALU 1 at SEW 32 and LMUL 8 unless stated. P dispatches in cycle 1 and is granted EG k in cycle 1+k. C dispatches in cycle 2 with ``own[C][v8]`` 1 and a WAR record for ALU 0, and is granted EG k in cycle 4+k, on P's due write of EG k (chain).
+
+- Single-bit error in P's operand while C has written EGs of v8. P's micro-op for EG 10 (granted 11) finds it in RD in cycle 12. In 13 it is killed, P's EG 11 and C's EG 8 (both in RD) are squashed, and C's EG 7 (in EX) finishes. ``sb_pend`` of v8 EG 10 stays 2, so neither C's read nor C's write of it can be granted, and the scrub of the corrected word is not dropped for an instruction write. ALU 0 rewinds to EG 10 (``ex_pub_pos`` 10 from cycle 14) and ALU 1 to EG 8, whose read is ready (``sb_pend`` 1, ``own`` 1). C's EG 10 reads P's new result. C wrote EGs 0 to 7 once each.
+- Uncorrectable word in the same read, P the oldest. Detected in 12, every unit's RD and EX micro-ops killed in 13, P's stop point is EG 10 (element 40). C wrote EGs 0 to 6, each after P's write of it, so C's log entries hold P's results. The flush discards C, the restore writes P's results back into EGs 0 to 6, and P restarts at vstart 40 over the original EGs 10 to 31. With an older instruction as the oldest instead, P's entries are logged too and are restored after C's, which leaves the values before both.
+- Suppressed write of the older writer. A write of P whose old word is uncorrectable has ``due_bad`` set, so it is not a made write, and C's read and write of that EG wait. The suppression still lowers ``sb_pend``, but grants stop from the next cycle until the flush, so nothing uses the lowered count.
+- Two instructions of one unit. A = ``vmul.vv v8, v1, v2`` and B = ``vmul.vv v12, v3, v4`` at LMUL 1 in the multiply unit. A is granted EGs 0 to 3 in cycles g to g+3, B dispatches and is granted its first micro-op in g+4. A single-bit error in A's EG 3 operand is found in RD in g+4. In g+5 A's EG 3 is killed, B's first micro-op is squashed, and no grant is made. The unit sequences A from EG 3 again and restarts B at its first micro-op after it. A trap flush in any of these cycles drops both contexts and their reservations past the due entry, and a trap at A takes A's stop point from the older context.
+- Single-copy scoreboard upset on v8 EG 12 with ``sb_pend`` 2 (both P and C owing). The vote still gives 2, the copy is repaired at the next edge, and no grant changes.
+- Two-copy upset on v8 in one cycle c, say EG 12 from 2 to 0. The vote is wrong in c, so a read or write of EG 12 can be granted in c or c+1. ``sb_fault`` is registered in c+1, and in c+2 every unit's micro-ops in EX and RD are killed or squashed, which cancels their write reservations (the earliest lands in c+3). Grants stop until the flush, which clears every count, and the undo log restores what P and C wrote. No write granted on the wrong count lands, and only ``a_no_early_read`` needs its exemption.
 
 Interfaces
 ~~~~~~~~~~
@@ -453,7 +654,7 @@ The register file generates the kill and squash signals for every internal error
    * - ``rp_wbkill``
      - 5
      - register file, units
-     - per unit: its write-back in this cycle was suppressed because the old word was uncorrectable. The unit counts that EG as unwritten
+     - per unit: its write-back in this cycle was suppressed because the old word was uncorrectable. The unit counts that EG as unwritten in the context of that write-back
    * - ``err_valid``, ``err_tval``
      - 1, 32
      - register file, commit
@@ -469,11 +670,11 @@ The register file generates the kill and squash signals for every internal error
    * - ``flush``
      - 1
      - commit, units, issue, scoreboard, register file
-     - one-cycle pulse: every instruction younger than the trapping one is discarded. Units drop their instruction, the scoreboard returns to idle, the issue unit empties its queue, dispatch stage and in-flight table
+     - one-cycle pulse: every instruction younger than the trapping one is discarded. Units drop both contexts, the scoreboard returns every count to 0, the issue unit empties its queue, dispatch stage, in-flight table and generation table
    * - ``stop_valid``, ``stop_rob``, ``stop_vstart``
      - 1, 3, 9 per unit
      - units, commit
-     - the unit holds an instruction (ROB index ``stop_rob``) that has not finished its writes, and the first element of it that is not written is ``stop_vstart``. For an instruction that collects a destination EG (compares, narrowing), that is the first element of the first destination EG not yet written. A reduction reports 0. Never below the instruction's own vstart
+     - the unit holds an instruction (ROB index ``stop_rob``, the older context while it has writes left) that has not finished its writes, and the first element of it that is not written is ``stop_vstart``. For an instruction that collects a destination EG (compares, narrowing), that is the first element of the first destination EG not yet written. A reduction reports 0. Never below the instruction's own vstart
    * - ``cpl_trap``, ``cpl_cause``, ``cpl_vstart``
      - 1, 5, 9
      - load-store unit, commit
