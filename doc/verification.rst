@@ -22,7 +22,7 @@ Levels
      - the whole block through its ports: random streams on fixed seeds, programs, directed review cases, targets, reset, radiation, memory, the load-store write tail, configuration
    * - assertions
      - ``dv/checkers``
-     - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (exactly once per committed instruction, undo-log restore, no read before the producer's write, issue handshake)
+     - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (exactly once per committed instruction, undo-log restore, no read before the producer's write, no write before an older reader's read or an older writer's write, issue handshake)
    * - Verilator
      - ``make test-verilator``, ``make coverage``
      - the smoke and review tests on a second simulator; every top-level module there for coverage
@@ -35,15 +35,18 @@ The block-level checks in ``rgv_top_chk`` keep their own record per ROB entry, b
 - Every destination EG is written exactly once per committed instruction, also under replay. ``a_write_once`` checks each write and ``a_exactly_once_at_commit`` checks each response against the EGs that the checker computes from the dispatch fields. These are the EGs of the destination group that hold an element from vstart to vl-1 at the destination EEW, with one bit per element for a mask destination. A reduction and ``vmv.s.x`` write element 0 only, and ``vslideup`` starts at the larger of vstart and its offset. A trapped instruction must have written exactly the EGs of its elements below the trap's vstart.
 - After a trap, every EG that a flushed instruction wrote holds its earlier value again once the undo log has been written back (``a_trap_restores_younger``). One bit per word may differ, because the radiation tests deposit upsets at any cycle.
 - No consumer reads an EG that its producer has not written (``a_no_early_read``). The checker records the EGs that each in-flight writer still owes and checks every operand read in RD against the older writers, reads of the instruction's own destination group included.
-- All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off only ``a_no_early_read``, through the checker's ``sb_double_upset`` flag, until the cause 25 trap.
+- No write reaches EG x of a register before every older in-flight reader has read x and every older in-flight writer has written it (``a_write_order``). The checker records, per in-flight instruction, the EGs it still has to read (from the dispatch fields: every EG of every vector source group, v0 for a masked instruction, at the source EEW) and the EGs it still owes as a writer. A read counts when it passes RD in a micro-op that is not killed afterwards, and a write when it is reported on ``wp_valid`` without suppression. At each write it checks that no older instruction still has x to read or to write. It covers same-unit pairs, back-to-back instructions and both kinds of per-EG pair, and reads no scoreboard count, generation-table entry, record or published position.
+- ``a_no_early_read`` and ``a_exactly_once_at_commit`` keep their form. Their records are per ROB entry, so two writers of one EG, a chained consumer of the younger writer and two instructions of one unit fall within what they check. ``a_no_early_read`` checks a read against the writers older than the reader only, so a read of an EG whose younger writer is still pending is allowed.
+- All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off only ``a_no_early_read``, through the checker's ``sb_double_upset`` flag, until the cause 25 trap. ``a_write_order`` stays on, because every write granted on a wrong count is cancelled before it lands.
+- ``rgv_sb_chk`` flags a voted count of 3.
 - A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
 
-Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``) and an undo log that is never written back (``a_trap_restores_younger``).
+Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``) and an undo log that is never written back (``a_trap_restores_younger``). ``a_write_order`` must be shown to fail in the same way on three deliberate test bugs: the write gate forced true, ``gr_wr_ok`` forced true, and a WAR record that passes while the published ROB index differs.
 
 Targets
 -------
 
-Each target is measured by a test and printed as ``TARGET name=value limit=L``. The test fails when the value is over the limit.
+Each target is measured by a test and printed as ``TARGET name=value limit=L``. The test fails when the value is over the limit, or under it for a rate. The register allocation of each pair is fixed in the table because the hazards differ. The accumulator pair is measured at LMUL 8. At LMUL 1 the second instruction's first micro-op needs the first's EG 0, which is written five cycles after its grant and so one cycle after the second could start, and one cycle cannot be reached there by any order of grants.
 
 .. list-table::
    :header-rows: 1
@@ -57,9 +60,24 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
    * - ``mul_issue_to_writeback``
      - 6 cycles
      - ``make test-top-targets``
-   * - ``dependent_add_gap`` (two dependent vadd.vv, SEW 32, LMUL 8)
+   * - ``dependent_add_gap`` (two dependent vadd.vv, SEW 32, LMUL 8, renamed registers), completion to completion
      - 5 cycles
      - ``make test-top-targets``
+   * - ``dependent_add_gap_inplace`` (``vadd.vv v8, v8, v16`` then ``vadd.vv v8, v8, v24``, SEW 32, LMUL 8), completion to completion
+     - 5 cycles
+     - ``make test-top-targets``
+   * - ``dependent_add_gap_overwrite`` (``vadd.vv v8, v0, v16`` then ``vadd.vv v0, v8, v24``, SEW 32, LMUL 8), completion to completion
+     - 5 cycles
+     - ``make test-top-targets``
+   * - ``macc_back_to_back`` (``vmacc.vv v8, v1, v2`` then ``vmacc.vv v8, v3, v4``, SEW 32, LMUL 8), the second's first write-back after the first's last
+     - 1 cycle
+     - ``make test-top-targets``
+   * - ``mul_back_to_back`` (two independent vmul.vv, SEW 32, LMUL 1), the second's first write-back after the first's last
+     - 1 cycle
+     - ``make test-top-targets``
+   * - ``load_back_to_back_rate`` (unit-stride loads back to back, LMUL 8, answers 7 cycles after the request), beats per cycle
+     - at least 0.95
+     - ``make test-top-memory``
    * - ``replay_cost_single``, ``replay_cost_chained``
      - 14 cycles
      - ``make test-top-radiation``
@@ -81,9 +99,12 @@ Proofs
    * - what enters the dispatch stage, from the queue or from the port past an empty queue, is exactly what was accepted, in order, with every predecoded field, across flush
      - unbounded (k-induction)
      - ``rgv_iq_chk``
-   * - a checked read, from an array port or a chain register, finds no other in-flight writer still owing its EG, and a first micro-op is granted only with its dispatch (scoreboard at 8 registers of 2 EGs with the register-file arbiter)
-     - bounded, depth 7
+   * - a checked read, from an array port or a chain register, finds no older in-flight writer still owing its EG, and a first micro-op is granted only with its dispatch (scoreboard at 8 registers of 2 EGs with the register-file arbiter, the generation table and two contexts per unit)
+     - unbounded (k-induction or PDR), trap path included
      - ``rgv_read_chk``
+   * - a granted write of EG x finds no older in-flight writer still owing x and no older in-flight reader still to read x (same configuration)
+     - unbounded (k-induction or PDR), trap path included
+     - ``rgv_write_order_chk``
    * - a single scoreboard upset is outvoted against an unupset reference, and the copies agree again one cycle later
      - unbounded (k-induction)
      - ``a_outvoted``, ``a_repaired`` in ``rgv_sb_chk``
@@ -94,7 +115,7 @@ Proofs
      - unbounded
      - ``a_resp_in_order``, ``a_resp_none_lost`` in ``rgv_cmt_chk``
 
-The read-rule harness drives dispatch as the rules allow (one instruction per cycle to an idle unit, WAR and WAW, ``ds_prod`` from the in-flight writers) and leaves out the trap path. ``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. We do not prove freedom from starvation in the grant order, and the seven-cycle bound does not reach a multiply write retagged just before it falls due.
+The read-rule and write-order harnesses drive dispatch as the rules allow (one instruction per cycle to a unit that can take it, the per-EG and whole-instruction pairs of the microarchitecture's table, the WAR records and ``ds_prod`` from the in-flight table). They abstract the units to sequencers of two contexts that emit aligned and other micro-op streams and publish their positions, and they include the trap path: kills, squashes, ``rp_wbkill``, the latched error, ``trap_hold`` and the flush, with an error free to occur in any cycle. Both proofs need invariants that relate ``sb_pend``, ``iss_own`` and the harness's own record of what each instruction still owes, stated as helper assertions for the induction. A run that only reaches a bound, or times out, is reported as a miss with its depth, never as a proof. ``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. The three bugs listed for ``a_write_order`` are added there for the write-order proof. We do not prove freedom from starvation in the grant order, nor the load-store unit's overlap of two loads, which the harnesses leave out.
 
 Mutants
 -------
@@ -124,6 +145,8 @@ Each seed draws its own traffic:
 - access faults on a random element of a load or a store;
 - single-bit and double-bit register-file upsets and single-copy scoreboard flips at random cycles;
 - up to two resets in mid-traffic, after which a vset and a load are offered in the first ready cycle.
+
+A share of seeds draws dependency-dense streams that reuse a few registers: in-place updates (``vadd.vv v8, v8, v16``), accumulators (``vmacc.vv`` into one register), consumers that overwrite their producer's source, runs of aligned instructions at one LMUL and vl, and widening and narrowing neighbours of those registers (which keep the whole-instruction hold), under the same upsets, SLVERR and backpressure as every seed. ``REGRESS_ENABLE`` selects this draw as ``dense``.
 
 Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes, and ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed set, the stream length and the stimulus kinds.
 
@@ -157,9 +180,15 @@ Coverage
    * - ``cg_full``
      - a full resource
      - issue queue, ROB, store buffer, undo log
+   * - ``cg_two_writers``
+     - a write of an EG that has a second in-flight writer
+     - same unit, other unit; with a replay of the older writer, a trap at the older writer, a trap at an older instruction, a single-copy and a two-copy scoreboard upset on the register
+   * - ``cg_back_to_back``
+     - a unit holds two instructions
+     - ALU 0, ALU 1, multiply, load-store; with a rewind into the older one, with a flush
    * - ``cg_contention``
      - an arbiter decision
-     - chain reader over the oldest, consumer over its producer, refusal for a write port, refusal for a log credit
+     - chain reader over the oldest, consumer over its producer, refusal for a write port, refusal for a log credit, refusal by the write gate, refusal by ``gr_wr_ok``
    * - ``cg_saturation``
      - a unit reports saturation
      - vxrm of the instruction: rnu, rne, rdn, rod
@@ -179,6 +208,8 @@ Netlists and layout
 
 Not run
 -------
+
+- Nothing of the chaining and back-to-back design has been run yet. The new targets, ``a_write_order``, the unbounded read-rule and write-order proofs, the dense regression draw and the new cover groups are the plan for its RTL.
 
 - ``make pnr`` as one command end to end, recovery and removal timing of the reset, a layout of the top level, and KLayout DRC or LVS.
 - The chained replay cases on the netlist, because their trigger reads a net that synthesis does not keep.
