@@ -250,7 +250,7 @@ Dispatch bus
      - WAR records, one per aligned unit (ALU 0, ALU 1, multiply): the ROB index of the youngest older per-EG reader of the destination in that unit. Formed in the dispatch cycle from the in-flight table and ``iss_last_rob``
    * - ``ds_first_hold``
      - 1
-     - OR of ``ds_war_valid``: the staged first micro-op may not be granted in the dispatch cycle
+     - some WAR record does not yet pass for the first micro-op's EG (see The WAR gate): the staged first micro-op may not be granted in the dispatch cycle
 
 The staging bus (``st_*``) carries the same fields, except ``ds_rob``, ``ds_prod``, ``ds_war_valid``, ``ds_war_rob`` and ``ds_first_hold``, for the instruction entering the dispatch stage, with ``st_valid`` in the cycle it is decoded. ``st_valid`` is raised for every instruction that enters the stage, and again when a stale instruction is decoded anew, so a unit stages what the bus carries without looking at the unit class. A unit that stages an instruction keeps it until the next ``st_valid`` or a flush. ``ds_rob`` is the ROB tail register, which does not change while an instruction waits in the dispatch stage, so a first request takes its ``gr_rob`` from it.
 
@@ -316,7 +316,7 @@ The generation table (``iss_own``, 8 entries x 32 registers x 2 bits) sits in ``
 - completion and flush free the entry; its values are not read again;
 - completion of a younger writer does not decrement anything, which is harmless by the argument above.
 
-An upset in ``iss_own`` or in a WAR record can let a read or a write go early, and nothing detects it. This is a known weakness, of the same kind as an upset in the in-flight table.
+Each 2-bit field of ``iss_own`` carries a parity bit, written with the field. Every field's parity is checked in every cycle, and any failure is registered as ``iss_fault``, which raises the cause 25 trap through the same path as ``sb_fault``: the error is latched in the next cycle and every unit's micro-ops in RD and EX are killed in the cycle after. A read or write granted on the upset value is therefore killed before its write lands, as under a two-copy scoreboard upset. The WAR records in the units and the in-flight table carry no check, and an upset in them can let a write go early or hold an instruction until the next flush. This is a known weakness, of the same kind as an upset in a unit's sequencer.
 
 The arbiter takes ``iss_own`` as a flat vector and, per unit, selects the row of ``gr_rob`` (an 8:1 select of 64 bits) and then, per slot and for the write, the register's 2 bits (a 32:1 select). Both selects come from registers and run beside the ``sb_pend`` lookup of the slot.
 
@@ -326,7 +326,10 @@ The read rule
 A read of EG x (register r) by a requested micro-op of instruction e is ready when no granted write to x is still ahead in the pipeline (a reservation for a later cycle), and either the slot has no check or one of these holds:
 
 - ``sb_pend[x] <= own[e][r]``: every older writer of r has written x;
-- ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle (``due_made``). The due write is then the one older writer still owing x, because a younger writer of x is granted its write only after e has read x (the WAR rules), and it lands first: the read takes it from the chain register.
+- ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle (``due_made``). The due write is then the one older writer still owing x, because a younger writer of x is granted its write only after e has read x (the WAR rules), and it lands first: the read takes it from the chain register;
+- ``sb_pend[x] == own[e][r] + 1`` and an instruction write to x is reserved for the next cycle (the entry after the due one, ``early_hit``). This is an early chain: the read takes in RD the word that the port writes in that same cycle (the merged write word that the chain register captures at the end of the cycle), and needs no read port. Whether that write will be suppressed for an uncorrectable old word is not known at the grant. If it is, the error is latched in the cycle after RD and the reader's micro-op, then in EX, is killed with every other, so the wrong operand never reaches a write. The early chain is what lets ``vmacc.vv v8, v3, v4`` follow ``vmacc.vv v8, v1, v2`` at LMUL 1 with one cycle between the first's last write-back and the second's first.
+
+For the early chain the reservation rule is taken from the entry after next: a read is ready when no write to x is reserved two or more cycles ahead.
 
 A due write is made when it is an instruction write whose old word is correctable in every lane (``due_bad`` clear, registered from the old-word read in the cycle before, as today). The write port may suppress a write with a bad old word, and the write mask that decides this arrives too late for the grant. A scrub write is not an instruction write and makes nothing ready.
 
@@ -336,7 +339,7 @@ There is no self-tag rule, due-tag result (``due_ok``) or ``sb_retag`` any more.
 
 Every source read waits as above, also when the source group overlaps the destination group.
 
-The arbiter passes every checked read to the read stage (``rd_chk``), with ``rd_own``, the ``own`` value used at the grant (0 for a first micro-op), and ``rd_inc``, set when this cycle's dispatch adds a pending write at x (``ds_valid`` of any unit and x in ``sb_inc``). The guard vote in RD fails when the voted ``sb_pend[x]`` of the RD cycle is above ``rd_own + rd_inc``. Between grant and RD, ``sb_pend[x]`` falls by the due write the grant relied on and rises only by that dispatch, so a read that was granted fails the vote only after a scoreboard upset.
+The arbiter passes every checked read to the read stage (``rd_chk``), with ``rd_own``, the ``own`` value used at the grant (0 for a first micro-op), ``rd_inc``, set when this cycle's dispatch adds a pending write at x (``ds_valid`` of any unit and x in ``sb_inc``), and ``rd_early``, set for an early-chain read. The guard vote in RD fails when the voted ``sb_pend[x]`` of the RD cycle is above ``rd_own + rd_inc + rd_early``, because the early chain's write is still counted in the RD cycle. Between grant and RD, ``sb_pend[x]`` falls by the due write the grant relied on and rises only by that dispatch, so a read that was granted fails the vote only after a scoreboard upset.
 
 When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs the read rule above.
 
@@ -346,9 +349,9 @@ The write gate
 A micro-op of instruction e writing EG x (register r) is granted only when every older writer of x has written it or writes it now:
 
 - ``sb_pend[x] <= own[e][r]``, or
-- ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle.
+- ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle, or an instruction write to x is reserved for the next cycle.
 
-Its write lands at grant + L, at least three cycles later, so the write port's old-word read, one cycle before the write, sees the older writer's data, and two instruction writes of one EG never fall in one cycle. A first micro-op in its dispatch cycle uses 0 for ``own`` as in the read rule. The write gate uses the same ``sb_pend`` lookup as the reads, on the write address.
+Its write lands at grant + L, at least three cycles later (two after a write reserved for the next cycle), so the write port's old-word read, one cycle before the write, sees the older writer's data, and two instruction writes of one EG never fall in one cycle. A first micro-op in its dispatch cycle uses 0 for ``own`` as in the read rule. The write gate uses the same ``sb_pend`` lookup as the reads, on the write address.
 
 The WAR gate
 ~~~~~~~~~~~~
@@ -374,12 +377,16 @@ A younger writer W writes EG x of its destination only after every older reader 
      - 3 x 6
      - same
      - EG index, within the destination group, of that instruction's next data micro-op. Every data micro-op below it has been granted. 32 once its last micro-op has been granted
+   * - ``ex_pub_done_valid``, ``ex_pub_done_rob``
+     - 3, 3 x 3
+     - same
+     - the unit's older context holds an instruction that has been granted all its micro-ops while the unit sequences the younger one, and its ROB index
 
-A record for unit u with ROB index q passes a write micro-op of relative EG index k when ``ex_pub_rob[u] == q`` and ``ex_pub_pos[u] > k``. A record is cleared when unit u reports completion of q, and a cleared record passes. While u shows another ROB index, the record does not pass, even after a rewind of u into an older instruction: completion is final, and a published index is not. ``gr_wr_ok`` is the AND over the valid records, formed in the unit from registers (``ex_pub_*``, the records and the request register's EG index), so it reaches the arbiter as early as the other request fields. Aligned-class micro-op k writes relative EG k, so no index translation is needed.
+A record for unit u with ROB index q passes a write micro-op of relative EG index k when ``ex_pub_rob[u] == q`` and ``ex_pub_pos[u] > k``, or when ``ex_pub_done_valid[u]`` is set and ``ex_pub_done_rob[u] == q``. A record is cleared when unit u reports completion of q, and a cleared record passes. A completion of q in the dispatch cycle itself clears the record as the unit takes it, because the in-flight table shows that completion only from the next cycle. While u shows another ROB index, the record does not pass, even after a rewind of u into an older instruction: completion is final, and a published index is not. ``gr_wr_ok`` is the AND over the valid records, formed in the unit from registers (``ex_pub_*``, the records and the request register's EG index), so it reaches the arbiter as early as the other request fields. Aligned-class micro-op k writes relative EG k, so no index translation is needed.
 
 The published position is registered, so a write is granted at least one cycle after the reader's micro-op that reads x. A killed micro-op is killed two cycles after its grant, and a squashed one one cycle after, and no grant is made in the kill cycle. The writer's micro-op, granted in between, is then in RD and squashed with it, and the rewound reader publishes the lower position from the next cycle. A reader that read x from a chain register has also finished with x at its grant + 1, before the writer's write lands at its grant + L.
 
-A first micro-op of an instruction with any WAR record (``ds_first_hold``) is not granted in its dispatch cycle. The unit requests it from its sequencer from the next cycle, gated like any other micro-op. Where this applies the first micro-op waits for its producer anyway in the cases we measure.
+A first micro-op is not granted in its dispatch cycle when one of its WAR records does not already pass for its own EG (``ds_first_hold``). The issue unit forms this in the dispatch cycle from registers: the record's ROB index against ``ex_pub_rob``, ``ex_pub_pos`` and ``ex_pub_done_rob`` of the record's unit, and the first EG of the instruction. Such a first micro-op is requested from the unit's sequencer from the next cycle, gated like any other micro-op. A writer whose reader has already read the first EG (``vadd.vv v16, v8, v9`` then ``vadd.vv v8, v1, v2`` with the queue empty) is therefore granted in its dispatch cycle and keeps the 4-cycle issue to write-back.
 
 Grant
 ~~~~~
@@ -456,7 +463,7 @@ For each EG the scoreboard holds ``sb_pend``, the number of in-flight writers th
 
 The writer tag and valid bit are gone: no rule reads them. ``sb_pend`` replaces ``ready_o``, ``tag_o`` and ``busy_o``, and the scoreboard no longer takes the ROB indices of the writes or the completions.
 
-An instruction's writes must match its ``sb_inc`` set exactly when it completes without a trap, or a count stays up and its readers wait until the next flush. Every unit writes each destination EG of its body exactly once today (the write-once rule), so the sets agree. An instruction that completes with a memory fault leaves counts up, and the fault's trap flushes them when that instruction becomes the oldest. Nothing younger can commit first, so no reader is held forever.
+An instruction's writes must match its ``sb_inc`` set exactly when it completes without a trap, or a count stays up and its readers wait until the next flush. Every unit writes each destination EG of its body exactly once today (the write-once rule), so the sets agree. An instruction that completes with a memory fault leaves counts up, and the fault's trap flushes them when that instruction becomes the oldest. Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``, registered in the commit unit), because everything younger is flushed by its trap anyway and a further writer of the same EGs would raise a count to 3.
 
 A voted count of 3 can only follow an undetected multi-bit upset. The scoreboard checker flags it.
 
@@ -516,7 +523,7 @@ Loads
 - A read that is offered on AR in the flush cycle stays offered until it is accepted, and its answer is dropped. A read that the outstanding limit or the block compare still holds back in the flush cycle is dropped. The trap response comes in the flush cycle at the earliest, so no read of a discarded or trapping load is offered for the first time after it.
 - A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it. The write pointer moves back one cycle after the suppression, so the suppression itself already keeps the load from completing or reporting an access fault.
 - Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
-- A load after a load overlaps. The unit takes the next load once the address generator has formed the last read of the previous one and that load is not resolving a fault (not in S_DRAIN or S_RETRY). The first read of the next load is offered at most two cycles after the last read of the previous one, within the 8 reads outstanding, so back-to-back unit-stride loads at LMUL 8 reach at least 0.95 beats per cycle with answers 7 cycles after the request. Each read tracking-queue entry carries its context bit, and the in-order answers are taken into the load buffer of that context. The load buffer gains a second bank so that the two loads collect in separate EGs. Write micro-ops of the older load come first. The two loads are in different destination groups, because a load after a load into the same registers is a WAW pair outside the aligned class and waits at dispatch.
+- A load after a load overlaps. The unit takes the next load once the address generator has formed the last read of the previous one and that load is not resolving a fault (not in S_DRAIN or S_RETRY). The load-store unit's ``ex_busy`` follows this rule, not the one of the arithmetic units: the older load's write micro-ops may still be waiting for answers when the next load is taken. The first read of the next load is offered at most two cycles after the last read of the previous one, within the 8 reads outstanding, so back-to-back unit-stride loads at LMUL 8 reach at least 0.95 beats per cycle with answers 7 cycles after the request. Each read tracking-queue entry carries its context bit, and the in-order answers are taken into the load buffer of that context. The load buffer gains a second bank so that the two loads collect in separate EGs. The younger load requests no micro-op (index read, mask-buffer load or write) until the older load has been granted its last write micro-op, so a younger micro-op that waits for a producer can never hold the request register against the older load's writes (``vle32.v v8``, ``vmsne.vi v0, v8, 0``, ``vle32.v v16, v0.t`` would otherwise hang). Its reads of memory go ahead as far as they need no micro-op. A load after a load into the same registers is a same-unit WAW pair: it is per-EG when the two write the same EGs and waits at dispatch otherwise, as the table under Hazards per element group says, and its writes follow the older load's in order.
 - An error response on a read of the older load makes it drain as today. Answers of the younger load that arrive meanwhile are taken and dropped, and the younger restarts at its first read after the older completes. An error on a read of the younger load is resolved by the younger once the older has completed. The older load's completion always comes first.
 - The load-store unit keeps ``ex_busy`` high for any other pair (a store or an indexed or strided access after a load, and anything after a store until the hand-off to the write tail), and the overlap may land after the arithmetic units' change. Until then the unit holds a load until its last write-back and loses about 10 cycles between two loads.
 
@@ -609,11 +616,12 @@ The undo log holds up to 32 EGs that instructions other than the oldest uncommit
 
 Entries are pushed in write order (port 0 before port 1 in one cycle) and freed when their writer becomes the oldest instruction.
 
-Two in-flight writers of one EG write it in program order, the younger only after the older's write has been made. The younger's entry therefore holds the older writer's result, and the older's entry, if logged, holds the value before both. Restoring newest first writes the older's result back and then the earlier value, and a restore stops at the oldest entry that is not freed:
+Two in-flight writers of one EG write it in program order, the younger only after the older's write has been made. The younger's entry therefore holds the older writer's result, and the older's entry, if logged, holds the value before both. Restoring newest first writes the older's result back and then the earlier value. The restore skips freed entries wherever they stand, because two writers' entries interleave in the log and the older writer's entries are freed when it becomes the oldest while the younger's above them are not:
 
 - a trap at the older writer I (the oldest, so not logged) restores the younger writer's entries, which gives back I's results for the EGs I wrote, and I restarts at its stop point. The younger wrote only EGs that I had written, so every restored EG is below I's stop point;
 - a trap at an instruction older than both restores both entries of an EG, the younger first, and the EG ends with the value before both;
-- two entries of one EG restored in one cycle (ports 0 and 1) keep the older entry, as today. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle still takes room until the tail reaches it. The log reports its occupancy as a registered count of the entries from the tail to the head, freed ones included (``ul_used``).
+- two entries of one EG restored in one cycle (ports 0 and 1) keep the older entry, as today;
+- the log holds 32 entries, as before. Two writers of LMUL 8 that are both younger than the oldest instruction (a load, then ``vadd.vv v8, v8, v16`` and ``vadd.vv v8, v8, v24``) need up to 64 credits and stall until the load commits. We keep 32 entries, because 32 more would add about 20,000 flops, and list the lost throughput as a known issue. The log is a circular buffer whose tail passes freed entries, so a freed entry in the middle still takes room until the tail reaches it. The log reports its occupancy as a registered count of the entries from the tail to the head, freed ones included (``ul_used``).
 
 The arbiter grants log space as credits. It keeps a registered count of the reserved writes whose ROB index is not the oldest, built from its next-state reservations. At the start of each cycle the credits are 32 minus the occupancy and that count, saturated at the number of units, so they are known before the requests arrive. In the grant chain every granted write of an instruction other than the oldest takes one credit, in the same way as a granted array read takes a read port. The log therefore never holds more than 32 entries. A reservation that a kill or squash cancels is still counted for one cycle, which can only withhold a credit.
 
@@ -659,6 +667,14 @@ The register file generates the kill and squash signals for every internal error
      - 1, 32
      - register file, commit
      - an uncorrectable register-file word was found (cause 24), with tval as doc/interface.rst gives it. Registered, in the cycle of the kill
+   * - ``iss_fault``
+     - 1
+     - issue, register file
+     - a parity failure in the generation table, registered. Handled as ``sb_fault`` (cause 25)
+   * - ``cmt_fault_held``
+     - 1
+     - commit, issue
+     - the ROB holds an entry that completed with a memory fault. Registered. Dispatch stops
    * - ``vrf_idle``
      - 1
      - register file, commit

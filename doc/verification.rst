@@ -69,7 +69,7 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
    * - ``dependent_add_gap_overwrite`` (``vadd.vv v8, v0, v16`` then ``vadd.vv v0, v8, v24``, SEW 32, LMUL 8), completion to completion
      - 5 cycles
      - ``make test-top-targets``
-   * - ``macc_back_to_back`` (``vmacc.vv v8, v1, v2`` then ``vmacc.vv v8, v3, v4``, SEW 32, LMUL 8), the second's first write-back after the first's last
+   * - ``macc_back_to_back`` (``vmacc.vv v8, v1, v2`` then ``vmacc.vv v8, v3, v4``, SEW 32, LMUL 1), the second's first write-back after the first's last
      - 1 cycle
      - ``make test-top-targets``
    * - ``mul_back_to_back`` (two independent vmul.vv, SEW 32, LMUL 1), the second's first write-back after the first's last
