@@ -48,6 +48,7 @@ module rgv_cmt (
     stop_vstart_i,
     trap_hold_o,
     flush_o,
+    fault_held_o,
     wr_valid_i,
     wr_addr_i,
     wr_rob_i,
@@ -131,6 +132,7 @@ module rgv_cmt (
   input wire [NU*RGV_VSTART_W-1:0] stop_vstart_i;
   output wire trap_hold_o;
   output wire flush_o;
+  output wire fault_held_o;  // an entry completed with a memory fault and has not trapped
 
   // undo log
   input wire [NWR-1:0] wr_valid_i;
@@ -219,6 +221,8 @@ module rgv_cmt (
                   vrf_idle_i && head_stop && !head_cpl;
   wire take = take_own || take_err;
 
+  wire [DEPTH-1:0] entry_fault;  // the entry completes with a memory fault
+
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
@@ -251,6 +255,8 @@ module rgv_cmt (
       wire cpl_any = open && (cpl_hit != {NU{1'b0}});
       wire cpl_fault = cpl_any && ((cpl_hit & FAULT_UNITS) != {NU{1'b0}}) && cpl_trap_i;
       wire cpl_scalar = cpl_any && ((cpl_hit & SCALAR_UNITS) != {NU{1'b0}});
+
+      assign entry_fault[entry] = cpl_fault;
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -314,6 +320,23 @@ module rgv_cmt (
       end
     end
   endgenerate
+
+  // HELD MEMORY FAULT
+  // Every younger instruction is flushed by the fault's own trap, so dispatch stops
+  // until the flush.
+  reg fault_held_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_held_q <= 1'b0;
+    end else if (cmt_pulse_q) begin
+      fault_held_q <= 1'b0;
+    end else if (entry_fault != {DEPTH{1'b0}}) begin
+      fault_held_q <= 1'b1;
+    end
+  end
+
+  assign fault_held_o = fault_held_q;
 
   // RESPONSE FROM THE OLDEST ENTRY
   // A trap response waits until its flush has been issued, so the issue port

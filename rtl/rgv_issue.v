@@ -10,6 +10,12 @@ module rgv_issue (
     issue_tag_i,
     ds_valid_o,
     ex_busy_i,
+    ex_idle_i,
+    ex_pub_valid_i,
+    ex_pub_rob_i,
+    ex_pub_pos_i,
+    ex_pub_done_valid_i,
+    ex_pub_done_rob_i,
     ds_op_o,
     ds_masked_o,
     ds_opnd_o,
@@ -27,6 +33,9 @@ module rgv_issue (
     ds_rob_o,
     ds_chk_o,
     ds_prod_o,
+    ds_war_valid_o,
+    ds_war_rob_o,
+    ds_first_hold_o,
     ds_mop_o,
     ds_eew_o,
     st_valid_o,
@@ -76,13 +85,21 @@ module rgv_issue (
     trap_hold_i,
     flush_i,
     vrf_clear_busy_i,
+    cmt_fault_held_i,
+    iss_own_o,
+    iss_fault_o,
     iq_busy_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer NU = RGV_NUNIT;
+  localparam integer NA = 3;  // aligned units: ALU 0, ALU 1, multiply
+  localparam integer POS_W = RGV_GEG_W + 1;
+  localparam integer OWN_W = 2;
   localparam [RGV_UNIT_W-1:0] UNIT_NONE = RGV_UNIT_NONE[RGV_UNIT_W-1:0];
+  localparam [RGV_UNIT_W-1:0] UNIT_ALU0 = RGV_UNIT_ALU0[RGV_UNIT_W-1:0];
+  localparam [RGV_UNIT_W-1:0] UNIT_MUL = RGV_UNIT_MUL[RGV_UNIT_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -98,6 +115,12 @@ module rgv_issue (
   // dispatch bus
   output wire [RGV_NUNIT-1:0] ds_valid_o;
   input wire [RGV_NUNIT-1:0] ex_busy_i;
+  input wire [RGV_NUNIT-1:0] ex_idle_i;
+  input wire [NA-1:0] ex_pub_valid_i;
+  input wire [NA*RGV_ROB_W-1:0] ex_pub_rob_i;
+  input wire [NA*POS_W-1:0] ex_pub_pos_i;
+  input wire [NA-1:0] ex_pub_done_valid_i;
+  input wire [NA*RGV_ROB_W-1:0] ex_pub_done_rob_i;
   output wire [RGV_OP_W-1:0] ds_op_o;
   output wire ds_masked_o;
   output wire [RGV_OPND_W-1:0] ds_opnd_o;
@@ -115,6 +138,9 @@ module rgv_issue (
   output wire [RGV_ROB_W-1:0] ds_rob_o;
   output wire [RGV_CHK_W-1:0] ds_chk_o;
   output wire [RGV_NUNIT-1:0] ds_prod_o;
+  output wire [NA-1:0] ds_war_valid_o;
+  output wire [NA*RGV_ROB_W-1:0] ds_war_rob_o;
+  output wire ds_first_hold_o;
   output wire [RGV_MOP_W-1:0] ds_mop_o;
   output wire [RGV_EEW_W-1:0] ds_eew_o;
 
@@ -173,6 +199,9 @@ module rgv_issue (
   input wire flush_i;
 
   input wire vrf_clear_busy_i;
+  input wire cmt_fault_held_i;
+  output wire [RGV_ROB_DEPTH*RGV_NREG*OWN_W-1:0] iss_own_o;
+  output wire iss_fault_o;
   output wire iq_busy_o;
 
   // QUEUE
@@ -302,6 +331,7 @@ module rgv_issue (
 
   // decode results
   reg                     ds_illegal_q;
+  reg                     ds_aligned_q;  // per-EG hazard class
   reg  [    RGV_NREG-1:0] ds_dst_q;
   reg  [    RGV_NREG-1:0] ds_src_q;
   reg  [   RGV_CHK_W-1:0] ds_chk_q;
@@ -410,6 +440,14 @@ module rgv_issue (
   );
 
   wire dec_vector = !dec_pre_illegal && !dec_vset && !dec_csr;
+
+  // ALIGNED CLASS
+  // Single-width element-wise operations, whose micro-op k reads and writes EG k of
+  // every group, resolve WAR and WAW per EG.
+  wire dec_alu_aligned = (dec_unit == UNIT_ALU0) && (dec_op <= RGV_ALU_ASUB) && !dec_wide_d && !dec_wide_vs2;
+  wire dec_mul_aligned = (dec_unit == UNIT_MUL) && ((dec_op <= RGV_MUL_MULHSU) ||
+      (dec_op == RGV_MUL_MACC) || (dec_op == RGV_MUL_NMSAC) || (dec_op == RGV_MUL_SMUL));
+  wire dec_aligned = dec_vector && (dec_alu_aligned || dec_mul_aligned);
   wire dec_illegal_all = dec_pre_illegal || (dec_vector && dec_illegal);
 
   // VSET RESULT
@@ -479,6 +517,7 @@ module rgv_issue (
       ds_vset_keep_q   <= 1'b0;
       ds_vset_max_q    <= 1'b0;
       ds_illegal_q     <= 1'b0;
+      ds_aligned_q     <= 1'b0;
       ds_dst_q         <= {RGV_NREG{1'b0}};
       ds_src_q         <= {RGV_NREG{1'b0}};
       ds_chk_q         <= {RGV_CHK_W{1'b0}};
@@ -525,6 +564,7 @@ module rgv_issue (
       ds_vset_keep_q   <= dec_vset_keep;
       ds_vset_max_q    <= dec_vset_max;
       ds_illegal_q     <= dec_illegal_all;
+      ds_aligned_q     <= dec_aligned;
       ds_dst_q         <= dec_dst;
       ds_src_q         <= dec_src;
       ds_chk_q         <= dec_chk;
@@ -577,14 +617,31 @@ module rgv_issue (
       .rob_tail_i    (rob_tail_i),
       .cpl_valid_i   (cpl_valid_i),
       .cpl_rob_i     (cpl_rob_i),
-      .unit_i        (ds_unit_q),
-      .dst_i         (ds_dst_q),
-      .src_i         (ds_src_q),
-      .ex_busy_i     (ex_busy_i),
-      .go_o          (unit_go),
-      .target_o      (target),
-      .target_index_o(target_index),
-      .prod_units_o  (prod_units)
+      .unit_i             (ds_unit_q),
+      .dst_i              (ds_dst_q),
+      .src_i              (ds_src_q),
+      .aligned_i          (ds_aligned_q),
+      .emul_i             (ds_lmul_q),
+      .mask_i             (!ds_insn_q[25]),
+      .body_i             (ds_clr_body_q),
+      .first_i            (ds_clr_first_q[RGV_GEG_W-1:0]),
+      .last_i             (ds_clr_last_q[RGV_GEG_W-1:0]),
+      .ex_busy_i          (ex_busy_i),
+      .ex_idle_i          (ex_idle_i),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .go_o               (unit_go),
+      .target_o           (target),
+      .target_index_o     (target_index),
+      .prod_units_o       (prod_units),
+      .war_valid_o        (ds_war_valid_o),
+      .war_rob_o          (ds_war_rob_o),
+      .first_hold_o       (ds_first_hold_o),
+      .own_o              (iss_own_o),
+      .fault_o            (iss_fault_o)
   );
 
   // DISPATCH DECISION
@@ -596,7 +653,10 @@ module rgv_issue (
   wire ds_base = ds_valid_q && !ds_stale_q && !stop_q && !rob_full_i && !flush_i && !cmt_restore_i &&
                  (ds_err ? rob_empty_i : !trap_hold_i);
   wire csr_go = !ds_csr_sync_q || rob_empty_i;
-  wire kind_go = (ds_illegal_q || ds_err) ? 1'b1 : ds_vset_q ? 1'b1 : ds_csr_q ? csr_go : unit_go;
+  // Everything behind an entry that completed with a memory fault is flushed by its
+  // trap, and a further writer of its destination could raise a pending count to 3.
+  wire kind_go = (ds_illegal_q || ds_err) ? 1'b1 : ds_vset_q ? 1'b1 : ds_csr_q ? csr_go :
+                 (unit_go && !cmt_fault_held_i);
   wire ds_go = ds_base && kind_go;
   wire ds_run = ds_go && !ds_err;
   assign ds_issue = ds_run && !ds_illegal_q && ds_vector_q;
