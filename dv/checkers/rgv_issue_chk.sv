@@ -24,6 +24,9 @@ module rgv_issue_chk (
     input logic        cmt_err_i,
     input logic        flush_i,
     input logic        vrf_clear_busy_i,
+    input logic        cmt_fault_held_i,
+    input logic [ 2:0] ds_war_valid_o,
+    input logic        ds_first_hold_o,
     input logic        iq_busy_o
 );
 
@@ -93,6 +96,17 @@ module rgv_issue_chk (
 
   dispatch_to_idle_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ds_valid_o & ex_busy_i) == '0);
+
+  no_dispatch_behind_held_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmt_fault_held_i |-> ds_valid_o == '0);
+
+  // a record never names the receiving unit, and a first-micro-op hold needs a record
+  records_name_other_units :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ds_valid_o[2:0] & ds_war_valid_o) == '0);
+
+  first_hold_needs_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_valid_o != '0 && ds_first_hold_o |-> ds_war_valid_o != '0);
 
   dispatch_allocates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -169,5 +183,8 @@ bind rgv_issue rgv_issue_chk u_issue_chk (
     .cmt_err_i       (cmt_err_i),
     .flush_i         (flush_i),
     .vrf_clear_busy_i(vrf_clear_busy_i),
+    .cmt_fault_held_i(cmt_fault_held_i),
+    .ds_war_valid_o  (ds_war_valid_o),
+    .ds_first_hold_o (ds_first_hold_o),
     .iq_busy_o       (iq_busy_o)
 );

@@ -527,11 +527,35 @@ async def test_error_with_empty_rob(dut):
     env.check_all()
 
 
+async def watch_fault_held(dut, seen):
+    """fault_held_o rises in the cycle after a load-store completion with a fault and stays
+    high until the flush that its trap issues."""
+    held = 0
+    flush_before = 0
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        # the inputs are driven on the falling edge, so they are the ones this edge took,
+        # and flush_o is already the value after it
+        if flush_before:
+            held = 0
+        elif (int(dut.cpl_valid_i.value) >> UNIT_LSU) & 1 and int(dut.cpl_trap_i.value):
+            held = 1
+        got = int(dut.fault_held_o.value)
+        if got != held:
+            seen["errors"].append(f"fault_held_o {got}, expected {held}")
+        seen["cycles"] += got
+        flush_before = int(dut.flush_o.value)
+
+
 @cocotb.test()
 async def test_memory_fault(dut):
     """A load-store fault marks its entry and traps with the fault's cause, tval and vstart,
-    at once when it is the oldest and only after the older instructions otherwise."""
+    at once when it is the oldest and only after the older instructions otherwise. The
+    commit unit holds fault_held_o from the fault's completion until its flush."""
     env = await trap_env(dut, "memfault")
+    seen = {"errors": [], "cycles": 0}
+    cocotb.start_soon(watch_fault_held(dut, seen))
     at_head = behind = 0
     for round_index in range(8):
         fault = (env.rng.choice([4, 5, 6, 7]), env.rng.getrandbits(32), env.rng.randrange(64))
@@ -555,6 +579,8 @@ async def test_memory_fault(dut):
                 assert i.seq in env.discarded, f"{i} younger than the fault was kept"
     env.check_all()
     assert at_head == 4 and behind >= 3, f"{at_head} faults at the head, {behind} behind an older instruction"
+    assert not seen["errors"], seen["errors"][:5]
+    assert seen["cycles"] > 8, f"fault_held_o was high for {seen['cycles']} cycles"
 
 
 @cocotb.test()

@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 import rvv_ref
 
 NU = 5
+NA = 3  # aligned units: ALU 0, ALU 1, multiply
 ROB_DEPTH = 8
 IQ_CAPACITY = 9  # 8 queue entries and the dispatch register
 # fields that the staging bus carries ahead of the dispatch bus
@@ -206,7 +207,8 @@ class ListStimulus:
 
 class IssueEnv:
     def __init__(self, dut, consts, rng, stimulus, busy_noise=0.2, commit_rate=0.8,
-                 hold=(1, 6), offer_rate=0.8, clear_cycles=70, fault_rate=0.0):
+                 hold=(1, 6), offer_rate=0.8, clear_cycles=70, fault_rate=0.0, pub_rate=0.7,
+                 held_rate=0.0):
         self.dut = dut
         self.c = consts
         self.rng = rng
@@ -222,6 +224,7 @@ class IssueEnv:
         self.force_busy = None
         self.hold_commit = False
         self.fault_rate = fault_rate  # a unit instruction at the head traps (memory fault)
+        self.held_rate = held_rate  # cycles with cmt_fault_held_i raised
         self.restore_left = 0  # cycles the commit stand-in keeps cmt_restore_i high
         self.err_pending = False  # an internal error waits for an instruction to trap at
         self.last_before = None
@@ -235,7 +238,10 @@ class IssueEnv:
         # order as [rob index, cycles left]
         self.unit_busy = [0] * NU
         self.unit_jobs = [deque() for _ in range(NU)]
-        self.fly = {}  # rob index -> (unit, dst set, src set)
+        self.fly = {}  # rob index -> in-flight entry, in dispatch order
+        self.pub_rate = pub_rate  # how often an aligned unit publishes a position
+        self.fault_held = False  # commit stand-in holds an entry that completed with a fault
+        self.own = [[0] * 32 for _ in range(ROB_DEPTH)]  # generation table model
         self.staged = None  # staging bus at its last st_valid
 
         # issue port
@@ -248,7 +254,9 @@ class IssueEnv:
         # counters
         self.stats = {"accepted": 0, "illegal": 0, "vset": 0, "csr": 0, "unit": 0, "trap": 0,
                       "max_pending": 0, "full_cycles": 0, "flushed": 0, "same_unit_waw": 0,
-                      "alu0_follows_writer": 0, "alu1_follows_writer": 0, "fault": 0, "held": 0}
+                      "alu0_follows_writer": 0, "alu1_follows_writer": 0, "fault": 0, "held": 0,
+                      "per_eg_war": 0, "per_eg_waw": 0, "records": 0, "first_hold": 0,
+                      "alu1_while_alu0_free": 0, "fault_held_cycles": 0}
         self.alloc_cycles = []
         self.accept_cycles = []
 
@@ -313,6 +321,26 @@ class IssueEnv:
             elif rng.random() < self.busy_noise:
                 busy |= 1 << u
         d["ex_busy"] = busy
+        idle = 0
+        for u in range(NU):
+            if not self.unit_jobs[u] and not (busy >> u) & 1:
+                idle |= 1 << u
+        d["ex_idle"] = idle
+
+        # published positions of the aligned units, drawn at random: the issue unit only
+        # compares them with its records
+        pub = []
+        for u in range(NA):
+            jobs = [job[0] for job in self.unit_jobs[u]]
+            rob = rng.choice(jobs) if jobs and rng.random() < 0.8 else rng.randrange(ROB_DEPTH)
+            done = rng.choice(jobs) if jobs and rng.random() < 0.8 else rng.randrange(ROB_DEPTH)
+            pub.append({"valid": int(rng.random() < self.pub_rate), "rob": rob, "pos": rng.randrange(33),
+                        "done_valid": int(rng.random() < 0.3), "done_rob": done})
+        d["pub"] = pub
+        if rng.random() < 0.05:
+            self.fault_held = rng.random() < self.held_rate
+        d["fault_held"] = int(self.fault_held)
+        self.stats["fault_held_cycles"] += d["fault_held"]
 
         # issue offer, held until taken
         if self.offer is None and (self.resend or not self.exhausted) and rng.random() < self.offer_rate:
@@ -331,6 +359,13 @@ class IssueEnv:
             dut.issue_rs2_i.value = self.offer[2]
             dut.issue_tag_i.value = self.offer[3]
         dut.ex_busy_i.value = busy
+        dut.ex_idle_i.value = idle
+        dut.ex_pub_valid_i.value = sum(p["valid"] << u for u, p in enumerate(pub))
+        dut.ex_pub_rob_i.value = sum(p["rob"] << (3 * u) for u, p in enumerate(pub))
+        dut.ex_pub_pos_i.value = sum(p["pos"] << (6 * u) for u, p in enumerate(pub))
+        dut.ex_pub_done_valid_i.value = sum(p["done_valid"] << u for u, p in enumerate(pub))
+        dut.ex_pub_done_rob_i.value = sum(p["done_rob"] << (3 * u) for u, p in enumerate(pub))
+        dut.cmt_fault_held_i.value = d["fault_held"]
         dut.rob_tail_i.value = self.rob_tail
         dut.rob_full_i.value = int(d["rob_full"])
         dut.rob_empty_i.value = int(d["rob_empty"])
@@ -360,7 +395,8 @@ class IssueEnv:
                  "ds_eew_o", "alloc_valid_o", "alloc_tag_o", "alloc_unit_o", "alloc_done_o", "alloc_trap_o",
                  "alloc_cause_o", "alloc_data_o", "alloc_vstart_o", "alloc_vtype_o", "alloc_vl_o",
                  "sb_ds_valid_o", "sb_ds_regs_o",
-                 "sb_ds_clr_o", "iq_busy_o"] + ["st_valid_o"] + [f"st_{f}_o" for f in STAGED]
+                 "sb_ds_clr_o", "iq_busy_o", "ds_war_valid_o", "ds_war_rob_o", "ds_first_hold_o",
+                 "iss_own_o", "iss_fault_o"] + ["st_valid_o"] + [f"st_{f}_o" for f in STAGED]
         s = {}
         for name in names:
             value = getattr(dut, name).value
@@ -374,6 +410,15 @@ class IssueEnv:
 
     def advance(self, s):
         d = self.drv
+        # the generation table as the dispatches so far leave it, and no parity failure
+        want_own = 0
+        for entry in range(ROB_DEPTH):
+            for reg in range(32):
+                want_own |= self.own[entry][reg] << (2 * (entry * 32 + reg))
+        if s["iss_own_o"] != want_own:
+            self.error(f"iss_own {s['iss_own_o']:#x} differs from the model {want_own:#x}")
+        if s["iss_fault_o"]:
+            self.error("iss_fault raised without an upset")
         accepted = self.offer is not None and s["issue_ready_o"]
         if s["issue_ready_o"] and (self.clear_left > 0 or d["cmt_restore"]):
             self.error("issue_ready_o high while clearing, flushing or restoring")
@@ -516,21 +561,57 @@ class IssueEnv:
         if (self.drv["ex_busy"] >> unit) & 1:
             self.error(f"{where}: dispatched to busy unit {unit}")
 
-        # hazards against older in-flight instructions
-        owners = set()
-        for index, (fly_unit, fly_dst, fly_src) in self.fly.items():
-            if fly_src & exp.dst:
-                self.error(f"{where}: WAR against ROB {index}")
-            if fly_dst & exp.dst:
-                owners.add(fly_unit)
-                if fly_unit != unit:
-                    self.error(f"{where}: WAW against ROB {index} in unit {fly_unit}")
-        if owners:
-            self.stats["same_unit_waw"] += 1
-            if unit in (0, 1):
+        if self.drv["fault_held"]:
+            self.error(f"{where}: dispatch while an entry holds a memory fault")
+
+        # hazards against older in-flight instructions, per the pair table
+        blocked = {t: self.blocked(exp, t) for t in range(NU)}
+        if blocked[unit]:
+            self.error(f"{where}: dispatched to unit {unit} against a held pair: {blocked[unit]}")
+        if exp.unit == "ALU":
+            free = [t for t in (0, 1) if not (self.drv["ex_busy"] >> t) & 1 and not blocked[t]]
+            idle = [t for t in free if (self.drv["ex_idle"] >> t) & 1]
+            want = idle[0] if idle else free[0] if free else None
+            if want is not None and unit != want:
+                self.error(f"{where}: ALU {unit} chosen, expected ALU {want} (free {free}, idle {idle})")
+            if unit == 1 and 0 in free:
+                self.stats["alu1_while_alu0_free"] += 1
+        writers = [e for e in self.fly.values() if e["dst"] & exp.dst]
+        if writers:
+            self.stats["per_eg_waw"] += 1
+            if unit in (0, 1) and writers[0]["unit"] == unit:
                 self.stats[f"alu{unit}_follows_writer"] += 1
-        if exp.unit == "ALU" and not owners and not (self.drv["ex_busy"] & 1) and unit != 0:
-            self.error(f"{where}: ALU 0 idle but instruction sent to ALU {unit}")
+            if writers[0]["unit"] == unit:
+                self.stats["same_unit_waw"] += 1
+
+        # WAR records: the youngest older per-EG reader of the destination in each
+        # other aligned unit, and the first micro-op hold for a record that does not pass
+        want_valid, want_rob = 0, 0
+        # first destination EG within the group, from vstart at the destination EEW
+        first = (before["vstart"] * (1 << ((before["vtype"] >> 3) & 3))) // 16
+        hold = 0
+        for u in range(NA):
+            if u == unit:
+                continue
+            readers = [i for i, e in self.fly.items() if e["unit"] == u and e["src"] & exp.dst
+                       and self.war_per_eg(e, exp)]
+            if readers:
+                rob = readers[-1]
+                want_valid |= 1 << u
+                want_rob |= rob << (3 * u)
+                p = self.drv["pub"][u]
+                passes = (p["valid"] and p["rob"] == rob and p["pos"] > first) or \
+                         (p["done_valid"] and p["done_rob"] == rob)
+                hold |= int(not passes)
+        if want_valid:
+            self.stats["records"] += 1
+            self.stats["per_eg_war"] += 1
+        expect("ds_war_valid", s["ds_war_valid_o"], want_valid)
+        for u in range(NA):
+            if (want_valid >> u) & 1:
+                expect(f"ds_war_rob[{u}]", (s["ds_war_rob_o"] >> (3 * u)) & 7, (want_rob >> (3 * u)) & 7)
+        expect("ds_first_hold", s["ds_first_hold_o"], hold)
+        self.stats["first_hold"] += hold
 
         f = exp.fields
         expect("ds_op", s["ds_op_o"], f["op"])
@@ -565,9 +646,9 @@ class IssueEnv:
 
         # producer units: in-flight writers of a source, without the receiving unit
         prod = 0
-        for fly_unit, fly_dst, _ in self.fly.values():
-            if fly_dst & exp.src and fly_unit != unit:
-                prod |= 1 << fly_unit
+        for e in self.fly.values():
+            if e["dst"] & exp.src and e["unit"] != unit:
+                prod |= 1 << e["unit"]
         expect("ds_prod", s["ds_prod_o"], prod)
 
         # the staged copy that the units took ahead of dispatch
@@ -583,6 +664,29 @@ class IssueEnv:
             # only registers with an EG to write take the tag
             expect("sb_ds_regs", s["sb_ds_regs_o"], mask_of({a // 4 for a in exp.clr}))
             expect("sb_ds_clr", s["sb_ds_clr_o"], mask_of(exp.clr))
+
+    def war_per_eg(self, older, exp):
+        """An older reader in another unit that a writer of its source may pass per EG."""
+        return (older["aligned"] and exp.aligned and older["lmul"] == self.lmul_now()
+                and not (older["masked"] and 0 in exp.dst))
+
+    def lmul_now(self):
+        return self.last_before[1][1] & 3
+
+    def blocked(self, exp, target):
+        """Why the instruction may not go to the target unit now, or an empty string."""
+        for index, e in self.fly.items():
+            if e["src"] & exp.dst and e["unit"] != target and not self.war_per_eg(e, exp):
+                return f"WAR against ROB {index} in unit {e['unit']}"
+        writers = [(i, e) for i, e in self.fly.items() if e["dst"] & exp.dst]
+        if len(writers) > 1:
+            return f"third writer of a register (ROB {[i for i, _ in writers]})"
+        for index, e in writers:
+            if e["dst"] != exp.dst or e["clr"] != exp.clr:
+                return f"WAW against ROB {index} with other EGs"
+            if not (e["aligned"] and exp.aligned) and e["unit"] != target:
+                return f"WAW against ROB {index} in unit {e['unit']} outside the aligned class"
+        return ""
 
     def apply_alloc(self, s):
         exp = self.last
@@ -609,7 +713,15 @@ class IssueEnv:
             cycles = self.rng.randint(*self.hold)
             self.unit_busy[unit] = self.rng.randint(1, cycles)
             self.unit_jobs[unit].append([index, cycles])
-            self.fly[index] = (unit, set(exp.dst), set(exp.src))
+            for entry in range(ROB_DEPTH):
+                for reg in range(32):
+                    if entry == index:
+                        self.own[entry][reg] = int(reg in exp.dst)
+                    elif reg in exp.dst:
+                        self.own[entry][reg] = min(3, self.own[entry][reg] + 1)
+            self.fly[index] = {"unit": unit, "dst": set(exp.dst), "src": set(exp.src),
+                               "aligned": exp.aligned, "lmul": self.last_before[1][1] & 3,
+                               "masked": bool(exp.fields.get("masked")), "clr": set(exp.clr)}
 
     async def step(self):
         await FallingEdge(self.dut.clk_i)

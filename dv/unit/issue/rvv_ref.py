@@ -181,6 +181,7 @@ class Outcome:
         self.used = set()
         self.reads_vd = False  # vd is a source: an accumulator or store data
         self.sync = False
+        self.aligned = False
 
 
 def parse_vtype(value):
@@ -379,6 +380,8 @@ class Reference:
         out = Outcome()
         out.kind = "unit"
         out.unit = unit
+        # single-width element-wise operations resolve WAR and WAW per EG
+        out.aligned = unit in ("ALU", "MUL") and shape in ("plain", "accumulate", "merge")
         imm = bits(insn, 19, 15)
         if form == "I":
             scalar = imm if name in UNSIGNED_IMM else (imm - 32 if imm & 16 else imm) & 0xFFFF_FFFF

@@ -192,7 +192,21 @@ async def test_random_alu_hazards(dut):
     errors = await env.run(2000 * 60)
     report(dut, env, errors)
     assert env.stats["unit"] > 500, env.stats
-    assert env.stats["alu0_follows_writer"] > 5 and env.stats["alu1_follows_writer"] > 5, env.stats
+    assert env.stats["records"] > 5 and env.stats["per_eg_waw"] > 5, env.stats
+    assert env.stats["first_hold"] > 0 and env.stats["alu1_while_alu0_free"] > 0, env.stats
+
+
+@cocotb.test()
+async def test_fault_held_stops_dispatch(dut):
+    """No unit instruction dispatches while the commit unit holds an entry that completed with a
+    memory fault; configuration instructions are not held."""
+    await reset(dut)
+    rng = random.Random(SEED + 41)
+    env = IssueEnv(dut, CONSTS, rng, Stimulus(random.Random(SEED + 42), 600), busy_noise=0.1,
+                   held_rate=0.5)
+    errors = await env.run(600 * 60)
+    report(dut, env, errors)
+    assert env.stats["fault_held_cycles"] > 100 and env.stats["unit"] > 100, env.stats
 
 
 @cocotb.test()

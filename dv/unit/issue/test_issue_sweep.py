@@ -25,7 +25,9 @@ GROUP_UNITS = {"alu": 0b00011, "mul": 0b00100, "rdp": 0b01000, "lsu": 0b10000}
 GROUP_OF_UNIT = {0: "alu", 1: "alu", 2: "mul", 3: "rdp", 4: "lsu"}
 MAX_ERRORS = 40
 
-CONSTANT_INPUTS = {"ex_busy_i": 0, "trap_hold_i": 0, "cmt_err_i": 0, "vrf_clear_busy_i": 0}
+CONSTANT_INPUTS = {"ex_busy_i": 0, "trap_hold_i": 0, "cmt_err_i": 0, "vrf_clear_busy_i": 0, "ex_idle_i": 0x1F,
+                   "ex_pub_valid_i": 0, "ex_pub_rob_i": 0, "ex_pub_pos_i": 0, "ex_pub_done_valid_i": 0,
+                   "ex_pub_done_rob_i": 0, "cmt_fault_held_i": 0}
 
 
 class NullMemory:
