@@ -1,4 +1,4 @@
-// Scoreboard: writer tag and per-EG ready bits per register, held in three voted copies with parity.
+// Scoreboard: a pending-write count per EG with parity per register, held in three voted copies.
 module rgv_sb #(
     parameter integer NREG = 32,
     parameter integer EGS  = 4
@@ -7,26 +7,18 @@ module rgv_sb #(
     rst_ni,
     flush_i,
     ds_valid_i,
-    ds_regs_i,
-    ds_clr_i,
-    ds_rob_i,
+    ds_inc_i,
     wb_valid_i,
     wb_addr_i,
-    wb_rob_i,
-    cpl_valid_i,
-    cpl_rob_i,
-    ready_o,
-    busy_o,
-    tag_o,
+    pend_o,
     fault_o
 );
 
   `include "rgv_defines.vh"
 
   // ENTRY LAYOUT
-  localparam integer TAG_LSB = EGS;
-  localparam integer VALID_BIT = EGS + RGV_ROB_W;
-  localparam integer PARITY_BIT = VALID_BIT + 1;
+  localparam integer COUNT_W = 2;
+  localparam integer PARITY_BIT = EGS * COUNT_W;
   localparam integer ENTRY_W = PARITY_BIT + 1;
   localparam integer SB_W = NREG * ENTRY_W;
   localparam integer NEG = NREG * EGS;
@@ -36,17 +28,10 @@ module rgv_sb #(
   input wire rst_ni;
   input wire flush_i;
   input wire ds_valid_i;
-  input wire [NREG-1:0] ds_regs_i;
-  input wire [NEG-1:0] ds_clr_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
+  input wire [NEG-1:0] ds_inc_i;
   input wire [RGV_NWR-1:0] wb_valid_i;
   input wire [RGV_NWR*RGV_EGA_W-1:0] wb_addr_i;
-  input wire [RGV_NWR*RGV_ROB_W-1:0] wb_rob_i;
-  input wire [RGV_NUNIT-1:0] cpl_valid_i;
-  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
-  output wire [NEG-1:0] ready_o;  // stored state, without this cycle's updates
-  output wire [NREG-1:0] busy_o;
-  output wire [NREG*RGV_ROB_W-1:0] tag_o;
+  output wire [NEG*COUNT_W-1:0] pend_o;  // stored state, without this cycle's updates
   output wire fault_o;
 
   wire [NCOPY*SB_W-1:0] sb_copy_q;
@@ -60,20 +45,15 @@ module rgv_sb #(
           .NREG(NREG),
           .EGS (EGS)
       ) u_copy (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .flush_i    (flush_i),
-          .copies_i   (sb_copy_q),
-          .ds_valid_i (ds_valid_i),
-          .ds_regs_i  (ds_regs_i),
-          .ds_clr_i   (ds_clr_i),
-          .ds_rob_i   (ds_rob_i),
-          .wb_valid_i (wb_valid_i),
-          .wb_addr_i  (wb_addr_i),
-          .wb_rob_i   (wb_rob_i),
-          .cpl_valid_i(cpl_valid_i),
-          .cpl_rob_i  (cpl_rob_i),
-          .entry_o    (sb_copy_q[copy_index*SB_W+:SB_W])
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .flush_i   (flush_i),
+          .copies_i  (sb_copy_q),
+          .ds_valid_i(ds_valid_i),
+          .ds_inc_i  (ds_inc_i),
+          .wb_valid_i(wb_valid_i),
+          .wb_addr_i (wb_addr_i),
+          .entry_o   (sb_copy_q[copy_index*SB_W+:SB_W])
       );
     end
   endgenerate
@@ -93,9 +73,7 @@ module rgv_sb #(
                                    (copy_a[PARITY_BIT-1:0] & copy_c[PARITY_BIT-1:0]) |
                                    (copy_b[PARITY_BIT-1:0] & copy_c[PARITY_BIT-1:0]);
 
-      assign ready_o[reg_index*EGS+:EGS] = vote[0+:EGS];
-      assign busy_o[reg_index] = vote[VALID_BIT];
-      assign tag_o[reg_index*RGV_ROB_W+:RGV_ROB_W] = vote[TAG_LSB+:RGV_ROB_W];
+      assign pend_o[reg_index*EGS*COUNT_W+:EGS*COUNT_W] = vote;
 
       wire fail_a = ^copy_a;
       wire fail_b = ^copy_b;

@@ -20,15 +20,15 @@ module rgv_vrf #(
     req_wr_addr_i,
     req_rob_i,
     req_first_i,
+    req_wr_ok_i,
     req_prod_i,
     ds_valid_i,
     ds_prod_i,
     gnt_o,
     rob_head_i,
-    sb_ready_i,
-    sb_tag_i,
-    sb_busy_i,
-    sb_retag_i,
+    sb_pend_i,
+    sb_inc_i,
+    iss_own_i,
     opd_o,
     wb_data_i,
     wb_bmask_i,
@@ -45,6 +45,7 @@ module rgv_vrf #(
     trap_hold_i,
     flush_i,
     sb_fault_i,
+    iss_fault_i,
     wr_valid_o,
     wr_addr_o,
     wr_rob_o,
@@ -67,7 +68,9 @@ module rgv_vrf #(
   localparam integer UNIT_W = RGV_UNIT_W;
   localparam integer NREG = NEG / RGV_EGS;
   localparam integer DEPTH = RGV_LAT_MAX;
-  localparam integer NSRC = NRD + NWR;
+  localparam integer NSRC = NRD + 2 * NWR;  // array ports, chain registers, early write words
+  localparam integer COUNT_W = 2;
+  localparam integer ROB_DEPTH = 1 << ROB_W;
   localparam integer NSLOT = NUNIT * NRD;
   localparam integer LANE_IDX_W = $clog2(LANES);
   localparam integer TVAL_W = RGV_XLEN;
@@ -89,15 +92,15 @@ module rgv_vrf #(
   input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
   input wire [NUNIT*ROB_W-1:0] req_rob_i;
   input wire [NUNIT-1:0] req_first_i;
+  input wire [NUNIT-1:0] req_wr_ok_i;
   input wire [NUNIT*NUNIT-1:0] req_prod_i;
   input wire [NUNIT-1:0] ds_valid_i;
   input wire [NUNIT-1:0] ds_prod_i;
   output wire [NUNIT-1:0] gnt_o;
   input wire [ROB_W-1:0] rob_head_i;
-  input wire [NEG-1:0] sb_ready_i;  // stored ready bits
-  input wire [NREG*ROB_W-1:0] sb_tag_i;
-  input wire [NREG-1:0] sb_busy_i;
-  input wire [NREG-1:0] sb_retag_i;  // registers a dispatch tags in this cycle
+  input wire [NEG*COUNT_W-1:0] sb_pend_i;  // stored pending-write counts
+  input wire [NEG-1:0] sb_inc_i;  // EGs this cycle's dispatch adds a pending write to
+  input wire [ROB_DEPTH*NREG*COUNT_W-1:0] iss_own_i;  // generation table, entry-major
 
   // operands and write-back
   output wire [NUNIT*NRD*EG_W-1:0] opd_o;
@@ -118,6 +121,7 @@ module rgv_vrf #(
   input wire trap_hold_i;
   input wire flush_i;
   input wire sb_fault_i;
+  input wire iss_fault_i;  // generation-table parity failure, registered
 
   // undo log
   output wire [NWR-1:0] wr_valid_o;
@@ -133,7 +137,9 @@ module rgv_vrf #(
   wire [NRD-1:0] rd_valid_rd;
   wire [NRD*NEG-1:0] rd_sel_rd;
   wire [NRD*EGA_W-1:0] rd_addr_rd;
-  wire [NRD-1:0] rd_chk_rd;
+  wire [NSLOT-1:0] rd_chk_rd;
+  wire [NSLOT*COUNT_W-1:0] rd_own_rd;
+  wire [NSLOT-1:0] rd_early_rd;
   wire [NSLOT*NSRC-1:0] opd_src_rd;
   wire [NWR-1:0] due_valid;
   wire [NWR*UNIT_W-1:0] due_unit;
@@ -171,6 +177,7 @@ module rgv_vrf #(
       .req_wr_addr_i(req_wr_addr_i),
       .req_rob_i    (req_rob_i),
       .req_first_i  (req_first_i),
+      .req_wr_ok_i  (req_wr_ok_i),
       .req_prod_i   (req_prod_i),
       .ds_valid_i   (ds_valid_i),
       .ds_prod_i    (ds_prod_i),
@@ -178,10 +185,8 @@ module rgv_vrf #(
       .gnt_hold_i   (gnt_hold),
       .clear_busy_i (clear_busy_q),
       .rob_head_i   (rob_head_i),
-      .sb_ready_i   (sb_ready_i),
-      .sb_tag_i     (sb_tag_i),
-      .sb_busy_i    (sb_busy_i),
-      .sb_retag_i   (sb_retag_i),
+      .sb_pend_i    (sb_pend_i),
+      .iss_own_i    (iss_own_i),
       .ul_used_i    (ul_used_i),
       .kill_i       (rp_kill_o),
       .drain_i      (wbkill_q),
@@ -192,6 +197,8 @@ module rgv_vrf #(
       .rd_sel_o     (rd_sel_rd),
       .rd_addr_o    (rd_addr_rd),
       .rd_chk_o     (rd_chk_rd),
+      .rd_own_o     (rd_own_rd),
+      .rd_early_o   (rd_early_rd),
       .opd_src_o    (opd_src_rd),
       .due_valid_o  (due_valid),
       .due_unit_o   (due_unit),
@@ -483,7 +490,8 @@ module rgv_vrf #(
           operand = operand | ({EG_W{source[src]}} & rd_data_rd[src*EG_W+:EG_W]);
         end
         for (src = 0; src < NWR; src = src + 1) begin
-          operand = operand | ({EG_W{source[NRD+src]}} & wp_chain[src*EG_W+:EG_W]);
+          operand = operand | ({EG_W{source[NRD+src]}} & wp_chain[src*EG_W+:EG_W])
+              | ({EG_W{source[NRD+NWR+src]}} & wp_merged[src*EG_W+:EG_W]);
         end
       end
 
@@ -515,16 +523,55 @@ module rgv_vrf #(
     end
   end
 
-  // READ CHECKS
+  // GUARD VOTE
+  // The voted count of the RD cycle may exceed the count a read was granted
+  // on only by the write of the grant cycle's dispatch, and for an early
+  // chain by the write of this cycle, which is not yet subtracted.
+  reg [NEG-1:0] inc_rd_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inc_rd_q <= {NEG{1'b0}};
+    else inc_rd_q <= sb_inc_i;
+  end
+
+  reg [NRD*COUNT_W-1:0] port_pend;
+  reg [NRD-1:0] port_inc;
+  reg [NWR*COUNT_W-1:0] early_pend;
+  reg [NWR-1:0] early_inc;
+  integer vote_port;
+  integer vote_address;
+
+  always @* begin
+    port_pend = {NRD * COUNT_W{1'b0}};
+    port_inc  = {NRD{1'b0}};
+    for (vote_port = 0; vote_port < NRD; vote_port = vote_port + 1) begin
+      for (vote_address = 0; vote_address < NEG; vote_address = vote_address + 1) begin
+        if (rd_sel_rd[vote_port*NEG+vote_address]) begin
+          port_pend[vote_port*COUNT_W+:COUNT_W] = port_pend[vote_port*COUNT_W+:COUNT_W]
+              | sb_pend_i[vote_address*COUNT_W+:COUNT_W];
+          port_inc[vote_port] = port_inc[vote_port] | inc_rd_q[vote_address];
+        end
+      end
+    end
+    for (vote_port = 0; vote_port < NWR; vote_port = vote_port + 1) begin
+      early_pend[vote_port*COUNT_W+:COUNT_W] =
+          sb_pend_i[due_addr[vote_port*EGA_W+:EGA_W]*COUNT_W+:COUNT_W];
+      early_inc[vote_port] = inc_rd_q[due_addr[vote_port*EGA_W+:EGA_W]];
+    end
+  end
+
   // Reads squashed in this cycle are not judged: their micro-ops read again
-  // after the rewind. A failed guard vote is a checked read served from the
-  // array whose ready bit is clear.
+  // after the rewind.
   wire rd_judged = !rp_squash_o && !flush_i;
   reg [NRD-1:0] rd_single;
   reg [NRD-1:0] rd_double;
-  reg [NRD-1:0] rd_vote_fail;
-  reg [NRD-1:0] rd_guard;
+  reg [NSLOT-1:0] rd_vote_fail;
+  reg [NUNIT-1:0] rd_guard;
+  reg [COUNT_W-1:0] vote_pend;
+  reg vote_inc;
+  reg [COUNT_W+1:0] vote_limit;
   integer check_port;
+  integer check_slot;
 
   always @* begin
     for (check_port = 0; check_port < NRD; check_port = check_port + 1) begin
@@ -532,9 +579,27 @@ module rgv_vrf #(
           && (|rd_single_rd[check_port*LANES+:LANES]);
       rd_double[check_port] = rd_judged && rd_valid_rd[check_port]
           && (|rd_double_rd[check_port*LANES+:LANES]);
-      rd_vote_fail[check_port] = rd_valid_rd[check_port] && rd_chk_rd[check_port]
-          && (|(rd_sel_rd[check_port*NEG+:NEG] & ~sb_ready_i));
-      rd_guard[check_port] = rd_judged && rd_vote_fail[check_port];
+    end
+    rd_guard = {NUNIT{1'b0}};
+    for (check_slot = 0; check_slot < NSLOT; check_slot = check_slot + 1) begin
+      vote_pend = {COUNT_W{1'b0}};
+      vote_inc  = 1'b0;
+      for (check_port = 0; check_port < NRD; check_port = check_port + 1) begin
+        if (opd_src_rd[check_slot*NSRC+check_port]) begin
+          vote_pend = vote_pend | port_pend[check_port*COUNT_W+:COUNT_W];
+          vote_inc  = vote_inc | port_inc[check_port];
+        end
+      end
+      for (check_port = 0; check_port < NWR; check_port = check_port + 1) begin
+        if (opd_src_rd[check_slot*NSRC+NRD+NWR+check_port]) begin
+          vote_pend = vote_pend | early_pend[check_port*COUNT_W+:COUNT_W];
+          vote_inc  = vote_inc | early_inc[check_port];
+        end
+      end
+      vote_limit = {2'b00, rd_own_rd[check_slot*COUNT_W+:COUNT_W]}
+          + {{(COUNT_W + 1) {1'b0}}, vote_inc} + {{(COUNT_W + 1) {1'b0}}, rd_early_rd[check_slot]};
+      rd_vote_fail[check_slot] = rd_chk_rd[check_slot] && {2'b00, vote_pend} > vote_limit;
+      if (rd_judged && rd_vote_fail[check_slot]) rd_guard[check_slot/NRD] = 1'b1;
     end
   end
 
@@ -562,11 +627,11 @@ module rgv_vrf #(
   always @* begin
     replay_units = {NUNIT{1'b0}};
     for (event_port = 0; event_port < NRD; event_port = event_port + 1) begin
-      if (rd_single[event_port] || rd_guard[event_port])
-        replay_units = replay_units | rd_owner_rd[event_port*NUNIT+:NUNIT];
+      if (rd_single[event_port]) replay_units = replay_units | rd_owner_rd[event_port*NUNIT+:NUNIT];
     end
+    replay_units = replay_units | rd_guard;
     uncorrectable = (|rd_double) || (|wp_fail);
-    fatal = uncorrectable || sb_fault_i;
+    fatal = uncorrectable || sb_fault_i || iss_fault_i;
 
     tval_addr = {EGA_W{1'b0}};
     tval_lane = {LANE_IDX_W{1'b0}};

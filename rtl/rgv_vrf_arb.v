@@ -20,6 +20,7 @@ module rgv_vrf_arb #(
     req_wr_addr_i,
     req_rob_i,
     req_first_i,
+    req_wr_ok_i,
     req_prod_i,
     ds_valid_i,
     ds_prod_i,
@@ -27,10 +28,8 @@ module rgv_vrf_arb #(
     gnt_hold_i,
     clear_busy_i,
     rob_head_i,
-    sb_ready_i,
-    sb_tag_i,
-    sb_busy_i,
-    sb_retag_i,
+    sb_pend_i,
+    iss_own_i,
     ul_used_i,
     kill_i,
     drain_i,
@@ -41,6 +40,8 @@ module rgv_vrf_arb #(
     rd_sel_o,
     rd_addr_o,
     rd_chk_o,
+    rd_own_o,
+    rd_early_o,
     opd_src_o,
     due_valid_o,
     due_unit_o,
@@ -54,7 +55,7 @@ module rgv_vrf_arb #(
   `include "rgv_defines.vh"
 
   localparam integer LOG_W = RGV_UL_W;
-  localparam integer NSRC = NRD + NWR;
+  localparam integer NSRC = NRD + 2 * NWR;  // array ports, chain registers, early write words
   localparam integer NSLOT = NUNIT * NRD;
   localparam integer NLAT = DEPTH + 1;
   localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
@@ -63,6 +64,9 @@ module rgv_vrf_arb #(
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
   localparam integer NREG = NEG / EGS;
   localparam integer REG_W = EGA_W - $clog2(EGS);
+  localparam integer ROB_DEPTH = 1 << ROB_W;
+  localparam integer COUNT_W = 2;  // pending-write count and generation count
+  localparam integer ROW_W = NREG * COUNT_W;  // one generation-table entry
 
   input wire clk_i;
   input wire rst_ni;
@@ -76,6 +80,7 @@ module rgv_vrf_arb #(
   input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
   input wire [NUNIT*ROB_W-1:0] req_rob_i;
   input wire [NUNIT-1:0] req_first_i;
+  input wire [NUNIT-1:0] req_wr_ok_i;  // the write passes the unit's WAR records
   // The units still drive their producer fields, but the grant order now
   // comes from ds_prod at dispatch, so they are not read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -87,10 +92,8 @@ module rgv_vrf_arb #(
   input wire gnt_hold_i;
   input wire clear_busy_i;
   input wire [ROB_W-1:0] rob_head_i;
-  input wire [NEG-1:0] sb_ready_i;  // stored ready bits, without this cycle's write-backs
-  input wire [NREG*ROB_W-1:0] sb_tag_i;
-  input wire [NREG-1:0] sb_busy_i;
-  input wire [NREG-1:0] sb_retag_i;  // a dispatch tags the register in this cycle
+  input wire [NEG*COUNT_W-1:0] sb_pend_i;  // stored counts, without this cycle's updates
+  input wire [ROB_DEPTH*ROW_W-1:0] iss_own_i;  // generation table, entry-major
   input wire [LOG_W-1:0] ul_used_i;  // undo-log entries in use, registered
 
   // replay and flush
@@ -104,8 +107,10 @@ module rgv_vrf_arb #(
   output wire [NRD-1:0] rd_valid_o;
   output wire [NRD*NEG-1:0] rd_sel_o;
   output wire [NRD*EGA_W-1:0] rd_addr_o;
-  output wire [NRD-1:0] rd_chk_o;
-  output wire [NUNIT*NRD*(NRD+NWR)-1:0] opd_src_o;  // one-hot: array ports, then chain registers
+  output wire [NSLOT-1:0] rd_chk_o;  // the slot's read is judged by the guard vote
+  output wire [NSLOT*COUNT_W-1:0] rd_own_o;  // generation count used at the grant
+  output wire [NSLOT-1:0] rd_early_o;  // early chain from the write of this cycle
+  output wire [NSLOT*NSRC-1:0] opd_src_o;  // one-hot: array ports, chain registers, early words
 
   // reservations falling due in this cycle and in the next
   output wire [NWR-1:0] due_valid_o;
@@ -129,7 +134,6 @@ module rgv_vrf_arb #(
   // RESERVATIONS
   wire [NWR*DEPTH-1:0] res_valid;
   wire [NWR*DEPTH*EGA_W-1:0] res_addr;
-  wire [NWR-1:0] due_ok;
   wire [NUNIT*LIMIT_W-1:0] log_limit;
   reg [NUNIT-1:0] new_write;
   reg [NUNIT*NWR-1:0] unit_wport;  // one-hot write port of a granted write
@@ -138,9 +142,7 @@ module rgv_vrf_arb #(
   rgv_vrf_resv #(
       .NUNIT (NUNIT),
       .NWR   (NWR),
-      .NEG   (NEG),
       .EGA_W (EGA_W),
-      .EGS   (EGS),
       .ROB_W (ROB_W),
       .UNIT_W(UNIT_W),
       .DEPTH (DEPTH),
@@ -154,9 +156,6 @@ module rgv_vrf_arb #(
       .new_rob_i   (req_rob_i),
       .new_logged_i(credits_taken),
       .rob_head_i  (rob_head_i),
-      .sb_tag_i    (sb_tag_i),
-      .sb_busy_i   (sb_busy_i),
-      .sb_retag_i  (sb_retag_i),
       .kill_i      (kill_i),
       .drain_i     (drain_i),
       .squash_i    (squash_i),
@@ -164,7 +163,6 @@ module rgv_vrf_arb #(
       .busy_o      (busy_o),
       .res_valid_o (res_valid),
       .res_addr_o  (res_addr),
-      .due_ok_o    (due_ok),
       .log_limit_o (log_limit),
       .due_valid_o (due_valid_o),
       .due_unit_o  (due_unit_o),
@@ -174,45 +172,47 @@ module rgv_vrf_arb #(
       .next_addr_o (next_addr_o)
   );
 
-  // OWN-TAG LOOKUP
-  // A register tagged with the requesting unit's own ROB index is ready
-  // without its ready bit. The tags are compared per register, and a slot
-  // looks up its register's result beside its ready bit, so the compare runs
-  // in parallel with the ready lookup.
-  reg [NUNIT*NREG-1:0] own_reg;
-  integer own_unit;
-  integer own_index;
+  // GENERATION ROWS
+  // Each unit's entry of the generation table, selected by its request's ROB
+  // index. A first micro-op has no entry yet and uses 0.
+  reg [NUNIT*ROW_W-1:0] own_row;
+  integer row_unit;
 
   always @* begin
-    for (own_unit = 0; own_unit < NUNIT; own_unit = own_unit + 1) begin
-      for (own_index = 0; own_index < NREG; own_index = own_index + 1) begin
-        own_reg[own_unit*NREG+own_index] = sb_busy_i[own_index]
-            && sb_tag_i[own_index*ROB_W+:ROB_W] == req_rob_i[own_unit*ROB_W+:ROB_W];
-      end
+    for (row_unit = 0; row_unit < NUNIT; row_unit = row_unit + 1) begin
+      own_row[row_unit*ROW_W+:ROW_W] = req_first_i[row_unit] ? {ROW_W{1'b0}}
+          : iss_own_i[req_rob_i[row_unit*ROB_W+:ROB_W]*ROW_W+:ROW_W];
     end
   end
 
   // SLOT LOOKUPS
-  // A read is served by a chain register when a port writes its EG in this
-  // cycle, and stalls while a write to it is reserved for a later cycle, that
-  // is, while any entry past the due one holds its EG. A
-  // checked read also needs its EG ready: set in the stored state, tagged with
-  // the reader's own ROB index, or written now by the writer its register is
-  // tagged with. A due write whose old word is uncorrectable may be
-  // suppressed, so it makes nothing ready.
-  wire [NWR-1:0] due_made = due_ok & ~due_bad_i;
+  // A read stalls while a write to its EG is reserved two or more cycles
+  // ahead. A checked read of EG x by instruction e also needs every older
+  // writer to have written x: sb_pend[x] at most own[e], or exactly one more
+  // with that writer's made write falling due now (read from the chain
+  // register) or reserved for the next cycle (the early chain, which takes
+  // the port's merged word in RD). A due write whose old word is
+  // uncorrectable may be suppressed, so it makes nothing ready. A write
+  // reserved for the next cycle holds every other read for a cycle.
+  wire [NWR-1:0] due_made = due_valid_o & ~due_bad_i;
 
   reg [NSLOT-1:0] slot_chain;
   reg [NSLOT*NWR-1:0] slot_chain_port;
+  reg [NSLOT-1:0] slot_early;
+  reg [NSLOT*NWR-1:0] slot_early_port;
   reg [NSLOT-1:0] slot_array;
   reg [NSLOT-1:0] slot_ok;
-  reg [NSLOT-1:0] slot_own;  // the read's register is tagged with the reader's ROB index
-  reg [NSLOT-1:0] slot_retag;  // the read's register is tagged by this cycle's dispatch
+  reg [NSLOT*COUNT_W-1:0] slot_own;
   reg [EGA_W-1:0] slot_addr;
   reg [REG_W-1:0] slot_reg;
-  reg [NREG-1:0] slot_own_regs;
+  reg [ROW_W-1:0] slot_row;
+  reg [COUNT_W-1:0] slot_pend;
+  reg [COUNT_W-1:0] slot_gen;
+  reg slot_passes;
+  reg slot_one_short;
   reg port_hit;
   reg slot_hit;
+  reg slot_next;
   reg slot_later;
   reg slot_due_ready;
   integer lookup_slot;
@@ -222,16 +222,21 @@ module rgv_vrf_arb #(
   always @* begin
     slot_chain = {NSLOT{1'b0}};
     slot_chain_port = {NSLOT * NWR{1'b0}};
+    slot_early = {NSLOT{1'b0}};
+    slot_early_port = {NSLOT * NWR{1'b0}};
     slot_array = {NSLOT{1'b0}};
     slot_ok = {NSLOT{1'b0}};
-    slot_own = {NSLOT{1'b0}};
-    slot_retag = {NSLOT{1'b0}};
+    slot_own = {NSLOT * COUNT_W{1'b0}};
     for (lookup_slot = 0; lookup_slot < NSLOT; lookup_slot = lookup_slot + 1) begin
       slot_addr = req_rd_addr_i[lookup_slot*EGA_W+:EGA_W];
       slot_reg = slot_addr[EGA_W-1-:REG_W];
-      slot_own_regs = own_reg[(lookup_slot/NRD)*NREG+:NREG];
-      slot_own[lookup_slot] = slot_own_regs[slot_reg];
-      slot_retag[lookup_slot] = sb_retag_i[slot_reg];
+      slot_row = own_row[(lookup_slot/NRD)*ROW_W+:ROW_W];
+      slot_gen = slot_row[slot_reg*COUNT_W+:COUNT_W];
+      slot_own[lookup_slot*COUNT_W+:COUNT_W] = slot_gen;
+      slot_pend = sb_pend_i[slot_addr*COUNT_W+:COUNT_W];
+      slot_passes = slot_pend <= slot_gen;
+      slot_one_short = {1'b0, slot_pend} == {1'b0, slot_gen} + 1'b1;
+
       slot_hit = 1'b0;
       slot_due_ready = 1'b0;
       for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
@@ -240,19 +245,64 @@ module rgv_vrf_arb #(
         slot_hit = slot_hit || port_hit;
         slot_due_ready = slot_due_ready || (port_hit && due_made[lookup_port]);
       end
+      slot_next = 1'b0;
+      for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
+        port_hit = next_valid_o[lookup_port] && next_addr_o[lookup_port*EGA_W+:EGA_W] == slot_addr;
+        slot_early_port[lookup_slot*NWR+lookup_port] = port_hit && !slot_next;
+        slot_next = slot_next || port_hit;
+      end
       slot_later = 1'b0;
       for (lookup_port = 0; lookup_port < NWR; lookup_port = lookup_port + 1) begin
-        for (lookup_entry = 1; lookup_entry < DEPTH; lookup_entry = lookup_entry + 1) begin
+        for (lookup_entry = 2; lookup_entry < DEPTH; lookup_entry = lookup_entry + 1) begin
           if (res_valid[lookup_port*DEPTH+lookup_entry]
               && res_addr[(lookup_port*DEPTH+lookup_entry)*EGA_W+:EGA_W] == slot_addr)
             slot_later = 1'b1;
         end
       end
-      slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && slot_hit;
-      slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_hit;
-      slot_ok[lookup_slot] = !req_rd_en_i[lookup_slot] || (!slot_later
-          && (!req_rd_chk_i[lookup_slot] || sb_ready_i[slot_addr] || slot_own[lookup_slot]
-              || slot_due_ready));
+
+      slot_early[lookup_slot] = req_rd_en_i[lookup_slot] && slot_next;
+      slot_chain[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_next && slot_hit;
+      slot_array[lookup_slot] = req_rd_en_i[lookup_slot] && !slot_next && !slot_hit;
+      if (!req_rd_en_i[lookup_slot]) slot_ok[lookup_slot] = 1'b1;
+      else if (slot_later) slot_ok[lookup_slot] = 1'b0;
+      else if (slot_next) slot_ok[lookup_slot] = req_rd_chk_i[lookup_slot] && slot_one_short;
+      else
+        slot_ok[lookup_slot] = !req_rd_chk_i[lookup_slot] || slot_passes
+            || (slot_one_short && slot_due_ready);
+    end
+  end
+
+  // WRITE GATE
+  // A write of EG x by instruction e waits until every older writer has
+  // written x or writes it now: sb_pend[x] at most own[e], or exactly one
+  // more with a made write due at x or a write to x reserved for the next
+  // cycle. The unit's WAR records arrive as gr_wr_ok.
+  reg [NUNIT-1:0] write_ok;
+  reg [EGA_W-1:0] write_addr;
+  reg [REG_W-1:0] write_reg;
+  reg [ROW_W-1:0] write_row;
+  reg [COUNT_W-1:0] write_pend;
+  reg [COUNT_W-1:0] write_gen;
+  reg write_older_now;
+  integer gate_unit;
+  integer gate_port;
+
+  always @* begin
+    for (gate_unit = 0; gate_unit < NUNIT; gate_unit = gate_unit + 1) begin
+      write_addr = req_wr_addr_i[gate_unit*EGA_W+:EGA_W];
+      write_reg = write_addr[EGA_W-1-:REG_W];
+      write_row = own_row[gate_unit*ROW_W+:ROW_W];
+      write_gen = write_row[write_reg*COUNT_W+:COUNT_W];
+      write_pend = sb_pend_i[write_addr*COUNT_W+:COUNT_W];
+      write_older_now = 1'b0;
+      for (gate_port = 0; gate_port < NWR; gate_port = gate_port + 1) begin
+        if ((due_made[gate_port] && due_addr_o[gate_port*EGA_W+:EGA_W] == write_addr)
+            || (next_valid_o[gate_port] && next_addr_o[gate_port*EGA_W+:EGA_W] == write_addr))
+          write_older_now = 1'b1;
+      end
+      write_ok[gate_unit] = !req_wr_en_i[gate_unit] || (req_wr_ok_i[gate_unit]
+          && (write_pend <= write_gen
+              || ({1'b0, write_pend} == {1'b0, write_gen} + 1'b1 && write_older_now)));
     end
   end
 
@@ -287,7 +337,8 @@ module rgv_vrf_arb #(
       log_write[summary_unit] = req_wr_en_i[summary_unit]
           && req_rob_i[summary_unit*ROB_W+:ROB_W] != rob_head_i;
       unit_write[summary_unit*NLAT+unit_latency(summary_unit)] = req_wr_en_i[summary_unit];
-      reads_ready = grant_allowed && req_valid_i[summary_unit] && (&slot_ok[summary_unit*NRD+:NRD]);
+      reads_ready = grant_allowed && req_valid_i[summary_unit] && (&slot_ok[summary_unit*NRD+:NRD])
+          && write_ok[summary_unit];
       unit_ok[summary_unit] = reads_ready && !req_first_i[summary_unit];
       first_ok[summary_unit] = reads_ready && req_first_i[summary_unit];
       unit_chain[summary_unit] = |slot_chain[summary_unit*NRD+:NRD];
@@ -426,18 +477,20 @@ module rgv_vrf_arb #(
   end
 
   // CHECKS PASSED TO THE READ STAGE
-  // Only a read that needed its ready bit is judged by the guard vote, which
-  // sees the stored bits of the next cycle. A first micro-op reads its own
-  // destination in the cycle its dispatch clears those bits, so a read of a
-  // register that the dispatch tags is not passed on either.
-  reg [NSLOT-1:0] slot_judged;
+  // Every checked read served from the array or by the early chain goes to
+  // the guard vote in RD with the generation count it was granted on.
+  reg [NSLOT-1:0] rd_chk_d;
+  reg [NSLOT*COUNT_W-1:0] rd_own_d;
+  reg [NSLOT-1:0] rd_early_d;
   integer judge_slot;
 
   always @* begin
     for (judge_slot = 0; judge_slot < NSLOT; judge_slot = judge_slot + 1) begin
-      slot_judged[judge_slot] = req_rd_chk_i[judge_slot] && !slot_own[judge_slot]
-          && !(req_first_i[judge_slot/NRD] && slot_retag[judge_slot]);
+      rd_chk_d[judge_slot] = gnt_o[judge_slot/NRD] && req_rd_chk_i[judge_slot]
+          && (slot_array[judge_slot] || slot_early[judge_slot]);
+      rd_early_d[judge_slot] = gnt_o[judge_slot/NRD] && slot_early[judge_slot];
     end
+    rd_own_d = slot_own;
   end
 
   // READ PORT AND OPERAND SOURCE ASSIGNMENT
@@ -445,7 +498,6 @@ module rgv_vrf_arb #(
   // slots rather than a priority mux.
   reg [NRD-1:0] rd_valid_d;
   reg [NRD*EGA_W-1:0] rd_addr_d;
-  reg [NRD-1:0] rd_chk_d;
   reg [NSLOT*NSRC-1:0] opd_src_d;
   reg [READS_W-1:0] slot_port;
   reg [NRD-1:0] slot_onehot;
@@ -456,7 +508,6 @@ module rgv_vrf_arb #(
   always @* begin
     rd_valid_d = {NRD{1'b0}};
     rd_addr_d  = {NRD * EGA_W{1'b0}};
-    rd_chk_d   = {NRD{1'b0}};
     opd_src_d  = {NSLOT * NSRC{1'b0}};
     for (assign_unit = 0; assign_unit < NUNIT; assign_unit = assign_unit + 1) begin
       for (assign_slot = 0; assign_slot < NRD; assign_slot = assign_slot + 1) begin
@@ -468,10 +519,10 @@ module rgv_vrf_arb #(
           rd_addr_d[assign_port*EGA_W+:EGA_W] = rd_addr_d[assign_port*EGA_W+:EGA_W]
               | ({EGA_W{slot_onehot[assign_port]}}
                  & req_rd_addr_i[(assign_unit*NRD+assign_slot)*EGA_W+:EGA_W]);
-          rd_chk_d[assign_port] = rd_chk_d[assign_port]
-              || (slot_onehot[assign_port] && slot_judged[assign_unit*NRD+assign_slot]);
         end
         opd_src_d[(assign_unit*NRD+assign_slot)*NSRC+:NSRC] = {
+          slot_early_port[(assign_unit*NRD+assign_slot)*NWR+:NWR]
+              & {NWR{gnt_o[assign_unit] && slot_early[assign_unit*NRD+assign_slot]}},
           slot_chain_port[(assign_unit*NRD+assign_slot)*NWR+:NWR]
               & {NWR{gnt_o[assign_unit] && slot_chain[assign_unit*NRD+assign_slot]}},
           slot_onehot
@@ -511,7 +562,9 @@ module rgv_vrf_arb #(
   reg [NRD-1:0] rd_valid_q;
   reg [NRD*NEG-1:0] rd_sel_q;
   reg [NRD*EGA_W-1:0] rd_addr_q;
-  reg [NRD-1:0] rd_chk_q;
+  reg [NSLOT-1:0] rd_chk_q;
+  reg [NSLOT*COUNT_W-1:0] rd_own_q;
+  reg [NSLOT-1:0] rd_early_q;
   reg [NSLOT*NSRC-1:0] opd_src_q;
 
   integer reset_unit;
@@ -527,7 +580,9 @@ module rgv_vrf_arb #(
       rd_valid_q <= {NRD{1'b0}};
       rd_sel_q   <= {NRD * NEG{1'b0}};
       rd_addr_q  <= {NRD * EGA_W{1'b0}};
-      rd_chk_q   <= {NRD{1'b0}};
+      rd_chk_q   <= {NSLOT{1'b0}};
+      rd_own_q   <= {NSLOT * COUNT_W{1'b0}};
+      rd_early_q <= {NSLOT{1'b0}};
       opd_src_q  <= {NSLOT * NSRC{1'b0}};
     end else begin
       order_q <= order_d;
@@ -535,6 +590,8 @@ module rgv_vrf_arb #(
       rd_sel_q <= rd_sel_d;
       rd_addr_q <= rd_addr_d;
       rd_chk_q <= rd_chk_d;
+      rd_own_q <= rd_own_d;
+      rd_early_q <= rd_early_d;
       opd_src_q <= opd_src_d;
     end
   end
@@ -543,6 +600,8 @@ module rgv_vrf_arb #(
   assign rd_sel_o   = rd_sel_q;
   assign rd_addr_o  = rd_addr_q;
   assign rd_chk_o   = rd_chk_q;
+  assign rd_own_o   = rd_own_q;
+  assign rd_early_o = rd_early_q;
   assign opd_src_o  = opd_src_q;
 
 endmodule

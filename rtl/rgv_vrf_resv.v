@@ -1,10 +1,8 @@
-// Write-port reservations of the register-file arbiter, with the due-write tag results and the undo-log credit limits.
+// Write-port reservations of the register-file arbiter, with the undo-log credit limits.
 module rgv_vrf_resv #(
     parameter integer NUNIT  = 5,
     parameter integer NWR    = 2,
-    parameter integer NEG    = 128,
     parameter integer EGA_W  = 7,
-    parameter integer EGS    = 4,
     parameter integer ROB_W  = 3,
     parameter integer UNIT_W = 3,
     parameter integer DEPTH  = 5,
@@ -18,9 +16,6 @@ module rgv_vrf_resv #(
     new_rob_i,
     new_logged_i,
     rob_head_i,
-    sb_tag_i,
-    sb_busy_i,
-    sb_retag_i,
     kill_i,
     drain_i,
     squash_i,
@@ -28,7 +23,6 @@ module rgv_vrf_resv #(
     busy_o,
     res_valid_o,
     res_addr_o,
-    due_ok_o,
     log_limit_o,
     due_valid_o,
     due_unit_o,
@@ -40,9 +34,6 @@ module rgv_vrf_resv #(
 
   `include "rgv_defines.vh"
 
-  localparam integer NREG = NEG / EGS;
-  localparam integer EGS_W = $clog2(EGS);
-  localparam integer REG_W = EGA_W - EGS_W;
   localparam integer RESV_W = $clog2(NWR * DEPTH + 1);
   localparam integer LIMIT_W = RGV_UL_W + 2;  // two's complement
   localparam integer NLIMIT = NEW_W - 1;
@@ -58,11 +49,6 @@ module rgv_vrf_resv #(
   input wire [NEW_W-1:0] new_logged_i;  // thermometer: log credits the grants took
   input wire [ROB_W-1:0] rob_head_i;
 
-  // scoreboard, stored state
-  input wire [NREG*ROB_W-1:0] sb_tag_i;
-  input wire [NREG-1:0] sb_busy_i;
-  input wire [NREG-1:0] sb_retag_i;  // a dispatch tags the register in this cycle
-
   // replay and flush
   input wire [NUNIT-1:0] kill_i;
   input wire [NUNIT-1:0] drain_i;  // drop every later write of the unit
@@ -73,7 +59,6 @@ module rgv_vrf_resv #(
   // arbiter lookups
   output wire [NWR*DEPTH-1:0] res_valid_o;
   output wire [NWR*DEPTH*EGA_W-1:0] res_addr_o;
-  output wire [NWR-1:0] due_ok_o;  // the due write is made by its register's tagged writer
   output wire [NLIMIT*LIMIT_W-1:0] log_limit_o;  // entry k-1: most entries in use that leave k credits
 
   // reservations falling due in this cycle and in the next
@@ -99,7 +84,6 @@ module rgv_vrf_resv #(
   reg [NWR*DEPTH*UNIT_W-1:0] res_unit_q;
   reg [NWR*DEPTH*EGA_W-1:0] res_addr_q;
   reg [NWR*DEPTH*ROB_W-1:0] res_rob_q;
-  reg [NWR-1:0] due_ok_q;
   reg [NLIMIT*LIMIT_W-1:0] log_limit_q;
 
   // CANCELLED RESERVATIONS
@@ -173,23 +157,6 @@ module rgv_vrf_resv #(
     end
   end
 
-  // DUE-WRITE TAG RESULTS
-  // Decided one cycle ahead, from entry 1 against the stored tag. A dispatch
-  // that tags the register in this cycle makes the write stale, so it clears
-  // the result. New writes never land in entry 1, because every latency is at
-  // least three.
-  reg [NWR-1:0] due_ok_d;
-  reg [REG_W-1:0] next_reg;
-  integer tag_port;
-
-  always @* begin
-    for (tag_port = 0; tag_port < NWR; tag_port = tag_port + 1) begin
-      next_reg = res_addr_q[(tag_port*DEPTH+1)*EGA_W+EGS_W+:REG_W];
-      due_ok_d[tag_port] = sb_busy_i[next_reg] && !sb_retag_i[next_reg]
-          && sb_tag_i[next_reg*ROB_W+:ROB_W] == res_rob_q[(tag_port*DEPTH+1)*ROB_W+:ROB_W];
-    end
-  end
-
   // LOG CREDIT LIMITS FOR THE NEXT CYCLE
   // The reserved writes of instructions other than the oldest are counted
   // from the shifted entries, judged against this cycle's head, and from the
@@ -231,27 +198,24 @@ module rgv_vrf_resv #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_valid_q <= {NWR * DEPTH{1'b0}};
-      res_unit_q <= {NWR * DEPTH * UNIT_W{1'b0}};
-      res_addr_q <= {NWR * DEPTH * EGA_W{1'b0}};
-      res_rob_q <= {NWR * DEPTH * ROB_W{1'b0}};
-      due_ok_q <= {NWR{1'b0}};
+      res_unit_q  <= {NWR * DEPTH * UNIT_W{1'b0}};
+      res_addr_q  <= {NWR * DEPTH * EGA_W{1'b0}};
+      res_rob_q   <= {NWR * DEPTH * ROB_W{1'b0}};
       for (resv_bit = 1; resv_bit < NEW_W; resv_bit = resv_bit + 1) begin
         log_limit_q[(resv_bit-1)*LIMIT_W+:LIMIT_W] <= RGV_UL_DEPTH[LIMIT_W-1:0]
             - resv_bit[LIMIT_W-1:0];
       end
     end else begin
       res_valid_q <= res_valid_d;
-      res_unit_q <= res_unit_d;
-      res_addr_q <= res_addr_d;
-      res_rob_q <= res_rob_d;
-      due_ok_q <= due_ok_d;
+      res_unit_q  <= res_unit_d;
+      res_addr_q  <= res_addr_d;
+      res_rob_q   <= res_rob_d;
       log_limit_q <= log_limit_d;
     end
   end
 
   assign res_valid_o = res_valid_q;
-  assign res_addr_o = res_addr_q;
-  assign due_ok_o = due_ok_q;
+  assign res_addr_o  = res_addr_q;
   assign log_limit_o = log_limit_q;
 
   genvar due_port;
