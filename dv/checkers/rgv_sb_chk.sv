@@ -4,16 +4,14 @@ module rgv_sb_chk #(
     parameter int NREG = 32,
     parameter int EGS  = 4
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic [3*NREG*(EGS+5)-1:0] copies_i,
-    input logic [      NREG*EGS-1:0] ready_o,
-    input logic [          NREG-1:0] busy_o,
-    input logic [        NREG*3-1:0] tag_o,
-    input logic                      fault_o
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic [3*NREG*(2*EGS+1)-1:0] copies_i,
+    input logic [      2*NREG*EGS-1:0] pend_o,
+    input logic                        fault_o
 );
 
-  localparam int ENTRY_W = EGS + 5;  // parity, valid, 3-bit tag, ready bits
+  localparam int ENTRY_W = 2 * EGS + 1;  // parity, then a 2-bit count per EG
   localparam int SB_W = NREG * ENTRY_W;
 
   // Tests that deposit upsets into the copies pass +rgv_upsets, which turns
@@ -57,22 +55,28 @@ module rgv_sb_chk #(
   // These hold also while upsets are deposited. Deposits land at falling
   // edges, so at every falling edge the copies must already agree again.
   logic [SB_W-1:0] majority;
-  logic [NREG*EGS-1:0] vote_ready;
-  logic [NREG-1:0] vote_busy;
-  logic [NREG*3-1:0] vote_tag;
+  logic [2*NREG*EGS-1:0] vote_pend;
+  logic count_full;
   assign majority = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
   always_comb begin
+    count_full = 1'b0;
     for (int r = 0; r < NREG; r++) begin
-      vote_ready[r*EGS+:EGS] = majority[r*ENTRY_W+:EGS];
-      vote_tag[r*3+:3] = majority[r*ENTRY_W+EGS+:3];
-      vote_busy[r] = majority[r*ENTRY_W+EGS+3];
+      vote_pend[r*2*EGS+:2*EGS] = majority[r*ENTRY_W+:2*EGS];
+    end
+    for (int x = 0; x < NREG * EGS; x++) begin
+      if (pend_o[2*x+:2] == 2'd3) count_full = 1'b1;
     end
   end
 
   a_outvoted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_o == vote_ready && busy_o == vote_busy && tag_o == vote_tag)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_o == vote_pend)
   else $error("scoreboard outputs differ from the majority of the copies");
+
+  // At most two writers of an EG are in flight, so a voted count of 3
+  // follows only an undetected multi-bit upset.
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !count_full)
+  else $error("scoreboard count of 3 pending writes");
 
   a_repaired :
   assert property (@(negedge clk_i) disable iff (!rst_ni) copy_a == copy_b && copy_b == copy_c)
@@ -100,8 +104,6 @@ bind rgv_sb rgv_sb_chk #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .copies_i(sb_copy_q),
-    .ready_o (ready_o),
-    .busy_o  (busy_o),
-    .tag_o   (tag_o),
+    .pend_o  (pend_o),
     .fault_o (fault_o)
 );

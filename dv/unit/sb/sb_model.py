@@ -1,12 +1,11 @@
-"""Reference model of the scoreboard update rules and entry encoding."""
+"""Reference model of the scoreboard's pending-write counts and entry encoding."""
 
 import os
 import random
 
-TAG_BITS = 3
-ROB_DEPTH = 8
+COUNT_BITS = 2
+COUNT_MAX = 3
 WRITE_PORTS = 2
-UNITS = 5
 ADDR_BITS = 7
 
 
@@ -19,162 +18,143 @@ class SbModel:
     def __init__(self, nreg, egs):
         self.nreg = nreg
         self.egs = egs
-        self.entry_w = egs + TAG_BITS + 2
+        self.entry_w = egs * COUNT_BITS + 1
         self.reset()
 
     def reset(self):
-        self.valid = [0] * self.nreg
-        self.tag = [0] * self.nreg
-        self.ready = [[1] * self.egs for _ in range(self.nreg)]
+        self.pend = [[0] * self.egs for _ in range(self.nreg)]
 
-    def step(self, ds, wbs, cpls, flush=False):
+    def step(self, inc, wbs, flush=False):
         """One clock edge.
 
-        ds: None or (set of registers, set of EG addresses to clear, rob)
-        wbs: list of (EG address, rob), one per active write port
-        cpls: list of completing robs
-        flush: a trap flush, which discards every writer
+        inc: None, or the set of EG addresses a dispatch adds a pending write to
+        wbs: list of EG addresses reported written, one per active write port
+        flush: a trap flush, which returns every count to 0
         """
         if flush:
             self.reset()
             return
-        valid = list(self.valid)
-        tag = list(self.tag)
-        ready = [list(row) for row in self.ready]
         for r in range(self.nreg):
-            owned = ds is not None and r in ds[0]
-            completes = self.valid[r] and self.tag[r] in cpls
             for e in range(self.egs):
                 addr = r * self.egs + e
-                written = self.valid[r] and any(a == addr and rob == self.tag[r] for a, rob in wbs)
-                bit = self.ready[r][e]
-                if not owned and (completes or written):
-                    bit = 1
-                if ds is not None and addr in ds[1]:
-                    bit = 0
-                ready[r][e] = bit
-            if owned:
-                valid[r] = 1
-                tag[r] = ds[2]
-            elif completes:
-                valid[r] = 0
-        self.valid, self.tag, self.ready = valid, tag, ready
+                count = self.pend[r][e]
+                if inc is not None and addr in inc:
+                    count += 1
+                count -= sum(1 for a in wbs if a == addr)
+                self.pend[r][e] = min(max(count, 0), COUNT_MAX)
 
     # ENCODING
     def encode_reg(self, r):
-        fields = [self.valid[r]] + [(self.tag[r] >> b) & 1 for b in range(TAG_BITS)] + self.ready[r]
-        parity = sum(fields) & 1
-        ready = sum(bit << e for e, bit in enumerate(self.ready[r]))
-        body = ready | (self.tag[r] << self.egs) | (self.valid[r] << (self.egs + TAG_BITS))
+        body = sum(c << (e * COUNT_BITS) for e, c in enumerate(self.pend[r]))
+        parity = bin(body).count("1") & 1
         return body | (parity << (self.entry_w - 1))
 
     def encode(self):
         return sum(self.encode_reg(r) << (r * self.entry_w) for r in range(self.nreg))
 
     def decode_reg(self, r, value):
-        self.ready[r] = [(value >> e) & 1 for e in range(self.egs)]
-        self.tag[r] = (value >> self.egs) & ((1 << TAG_BITS) - 1)
-        self.valid[r] = (value >> (self.egs + TAG_BITS)) & 1
+        self.pend[r] = [(value >> (e * COUNT_BITS)) & COUNT_MAX for e in range(self.egs)]
 
-    def ready_vector(self):
-        return sum(bit << (r * self.egs + e) for r in range(self.nreg) for e, bit in enumerate(self.ready[r]))
-
-    def busy_vector(self):
-        return sum(v << r for r, v in enumerate(self.valid))
-
-    def tag_vector(self):
-        return sum(t << (r * TAG_BITS) for r, t in enumerate(self.tag))
+    def pend_vector(self):
+        return sum(
+            c << ((r * self.egs + e) * COUNT_BITS) for r in range(self.nreg) for e, c in enumerate(self.pend[r])
+        )
 
 
 class Traffic:
-    """Random dispatch, write-back and completion traffic, biased to hit live tags."""
+    """Random dispatch and write-back traffic that keeps the counts of a correct state.
 
-    def __init__(self, model, rng, ds_rate=0.35, wb_rate=0.5, cpl_rate=0.25):
+    Writers are tracked as the sets of EGs they still owe, so a write-back is
+    reported only for an owed EG and no EG has more than two writers owing it,
+    as the dispatch rules guarantee. A small share of write-backs and dispatches
+    break this on purpose (stray_rate) to reach the saturation at 0 and 3.
+    """
+
+    def __init__(self, model, rng, ds_rate=0.3, wb_rate=0.6, stray_rate=0.0):
         self.m = model
         self.rng = rng
         self.ds_rate = ds_rate
         self.wb_rate = wb_rate
-        self.cpl_rate = cpl_rate
+        self.stray_rate = stray_rate
+        self.owed = []  # one set of EG addresses per writer still owing writes
 
-    def _live(self):
-        return [r for r in range(self.m.nreg) if self.m.valid[r]]
+    def reset(self):
+        self.owed = []
+
+    def _owers(self, addr):
+        return sum(1 for w in self.owed if addr in w)
 
     def next(self):
         rng, m = self.rng, self.m
-        ds = None
+        inc = None
         if rng.random() < self.ds_rate:
-            size = rng.choice([1, 1, 2, 4, 8])
-            size = min(size, m.nreg)
+            size = min(rng.choice([1, 1, 2, 4, 8]), m.nreg)
             base = rng.randrange(0, m.nreg, size)
-            regs = set(range(base, base + size))
             egs_total = size * m.egs
             first = rng.randrange(egs_total)
             last = rng.randrange(first, egs_total)
-            clr = {base * m.egs + i for i in range(first, last + 1)} if rng.random() < 0.9 else set()
-            ds = (regs, clr, rng.randrange(ROB_DEPTH))
-        live = self._live()
+            cand = {base * m.egs + i for i in range(first, last + 1)}
+            stray = rng.random() < self.stray_rate
+            if stray or all(self._owers(a) < 2 for a in cand):
+                inc = cand
         wbs = []
+        taken = set()
         for _ in range(WRITE_PORTS):
-            if rng.random() < self.wb_rate:
-                if live and rng.random() < 0.8:
-                    r = rng.choice(live)
-                    rob = m.tag[r] if rng.random() < 0.85 else rng.randrange(ROB_DEPTH)
-                else:
-                    r = rng.randrange(m.nreg)
-                    rob = rng.randrange(ROB_DEPTH)
-                wbs.append((r * m.egs + rng.randrange(m.egs), rob))
-            else:
+            if rng.random() >= self.wb_rate:
                 wbs.append(None)
-        cpls = []
-        for _ in range(UNITS):
-            if rng.random() < self.cpl_rate:
-                if live and rng.random() < 0.7:
-                    cpls.append(m.tag[rng.choice(live)])
-                else:
-                    cpls.append(rng.randrange(ROB_DEPTH))
-            else:
-                cpls.append(None)
-        return ds, wbs, cpls
+                continue
+            if rng.random() < self.stray_rate:
+                wbs.append(rng.randrange(m.nreg * m.egs))
+                continue
+            # the oldest writer owing an EG writes it, one write per EG per cycle
+            choices = [(i, a) for i, w in enumerate(self.owed) for a in sorted(w) if a not in taken]
+            choices = [(i, a) for i, a in choices if not any(a in self.owed[j] for j in range(i))]
+            if not choices:
+                wbs.append(None)
+                continue
+            i, a = rng.choice(choices)
+            taken.add(a)
+            wbs.append(a)
+        return inc, wbs
+
+    def commit(self, inc, wbs):
+        """Advances the writer records past one edge."""
+        for a in wbs:
+            if a is None:
+                continue
+            for w in self.owed:
+                if a in w:
+                    w.discard(a)
+                    break
+        self.owed = [w for w in self.owed if w]
+        if inc is not None:
+            self.owed.append(set(inc))
 
 
-def drive(dut, model, ds, wbs, cpls, rng, flush=False):
+def drive(dut, model, inc, wbs, rng, flush=False):
     """Puts one cycle of traffic on the ports; idle fields carry random values."""
     nreg, egs = model.nreg, model.egs
     dut.flush_i.value = int(flush)
-    if ds is None:
+    if inc is None:
         dut.ds_valid_i.value = 0
-        dut.ds_regs_i.value = rng.getrandbits(nreg)
-        dut.ds_clr_i.value = rng.getrandbits(nreg * egs)
-        dut.ds_rob_i.value = rng.randrange(ROB_DEPTH)
+        dut.ds_inc_i.value = rng.getrandbits(nreg * egs)
     else:
         dut.ds_valid_i.value = 1
-        dut.ds_regs_i.value = sum(1 << r for r in ds[0])
-        dut.ds_clr_i.value = sum(1 << a for a in ds[1])
-        dut.ds_rob_i.value = ds[2]
-    valid = addr = rob = 0
+        dut.ds_inc_i.value = sum(1 << a for a in inc)
+    valid = addr = 0
     for p, wb in enumerate(wbs):
         if wb is None:
-            a, t = rng.randrange(1 << ADDR_BITS), rng.randrange(ROB_DEPTH)
+            a = rng.randrange(1 << ADDR_BITS)
         else:
             valid |= 1 << p
-            a, t = wb
+            a = wb
         addr |= a << (p * ADDR_BITS)
-        rob |= t << (p * TAG_BITS)
     dut.wb_valid_i.value = valid
     dut.wb_addr_i.value = addr
-    dut.wb_rob_i.value = rob
-    valid = rob = 0
-    for u, c in enumerate(cpls):
-        t = rng.randrange(ROB_DEPTH) if c is None else c
-        if c is not None:
-            valid |= 1 << u
-        rob |= t << (u * TAG_BITS)
-    dut.cpl_valid_i.value = valid
-    dut.cpl_rob_i.value = rob
 
 
-def active(wbs, cpls):
-    return [w for w in wbs if w is not None], [c for c in cpls if c is not None]
+def active(wbs):
+    return [w for w in wbs if w is not None]
 
 
 def seeded_rng(name):

@@ -1,4 +1,4 @@
-"""Scoreboard under random dispatch, write-back and completion traffic."""
+"""Scoreboard under random dispatch and write-back traffic."""
 
 import cocotb
 from cocotb.clock import Clock
@@ -14,9 +14,8 @@ def copies(dut):
 
 
 def check_outputs(dut, model, when):
-    assert dut.ready_o.value.to_unsigned() == model.ready_vector(), f"{when}: ready_o"
-    assert dut.busy_o.value.to_unsigned() == model.busy_vector(), f"{when}: busy_o"
-    assert dut.tag_o.value.to_unsigned() == model.tag_vector(), f"{when}: tag_o"
+    got = dut.pend_o.value.to_unsigned()
+    assert got == model.pend_vector(), f"{when}: pend_o {got:#x}, expected {model.pend_vector():#x}"
 
 
 def check_copies(dut, model, when):
@@ -27,7 +26,7 @@ def check_copies(dut, model, when):
 
 async def start(dut, model, rng):
     cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-    drive(dut, model, None, [None, None], [None] * 5, rng)
+    drive(dut, model, None, [None, None], rng)
     dut.rst_ni.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk_i)
@@ -38,9 +37,27 @@ async def start(dut, model, rng):
     dut.rst_ni.value = 1
 
 
+async def run_cycle(dut, model, traffic, rng, when, flush=False):
+    """Drives one cycle, checks the outputs and copies before the edge and steps the model."""
+    await FallingEdge(dut.clk_i)
+    inc, wbs = traffic.next()
+    drive(dut, model, inc, wbs, rng, flush=flush)
+    await ReadOnly()
+    check_outputs(dut, model, when)
+    check_copies(dut, model, when)
+    assert dut.fault_o.value == 0, f"{when}: fault without an upset"
+    await RisingEdge(dut.clk_i)
+    model.step(inc, active(wbs), flush=flush)
+    if flush:
+        traffic.reset()
+    else:
+        traffic.commit(inc, wbs)
+    return inc, wbs
+
+
 @cocotb.test()
 async def test_reset_state(dut):
-    """Every copy is invalid, all ready and parity consistent after reset."""
+    """Every count is 0 and the parity consistent after reset."""
     nreg, egs = geometry(dut)
     model = SbModel(nreg, egs)
     rng = seeded_rng("reset")
@@ -55,33 +72,24 @@ async def test_reset_state(dut):
 
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Outputs and all three copies follow the update rules, cycle by cycle."""
+    """Counts and all three copies follow the update rules, cycle by cycle."""
     nreg, egs = geometry(dut)
     model = SbModel(nreg, egs)
     rng = seeded_rng("traffic")
     await start(dut, model, rng)
     traffic = Traffic(model, rng)
-    hits = {"ds": 0, "wb": 0, "cpl": 0, "ds_over": 0}
+    hits = {"ds": 0, "wb": 0, "two": 0, "both": 0}
     for cycle in range(CYCLES):
-        await FallingEdge(dut.clk_i)
-        ds, wbs, cpls = traffic.next()
-        drive(dut, model, ds, wbs, cpls, rng)
-        await ReadOnly()
-        check_outputs(dut, model, f"cycle {cycle}")
-        check_copies(dut, model, f"cycle {cycle}")
-        assert dut.fault_o.value == 0, f"cycle {cycle}: fault without an upset"
-        wb_list, cpl_list = active(wbs, cpls)
-        hits["ds"] += ds is not None
-        hits["wb"] += sum(1 for a, rob in wb_list if model.valid[a // egs] and model.tag[a // egs] == rob)
-        hits["cpl"] += sum(1 for r in range(nreg) if model.valid[r] and model.tag[r] in cpl_list)
-        if ds is not None:
-            hits["ds_over"] += sum(
-                1 for r in ds[0] if model.valid[r] and (model.tag[r] in cpl_list or any(a // egs == r for a, _ in wb_list))
-            )
-        await RisingEdge(dut.clk_i)
-        model.step(ds, wb_list, cpl_list)
+        inc, wbs = await run_cycle(dut, model, traffic, rng, f"cycle {cycle}")
+        written = active(wbs)
+        hits["ds"] += inc is not None
+        hits["wb"] += len(written)
+        hits["both"] += inc is not None and any(a in inc for a in written)
+        hits["two"] += sum(1 for row in model.pend for c in row if c == 2)
     dut._log.info(f"update events seen: {hits}")
-    assert hits["wb"] > 100 and hits["cpl"] > 100 and hits["ds_over"] > 20, "traffic too thin to judge"
+    assert hits["ds"] > 300 and hits["wb"] > 300, "traffic too thin to judge"
+    assert hits["two"] > 100, "no EG reached two pending writes"
+    assert hits["both"] > 5, "no dispatch and write-back of one EG in one cycle"
 
 
 @cocotb.test()
@@ -93,14 +101,10 @@ async def test_reset_mid_run(dut):
     await start(dut, model, rng)
     traffic = Traffic(model, rng)
     for cycle in range(1000):
-        if cycle >= 200 and any(model.valid):
+        if cycle >= 200 and model.pend_vector():
             break
-        await FallingEdge(dut.clk_i)
-        ds, wbs, cpls = traffic.next()
-        drive(dut, model, ds, wbs, cpls, rng)
-        await RisingEdge(dut.clk_i)
-        model.step(ds, *active(wbs, cpls))
-    assert any(model.valid), "no register in flight before the reset"
+        await run_cycle(dut, model, traffic, rng, f"cycle {cycle}")
+    assert model.pend_vector(), "no pending write before the reset"
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 0
     model.reset()
@@ -115,7 +119,7 @@ async def test_reset_mid_run(dut):
 
 @cocotb.test()
 async def test_flush(dut):
-    """A flush returns every copy to idle with valid parity, whatever else happens in its cycle."""
+    """A flush returns every count to 0 with valid parity, whatever else happens in its cycle."""
     nreg, egs = geometry(dut)
     model = SbModel(nreg, egs)
     rng = seeded_rng("flush")
@@ -123,52 +127,43 @@ async def test_flush(dut):
     traffic = Traffic(model, rng)
     flushes = busy_flushes = 0
     for cycle in range(CYCLES):
-        await FallingEdge(dut.clk_i)
-        ds, wbs, cpls = traffic.next()
         flush = rng.random() < 0.04
-        drive(dut, model, ds, wbs, cpls, rng, flush=flush)
-        await ReadOnly()
-        check_outputs(dut, model, f"cycle {cycle}")
-        check_copies(dut, model, f"cycle {cycle}")
-        assert dut.fault_o.value == 0, f"cycle {cycle}: fault without an upset"
+        busy = model.pend_vector() != 0
+        await run_cycle(dut, model, traffic, rng, f"cycle {cycle}", flush=flush)
         flushes += flush
-        busy_flushes += flush and any(model.valid)
-        await RisingEdge(dut.clk_i)
-        model.step(ds, *active(wbs, cpls), flush=flush)
+        busy_flushes += flush and busy
         if flush:
             await ReadOnly()
             check_copies(dut, model, f"cycle {cycle}, after the flush")
-            assert dut.busy_o.value.to_unsigned() == 0, f"cycle {cycle}: a register still valid after the flush"
-            ready = dut.ready_o.value.to_unsigned()
-            assert ready == (1 << (nreg * egs)) - 1, f"cycle {cycle}: ready bits clear after the flush"
-    dut._log.info(f"{flushes} flushes, {busy_flushes} with registers in flight")
-    assert busy_flushes > 30, "too few flushes with registers in flight"
+            assert dut.pend_o.value.to_unsigned() == 0, f"cycle {cycle}: a count left after the flush"
+    dut._log.info(f"{flushes} flushes, {busy_flushes} with pending writes")
+    assert busy_flushes > 30, "too few flushes with pending writes"
 
 
 @cocotb.test()
-async def test_dispatch_wins(dut):
-    """An older writer's last write-back in the cycle a new writer tags the register sets no ready bit."""
+async def test_same_cycle_updates(dut):
+    """A dispatch and a write-back of one EG in one cycle leave the count unchanged, and two writers count to 2."""
     nreg, egs = geometry(dut)
     model = SbModel(nreg, egs)
-    rng = seeded_rng("dispatch_wins")
+    rng = seeded_rng("same_cycle")
     await start(dut, model, rng)
     reg = 1
-    egs_of_reg = set(range(reg * egs, (reg + 1) * egs))
+    group = set(range(reg * egs, (reg + 1) * egs))
+    first = reg * egs
     steps = [
-        (({reg}, egs_of_reg, 1), [None, None], []),  # older writer, ROB 1
-        (None, [(reg * egs, 1), None], []),  # its first write-back
-        (({reg}, egs_of_reg, 3), [None, (reg * egs + 1, 1)], [1]),  # new writer, ROB 3, with the last write and completion
+        (group, [None, None]),  # older writer
+        (None, [first, None]),  # its write of the first EG
+        (group, [None, first + 1]),  # younger writer, with the older's write of the second EG
+        (None, [None, None]),
     ]
-    for ds, wbs, done in steps:
+    for inc, wbs in steps:
         await FallingEdge(dut.clk_i)
-        cpls = done + [None] * (5 - len(done))
-        drive(dut, model, ds, wbs, cpls, rng)
+        drive(dut, model, inc, wbs, rng)
         await RisingEdge(dut.clk_i)
-        model.step(ds, *active(wbs, cpls))
+        model.step(inc, active(wbs))
     await ReadOnly()
-    check_outputs(dut, model, "after the dispatch")
-    check_copies(dut, model, "after the dispatch")
-    ready = dut.ready_o.value.to_unsigned()
-    assert (ready >> (reg * egs)) & ((1 << egs) - 1) == 0, "a stale write-back set a ready bit"
-    assert (dut.busy_o.value.to_unsigned() >> reg) & 1 == 1
-    assert (dut.tag_o.value.to_unsigned() >> (reg * 3)) & 7 == 3
+    check_outputs(dut, model, "after the second writer")
+    check_copies(dut, model, "after the second writer")
+    expected = [1, 1] + [2] * (egs - 2)
+    got = [(dut.pend_o.value.to_unsigned() >> ((first + e) * 2)) & 3 for e in range(egs)]
+    assert got == expected, f"counts {got}, expected {expected}"

@@ -34,8 +34,8 @@ async def test_single_copy_flips(dut):
     flips = 0
     for cycle in range(CYCLES):
         await FallingEdge(dut.clk_i)
-        ds, wbs, cpls = traffic.next()
-        drive(dut, model, ds, wbs, cpls, rng)
+        inc, wbs = traffic.next()
+        drive(dut, model, inc, wbs, rng)
         flipped = None
         if rng.random() < 0.3:
             # one copy per register, up to three registers at once
@@ -52,7 +52,8 @@ async def test_single_copy_flips(dut):
         check_outputs(dut, model, f"cycle {cycle}, read with a flipped copy")
         assert dut.fault_o.value == 0, f"cycle {cycle}: fault raised by single-copy flips"
         await RisingEdge(dut.clk_i)
-        model.step(ds, *active(wbs, cpls))
+        model.step(inc, active(wbs))
+        traffic.commit(inc, wbs)
         await ReadOnly()
         check_copies(dut, model, f"cycle {cycle}, after repair")
     dut._log.info(f"{flips} single-copy flips deposited")
@@ -66,14 +67,16 @@ async def test_two_copy_flips(dut):
     entry_w = model.entry_w
     rng = seeded_rng("double")
     await start(dut, model, rng)
-    traffic = Traffic(model, rng)
-    events = same_bit = 0
+    # Stray updates take counts to 0 and 3 beside the upsets, which a voted
+    # upset can reach as well.
+    traffic = Traffic(model, rng, stray_rate=0.05)
+    events = same_bit = saturated = 0
     quiet = 0
     expect_fault = False
     for cycle in range(CYCLES):
         await FallingEdge(dut.clk_i)
-        ds, wbs, cpls = traffic.next()
-        drive(dut, model, ds, wbs, cpls, rng)
+        inc, wbs = traffic.next()
+        drive(dut, model, inc, wbs, rng)
         flipped = None
         if quiet >= 3 and rng.random() < 0.15:
             values = copies(dut)
@@ -101,8 +104,12 @@ async def test_two_copy_flips(dut):
         assert dut.fault_o.value == int(expect_fault), f"cycle {cycle}: fault_o {dut.fault_o.value}, expected {int(expect_fault)}"
         expect_fault = flipped is not None
         await RisingEdge(dut.clk_i)
-        model.step(ds, *active(wbs, cpls))
+        model.step(inc, active(wbs))
+        traffic.commit(inc, wbs)
+        saturated += sum(1 for row in model.pend for c in row if c == 3)
         await ReadOnly()
         check_copies(dut, model, f"cycle {cycle}, after the edge")
-    dut._log.info(f"{events} two-copy flips deposited, {same_bit} on the same bit")
+    dut._log.info(f"{events} two-copy flips deposited, {same_bit} on the same bit, {saturated} counts at 3")
     assert events > 50 and 0 < same_bit < events
+    assert saturated > 0, "no count reached the saturation value"
+
