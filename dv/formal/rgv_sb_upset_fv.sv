@@ -4,78 +4,55 @@ module rgv_sb_upset_fv #(
     parameter int EGS = 2,
     parameter bit DOUBLE = 1'b0  // two copies of one register may flip in one cycle
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      flush_i,
-    input logic                      ds_valid_i,
-    input logic [          NREG-1:0] ds_regs_i,
-    input logic [      NREG*EGS-1:0] ds_clr_i,
-    input logic [               2:0] ds_rob_i,
-    input logic [               1:0] wb_valid_i,
-    input logic [              13:0] wb_addr_i,
-    input logic [               5:0] wb_rob_i,
-    input logic [               4:0] cpl_valid_i,
-    input logic [              14:0] cpl_rob_i,
-    input logic [               2:0] upset_i     // copies whose stored value flips at this edge
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 flush_i,
+    input logic                 ds_valid_i,
+    input logic [ NREG*EGS-1:0] ds_inc_i,
+    input logic [          1:0] wb_valid_i,
+    input logic [         13:0] wb_addr_i,
+    input logic [          2:0] upset_i     // copies whose stored value flips at this edge
 );
 
-  localparam int ENTRY_W = EGS + 5;
+  localparam int ENTRY_W = 2 * EGS + 1;
   localparam int SB_W = NREG * ENTRY_W;
   localparam int NEG = NREG * EGS;
-  localparam logic [ENTRY_W-1:0] RESET_ENTRY = {1'(EGS % 2), 1'b0, 3'b000, {EGS{1'b1}}};
+  localparam logic [ENTRY_W-1:0] RESET_ENTRY = '0;
 
   // DESIGN AND REFERENCE
-  logic [NEG-1:0] ready;
-  logic [NREG-1:0] busy;
-  logic [NREG*3-1:0] tag;
+  logic [2*NEG-1:0] pend;
   logic fault;
-  logic [NEG-1:0] ref_ready;
-  logic [NREG-1:0] ref_busy;
-  logic [NREG*3-1:0] ref_tag;
+  logic [2*NEG-1:0] ref_pend;
   logic ref_fault;
 
   rgv_sb #(
       .NREG(NREG),
       .EGS (EGS)
   ) dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .ds_valid_i (ds_valid_i),
-      .ds_regs_i  (ds_regs_i),
-      .ds_clr_i   (ds_clr_i),
-      .ds_rob_i   (ds_rob_i),
-      .wb_valid_i (wb_valid_i),
-      .wb_addr_i  (wb_addr_i),
-      .wb_rob_i   (wb_rob_i),
-      .cpl_valid_i(cpl_valid_i),
-      .cpl_rob_i  (cpl_rob_i),
-      .ready_o    (ready),
-      .busy_o     (busy),
-      .tag_o      (tag),
-      .fault_o    (fault)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .ds_valid_i(ds_valid_i),
+      .ds_inc_i  (ds_inc_i),
+      .wb_valid_i(wb_valid_i),
+      .wb_addr_i (wb_addr_i),
+      .pend_o    (pend),
+      .fault_o   (fault)
   );
 
   rgv_sb #(
       .NREG(NREG),
       .EGS (EGS)
   ) reference (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .ds_valid_i (ds_valid_i),
-      .ds_regs_i  (ds_regs_i),
-      .ds_clr_i   (ds_clr_i),
-      .ds_rob_i   (ds_rob_i),
-      .wb_valid_i (wb_valid_i),
-      .wb_addr_i  (wb_addr_i),
-      .wb_rob_i   (wb_rob_i),
-      .cpl_valid_i(cpl_valid_i),
-      .cpl_rob_i  (cpl_rob_i),
-      .ready_o    (ref_ready),
-      .busy_o     (ref_busy),
-      .tag_o      (ref_tag),
-      .fault_o    (ref_fault)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .ds_valid_i(ds_valid_i),
+      .ds_inc_i  (ds_inc_i),
+      .wb_valid_i(wb_valid_i),
+      .wb_addr_i (wb_addr_i),
+      .pend_o    (ref_pend),
+      .fault_o   (ref_fault)
   );
 
   // UPSET ENABLES
@@ -145,9 +122,7 @@ module rgv_sb_upset_fv #(
 
   always_comb begin
     if (!DOUBLE && rst_ni && started_q) begin
-      assert (ready == ref_ready);
-      assert (busy == ref_busy);
-      assert (tag == ref_tag);
+      assert (pend == ref_pend);
       assert (!fault);
       for (int c = 0; c < 3; c++) begin
         if (!upset_q[c]) assert (stored[c] == reference_stored);
