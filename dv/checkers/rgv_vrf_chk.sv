@@ -15,6 +15,7 @@ module rgv_vrf_chk #(
     input logic [      NUNIT*NRD-1:0] req_rd_en_i,
     input logic [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i,
     input logic [          NUNIT-1:0] req_wr_en_i,
+    input logic [    NUNIT*EGA_W-1:0] req_wr_addr_i,
     input logic [    NUNIT*ROB_W-1:0] req_rob_i,
     input logic [          NUNIT-1:0] gnt_o,
     input logic [          ROB_W-1:0] rob_head_i,
@@ -55,7 +56,8 @@ module rgv_vrf_chk #(
 
   // ARRAY READS GRANTED THIS CYCLE
   // A read of an EG that a port writes in this cycle comes from the chain
-  // register and takes no read port.
+  // register, and one of an EG written in the next cycle from that write's
+  // merged word. Neither takes a read port.
   int array_reads;
 
   always_comb begin
@@ -63,11 +65,14 @@ module rgv_vrf_chk #(
     for (int unit = 0; unit < NUNIT; unit++) begin
       for (int slot = 0; slot < NRD; slot++) begin
         logic chained;
+        logic [EGA_W-1:0] address;
+        address = req_rd_addr_i[(unit*NRD+slot)*EGA_W+:EGA_W];
         chained = 1'b0;
         for (int port = 0; port < NWR; port++) begin
-          if (wp_valid_o[port]
-              && wp_addr_o[port*EGA_W+:EGA_W] == req_rd_addr_i[(unit*NRD+slot)*EGA_W+:EGA_W])
-            chained = 1'b1;
+          if (wp_valid_o[port] && wp_addr_o[port*EGA_W+:EGA_W] == address) chained = 1'b1;
+        end
+        for (int other = 0; other < NUNIT; other++) begin
+          if (due_d[0][other] != 0 && addr_d[0][other] == address) chained = 1'b1;
         end
         if (gnt_o[unit] && req_rd_en_i[unit*NRD+slot] && !chained) array_reads++;
       end
@@ -83,6 +88,8 @@ module rgv_vrf_chk #(
   int due_d[DEPTH][NUNIT];
   logic [ROB_W-1:0] rob_q[DEPTH][NUNIT];
   logic [ROB_W-1:0] rob_d[DEPTH][NUNIT];
+  logic [EGA_W-1:0] addr_q[DEPTH][NUNIT];
+  logic [EGA_W-1:0] addr_d[DEPTH][NUNIT];
   int due_now;
   int due_next[DEPTH];
   int wp_count;
@@ -100,12 +107,14 @@ module rgv_vrf_chk #(
         if (wbkill_q[unit]) count = 0;
         due_d[ahead][unit] = count;
         rob_d[ahead][unit] = (ahead + 1 < DEPTH) ? rob_q[ahead+1][unit] : '0;
+        addr_d[ahead][unit] = (ahead + 1 < DEPTH) ? addr_q[ahead+1][unit] : '0;
       end
     end
     for (int unit = 0; unit < NUNIT; unit++) begin
       if (gnt_o[unit] && req_wr_en_i[unit]) begin
         due_d[unit_latency(unit)-1][unit]++;
         rob_d[unit_latency(unit)-1][unit] = req_rob_i[unit*ROB_W+:ROB_W];
+        addr_d[unit_latency(unit)-1][unit] = req_wr_addr_i[unit*EGA_W+:EGA_W];
       end
     end
     for (int ahead = 0; ahead < DEPTH; ahead++) begin
@@ -123,10 +132,14 @@ module rgv_vrf_chk #(
       for (int ahead = 0; ahead < DEPTH; ahead++) begin
         for (int unit = 0; unit < NUNIT; unit++) rob_q[ahead][unit] <= '0;
       end
+      for (int ahead = 0; ahead < DEPTH; ahead++) begin
+        for (int unit = 0; unit < NUNIT; unit++) addr_q[ahead][unit] <= '0;
+      end
       wbkill_q <= '0;
     end else begin
       due_q <= due_d;
       rob_q <= rob_d;
+      addr_q <= addr_d;
       wbkill_q <= flush_i ? '0 : rp_wbkill_o;
     end
   end
@@ -329,6 +342,7 @@ bind rgv_vrf rgv_vrf_chk #(
     .req_rd_en_i  (req_rd_en_i),
     .req_rd_addr_i(req_rd_addr_i),
     .req_wr_en_i  (req_wr_en_i),
+    .req_wr_addr_i(req_wr_addr_i),
     .req_rob_i    (req_rob_i),
     .gnt_o        (gnt_o),
     .rob_head_i   (rob_head_i),

@@ -4,7 +4,7 @@ import cocotb
 
 from vrf_bench import Bench, bits_of, read_req, write_req
 from vrf_model import (ALL_UNITS, CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, LATENCY, NEG, NRD,
-                       NREG, NUNIT, Request, encode_eg)
+                       NREG, NUNIT, ROB_ENTRIES, Request, encode_eg)
 
 ALU0, ALU1, MUL, RDP, LSU = range(5)
 
@@ -38,16 +38,24 @@ async def write(bench, unit, addr, data, mask=EG_MASK, rob=0):
     assert gnt == 1 << unit
 
 
-def busy_reg(reg):
-    busy = [0] * NREG
-    busy[reg] = 1
-    return busy
+def pend_at(counts):
+    """Scoreboard counts, zero except {EG: count}."""
+    pend = [0] * NEG
+    for addr, count in counts.items():
+        pend[addr] = count
+    return pend
 
 
-def tag_reg(reg, rob):
-    tags = [0] * NREG
-    tags[reg] = rob
-    return tags
+def own_at(entries):
+    """Generation table, zero except {(rob, reg): count}."""
+    own = [[0] * NREG for _ in range(ROB_ENTRIES)]
+    for (rob, reg), count in entries.items():
+        own[rob][reg] = count
+    return own
+
+
+NO_PEND = [0] * NEG
+NO_OWN = own_at({})
 
 
 @cocotb.test()
@@ -85,69 +93,30 @@ async def chain_forwarding(dut):
     """A consumer granted in the producer's write cycle reads the chain register, using no read port."""
     bench = await started(dut, 3)
     data = bench.rng.getrandbits(EG_BITS)
-    ready = [1] * NEG
-    ready[9] = 0
+    # one older writer owes EG 9, which the consumer (ROB 1) does not write
+    pend = pend_at({9: 1})
     await write(bench, ALU0, 9, data)
     consumer = read_req([9], chk=(1, 0, 0), rob=1)
-    for _ in range(2):
-        gnt = await bench.cycle(only(alu1=consumer), ready=ready)
-        assert gnt == 0, "read granted while its write is still ahead"
+    gnt = await bench.cycle(only(alu1=consumer), pend=pend)
+    assert gnt == 0, "read granted while its write is two cycles ahead"
     three_reads = read_req([1, 2, 3], rob=2)
-    # v2 is tagged with a younger writer, so the due write of EG 9 is stale and the checked read waits
-    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready, busy=busy_reg(2),
-                            tags=tag_reg(2, 5))
+    # two writers still owe EG 9, so the write of the next cycle is no early chain for it
+    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), pend=pend_at({9: 2}))
     assert gnt == 0b01000
-    await write(bench, ALU0, 9, data)
-    gnt = await bench.cycle(only(alu1=consumer), ready=ready)
-    assert gnt == 0
-    # tagged with this writer in the cycle before the write, so the write counts as ready
-    gnt = await bench.cycle(only(alu1=consumer), ready=ready, tags=tag_reg(2, 0))
-    assert gnt == 0
-    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready)
+    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), pend=pend)
     assert gnt == 0b01010
-    await bench.idle(2)
-    assert operand(dut, ALU1, 0) == data
-    assert bench.opd_checks >= 1
-
-
-@cocotb.test()
-async def chain_forwarding(dut):
-    """A consumer granted in the producer's write cycle reads the chain register, using no read port."""
-    bench = await started(dut, 3)
-    data = bench.rng.getrandbits(EG_BITS)
-    ready = [1] * NEG
-    ready[9] = 0
-    await write(bench, ALU0, 9, data)
-    consumer = read_req([9], chk=(1, 0, 0), rob=1)
-    for _ in range(2):
-        gnt = await bench.cycle(only(alu1=consumer), ready=ready)
-        assert gnt == 0, "read granted while its write is still ahead"
-    three_reads = read_req([1, 2, 3], rob=2)
-    # a stale writer's write of EG 9 sets no ready bit, so the checked read waits
-    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready)
-    assert gnt == 0b01000
-    await write(bench, ALU0, 9, data)
-    for _ in range(2):
-        gnt = await bench.cycle(only(alu1=consumer), ready=ready)
-        assert gnt == 0
-    # the scoreboard shows the tagged writer's write-back as ready in its cycle
-    ready[9] = 1
-    gnt = await bench.cycle(only(alu1=consumer, rdp=three_reads), ready=ready)
-    assert gnt == 0b01010
+    assert bench.last.sources[ALU1][0][0] == "chain"
     await bench.idle(2)
     assert operand(dut, ALU1, 0) == data
 
-    # one cycle late there is no chain register and the ready bit rules
+    # one cycle late there is no chain register and the count rules
     await write(bench, ALU0, 11, data ^ EG_MASK)
     await bench.idle(2)
     late = read_req([11], chk=(1, 0, 0), rob=1)
-    ready[9] = 1
-    ready[11] = 0
-    gnt = await bench.cycle(ready=ready, busy=[0] * NREG)
-    gnt = await bench.cycle(only(alu1=late), ready=ready)
+    await bench.cycle(pend=pend_at({11: 1}))
+    gnt = await bench.cycle(only(alu1=late))
     assert gnt == 0
-    ready[11] = 1
-    gnt = await bench.cycle(only(alu1=late), ready=ready)
+    gnt = await bench.cycle(only(alu1=late), pend=NO_PEND)
     assert gnt == 0b00010
     await bench.idle(2)
     assert operand(dut, ALU1, 0) == data ^ EG_MASK
@@ -352,28 +321,40 @@ async def scrub_dropped_by_a_write(dut):
 
 @cocotb.test()
 async def guard_failure(dut):
-    """A checked read whose ready bit is clear in RD replays without a scrub; an unchecked one does not vote."""
+    """A checked read whose count in RD is above its grant count and dispatch replays without a scrub; an unchecked one does not vote."""
     bench = await started(dut, 10)
-    ready = [1] * NEG
     gnt = await bench.cycle(only(alu0=read_req([50, 51], chk=(1, 0, 0), rob=0, wr_addr=52),
                                  alu1=read_req([53], rob=1)))
     assert gnt == 0b00011
-    ready[50] = 0
-    await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), ready=ready)
-    await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), ready=ready)
+    pend = pend_at({50: 1})
+    await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), pend=pend)
+    await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)))
     exp = bench.last
     assert exp.kill == 1 << ALU0 and exp.squash and exp.gnt == 0
-    gnt = await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), ready=ready)
+    gnt = await bench.cycle(only(rdp=read_req([54], rob=2, wr_addr=55)), pend=NO_PEND)
     assert gnt == 0b01000, "no scrub follows a failed vote, so grants resume"
-    await bench.idle(5, ready=ready)
+    await bench.idle(5)
     assert not any(exp.scrub for _, exp in bench.log)
     assert 52 not in {addr for _, _, addr in bench.wp_log}
 
     gnt = await bench.cycle(only(alu0=read_req([50, 51], chk=(0, 1, 0))))
     assert gnt == 1
-    await bench.idle(3, ready=ready)
+    await bench.idle(3, pend=pend)
     assert bench.events("squash") == [t for t, exp in bench.log if exp.kill][:1]
     assert len(bench.events("kill")) == 1
+
+    # a dispatch in the grant cycle adds a pending write at the EG, which the vote allows
+    gnt = await bench.cycle(only(alu0=read_req([50], chk=(1, 0, 0), rob=3)), pend=NO_PEND, inc=1 << 50)
+    assert gnt == 1
+    await bench.idle(3, pend=pend)
+    assert len(bench.events("kill")) == 1, "a dispatch in the grant cycle failed the vote"
+    # the count the read was granted on is allowed too
+    own = own_at({(3, 12): 1})
+    gnt = await bench.cycle(only(alu0=read_req([50], chk=(1, 0, 0), rob=3)), pend=pend, own=own)
+    assert gnt == 1
+    await bench.idle(3)
+    assert len(bench.events("kill")) == 1, "a read granted on its own count failed the vote"
+    await bench.idle(1, pend=NO_PEND, own=NO_OWN)
 
 
 @cocotb.test()
@@ -649,38 +630,113 @@ async def first_micro_op(dut):
 
 
 @cocotb.test()
-async def due_write_retagged(dut):
-    """A dispatch that tags the register in the compare cycle makes the due write not ready."""
+async def early_chain(dut):
+    """A read one count short, with the write to its EG reserved for the next cycle, takes that cycle's merged word in RD."""
     bench = await started(dut, 23)
-    ready = [1] * NEG
-    ready[9] = 0
-    consumer = read_req([9], chk=(1, 0, 0), rob=3)
-    await write(bench, ALU0, 9, 5, rob=1)
-    await bench.cycle(ready=ready, busy=busy_reg(2), tags=tag_reg(2, 1))
-    await bench.cycle(retag=1 << 2)
-    gnt = await bench.cycle(only(alu1=consumer))
+    values = await seed_values(bench, [32])
+    data, mask = bench.rng.getrandbits(EG_BITS), bench.rng.getrandbits(EG_BITS)
+    # vmacc into v8 (ROB 1) in the multiply unit, then a second vmacc into v8 (ROB 2)
+    bench.wb_plan[(bench.t + LATENCY[MUL], MUL)] = (data, mask)
+    gnt = await bench.cycle(only(mul=write_req(32, rob=1)))
+    assert gnt == 1 << MUL
+    pend = pend_at({32: 2})
+    own = own_at({(1, 8): 2, (2, 8): 1})
+    second = read_req([4, 5, 32], chk=(1, 1, 1), rob=2, wr_addr=32)
+    for _ in range(LATENCY[MUL] - 2):
+        gnt = await bench.cycle(only(alu0=second), pend=pend, own=own)
+        assert gnt == 0, "read granted while the older write is two or more cycles ahead"
+    # the older write lands next cycle: the early chain, with no read port taken for it
+    gnt = await bench.cycle(only(alu0=second, mul=read_req([60], rob=1)), pend=pend, own=own)
+    assert gnt == (1 << ALU0) | (1 << MUL)
+    assert bench.last.sources[ALU0][2][0] == "early"
+    merged = (data & mask) | (values[32] & ~mask)
+    await bench.idle(2, pend=pend_at({32: 2}))
+    assert operand(dut, ALU0, 2) == merged
+    assert not bench.events("kill"), "the early chain failed the guard vote"
+    await bench.idle(LATENCY[ALU0], pend=NO_PEND, own=NO_OWN)
+
+    # an unchecked read, or a read that is not one count short, waits for the chain register
+    await write(bench, ALU1, 40, 7, rob=3)
+    await bench.idle(1)
+    pend = pend_at({40: 1})
+    own = own_at({(4, 10): 1})
+    gnt = await bench.cycle(only(rdp=read_req([40], rob=4), alu0=read_req([40], chk=(1, 0, 0), rob=4)),
+                            pend=pend, own=own)
     assert gnt == 0
-    # without the dispatch the same write counts
-    await write(bench, ALU0, 9, 6, rob=1)
-    await bench.idle(2)
-    gnt = await bench.cycle(only(alu1=consumer))
-    assert gnt == 1 << ALU1
-    await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
+    gnt = await bench.cycle(only(rdp=read_req([40], rob=4)), pend=pend, own=own)
+    assert gnt == 1 << RDP and bench.last.sources[RDP][0][0] == "chain"
+    await bench.idle(3, pend=NO_PEND, own=NO_OWN)
 
 
 @cocotb.test()
-async def chain_refused_for_older_writer(dut):
-    """The chain register of an older writer in the same unit serves unchecked reads only."""
+async def early_chain_guard(dut):
+    """An early-chain read whose count in RD exceeds its grant count, dispatch and early write replays its unit."""
+    bench = await started(dut, 28)
+    await write(bench, ALU1, 40, 7, rob=3)
+    await bench.idle(1)
+    gnt = await bench.cycle(only(alu0=read_req([40], chk=(1, 0, 0), rob=4)), pend=pend_at({40: 1}))
+    assert gnt == 1 << ALU0 and bench.last.sources[ALU0][0][0] == "early"
+    await bench.cycle(pend=pend_at({40: 2}))
+    assert bench.last.early_guards == [(ALU0, 0, 40)]
+    await bench.cycle(pend=NO_PEND)
+    assert bench.last.kill == 1 << ALU0 and bench.last.squash
+    await bench.idle(3)
+
+
+@cocotb.test()
+async def write_gate(dut):
+    """A write waits for every older writer of its EG, and for the unit's WAR records."""
+    bench = await started(dut, 29)
+    younger = write_req(20, rob=5)
+    # two writers owe EG 20, the requester (ROB 5) counts one of them
+    own = own_at({(5, 5): 1, (4, 5): 2})
+    gnt = await bench.cycle(only(alu1=younger), pend=pend_at({20: 2}), own=own)
+    assert gnt == 0
+    # the older write is reserved: still two cycles ahead, then next cycle
+    await write(bench, MUL, 20, 3, rob=4)
+    for _ in range(LATENCY[MUL] - 2):
+        gnt = await bench.cycle(only(alu1=younger))
+        assert gnt == 0
+    gnt = await bench.cycle(only(alu1=write_req(20, rob=5, wr_ok=0)))
+    assert gnt == 0, "granted against the unit's WAR records"
+    gnt = await bench.cycle(only(alu1=younger))
+    assert gnt == 1 << ALU1, "not granted on the older write due now"
+    await bench.idle(LATENCY[ALU1] + 1, pend=NO_PEND, own=NO_OWN)
+    assert [addr for _, _, addr in bench.wp_log].count(20) == 2
+    # a request without a write ignores gr_wr_ok, and a first micro-op counts no own entry
+    gnt = await bench.cycle(only(alu0=read_req([3], rob=6, wr_ok=0)))
+    assert gnt == 1 << ALU0
+    gnt = await bench.cycle(only(alu0=first(write_req(24, rob=7))), pend=pend_at({24: 1}),
+                            own=own_at({(7, 6): 3}), ds_valid=1 << ALU0)
+    assert gnt == 0
+    await bench.idle(3, pend=NO_PEND, own=NO_OWN)
+
+
+@cocotb.test()
+async def generation_table_fault(dut):
+    """A generation-table fault kills every unit, as a scoreboard fault does."""
+    bench = await started(dut, 30)
+    gnt = await bench.cycle(only(alu0=read_req([50], rob=4, wr_addr=51)))
+    assert gnt == 1
+    await bench.cycle(iss_fault=1, hold=1)
+    await bench.cycle()
+    exp = bench.last
+    assert exp.kill == ALL_UNITS and exp.squash and not exp.err
+    await bench.idle(5)
+    assert 51 not in {addr for _, _, addr in bench.wp_log}
+
+
+@cocotb.test()
+async def chain_refused_with_two_owing(dut):
+    """With two older writers owing the EG, the chain register serves unchecked reads only."""
     bench = await started(dut, 24)
-    ready = [1] * NEG
-    ready[9] = 0
     await write(bench, ALU0, 9, 7, rob=1)
-    await bench.idle(2, ready=ready, busy=busy_reg(2), tags=tag_reg(2, 2))
+    await bench.idle(2, pend=pend_at({9: 2}))
     gnt = await bench.cycle(only(alu1=read_req([9], chk=(1, 0, 0), rob=3),
                                  rdp=read_req([9], rob=3)))
     assert gnt == 1 << RDP
     assert bench.last.sources[RDP][0][0] == "chain"
-    await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
+    await bench.idle(3, pend=NO_PEND)
 
 
 @cocotb.test()
@@ -688,55 +744,48 @@ async def due_write_over_bad_old_word(dut):
     """A due write whose old word is uncorrectable makes no checked read ready, because it may be suppressed."""
     bench = await started(dut, 25)
     await seed_values(bench, [9])
-    ready = [1] * NEG
-    ready[9] = 0
     consumer = read_req([9], chk=(1, 0, 0), rob=3)
     bench.flip(1, 9, [3, 17])
     await write(bench, ALU0, 9, 5, mask=0xFFFF, rob=1)
-    await bench.idle(LATENCY[ALU0] - 1, ready=ready, busy=busy_reg(2), tags=tag_reg(2, 1))
-    gnt = await bench.cycle(only(alu1=consumer))
-    assert gnt == 0, "a read was granted off a write that was then suppressed"
+    await bench.idle(LATENCY[ALU0] - 1, pend=pend_at({9: 1}))
+    gnt = await bench.cycle(only(alu1=consumer, alu0=write_req(9, rob=3)))
+    assert gnt == 0, "a read or write was granted off a write that was then suppressed"
     assert bench.last.wbkill == 1 << ALU0
     await bench.cycle()
     assert bench.last.err
-    await bench.idle(3, busy=[0] * NREG, ready=[1] * NEG)
+    await bench.idle(3, pend=NO_PEND)
 
 
 @cocotb.test()
-async def own_tagged_read(dut):
-    """A checked read of a register tagged with the reader's own ROB index needs no ready bit and is not judged in RD."""
+async def own_count_read(dut):
+    """A checked read is ready when the EG's count is at most the reader's own generation count, and passes RD on it."""
     bench = await started(dut, 26)
-    ready = [1] * NEG
-    ready[33] = 0
-    ready[37] = 0
-    await bench.cycle(ready=ready, busy=busy_reg(8), tags=tag_reg(8, 4))
-    # v8 EG 1 is tagged with ROB 4: the reader's own is granted, another's waits
-    gnt = await bench.cycle(only(mul=read_req([33], chk=(1, 0, 0), rob=6)))
+    # v8 EG 1 has one pending write, of ROB 4 itself; v9 EG 1 has one of an older writer
+    pend = pend_at({33: 1, 37: 1})
+    own = own_at({(4, 8): 1})
+    gnt = await bench.cycle(only(mul=read_req([33], chk=(1, 0, 0), rob=6)), pend=pend, own=own)
     assert gnt == 0
     gnt = await bench.cycle(only(mul=read_req([33], chk=(1, 0, 0), rob=4)))
     assert gnt == 1 << MUL
     await bench.idle(2)
-    assert not bench.events("kill") and not bench.events("squash"), "an own-tagged read failed the vote"
-    # v9 is not tagged by the reader, so its clear ready bit still holds it
+    assert not bench.events("kill") and not bench.events("squash"), "a read on its own count failed the vote"
     gnt = await bench.cycle(only(mul=read_req([33, 37], chk=(1, 1, 0), rob=4)))
     assert gnt == 0
-    await bench.idle(LATENCY[MUL] + 1, busy=[0] * NREG, ready=[1] * NEG)
+    await bench.idle(LATENCY[MUL] + 1, pend=NO_PEND, own=NO_OWN)
 
 
 @cocotb.test()
 async def first_micro_op_reads_own_destination(dut):
-    """A first micro-op reading its own destination in its dispatch cycle is granted on the ready bit and passes RD."""
+    """A first micro-op reading its own destination in its dispatch cycle is granted on the older writers' counts and passes RD."""
     bench = await started(dut, 27)
-    # vmacc.vv v8, v1, v2: the dispatch tags v8 and clears its ready bits
+    # vmacc.vv v8, v1, v2: the dispatch adds a pending write to every EG of v8
     macc = first(read_req([4, 8, 32], chk=(1, 1, 1), rob=2, wr_addr=32))
-    gnt = await bench.cycle(only(mul=macc), ds_valid=1 << MUL, retag=1 << 8)
+    own = own_at({(2, 8): 3})  # a stale entry, which a first micro-op does not read
+    gnt = await bench.cycle(only(mul=macc), ds_valid=1 << MUL, inc=0xF << 32, own=own)
     assert gnt == 1 << MUL
-    ready = [1] * NEG
-    for eg in range(32, 36):
-        ready[eg] = 0
-    await bench.idle(2, ready=ready, busy=busy_reg(8), tags=tag_reg(8, 2))
+    await bench.idle(2, pend=pend_at({eg: 1 for eg in range(32, 36)}), own=own_at({(2, 8): 1}))
     assert not bench.events("kill") and not bench.events("squash"), "a false guard-vote replay"
-    await bench.idle(LATENCY[MUL], busy=[0] * NREG, ready=[1] * NEG)
+    await bench.idle(LATENCY[MUL], pend=NO_PEND, own=NO_OWN)
 
 
 def random_request(rng, pool):
@@ -749,7 +798,18 @@ def random_request(rng, pool):
     return Request(valid=1, rd_en=en, rd_addr=[pick() for _ in range(NRD)],
                    rd_chk=[int(rng.random() < 0.5) for _ in range(NRD)],
                    wr_en=int(rng.random() < 0.6), wr_addr=pick(),
-                   prod=sum(int(rng.random() < 0.15) << u for u in range(NUNIT)))
+                   prod=sum(int(rng.random() < 0.15) << u for u in range(NUNIT)),
+                   wr_ok=int(rng.random() < 0.9))
+
+
+def random_counts(rng, pool, busy):
+    """Scoreboard counts and a generation table, mostly small, on the EGs the requests use."""
+    pend = [0] * NEG
+    for addr in pool:
+        pend[addr] = rng.choice([0, 0, 1, 1, 2]) if rng.random() < busy else 0
+    own = [[rng.choice([0, 0, 1, 1, 2, 3]) for _ in range(NREG)] for _ in range(ROB_ENTRIES)]
+    inc = sum(1 << addr for addr in pool if rng.random() < 0.1)
+    return pend, own, inc
 
 
 def legal_writes(bench, reqs):
@@ -773,6 +833,7 @@ async def random_traffic(dut):
     rng = bench.rng
     pool = rng.sample(range(NEG), 8)
     grants = 0
+    early = 0
     for _ in range(3000):
         reqs = [random_request(rng, pool) for _ in range(NUNIT)]
         robs = rng.sample(range(8), NUNIT)
@@ -781,20 +842,23 @@ async def random_traffic(dut):
                 req.rob = robs[unit]
                 req.first = int(rng.random() < 0.15)
         legal_writes(bench, reqs)
-        ready = [int(rng.random() < 0.8) for _ in range(NEG)]
+        pend, own, inc = random_counts(rng, pool, 0.5)
         ds_valid = 1 << rng.randrange(NUNIT) if rng.random() < 0.3 else 0
         ds_prod = rng.randrange(1 << NUNIT) & ~ds_valid
-        retag = sum(int(rng.random() < 0.05) << reg for reg in range(NREG))
         gnt = await bench.cycle(reqs, hold=int(rng.random() < 0.05), head=rng.randrange(8),
-                                ready=ready, busy=[int(rng.random() < 0.7) for _ in range(NREG)],
-                                tags=[rng.randrange(8) for _ in range(NREG)], retag=retag,
-                                ds_valid=ds_valid, ds_prod=ds_prod)
+                                pend=pend, own=own, inc=inc if ds_valid else 0,
+                                ds_valid=ds_valid, ds_prod=ds_prod,
+                                iss_fault=int(rng.random() < 0.002))
+        early += sum(1 for srcs in bench.last.sources.values() for src in srcs
+                     if src is not None and src[0] == "early")
         grants += bin(gnt).count("1")
     await bench.idle(8)
     bench.check_array()
-    dut._log.info("%d grants, %d operands checked, %d port writes", grants, bench.opd_checks,
-                  len(bench.wp_log))
+    kills = len(bench.events("kill"))
+    dut._log.info("%d grants, %d operands checked, %d port writes, %d early-chain sources, %d kills",
+                  grants, bench.opd_checks, len(bench.wp_log), early, kills)
     assert grants > 1000 and bench.opd_checks > 1000 and len(bench.wp_log) > 500
+    assert early > 20 and kills > 20
 
 
 @cocotb.test()
@@ -829,9 +893,9 @@ async def random_upsets(dut):
             if req.valid:
                 req.rob = robs[unit]
         legal_writes(bench, reqs)
-        ready = [int(rng.random() < 0.95) for _ in range(NEG)]
+        pend, own, inc = random_counts(rng, pool, 0.15)
         gnt = await bench.cycle(reqs, hold=int(rng.random() < 0.03), head=rng.randrange(8),
-                                ready=ready, flush=int(rng.random() < 0.005),
+                                pend=pend, own=own, inc=inc, flush=int(rng.random() < 0.005),
                                 sb_fault=int(rng.random() < 0.003),
                                 ul_used=log_used)
         grants += bin(gnt).count("1")

@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from vrf_model import (CLEAR_CYCLES, EG_BITS, EG_MASK, IDLE, LANES, NEG, NRD, NREG, NUNIT, NWR,
-                       Inputs, Request, VrfModel)
+                       ROB_ENTRIES, Inputs, Request, VrfModel)
 
 ADDR_BITS = 7
 ROB_BITS = 3
@@ -41,9 +41,8 @@ class Bench:
         self.model = VrfModel()
         self.t = 0
         self.wb_plan = {}  # (cycle, unit) -> (data, mask)
-        self.ready = [1] * NEG
-        self.tags = [0] * NREG
-        self.busy = [0] * NREG
+        self.pend = [0] * NEG
+        self.own = [[0] * NREG for _ in range(ROB_ENTRIES)]
         self.grants = []
         self.wp_log = []  # (cycle, port, addr) of every reported write
         self.log = []  # Expected of every cycle, checked
@@ -63,10 +62,11 @@ class Bench:
 
     def _drive(self, inp, wb):
         dut = self.dut
-        valid = rd_en = rd_addr = rd_chk = wr_en = wr_addr = rob = prod = first = 0
+        valid = rd_en = rd_addr = rd_chk = wr_en = wr_addr = rob = prod = first = wr_ok = 0
         for unit, req in enumerate(inp.reqs):
             valid |= req.valid << unit
             first |= req.first << unit
+            wr_ok |= req.wr_ok << unit
             wr_en |= req.wr_en << unit
             wr_addr |= req.wr_addr << (unit * ADDR_BITS)
             rob |= req.rob << (unit * ROB_BITS)
@@ -85,17 +85,19 @@ class Bench:
         dut.req_rob_i.value = rob
         dut.req_prod_i.value = prod
         dut.req_first_i.value = first
+        dut.req_wr_ok_i.value = wr_ok
         dut.ds_valid_i.value = inp.ds_valid
         dut.ds_prod_i.value = inp.ds_prod
         dut.trap_hold_i.value = inp.trap_hold
         dut.flush_i.value = inp.flush
         dut.sb_fault_i.value = inp.sb_fault
+        dut.iss_fault_i.value = inp.iss_fault
         dut.ul_used_i.value = inp.ul_used
         dut.rob_head_i.value = inp.head
-        dut.sb_ready_i.value = sum(bit << addr for addr, bit in enumerate(inp.ready))
-        dut.sb_tag_i.value = sum(tag << (reg * ROB_BITS) for reg, tag in enumerate(inp.tags))
-        dut.sb_busy_i.value = sum(bit << reg for reg, bit in enumerate(inp.busy))
-        dut.sb_retag_i.value = inp.retag
+        dut.sb_pend_i.value = sum(count << (2 * addr) for addr, count in enumerate(inp.pend))
+        dut.sb_inc_i.value = inp.inc
+        dut.iss_own_i.value = sum(inp.own[rob][reg] << (2 * (rob * NREG + reg))
+                                  for rob in range(ROB_ENTRIES) for reg in range(NREG))
         restore = restore_addr = restore_old = 0
         for port, (addr, words) in inp.restore.items():
             restore |= 1 << port
@@ -126,21 +128,22 @@ class Bench:
             return mask
         return 0
 
-    async def cycle(self, reqs=None, hold=0, head=0, ready=None, flush=0, sb_fault=0, ul_used=0,
-                    restore=None, tags=None, busy=None, retag=0, ds_valid=0, ds_prod=0):
-        """One clock cycle: drive, check this cycle's outputs, advance. Returns the grant vector."""
+    async def cycle(self, reqs=None, hold=0, head=0, pend=None, flush=0, sb_fault=0, ul_used=0,
+                    restore=None, own=None, inc=0, ds_valid=0, ds_prod=0, iss_fault=0):
+        """One clock cycle: drive, check this cycle's outputs, advance. Returns the grant vector.
+
+        pend and own stay as last given: the scoreboard counts per EG and the
+        generation table as own[rob][reg]."""
         dut = self.dut
         model = self.model
         t = self.t
-        if ready is not None:
-            self.ready = list(ready)
-        if tags is not None:
-            self.tags = list(tags)
-        if busy is not None:
-            self.busy = list(busy)
+        if pend is not None:
+            self.pend = list(pend)
+        if own is not None:
+            self.own = [list(row) for row in own]
         inp = Inputs(reqs, trap_hold=hold, flush=flush, sb_fault=sb_fault, head=head,
-                     ready=self.ready, ul_used=ul_used, restore=restore, tags=self.tags,
-                     busy=self.busy, retag=retag, ds_valid=ds_valid, ds_prod=ds_prod)
+                     pend=self.pend, ul_used=ul_used, restore=restore, own=self.own, inc=inc,
+                     ds_valid=ds_valid, ds_prod=ds_prod, iss_fault=iss_fault)
 
         # write-back data of the units whose writes fall due now
         wb = {}
@@ -240,15 +243,15 @@ class Bench:
         return [t for t, exp in self.log if getattr(exp, key)]
 
 
-def write_req(addr, rob=0, prod=0):
-    return Request(valid=1, wr_en=1, wr_addr=addr, rob=rob, prod=prod)
+def write_req(addr, rob=0, prod=0, wr_ok=1):
+    return Request(valid=1, wr_en=1, wr_addr=addr, rob=rob, prod=prod, wr_ok=wr_ok)
 
 
-def read_req(addrs, chk=(0, 0, 0), rob=0, prod=0, wr_addr=None):
+def read_req(addrs, chk=(0, 0, 0), rob=0, prod=0, wr_addr=None, wr_ok=1):
     en = [1 if slot < len(addrs) else 0 for slot in range(NRD)]
     addr = list(addrs) + [0] * (NRD - len(addrs))
     return Request(valid=1, rd_en=en, rd_addr=addr, rd_chk=chk, rob=rob, prod=prod,
-                   wr_en=0 if wr_addr is None else 1, wr_addr=wr_addr or 0)
+                   wr_en=0 if wr_addr is None else 1, wr_addr=wr_addr or 0, wr_ok=wr_ok)
 
 
 __all__ = ["Bench", "write_req", "read_req", "IDLE", "NUNIT"]

@@ -19,11 +19,12 @@ TVAL_EG_SHIFT = 5
 LOG_DEPTH = 32  # undo-log entries
 EGS = 4  # element groups per register
 NREG = NEG // EGS
+COUNT_MAX = 3  # pending-write and generation counts are two bits
 
 
 class Request:
     def __init__(self, valid=0, rd_en=(0, 0, 0), rd_addr=(0, 0, 0), rd_chk=(0, 0, 0),
-                 wr_en=0, wr_addr=0, rob=0, prod=0, first=0):
+                 wr_en=0, wr_addr=0, rob=0, prod=0, first=0, wr_ok=1):
         self.valid = valid
         self.rd_en = list(rd_en)
         self.rd_addr = list(rd_addr)
@@ -33,6 +34,7 @@ class Request:
         self.rob = rob
         self.prod = prod  # driven on gr_prod, which no longer orders the grants
         self.first = first
+        self.wr_ok = wr_ok  # the unit's WAR records pass the write
 
 
 IDLE = Request()
@@ -41,17 +43,18 @@ IDLE = Request()
 class Inputs:
     """One cycle's inputs besides the write-back data."""
 
-    def __init__(self, reqs=None, trap_hold=0, flush=0, sb_fault=0, head=0, ready=None,
-                 ul_used=0, restore=None, tags=None, busy=None, retag=0, ds_valid=0, ds_prod=0):
+    def __init__(self, reqs=None, trap_hold=0, flush=0, sb_fault=0, head=0, pend=None,
+                 ul_used=0, restore=None, own=None, inc=0, ds_valid=0, ds_prod=0, iss_fault=0):
         self.reqs = reqs if reqs is not None else [IDLE] * NUNIT
         self.trap_hold = trap_hold
         self.flush = flush
         self.sb_fault = sb_fault
+        self.iss_fault = iss_fault
         self.head = head
-        self.ready = ready if ready is not None else [1] * NEG  # stored ready bits
-        self.tags = tags if tags is not None else [0] * NREG  # stored writer tags
-        self.busy = busy if busy is not None else [0] * NREG  # stored valid bits
-        self.retag = retag  # registers a dispatch tags in this cycle, one bit each
+        self.pend = pend if pend is not None else [0] * NEG  # stored pending-write counts
+        # generation table: own[rob][reg], in-flight writers of reg that are rob or younger
+        self.own = own if own is not None else [[0] * NREG for _ in range(ROB_ENTRIES)]
+        self.inc = inc  # EGs this cycle's dispatch adds a pending write to, one bit each
         self.ds_valid = ds_valid  # one-hot unit receiving an instruction
         self.ds_prod = ds_prod
         self.ul_used = ul_used  # undo-log entries in use, freed ones included
@@ -78,6 +81,7 @@ class Expected:
         self.scrub = None  # (port, addr) of a scrub write made now
         self.scrub_dropped = False
         self.rd_events = []  # (unit, port, addr, single lanes, double lanes, guard) judged in RD
+        self.early_guards = []  # (unit, slot, addr) of early-chain reads failing the vote
 
 
 def lanes_of(value):
@@ -100,7 +104,8 @@ class VrfModel:
         self.words = [[0] * LANES for _ in range(NEG)]  # raw stored words, check bits included
         self.writes = {}  # (cycle, port) -> (unit, addr, rob)
         self.old = {}  # port -> raw words read for the write due next cycle
-        self.reads = []  # micro-ops in RD: (unit, slot, kind, port, addr, chk)
+        self.reads = []  # micro-ops in RD: (unit, slot, kind, port, addr, chk, own)
+        self.last_inc = 0  # EGs the last cycle's dispatch added a pending write to
         self.chain = [0] * NWR
         self.operands = []
         self.events = (0, 0, 0, 0)  # kill, squash, err, tval, registered for this cycle
@@ -110,7 +115,6 @@ class VrfModel:
         self.log_reserved = 0  # writes for instructions other than the oldest, counted last cycle
         self.log_refused = 0  # micro-ops that fitted but found no log credit
         self.order = list(range(NUNIT))  # grant order, highest first
-        self.due_ok = {}  # (cycle, port) -> the due write is its register's tagged writer's
 
     # CONTENTS
     @property
@@ -122,7 +126,30 @@ class VrfModel:
         return [self.writes.get((cycle, port)) for port in range(NWR)]
 
     def _reserved_later(self, cycle, addr):
-        return any(c > cycle and w[1] == addr for (c, _), w in self.writes.items())
+        """A write to addr reserved two or more cycles ahead."""
+        return any(c > cycle + 1 and w[1] == addr for (c, _), w in self.writes.items())
+
+    def _next_ports(self, cycle, addr):
+        return [p for p in range(NWR) if self.writes.get((cycle + 1, p), (None, None))[1] == addr]
+
+    def _made_due(self, cycle, addr):
+        """A write to addr due now whose old word is correctable."""
+        now = self.due(cycle)
+        return any(now[p] is not None and now[p][1] == addr and not self._old_bad(p) for p in range(NWR))
+
+    @staticmethod
+    def own_of(inp, req, addr):
+        return 0 if req.first else inp.own[req.rob][addr // EGS]
+
+    def write_gate(self, cycle, inp, req):
+        """Every older writer of the EG has written it, writes it now or next cycle, and the WAR records pass."""
+        if not req.wr_en:
+            return True
+        addr = req.wr_addr
+        own = self.own_of(inp, req, addr)
+        pend = inp.pend[addr]
+        older_now = self._made_due(cycle, addr) or bool(self._next_ports(cycle, addr))
+        return bool(req.wr_ok) and (pend <= own or (pend == own + 1 and older_now))
 
     # RESERVATIONS CANCELLED AT THE START OF A CYCLE
     def begin(self, t, flush):
@@ -163,7 +190,7 @@ class VrfModel:
         usable = {}
         sources = {}
         for unit, req in enumerate(reqs):
-            ok = bool(req.valid)
+            ok = bool(req.valid) and self.write_gate(cycle, inp, req)
             reads = 0
             chain = False
             src = [None] * NRD
@@ -172,20 +199,27 @@ class VrfModel:
                     continue
                 addr = req.rd_addr[slot]
                 hits = [p for p in range(NWR) if now[p] is not None and now[p][1] == addr]
+                nexts = self._next_ports(cycle, addr)
+                own = self.own_of(inp, req, addr)
+                pend = inp.pend[addr]
                 if self._reserved_later(cycle, addr):
                     ok = False
+                if nexts:
+                    # early chain: the port's merged word of the next cycle, read in RD
+                    src[slot] = ["early", nexts[0]]
+                    if not (req.rd_chk[slot] and pend == own + 1):
+                        ok = False
+                    continue
                 if hits:
                     chain = True
                     src[slot] = ["chain", hits[0]]
                 else:
                     reads += 1
                     src[slot] = ["array", None]
-                # ready: stored, or written now by the register's tagged writer,
-                # unless that write's old word is uncorrectable and may be suppressed
-                tagged_write = any(self.due_ok.get((cycle, p), False) and not self._old_bad(p)
-                                   for p in hits)
-                if req.rd_chk[slot] and not (inp.ready[addr] or tagged_write
-                                             or self.own_tagged(inp, req, addr)):
+                # every older writer has written the EG, or the one still owing it
+                # writes it now and its old word is correctable
+                if req.rd_chk[slot] and not (pend <= own
+                                             or (pend == own + 1 and self._made_due(cycle, addr))):
                     ok = False
             key = (0 if chain else 1, self.order.index(unit))
             usable[unit] = (key, ok, reads)
@@ -232,38 +266,8 @@ class VrfModel:
             else:
                 self.order.append(unit)
 
-    @staticmethod
-    def own_tagged(inp, req, addr):
-        """The read's register is tagged with the reader's own ROB index."""
-        reg = addr // EGS
-        return bool(inp.busy[reg] and inp.tags[reg] == req.rob)
-
-    @classmethod
-    def judged(cls, inp, req, slot):
-        """The read needed its ready bit, so the guard vote in RD judges it.
-
-        A first micro-op's read of a register its own dispatch tags is granted
-        on the ready bit that the dispatch clears in the same cycle, so it is
-        not judged either."""
-        addr = req.rd_addr[slot]
-        if not req.rd_chk[slot] or cls.own_tagged(inp, req, addr):
-            return 0
-        if req.first and (inp.retag >> (addr // EGS)) & 1:
-            return 0
-        return 1
-
     def _old_bad(self, port):
         return any(decode(w)[2] for w in self.old.get(port, []))
-
-    def decide_due(self, t, inp):
-        """Compares each write due next cycle with its register's tag, one cycle ahead."""
-        for port in range(NWR):
-            entry = self.writes.get((t + 1, port))
-            if entry is None:
-                continue
-            reg = entry[1] // EGS
-            self.due_ok[(t + 1, port)] = bool(inp.busy[reg] and not (inp.retag >> reg) & 1
-                                               and inp.tags[reg] == entry[2])
 
     # ONE CYCLE
     def step(self, t, inp, wb):
@@ -304,9 +308,16 @@ class VrfModel:
         out.operands = self.operands
         operands = []
         port_results = {}
-        for unit, slot, kind, port, addr, chk in self.reads:
+        early_reads = []
+        for unit, slot, kind, port, addr, chk, own in self.reads:
+            # the guard vote allows the grant cycle's dispatch and an early chain's own write
+            inc = (self.last_inc >> addr) & 1
+            guard = bool(chk and inp.pend[addr] > own + inc + (kind == "early"))
             if kind == "chain":
                 operands.append((unit, slot, self.chain[port]))
+                continue
+            if kind == "early":
+                early_reads.append((unit, slot, port, addr, guard))
                 continue
             words = self.words[addr]
             operands.append((unit, slot, eg_of(w & LANE_MASK for w in words)))
@@ -314,13 +325,13 @@ class VrfModel:
             single = [lane for lane in range(LANES) if results[lane][1]]
             double = [lane for lane in range(LANES) if results[lane][2]]
             fixed = eg_of(r[3] for r in results)
-            guard = bool(chk and not inp.ready[addr])
             port_results[port] = (unit, addr, single, double, guard, fixed)
         self.operands = operands
 
         # writes of this cycle
         landing = {}
         chain = list(self.chain)
+        merged_now = {}
         fails = []
         for port, entry in enumerate(due):
             if entry is None:
@@ -333,6 +344,7 @@ class VrfModel:
             fixed = eg_of(r[3] for r in results)
             merged = ((data & mask) | (fixed & ~mask)) & EG_MASK
             chain[port] = merged
+            merged_now[port] = merged
             # a write with every bit enabled needs no old word
             fail = [lane for lane in range(LANES) if results[lane][2] and mask != EG_MASK]
             if (self.drain >> unit) & 1:
@@ -356,6 +368,8 @@ class VrfModel:
         for addr, words in landing.items():
             self.words[addr] = list(words)
         self.chain = chain
+        for unit, slot, port, addr, guard in early_reads:
+            operands.append((unit, slot, merged_now[port]))
 
         # old words for the writes due next cycle, after this cycle's writes
         self.old = {}
@@ -378,8 +392,12 @@ class VrfModel:
                 double_ports.append((addr, double[0]))
             if single and fixed_pick is None:
                 fixed_pick = (addr, fixed)
+        for unit, slot, port, addr, guard in early_reads:
+            if judged and guard:
+                out.early_guards.append((unit, slot, addr))
+                replay |= 1 << unit
         uncorrectable = bool(double_ports or fails)
-        fatal = uncorrectable or bool(inp.sb_fault)
+        fatal = uncorrectable or bool(inp.sb_fault) or bool(inp.iss_fault)
         next_kill = ALL_UNITS if fatal else replay
         next_squash = int(fatal or replay != 0)
         next_tval = tval
@@ -406,14 +424,15 @@ class VrfModel:
                 if req.rd_en[slot]:
                     kind, which = sources[unit][slot]
                     reads.append((unit, slot, kind, which, req.rd_addr[slot],
-                                  self.judged(inp, req, slot)))
+                                  int(req.rd_chk[slot] and kind != "chain"),
+                                  self.own_of(inp, req, req.rd_addr[slot])))
         self.reads = reads
+        self.last_inc = inp.inc
         for port in range(NWR):
             self.writes.pop((t, port), None)
         # judged against this cycle's head, including slots a kill or squash cancels next cycle
         self.log_reserved = sum(1 for _, _, rob in self.writes.values() if rob != inp.head)
         self.history = [out.gnt, self.history[0]]
-        self.decide_due(t, inp)
         self.place(inp.ds_valid, inp.ds_prod)
         self.drain = 0 if inp.flush else out.wbkill
         return out
