@@ -109,160 +109,166 @@ module rgv_top (
   output wire m_axi_rready;
 
   // DISPATCH BUS
-  wire [                  NU-1:0] ds_valid;
-  wire [                  NU-1:0] ex_busy;
-  wire [                  NU-1:0] ex_idle;
-  wire [            RGV_OP_W-1:0] ds_op;
-  wire                            ds_masked;
-  wire [          RGV_OPND_W-1:0] ds_opnd;
-  wire                            ds_wide_vs2;
-  wire [           RGV_REG_W-1:0] ds_vd;
-  wire [           RGV_REG_W-1:0] ds_vs1;
-  wire [           RGV_REG_W-1:0] ds_vs2;
-  wire [            RGV_XLEN-1:0] ds_scalar;
-  wire [            RGV_XLEN-1:0] ds_rs2;
-  wire [           RGV_SEW_W-1:0] ds_sew;
-  wire [          RGV_LMUL_W-1:0] ds_lmul;
-  wire [            RGV_VL_W-1:0] ds_vl;
-  wire [        RGV_VSTART_W-1:0] ds_vstart;
-  wire [          RGV_VXRM_W-1:0] ds_vxrm;
-  wire [           RGV_ROB_W-1:0] ds_rob;
-  wire [           RGV_CHK_W-1:0] ds_chk;
-  wire [                  NU-1:0] ds_prod;
-  wire [           RGV_MOP_W-1:0] ds_mop;
-  wire [           RGV_EEW_W-1:0] ds_eew;
-  wire [            NALIGNED-1:0] ds_war_valid;
-  wire [  NALIGNED*RGV_ROB_W-1:0] ds_war_rob;
-  wire                            ds_first_hold;
+  wire [NU-1:0] ds_valid;
+  wire [NU-1:0] ex_busy;
+  wire [NU-1:0] ex_idle;
+  wire [RGV_OP_W-1:0] ds_op;
+  wire ds_masked;
+  wire [RGV_OPND_W-1:0] ds_opnd;
+  wire ds_wide_vs2;
+  wire [RGV_REG_W-1:0] ds_vd;
+  wire [RGV_REG_W-1:0] ds_vs1;
+  wire [RGV_REG_W-1:0] ds_vs2;
+  wire [RGV_XLEN-1:0] ds_scalar;
+  wire [RGV_XLEN-1:0] ds_rs2;
+  wire [RGV_SEW_W-1:0] ds_sew;
+  wire [RGV_LMUL_W-1:0] ds_lmul;
+  wire [RGV_VL_W-1:0] ds_vl;
+  wire [RGV_VSTART_W-1:0] ds_vstart;
+  wire [RGV_VXRM_W-1:0] ds_vxrm;
+  wire [RGV_ROB_W-1:0] ds_rob;
+  wire [RGV_CHK_W-1:0] ds_chk;
+  wire [NU-1:0] ds_prod;
+  wire [RGV_MOP_W-1:0] ds_mop;
+  wire [RGV_EEW_W-1:0] ds_eew;
+  wire [NALIGNED-1:0] ds_war_valid;
+  wire [NALIGNED*RGV_ROB_W-1:0] ds_war_rob;
+  wire ds_first_hold;
 
   // published positions of the aligned units
-  wire [            NALIGNED-1:0] ex_pub_valid;
-  wire [  NALIGNED*RGV_ROB_W-1:0] ex_pub_rob;
-  wire [      NALIGNED*POS_W-1:0] ex_pub_pos;
-  wire [            NALIGNED-1:0] ex_pub_done_valid;
-  wire [  NALIGNED*RGV_ROB_W-1:0] ex_pub_done_rob;
+  wire [NALIGNED-1:0] ex_pub_valid;
+  wire [NALIGNED*RGV_ROB_W-1:0] ex_pub_rob;
+  wire [NALIGNED*POS_W-1:0] ex_pub_pos;
+  wire [NALIGNED-1:0] ex_pub_done_valid;
+  wire [NALIGNED*RGV_ROB_W-1:0] ex_pub_done_rob;
 
   // staging bus
-  wire                            st_valid;
-  wire [            RGV_OP_W-1:0] st_op;
-  wire                            st_masked;
-  wire [          RGV_OPND_W-1:0] st_opnd;
-  wire                            st_wide_vs2;
-  wire [           RGV_REG_W-1:0] st_vd;
-  wire [           RGV_REG_W-1:0] st_vs1;
-  wire [           RGV_REG_W-1:0] st_vs2;
-  wire [            RGV_XLEN-1:0] st_scalar;
-  wire [            RGV_XLEN-1:0] st_rs2;
-  wire [           RGV_SEW_W-1:0] st_sew;
-  wire [          RGV_LMUL_W-1:0] st_lmul;
-  wire [            RGV_VL_W-1:0] st_vl;
-  wire [        RGV_VSTART_W-1:0] st_vstart;
-  wire [          RGV_VXRM_W-1:0] st_vxrm;
-  wire [           RGV_CHK_W-1:0] st_chk;
-  wire [           RGV_MOP_W-1:0] st_mop;
-  wire [           RGV_EEW_W-1:0] st_eew;
+  wire st_valid;
+  wire [RGV_OP_W-1:0] st_op;
+  wire st_masked;
+  wire [RGV_OPND_W-1:0] st_opnd;
+  wire st_wide_vs2;
+  wire [RGV_REG_W-1:0] st_vd;
+  wire [RGV_REG_W-1:0] st_vs1;
+  wire [RGV_REG_W-1:0] st_vs2;
+  wire [RGV_XLEN-1:0] st_scalar;
+  wire [RGV_XLEN-1:0] st_rs2;
+  wire [RGV_SEW_W-1:0] st_sew;
+  wire [RGV_LMUL_W-1:0] st_lmul;
+  wire [RGV_VL_W-1:0] st_vl;
+  wire [RGV_VSTART_W-1:0] st_vstart;
+  wire [RGV_VXRM_W-1:0] st_vxrm;
+  wire [RGV_CHK_W-1:0] st_chk;
+  wire [RGV_MOP_W-1:0] st_mop;
+  wire [RGV_EEW_W-1:0] st_eew;
 
   // ROB ALLOCATION
-  wire                            alloc_valid;
-  wire [           RGV_TAG_W-1:0] alloc_tag;
-  wire [          RGV_UNIT_W-1:0] alloc_unit;
-  wire                            alloc_done;
-  wire                            alloc_trap;
-  wire [         RGV_CAUSE_W-1:0] alloc_cause;
-  wire [            RGV_XLEN-1:0] alloc_data;
-  wire [        RGV_VSTART_W-1:0] alloc_vstart;
-  wire [         RGV_VTYPE_W-1:0] alloc_vtype;
-  wire [            RGV_VL_W-1:0] alloc_vl;
-  wire [           RGV_ROB_W-1:0] rob_tail;
-  wire [           RGV_ROB_W-1:0] rob_head;
-  wire                            rob_full;
-  wire                            rob_empty;
+  wire alloc_valid;
+  wire [RGV_TAG_W-1:0] alloc_tag;
+  wire [RGV_UNIT_W-1:0] alloc_unit;
+  wire alloc_done;
+  wire alloc_trap;
+  wire [RGV_CAUSE_W-1:0] alloc_cause;
+  wire [RGV_XLEN-1:0] alloc_data;
+  wire [RGV_VSTART_W-1:0] alloc_vstart;
+  wire [RGV_VTYPE_W-1:0] alloc_vtype;
+  wire [RGV_VL_W-1:0] alloc_vl;
+  wire [RGV_ROB_W-1:0] rob_tail;
+  wire [RGV_ROB_W-1:0] rob_head;
+  wire rob_full;
+  wire rob_empty;
 
   // SCOREBOARD AND GENERATION TABLE
-  wire                            sb_ds_valid;
-  wire [             RGV_NEG-1:0] sb_inc;
-  wire [             RGV_NEG-1:0] sb_inc_now;  // EGs this cycle's dispatch adds a pending write to
-  wire [     RGV_NEG*COUNT_W-1:0] sb_pend;
-  wire                            sb_fault;
-  wire [               OWN_W-1:0] iss_own;
-  wire                            iss_fault;
-  wire                            ctrl_fault;  // cause 25: scoreboard or generation table
-  wire                            cmt_fault_held;
+  wire sb_ds_valid;
+  wire [RGV_NEG-1:0] sb_inc;
+  wire [RGV_NREG-1:0] sb_ds_regs;  // registers a dispatch writes, not needed by the counts
+  wire [RGV_NEG-1:0] sb_inc_now;  // EGs this cycle's dispatch adds a pending write to
+  wire [RGV_NEG*COUNT_W-1:0] sb_pend;
+  wire sb_fault;
+  wire [OWN_W-1:0] iss_own;
+  wire iss_fault;
+  wire ctrl_fault;  // cause 25: scoreboard or generation table
+  wire cmt_fault_held;
 
   // MICRO-OP REQUESTS AND GRANTS
-  wire [                  NU-1:0] gr_req;
-  wire [          NU*RGV_NRD-1:0] gr_rd_en;
+  wire [NU-1:0] gr_req;
+  wire [NU*RGV_NRD-1:0] gr_rd_en;
   wire [NU*RGV_NRD*RGV_EGA_W-1:0] gr_rd_addr;
-  wire [          NU*RGV_NRD-1:0] gr_rd_chk;
-  wire [                  NU-1:0] gr_wr_en;
-  wire [        NU*RGV_EGA_W-1:0] gr_wr_addr;
-  wire [        NU*RGV_ROB_W-1:0] gr_rob;
-  wire [               NU*NU-1:0] gr_prod;
-  wire [                  NU-1:0] gr_first;
-  wire [                  NU-1:0] gr_wr_ok;
-  wire [                  NU-1:0] gr_gnt;
+  wire [NU*RGV_NRD-1:0] gr_rd_chk;
+  wire [NU-1:0] gr_wr_en;
+  wire [NU*RGV_EGA_W-1:0] gr_wr_addr;
+  wire [NU*RGV_ROB_W-1:0] gr_rob;
+  wire [NU*NU-1:0] gr_prod;
+  wire [NU-1:0] gr_first;
+  wire [NU-1:0] gr_wr_ok;
+  wire [NU-1:0] gr_gnt;
 
   // OPERANDS AND WRITE-BACK
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
+  wire [NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         NU*RGV_EG_W-1:0] wb_data;
-  wire [         NU*RGV_EG_W-1:0] wb_bmask;
-  wire [             RGV_NWR-1:0] wp_valid;
-  wire [   RGV_NWR*RGV_EGA_W-1:0] wp_addr;
-  wire [   RGV_NWR*RGV_ROB_W-1:0] wp_rob;
-  wire                            vrf_clear_busy;
+  wire [NU*RGV_EG_W-1:0] wb_data;
+  wire [NU*RGV_EG_W-1:0] wb_bmask;
+  wire [RGV_NWR-1:0] wp_valid;
+  wire [RGV_NWR*RGV_EGA_W-1:0] wp_addr;
+  // the writer of each port write, read only by the block checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RGV_NWR*RGV_ROB_W-1:0] wp_rob;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire vrf_clear_busy;
 
   // COMPLETION
-  wire [                  NU-1:0] sat_valid;
-  wire [        NU*RGV_ROB_W-1:0] sat_rob;
-  wire [                  NU-1:0] cpl_valid;
-  wire [        NU*RGV_ROB_W-1:0] cpl_rob;
-  wire [         NU*RGV_XLEN-1:0] cpl_data;
+  wire [NU-1:0] sat_valid;
+  wire [NU*RGV_ROB_W-1:0] sat_rob;
+  wire [NU-1:0] cpl_valid;
+  wire [NU*RGV_ROB_W-1:0] cpl_rob;
+  wire [NU*RGV_XLEN-1:0] cpl_data;
 
   // The load-store unit is the only source of a completion fault.
-  wire                            cpl_trap;
-  wire [         RGV_CAUSE_W-1:0] cpl_cause;
-  wire [        RGV_VSTART_W-1:0] cpl_vstart;
+  wire cpl_trap;
+  wire [RGV_CAUSE_W-1:0] cpl_cause;
+  wire [RGV_VSTART_W-1:0] cpl_vstart;
 
   // COMMIT
-  wire                            cmt_valid;
-  wire                            cmt_vxsat;
-  wire                            cmt_trap;
-  wire [        RGV_VSTART_W-1:0] cmt_trap_vstart;
-  wire [         RGV_VTYPE_W-1:0] cmt_trap_vtype;
-  wire [            RGV_VL_W-1:0] cmt_trap_vl;
-  wire                            cmt_restore;
-  wire                            cmt_err;
-  wire                            iq_busy;
-  wire                            rob_busy;
+  wire cmt_valid;
+  wire cmt_vxsat;
+  wire cmt_trap;
+  wire [RGV_VSTART_W-1:0] cmt_trap_vstart;
+  wire [RGV_VTYPE_W-1:0] cmt_trap_vtype;
+  wire [RGV_VL_W-1:0] cmt_trap_vl;
+  wire cmt_restore;
+  wire cmt_err;
+  wire iq_busy;
+  wire rob_busy;
 
   // REPLAY AND TRAPS
-  wire [                  NU-1:0] rp_kill;
-  wire                            rp_squash;
-  wire [                  NU-1:0] rp_wbkill;
-  wire                            err_valid;
-  wire [            RGV_XLEN-1:0] err_tval;
-  wire                            vrf_idle;
-  wire                            trap_hold;
-  wire                            flush;
-  wire [                  NU-1:0] stop_valid;
-  wire [        NU*RGV_ROB_W-1:0] stop_rob;
-  wire [     NU*RGV_VSTART_W-1:0] stop_vstart;
+  wire [NU-1:0] rp_kill;
+  wire rp_squash;
+  wire [NU-1:0] rp_wbkill;
+  wire err_valid;
+  wire [RGV_XLEN-1:0] err_tval;
+  wire vrf_idle;
+  wire trap_hold;
+  wire flush;
+  wire [NU-1:0] stop_valid;
+  wire [NU*RGV_ROB_W-1:0] stop_rob;
+  wire [NU*RGV_VSTART_W-1:0] stop_vstart;
 
   // UNDO LOG
-  wire [             RGV_NWR-1:0] wr_valid;
-  wire [   RGV_NWR*RGV_EGA_W-1:0] wr_addr;
-  wire [   RGV_NWR*RGV_ROB_W-1:0] wr_rob;
-  wire [       RGV_NWR*OLD_W-1:0] wr_old;
-  wire [            RGV_UL_W-1:0] ul_used;  // undo-log entries in use
-  wire [             RGV_NWR-1:0] ul_restore;
-  wire [   RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
-  wire [       RGV_NWR*OLD_W-1:0] ul_restore_old;
+  wire [RGV_NWR-1:0] wr_valid;
+  wire [RGV_NWR*RGV_EGA_W-1:0] wr_addr;
+  wire [RGV_NWR*RGV_ROB_W-1:0] wr_rob;
+  wire [RGV_NWR*OLD_W-1:0] wr_old;
+  wire [RGV_UL_W-1:0] ul_used;  // undo-log entries in use
+  wire [RGV_NWR-1:0] ul_restore;
+  wire [RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
+  wire [RGV_NWR*OLD_W-1:0] ul_restore_old;
 
   assign busy_o     = iq_busy | rob_busy;
   assign sb_inc_now = {RGV_NEG{sb_ds_valid}} & sb_inc;
   assign ctrl_fault = sb_fault | iss_fault;
+
+  wire unused_sb_ds_regs = &{1'b0, sb_ds_regs};
 
 
   // ISSUE AND CONFIGURATION
@@ -319,7 +325,8 @@ module rgv_top (
       .rob_full_i         (rob_full),
       .rob_empty_i        (rob_empty),
       .sb_ds_valid_o      (sb_ds_valid),
-      .sb_inc_o           (sb_inc),
+      .sb_ds_regs_o       (sb_ds_regs),
+      .sb_ds_clr_o        (sb_inc),
       .iss_own_o          (iss_own),
       .iss_fault_o        (iss_fault),
       .st_valid_o         (st_valid),
@@ -787,7 +794,7 @@ module rgv_top (
       .ul_restore_o     (ul_restore),
       .ul_restore_addr_o(ul_restore_addr),
       .ul_restore_old_o (ul_restore_old),
-      .cmt_fault_held_o (cmt_fault_held),
+      .fault_held_o     (cmt_fault_held),
       .busy_o           (rob_busy)
   );
 

@@ -1,4 +1,4 @@
-// Read rule: a checked source read finds every write of its EG by another in-flight instruction already made.
+// Read rule: a checked source read finds every write of its EG by an older in-flight instruction already made.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_read_chk #(
     parameter int NU = 5,
@@ -11,8 +11,9 @@ module rgv_read_chk #(
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    ds_valid,
-    input logic [         NEG-1:0] ds_clr,
+    input logic [         NEG-1:0] ds_inc,
     input logic [       ROB_W-1:0] ds_rob,
+    input logic [       ROB_W-1:0] rob_head,
     input logic [         NWR-1:0] wp_valid,
     input logic [   NWR*EGA_W-1:0] wp_addr,
     input logic [   NWR*ROB_W-1:0] wp_rob,
@@ -20,9 +21,8 @@ module rgv_read_chk #(
     input logic [    NU*ROB_W-1:0] cpl_rob,
     input logic                    flush,
     input logic                    squash,
-    input logic [         NRD-1:0] rd_valid,
-    input logic [   NRD*EGA_W-1:0] rd_addr,
-    input logic [         NRD-1:0] rd_chk,
+    input logic [      NU*NRD-1:0] rd_chk,
+    input logic [      NU*NRD-1:0] rd_early,
     input logic [          NU-1:0] gnt,
     input logic [      NU*NRD-1:0] req_rd_en,
     input logic [NU*NRD*EGA_W-1:0] req_rd_addr,
@@ -55,19 +55,22 @@ module rgv_read_chk #(
       for (int u = 0; u < NU; u++) begin
         if (cpl_valid[u]) owed_q[cpl_rob[u*ROB_W+:ROB_W]] <= '0;
       end
-      if (ds_valid) owed_q[ds_rob] <= ds_clr;
+      if (ds_valid) owed_q[ds_rob] <= ds_inc;
     end
   end
 
   // CHECKED READS OF THE MICRO-OPS GRANTED IN THE LAST CYCLE
   // Every checked read is judged from the grant, chain-register reads
-  // included, against the writes owed by instructions other than the reader.
-  // An array port's checked read must be one of them.
+  // included, against the writes owed by instructions older than the reader.
+  // An early-chain read takes the write that lands in its read cycle, so
+  // that write counts as made for it. A read the register file passes on to
+  // its guard vote must be one of them.
   logic [NU*NRD-1:0] granted_chk_q;
   logic [NU*NRD*EGA_W-1:0] granted_addr_q;
   logic [NU*ROB_W-1:0] granted_rob_q;
-  logic [NEG-1:0] owed_other[NU];
-  logic port_granted;
+  logic [NEG-1:0] owed_older[NU];
+  logic [NEG-1:0] owed_after[NU];
+  logic [NEG-1:0] landing;
   logic early_chain;
   logic stray_array;
 
@@ -85,26 +88,37 @@ module rgv_read_chk #(
     end
   end
 
+  // age counted from the ROB head
+  function automatic int age(logic [ROB_W-1:0] rob, logic [ROB_W-1:0] head);
+    return int'(ROB_W'(rob - head));
+  endfunction
+
   always_comb begin
     early_chain = 1'b0;
     stray_array = 1'b0;
+    landing = '0;
+    for (int p = 0; p < NWR; p++) begin
+      if (wp_valid[p]) landing[wp_addr[p*EGA_W+:EGA_W]] = 1'b1;
+    end
     for (int u = 0; u < NU; u++) begin
-      owed_other[u] = '0;
+      owed_older[u] = '0;
+      owed_after[u] = '0;
       for (int k = 0; k < ROB_DEPTH; k++) begin
-        if (granted_rob_q[u*ROB_W+:ROB_W] != ROB_W'(k)) owed_other[u] = owed_other[u] | owed_q[k];
+        if (age(ROB_W'(k), rob_head) < age(granted_rob_q[u*ROB_W+:ROB_W], rob_head)) begin
+          owed_older[u] = owed_older[u] | owed_q[k];
+          owed_after[u] = owed_after[u] | (owed_q[k] & ~landing);
+        end
       end
       for (int s = 0; s < NRD; s++) begin
-        if (granted_chk_q[u*NRD+s] && owed_other[u][granted_addr_q[(u*NRD+s)*EGA_W+:EGA_W]])
-          early_chain = 1'b1;
+        if (granted_chk_q[u*NRD+s]) begin
+          if (rd_early[u*NRD+s] ? owed_after[u][granted_addr_q[(u*NRD+s)*EGA_W+:EGA_W]]
+                                : owed_older[u][granted_addr_q[(u*NRD+s)*EGA_W+:EGA_W]])
+            early_chain = 1'b1;
+        end
       end
     end
-    for (int p = 0; p < NRD; p++) begin
-      port_granted = 1'b0;
-      for (int s = 0; s < NU * NRD; s++) begin
-        if (granted_chk_q[s] && granted_addr_q[s*EGA_W+:EGA_W] == rd_addr[p*EGA_W+:EGA_W])
-          port_granted = 1'b1;
-      end
-      if (rd_valid[p] && rd_chk[p] && !port_granted) stray_array = 1'b1;
+    for (int s = 0; s < NU * NRD; s++) begin
+      if (rd_chk[s] && !granted_chk_q[s]) stray_array = 1'b1;
     end
   end
 
@@ -120,8 +134,9 @@ bind rgv_top rgv_read_chk u_read_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .ds_valid   (sb_ds_valid),
-    .ds_clr     (sb_ds_clr),
+    .ds_inc     (sb_inc),
     .ds_rob     (ds_rob),
+    .rob_head   (rob_head),
     .wp_valid   (wp_valid),
     .wp_addr    (wp_addr),
     .wp_rob     (wp_rob),
@@ -129,9 +144,8 @@ bind rgv_top rgv_read_chk u_read_chk (
     .cpl_rob    (cpl_rob),
     .flush      (flush),
     .squash     (rp_squash),
-    .rd_valid   (u_vrf.rd_valid_rd),
-    .rd_addr    (u_vrf.rd_addr_rd),
     .rd_chk     (u_vrf.rd_chk_rd),
+    .rd_early   (u_vrf.rd_early_rd),
     .gnt        (gr_gnt),
     .req_rd_en  (gr_rd_en),
     .req_rd_addr(gr_rd_addr),

@@ -54,31 +54,6 @@ module rgv_vrf_chk #(
     endcase
   endfunction
 
-  // ARRAY READS GRANTED THIS CYCLE
-  // A read of an EG that a port writes in this cycle comes from the chain
-  // register, and one of an EG written in the next cycle from that write's
-  // merged word. Neither takes a read port.
-  int array_reads;
-
-  always_comb begin
-    array_reads = 0;
-    for (int unit = 0; unit < NUNIT; unit++) begin
-      for (int slot = 0; slot < NRD; slot++) begin
-        logic chained;
-        logic [EGA_W-1:0] address;
-        address = req_rd_addr_i[(unit*NRD+slot)*EGA_W+:EGA_W];
-        chained = 1'b0;
-        for (int port = 0; port < NWR; port++) begin
-          if (wp_valid_o[port] && wp_addr_o[port*EGA_W+:EGA_W] == address) chained = 1'b1;
-        end
-        for (int other = 0; other < NUNIT; other++) begin
-          if (due_d[0][other] != 0 && addr_d[0][other] == address) chained = 1'b1;
-        end
-        if (gnt_o[unit] && req_rd_en_i[unit*NRD+slot] && !chained) array_reads++;
-      end
-    end
-  end
-
   // WRITES FALLING DUE, COUNTED FROM THE GRANTS
   // Kept per unit, so a kill (granted two cycles ago) and a squash (granted
   // last cycle) take the unit's writes out at the entry its latency gives. A
@@ -141,6 +116,31 @@ module rgv_vrf_chk #(
       rob_q <= rob_d;
       addr_q <= addr_d;
       wbkill_q <= flush_i ? '0 : rp_wbkill_o;
+    end
+  end
+
+  // ARRAY READS GRANTED THIS CYCLE
+  // A read of an EG that a port writes in this cycle comes from the chain
+  // register, and one of an EG written in the next cycle from that write's
+  // merged word. Neither takes a read port.
+  int array_reads;
+
+  always_comb begin
+    array_reads = 0;
+    for (int unit = 0; unit < NUNIT; unit++) begin
+      for (int slot = 0; slot < NRD; slot++) begin
+        logic chained;
+        logic [EGA_W-1:0] address;
+        address = req_rd_addr_i[(unit*NRD+slot)*EGA_W+:EGA_W];
+        chained = 1'b0;
+        for (int port = 0; port < NWR; port++) begin
+          if (wp_valid_o[port] && wp_addr_o[port*EGA_W+:EGA_W] == address) chained = 1'b1;
+        end
+        for (int other = 0; other < NUNIT; other++) begin
+          if (due_d[0][other] != 0 && addr_d[0][other] == address) chained = 1'b1;
+        end
+        if (gnt_o[unit] && req_rd_en_i[unit*NRD+slot] && !chained) array_reads++;
+      end
     end
   end
 

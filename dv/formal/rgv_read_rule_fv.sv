@@ -1,4 +1,4 @@
-// Formal harness: no checked source read reaches the read stage before every other in-flight writer of its EG has written it.
+// Formal harness: no checked source read reaches the read stage before every older in-flight writer of its EG has written it.
 module rgv_read_rule_fv #(
     parameter int NREG  = 8,
     parameter int EGS   = 2,
@@ -43,17 +43,17 @@ module rgv_read_rule_fv #(
   localparam int NROB = 8;
   localparam int DEPTH = 5;
 
+  localparam int NSRC = NRD + 2 * NWR;
+
   // SCOREBOARD AND ARBITER
-  logic [NEG-1:0] sb_ready;
-  logic [NREG-1:0] sb_busy;
-  logic [NREG*3-1:0] sb_tag;
-  logic [NREG-1:0] sb_ds_regs;
-  logic [NREG-1:0] sb_retag;
+  logic [2*NEG-1:0] sb_pend;
+  logic [NROB*NREG*2-1:0] iss_own;
   logic [NUNIT-1:0] ds_prod;
   logic [NUNIT-1:0] gnt;
   logic [NRD-1:0] rd_valid;
   logic [NRD*EGA_W-1:0] rd_addr;
-  logic [NRD-1:0] rd_chk;
+  logic [NUNIT*NRD-1:0] rd_chk;
+  logic [NUNIT*NRD*NSRC-1:0] opd_src;
   logic [NWR-1:0] due_valid;
   logic [NWR*EGA_W-1:0] due_addr;
   logic [NWR*3-1:0] due_rob;
@@ -64,32 +64,20 @@ module rgv_read_rule_fv #(
   logic [NUNIT-1:0] unit_busy;
   logic [NUNIT-1:0] ds_here;
 
-  always_comb begin
-    for (int r = 0; r < NREG; r++) sb_ds_regs[r] = |ds_clr_i[r*EGS+:EGS];
-    sb_retag = {NREG{ds_valid_i}} & sb_ds_regs;
-  end
-
   /* verilator lint_off PINCONNECTEMPTY */
   rgv_sb #(
       .NREG(NREG),
       .EGS (EGS)
   ) u_sb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .ds_valid_i (ds_valid_i),
-      .ds_regs_i  (sb_ds_regs),
-      .ds_clr_i   (ds_clr_i),
-      .ds_rob_i   (ds_rob_i),
-      .wb_valid_i (due_valid),
-      .wb_addr_i  ({3'b000, due_addr[EGA_W+:EGA_W], 3'b000, due_addr[0+:EGA_W]}),
-      .wb_rob_i   (due_rob),
-      .cpl_valid_i(5'(cpl_valid_i)),
-      .cpl_rob_i  (15'(cpl_rob_i)),
-      .ready_o    (sb_ready),
-      .busy_o     (sb_busy),
-      .tag_o      (sb_tag),
-      .fault_o    ()
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (1'b0),
+      .ds_valid_i(ds_valid_i),
+      .ds_inc_i  (ds_clr_i),
+      .wb_valid_i(due_valid),
+      .wb_addr_i ({3'b000, due_addr[EGA_W+:EGA_W], 3'b000, due_addr[0+:EGA_W]}),
+      .pend_o    (sb_pend),
+      .fault_o   ()
   );
 
   rgv_vrf_arb #(
@@ -113,6 +101,7 @@ module rgv_read_rule_fv #(
       .req_wr_addr_i(req_wr_addr_i),
       .req_rob_i    (req_rob),
       .req_first_i  (req_first_i),
+      .req_wr_ok_i  ({NUNIT{1'b1}}),
       .req_prod_i   (req_prod_i),
       .ds_valid_i   (ds_here),
       .ds_prod_i    (ds_prod),
@@ -120,10 +109,8 @@ module rgv_read_rule_fv #(
       .gnt_hold_i   (hold_i || squash),
       .clear_busy_i (clear_busy_i),
       .rob_head_i   (rob_head_i),
-      .sb_ready_i   (sb_ready),
-      .sb_tag_i     (sb_tag),
-      .sb_busy_i    (sb_busy),
-      .sb_retag_i   (sb_retag),
+      .sb_pend_i    (sb_pend),
+      .iss_own_i    (iss_own),
       .ul_used_i    (ul_used_i),
       .kill_i       (kill_i),
       .drain_i      ({NUNIT{1'b0}}),
@@ -134,7 +121,9 @@ module rgv_read_rule_fv #(
       .rd_sel_o     (),
       .rd_addr_o    (rd_addr),
       .rd_chk_o     (rd_chk),
-      .opd_src_o    (),
+      .rd_own_o     (),
+      .rd_early_o   (),
+      .opd_src_o    (opd_src),
       .due_valid_o  (due_valid),
       .due_unit_o   (),
       .due_addr_o   (due_addr),
@@ -166,6 +155,26 @@ module rgv_read_rule_fv #(
   logic [NROB*NEG-1:0] need_q;
   logic [NROB*NEG-1:0] owed_q;
   logic [NROB*NEG-1:0] clr_q;  // EGs each instruction was dispatched to write
+
+  // GENERATION TABLE
+  // own[e][r]: in-flight writers of register r that are e itself or younger.
+  logic [NROB*NREG*2-1:0] own_q;
+  logic [NROB*NREG*2-1:0] own_d;
+
+  always_comb begin
+    own_d = own_q;
+    if (ds_valid_i) begin
+      for (int k = 0; k < NROB; k++) begin
+        for (int r = 0; r < NREG; r++) begin
+          if (3'(k) == ds_rob_i) own_d[(k*NREG+r)*2+:2] = {1'b0, ds_dst_i[r]};
+          else if (ds_dst_i[r] && own_q[(k*NREG+r)*2+:2] != 2'd3)
+            own_d[(k*NREG+r)*2+:2] = own_q[(k*NREG+r)*2+:2] + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign iss_own = own_q;
 
   // GRANT HISTORY
   // A kill takes back the unit's write granted two cycles ago, a squash
@@ -221,6 +230,7 @@ module rgv_read_rule_fv #(
       live_dst_q <= '0;
       live_src_q <= '0;
       clr_q <= '0;
+      own_q <= '0;
       need_q <= '0;
       owed_q <= '0;
       gnt_wr_q1 <= '0;
@@ -252,6 +262,7 @@ module rgv_read_rule_fv #(
       end
       need_q <= need_d;
       owed_q <= owed_d;
+      own_q <= own_d;
       gnt_q1 <= gnt;
       gnt_q2 <= gnt_q1 & ~{NUNIT{squash}};
       gnt_wr_q1 <= gnt & req_wr_en_i;
@@ -279,16 +290,25 @@ module rgv_read_rule_fv #(
   logic [NREG-1:0] live_srcs;
   logic [NREG-1:0] other_dsts;
   logic [NEG-1:0] dst_egs;
+  int same_writers;
+  logic same_shape;
 
   always_comb begin
     assume (started_q || !rst_ni);
     live_srcs = '0;
     other_dsts = '0;
     ds_prod = '0;
+    same_writers = 0;
+    same_shape = 1'b1;
     for (int k = 0; k < NROB; k++) begin
       if (live_q[k]) begin
         live_srcs = live_srcs | live_src_q[k*NREG+:NREG];
         if (live_unit_q[k*3+:3] != ds_unit_i) other_dsts = other_dsts | live_dst_q[k*NREG+:NREG];
+        else if ((live_dst_q[k*NREG+:NREG] & ds_dst_i) != '0) begin
+          same_writers = same_writers + 1;
+          if (live_dst_q[k*NREG+:NREG] != ds_dst_i || clr_q[k*NEG+:NEG] != ds_clr_i)
+            same_shape = 1'b0;
+        end
         if ((live_dst_q[k*NREG+:NREG] & ds_src_i) != '0) ds_prod[live_unit_q[k*3+:3]] = 1'b1;
       end
     end
@@ -304,6 +324,8 @@ module rgv_read_rule_fv #(
       assume (!live_q[ds_rob_i]);
       assume ((ds_dst_i & live_srcs) == '0);
       assume ((ds_dst_i & other_dsts) == '0);
+      // a second writer in the same unit writes the same EGs of the same group
+      assume (same_writers <= 1 && same_shape);
       assume ((ds_clr_i & ~dst_egs) == '0);
     end
 
@@ -352,20 +374,26 @@ module rgv_read_rule_fv #(
   end
 
   // EGS STILL OWED BY AN IN-FLIGHT WRITER OTHER THAN EACH READER
-  // A reader's own writes to an EG it also reads are not judged here.
+  // A reader's own writes to an EG it also reads are not judged here. The
+  // dispatch assumptions keep every other live writer of a register older
+  // than its live readers. An early-chain read takes the write that lands in
+  // its read cycle, so that write counts as made for it.
   logic [NUNIT*NEG-1:0] owed_other;
-  logic [NRD-1:0] port_granted;
+  logic [NUNIT*NEG-1:0] owed_after;
+  logic [NROB*NEG-1:0] owed_left;
   always_comb begin
+    owed_left = owed_q;
+    for (int p = 0; p < NWR; p++) begin
+      if (due_valid[p]) owed_left[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b0;
+    end
     owed_other = '0;
+    owed_after = '0;
     for (int u = 0; u < NUNIT; u++) begin
       for (int k = 0; k < NROB; k++) begin
-        if (read_rob_q[u*3+:3] != 3'(k)) owed_other[u*NEG+:NEG] = owed_other[u*NEG+:NEG] | owed_q[k*NEG+:NEG];
-      end
-    end
-    for (int p = 0; p < NRD; p++) begin
-      port_granted[p] = 1'b0;
-      for (int s = 0; s < NUNIT * NRD; s++) begin
-        if (read_chk_q[s] && read_addr_q[s*4+:4] == rd_addr[p*EGA_W+:EGA_W]) port_granted[p] = 1'b1;
+        if (read_rob_q[u*3+:3] != 3'(k)) begin
+          owed_other[u*NEG+:NEG] = owed_other[u*NEG+:NEG] | owed_q[k*NEG+:NEG];
+          owed_after[u*NEG+:NEG] = owed_after[u*NEG+:NEG] | owed_left[k*NEG+:NEG];
+        end
       end
     end
   end
@@ -382,12 +410,16 @@ module rgv_read_rule_fv #(
       end
     end
     if (rst_ni && started_q && !squash) begin
-      for (int p = 0; p < NRD; p++) begin
-        if (rd_valid[p] && rd_chk[p]) assert (port_granted[p]);
+      for (int s = 0; s < NUNIT * NRD; s++) begin
+        if (rd_chk[s]) assert (read_chk_q[s]);
       end
       for (int u = 0; u < NUNIT; u++) begin
         for (int s = 0; s < NRD; s++) begin
-          if (read_chk_q[u*NRD+s]) assert (!owed_other[u*NEG+32'(read_addr_q[(u*NRD+s)*4+:4])]);
+          if (read_chk_q[u*NRD+s]) begin
+            if (|opd_src[(u*NRD+s)*NSRC+NRD+NWR+:NWR])
+              assert (!owed_after[u*NEG+32'(read_addr_q[(u*NRD+s)*4+:4])]);
+            else assert (!owed_other[u*NEG+32'(read_addr_q[(u*NRD+s)*4+:4])]);
+          end
         end
       end
     end
@@ -398,6 +430,10 @@ module rgv_read_rule_fv #(
     if (rst_ni && started_q) begin
       cover (read_chk_q[0] && read_chk_q[4] && read_addr_q[0+:4] == read_addr_q[16+:4]);
       cover (rd_valid[0] && rd_chk[0] && live_q[3] && live_q[5] && !clear_busy_i);
+      // an early-chain read
+      cover (read_chk_q[0] && |opd_src[NRD+NWR+:NWR]);
+      // two writers of one register in flight
+      cover (sb_pend[1:0] == 2'd2);
       // a checked read of the reader's own destination, which it still owes
       cover (read_chk_q[0] && owed_q[32'(read_rob_q[0+:3])*NEG+32'(read_addr_q[0+:4])]);
       // a first micro-op granted in its dispatch cycle
