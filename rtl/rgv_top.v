@@ -51,6 +51,10 @@ module rgv_top (
 
   localparam integer NU = RGV_NUNIT;
   localparam integer OLD_W = RGV_LANES * RGV_WORD_W;  // raw old words of one EG
+  localparam integer NALIGNED = 3;  // units that publish their position: ALU 0, ALU 1, multiply
+  localparam integer POS_W = 6;  // published EG index, 0 to 32
+  localparam integer COUNT_W = 2;  // pending-write and generation counts
+  localparam integer OWN_W = RGV_ROB_DEPTH * RGV_NREG * COUNT_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -105,227 +109,259 @@ module rgv_top (
   output wire m_axi_rready;
 
   // DISPATCH BUS
-  wire [                  NU-1:0] ds_valid;
-  wire [                  NU-1:0] ex_busy;
-  wire [            RGV_OP_W-1:0] ds_op;
-  wire                            ds_masked;
-  wire [          RGV_OPND_W-1:0] ds_opnd;
-  wire                            ds_wide_vs2;
-  wire [           RGV_REG_W-1:0] ds_vd;
-  wire [           RGV_REG_W-1:0] ds_vs1;
-  wire [           RGV_REG_W-1:0] ds_vs2;
-  wire [            RGV_XLEN-1:0] ds_scalar;
-  wire [            RGV_XLEN-1:0] ds_rs2;
-  wire [           RGV_SEW_W-1:0] ds_sew;
-  wire [          RGV_LMUL_W-1:0] ds_lmul;
-  wire [            RGV_VL_W-1:0] ds_vl;
-  wire [        RGV_VSTART_W-1:0] ds_vstart;
-  wire [          RGV_VXRM_W-1:0] ds_vxrm;
-  wire [           RGV_ROB_W-1:0] ds_rob;
-  wire [           RGV_CHK_W-1:0] ds_chk;
-  wire [                  NU-1:0] ds_prod;
-  wire [           RGV_MOP_W-1:0] ds_mop;
-  wire [           RGV_EEW_W-1:0] ds_eew;
+  wire [NU-1:0] ds_valid;
+  wire [NU-1:0] ex_busy;
+  wire [NU-1:0] ex_idle;
+  wire [RGV_OP_W-1:0] ds_op;
+  wire ds_masked;
+  wire [RGV_OPND_W-1:0] ds_opnd;
+  wire ds_wide_vs2;
+  wire [RGV_REG_W-1:0] ds_vd;
+  wire [RGV_REG_W-1:0] ds_vs1;
+  wire [RGV_REG_W-1:0] ds_vs2;
+  wire [RGV_XLEN-1:0] ds_scalar;
+  wire [RGV_XLEN-1:0] ds_rs2;
+  wire [RGV_SEW_W-1:0] ds_sew;
+  wire [RGV_LMUL_W-1:0] ds_lmul;
+  wire [RGV_VL_W-1:0] ds_vl;
+  wire [RGV_VSTART_W-1:0] ds_vstart;
+  wire [RGV_VXRM_W-1:0] ds_vxrm;
+  wire [RGV_ROB_W-1:0] ds_rob;
+  wire [RGV_CHK_W-1:0] ds_chk;
+  wire [NU-1:0] ds_prod;
+  wire [RGV_MOP_W-1:0] ds_mop;
+  wire [RGV_EEW_W-1:0] ds_eew;
+  wire [NALIGNED-1:0] ds_war_valid;
+  wire [NALIGNED*RGV_ROB_W-1:0] ds_war_rob;
+  wire ds_first_hold;
+
+  // published positions of the aligned units
+  wire [NALIGNED-1:0] ex_pub_valid;
+  wire [NALIGNED*RGV_ROB_W-1:0] ex_pub_rob;
+  wire [NALIGNED*POS_W-1:0] ex_pub_pos;
+  wire [NALIGNED-1:0] ex_pub_done_valid;
+  wire [NALIGNED*RGV_ROB_W-1:0] ex_pub_done_rob;
 
   // staging bus
-  wire                            st_valid;
-  wire [            RGV_OP_W-1:0] st_op;
-  wire                            st_masked;
-  wire [          RGV_OPND_W-1:0] st_opnd;
-  wire                            st_wide_vs2;
-  wire [           RGV_REG_W-1:0] st_vd;
-  wire [           RGV_REG_W-1:0] st_vs1;
-  wire [           RGV_REG_W-1:0] st_vs2;
-  wire [            RGV_XLEN-1:0] st_scalar;
-  wire [            RGV_XLEN-1:0] st_rs2;
-  wire [           RGV_SEW_W-1:0] st_sew;
-  wire [          RGV_LMUL_W-1:0] st_lmul;
-  wire [            RGV_VL_W-1:0] st_vl;
-  wire [        RGV_VSTART_W-1:0] st_vstart;
-  wire [          RGV_VXRM_W-1:0] st_vxrm;
-  wire [           RGV_CHK_W-1:0] st_chk;
-  wire [           RGV_MOP_W-1:0] st_mop;
-  wire [           RGV_EEW_W-1:0] st_eew;
+  wire st_valid;
+  wire [RGV_OP_W-1:0] st_op;
+  wire st_masked;
+  wire [RGV_OPND_W-1:0] st_opnd;
+  wire st_wide_vs2;
+  wire [RGV_REG_W-1:0] st_vd;
+  wire [RGV_REG_W-1:0] st_vs1;
+  wire [RGV_REG_W-1:0] st_vs2;
+  wire [RGV_XLEN-1:0] st_scalar;
+  wire [RGV_XLEN-1:0] st_rs2;
+  wire [RGV_SEW_W-1:0] st_sew;
+  wire [RGV_LMUL_W-1:0] st_lmul;
+  wire [RGV_VL_W-1:0] st_vl;
+  wire [RGV_VSTART_W-1:0] st_vstart;
+  wire [RGV_VXRM_W-1:0] st_vxrm;
+  wire [RGV_CHK_W-1:0] st_chk;
+  wire [RGV_MOP_W-1:0] st_mop;
+  wire [RGV_EEW_W-1:0] st_eew;
 
   // ROB ALLOCATION
-  wire                            alloc_valid;
-  wire [           RGV_TAG_W-1:0] alloc_tag;
-  wire [          RGV_UNIT_W-1:0] alloc_unit;
-  wire                            alloc_done;
-  wire                            alloc_trap;
-  wire [         RGV_CAUSE_W-1:0] alloc_cause;
-  wire [            RGV_XLEN-1:0] alloc_data;
-  wire [        RGV_VSTART_W-1:0] alloc_vstart;
-  wire [         RGV_VTYPE_W-1:0] alloc_vtype;
-  wire [            RGV_VL_W-1:0] alloc_vl;
-  wire [           RGV_ROB_W-1:0] rob_tail;
-  wire [           RGV_ROB_W-1:0] rob_head;
-  wire                            rob_full;
-  wire                            rob_empty;
+  wire alloc_valid;
+  wire [RGV_TAG_W-1:0] alloc_tag;
+  wire [RGV_UNIT_W-1:0] alloc_unit;
+  wire alloc_done;
+  wire alloc_trap;
+  wire [RGV_CAUSE_W-1:0] alloc_cause;
+  wire [RGV_XLEN-1:0] alloc_data;
+  wire [RGV_VSTART_W-1:0] alloc_vstart;
+  wire [RGV_VTYPE_W-1:0] alloc_vtype;
+  wire [RGV_VL_W-1:0] alloc_vl;
+  wire [RGV_ROB_W-1:0] rob_tail;
+  wire [RGV_ROB_W-1:0] rob_head;
+  wire rob_full;
+  wire rob_empty;
 
-  // SCOREBOARD DISPATCH
-  wire                            sb_ds_valid;
-  wire [            RGV_NREG-1:0] sb_ds_regs;
-  wire [             RGV_NEG-1:0] sb_ds_clr;
-  wire [             RGV_NEG-1:0] sb_ready;
-  wire [            RGV_NREG-1:0] sb_retag;  // registers a dispatch tags in this cycle
-  wire [            RGV_NREG-1:0] sb_busy;
-  wire [  RGV_NREG*RGV_ROB_W-1:0] sb_tag;
-  wire                            sb_fault;
+  // SCOREBOARD AND GENERATION TABLE
+  wire sb_ds_valid;
+  wire [RGV_NEG-1:0] sb_inc;
+  wire [RGV_NREG-1:0] sb_ds_regs;  // registers a dispatch writes, not needed by the counts
+  wire [RGV_NEG-1:0] sb_inc_now;  // EGs this cycle's dispatch adds a pending write to
+  wire [RGV_NEG*COUNT_W-1:0] sb_pend;
+  wire sb_fault;
+  wire [OWN_W-1:0] iss_own;
+  wire iss_fault;
+  wire ctrl_fault;  // cause 25: scoreboard or generation table
+  wire cmt_fault_held;
 
   // MICRO-OP REQUESTS AND GRANTS
-  wire [                  NU-1:0] gr_req;
-  wire [          NU*RGV_NRD-1:0] gr_rd_en;
+  wire [NU-1:0] gr_req;
+  wire [NU*RGV_NRD-1:0] gr_rd_en;
   wire [NU*RGV_NRD*RGV_EGA_W-1:0] gr_rd_addr;
-  wire [          NU*RGV_NRD-1:0] gr_rd_chk;
-  wire [                  NU-1:0] gr_wr_en;
-  wire [        NU*RGV_EGA_W-1:0] gr_wr_addr;
-  wire [        NU*RGV_ROB_W-1:0] gr_rob;
-  wire [               NU*NU-1:0] gr_prod;
-  wire [                  NU-1:0] gr_first;
-  wire [                  NU-1:0] gr_gnt;
+  wire [NU*RGV_NRD-1:0] gr_rd_chk;
+  wire [NU-1:0] gr_wr_en;
+  wire [NU*RGV_EGA_W-1:0] gr_wr_addr;
+  wire [NU*RGV_ROB_W-1:0] gr_rob;
+  wire [NU*NU-1:0] gr_prod;
+  wire [NU-1:0] gr_first;
+  wire [NU-1:0] gr_wr_ok;
+  wire [NU-1:0] gr_gnt;
 
   // OPERANDS AND WRITE-BACK
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
+  wire [NU*RGV_NRD*RGV_EG_W-1:0] ex_opd;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         NU*RGV_EG_W-1:0] wb_data;
-  wire [         NU*RGV_EG_W-1:0] wb_bmask;
-  wire [             RGV_NWR-1:0] wp_valid;
-  wire [   RGV_NWR*RGV_EGA_W-1:0] wp_addr;
-  wire [   RGV_NWR*RGV_ROB_W-1:0] wp_rob;
-  wire                            vrf_clear_busy;
+  wire [NU*RGV_EG_W-1:0] wb_data;
+  wire [NU*RGV_EG_W-1:0] wb_bmask;
+  wire [RGV_NWR-1:0] wp_valid;
+  wire [RGV_NWR*RGV_EGA_W-1:0] wp_addr;
+  // the writer of each port write, read only by the block checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RGV_NWR*RGV_ROB_W-1:0] wp_rob;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire vrf_clear_busy;
 
   // COMPLETION
-  wire [                  NU-1:0] sat_valid;
-  wire [        NU*RGV_ROB_W-1:0] sat_rob;
-  wire [                  NU-1:0] cpl_valid;
-  wire [        NU*RGV_ROB_W-1:0] cpl_rob;
-  wire [         NU*RGV_XLEN-1:0] cpl_data;
+  wire [NU-1:0] sat_valid;
+  wire [NU*RGV_ROB_W-1:0] sat_rob;
+  wire [NU-1:0] cpl_valid;
+  wire [NU*RGV_ROB_W-1:0] cpl_rob;
+  wire [NU*RGV_XLEN-1:0] cpl_data;
 
   // The load-store unit is the only source of a completion fault.
-  wire                            cpl_trap;
-  wire [         RGV_CAUSE_W-1:0] cpl_cause;
-  wire [        RGV_VSTART_W-1:0] cpl_vstart;
+  wire cpl_trap;
+  wire [RGV_CAUSE_W-1:0] cpl_cause;
+  wire [RGV_VSTART_W-1:0] cpl_vstart;
 
   // COMMIT
-  wire                            cmt_valid;
-  wire                            cmt_vxsat;
-  wire                            cmt_trap;
-  wire [        RGV_VSTART_W-1:0] cmt_trap_vstart;
-  wire [         RGV_VTYPE_W-1:0] cmt_trap_vtype;
-  wire [            RGV_VL_W-1:0] cmt_trap_vl;
-  wire                            cmt_restore;
-  wire                            cmt_err;
-  wire                            iq_busy;
-  wire                            rob_busy;
+  wire cmt_valid;
+  wire cmt_vxsat;
+  wire cmt_trap;
+  wire [RGV_VSTART_W-1:0] cmt_trap_vstart;
+  wire [RGV_VTYPE_W-1:0] cmt_trap_vtype;
+  wire [RGV_VL_W-1:0] cmt_trap_vl;
+  wire cmt_restore;
+  wire cmt_err;
+  wire iq_busy;
+  wire rob_busy;
 
   // REPLAY AND TRAPS
-  wire [                  NU-1:0] rp_kill;
-  wire                            rp_squash;
-  wire [                  NU-1:0] rp_wbkill;
-  wire                            err_valid;
-  wire [            RGV_XLEN-1:0] err_tval;
-  wire                            vrf_idle;
-  wire                            trap_hold;
-  wire                            flush;
-  wire [                  NU-1:0] stop_valid;
-  wire [        NU*RGV_ROB_W-1:0] stop_rob;
-  wire [     NU*RGV_VSTART_W-1:0] stop_vstart;
+  wire [NU-1:0] rp_kill;
+  wire rp_squash;
+  wire [NU-1:0] rp_wbkill;
+  wire err_valid;
+  wire [RGV_XLEN-1:0] err_tval;
+  wire vrf_idle;
+  wire trap_hold;
+  wire flush;
+  wire [NU-1:0] stop_valid;
+  wire [NU*RGV_ROB_W-1:0] stop_rob;
+  wire [NU*RGV_VSTART_W-1:0] stop_vstart;
 
   // UNDO LOG
-  wire [             RGV_NWR-1:0] wr_valid;
-  wire [   RGV_NWR*RGV_EGA_W-1:0] wr_addr;
-  wire [   RGV_NWR*RGV_ROB_W-1:0] wr_rob;
-  wire [       RGV_NWR*OLD_W-1:0] wr_old;
-  wire [            RGV_UL_W-1:0] ul_used;  // undo-log entries in use
-  wire [             RGV_NWR-1:0] ul_restore;
-  wire [   RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
-  wire [       RGV_NWR*OLD_W-1:0] ul_restore_old;
+  wire [RGV_NWR-1:0] wr_valid;
+  wire [RGV_NWR*RGV_EGA_W-1:0] wr_addr;
+  wire [RGV_NWR*RGV_ROB_W-1:0] wr_rob;
+  wire [RGV_NWR*OLD_W-1:0] wr_old;
+  wire [RGV_UL_W-1:0] ul_used;  // undo-log entries in use
+  wire [RGV_NWR-1:0] ul_restore;
+  wire [RGV_NWR*RGV_EGA_W-1:0] ul_restore_addr;
+  wire [RGV_NWR*OLD_W-1:0] ul_restore_old;
 
-  assign busy_o   = iq_busy | rob_busy;
-  assign sb_retag = {RGV_NREG{sb_ds_valid}} & sb_ds_regs;
+  assign busy_o     = iq_busy | rob_busy;
+  assign sb_inc_now = {RGV_NEG{sb_ds_valid}} & sb_inc;
+  assign ctrl_fault = sb_fault | iss_fault;
+
+  wire unused_sb_ds_regs = &{1'b0, sb_ds_regs};
 
 
   // ISSUE AND CONFIGURATION
   rgv_issue u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .issue_valid_i    (issue_valid_i),
-      .issue_ready_o    (issue_ready_o),
-      .issue_insn_i     (issue_insn_i),
-      .issue_rs1_i      (issue_rs1_i),
-      .issue_rs2_i      (issue_rs2_i),
-      .issue_tag_i      (issue_tag_i),
-      .ds_valid_o       (ds_valid),
-      .ex_busy_i        (ex_busy),
-      .ds_op_o          (ds_op),
-      .ds_masked_o      (ds_masked),
-      .ds_opnd_o        (ds_opnd),
-      .ds_wide_vs2_o    (ds_wide_vs2),
-      .ds_vd_o          (ds_vd),
-      .ds_vs1_o         (ds_vs1),
-      .ds_vs2_o         (ds_vs2),
-      .ds_scalar_o      (ds_scalar),
-      .ds_rs2_o         (ds_rs2),
-      .ds_sew_o         (ds_sew),
-      .ds_lmul_o        (ds_lmul),
-      .ds_vl_o          (ds_vl),
-      .ds_vstart_o      (ds_vstart),
-      .ds_vxrm_o        (ds_vxrm),
-      .ds_rob_o         (ds_rob),
-      .ds_chk_o         (ds_chk),
-      .ds_prod_o        (ds_prod),
-      .ds_mop_o         (ds_mop),
-      .ds_eew_o         (ds_eew),
-      .alloc_valid_o    (alloc_valid),
-      .alloc_tag_o      (alloc_tag),
-      .alloc_unit_o     (alloc_unit),
-      .alloc_done_o     (alloc_done),
-      .alloc_trap_o     (alloc_trap),
-      .alloc_cause_o    (alloc_cause),
-      .alloc_data_o     (alloc_data),
-      .alloc_vstart_o   (alloc_vstart),
-      .alloc_vtype_o    (alloc_vtype),
-      .alloc_vl_o       (alloc_vl),
-      .rob_tail_i       (rob_tail),
-      .rob_full_i       (rob_full),
-      .rob_empty_i      (rob_empty),
-      .sb_ds_valid_o    (sb_ds_valid),
-      .sb_ds_regs_o     (sb_ds_regs),
-      .sb_ds_clr_o      (sb_ds_clr),
-      .st_valid_o       (st_valid),
-      .st_op_o          (st_op),
-      .st_masked_o      (st_masked),
-      .st_opnd_o        (st_opnd),
-      .st_wide_vs2_o    (st_wide_vs2),
-      .st_vd_o          (st_vd),
-      .st_vs1_o         (st_vs1),
-      .st_vs2_o         (st_vs2),
-      .st_scalar_o      (st_scalar),
-      .st_rs2_o         (st_rs2),
-      .st_sew_o         (st_sew),
-      .st_lmul_o        (st_lmul),
-      .st_vl_o          (st_vl),
-      .st_vstart_o      (st_vstart),
-      .st_vxrm_o        (st_vxrm),
-      .st_chk_o         (st_chk),
-      .st_mop_o         (st_mop),
-      .st_eew_o         (st_eew),
-      .cpl_valid_i      (cpl_valid),
-      .cpl_rob_i        (cpl_rob),
-      .cmt_valid_i      (cmt_valid),
-      .cmt_vxsat_i      (cmt_vxsat),
-      .cmt_trap_i       (cmt_trap),
-      .cmt_trap_vstart_i(cmt_trap_vstart),
-      .cmt_trap_vtype_i (cmt_trap_vtype),
-      .cmt_trap_vl_i    (cmt_trap_vl),
-      .cmt_restore_i    (cmt_restore),
-      .cmt_err_i        (cmt_err),
-      .trap_hold_i      (trap_hold),
-      .flush_i          (flush),
-      .vrf_clear_busy_i (vrf_clear_busy),
-      .iq_busy_o        (iq_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .issue_valid_i      (issue_valid_i),
+      .issue_ready_o      (issue_ready_o),
+      .issue_insn_i       (issue_insn_i),
+      .issue_rs1_i        (issue_rs1_i),
+      .issue_rs2_i        (issue_rs2_i),
+      .issue_tag_i        (issue_tag_i),
+      .ds_valid_o         (ds_valid),
+      .ex_busy_i          (ex_busy),
+      .ex_idle_i          (ex_idle),
+      .ds_op_o            (ds_op),
+      .ds_masked_o        (ds_masked),
+      .ds_opnd_o          (ds_opnd),
+      .ds_wide_vs2_o      (ds_wide_vs2),
+      .ds_vd_o            (ds_vd),
+      .ds_vs1_o           (ds_vs1),
+      .ds_vs2_o           (ds_vs2),
+      .ds_scalar_o        (ds_scalar),
+      .ds_rs2_o           (ds_rs2),
+      .ds_sew_o           (ds_sew),
+      .ds_lmul_o          (ds_lmul),
+      .ds_vl_o            (ds_vl),
+      .ds_vstart_o        (ds_vstart),
+      .ds_vxrm_o          (ds_vxrm),
+      .ds_rob_o           (ds_rob),
+      .ds_chk_o           (ds_chk),
+      .ds_prod_o          (ds_prod),
+      .ds_mop_o           (ds_mop),
+      .ds_eew_o           (ds_eew),
+      .ds_war_valid_o     (ds_war_valid),
+      .ds_war_rob_o       (ds_war_rob),
+      .ds_first_hold_o    (ds_first_hold),
+      .ex_pub_valid_i     (ex_pub_valid),
+      .ex_pub_rob_i       (ex_pub_rob),
+      .ex_pub_pos_i       (ex_pub_pos),
+      .ex_pub_done_valid_i(ex_pub_done_valid),
+      .ex_pub_done_rob_i  (ex_pub_done_rob),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_tag_o        (alloc_tag),
+      .alloc_unit_o       (alloc_unit),
+      .alloc_done_o       (alloc_done),
+      .alloc_trap_o       (alloc_trap),
+      .alloc_cause_o      (alloc_cause),
+      .alloc_data_o       (alloc_data),
+      .alloc_vstart_o     (alloc_vstart),
+      .alloc_vtype_o      (alloc_vtype),
+      .alloc_vl_o         (alloc_vl),
+      .rob_tail_i         (rob_tail),
+      .rob_full_i         (rob_full),
+      .rob_empty_i        (rob_empty),
+      .sb_ds_valid_o      (sb_ds_valid),
+      .sb_ds_regs_o       (sb_ds_regs),
+      .sb_ds_clr_o        (sb_inc),
+      .iss_own_o          (iss_own),
+      .iss_fault_o        (iss_fault),
+      .st_valid_o         (st_valid),
+      .st_op_o            (st_op),
+      .st_masked_o        (st_masked),
+      .st_opnd_o          (st_opnd),
+      .st_wide_vs2_o      (st_wide_vs2),
+      .st_vd_o            (st_vd),
+      .st_vs1_o           (st_vs1),
+      .st_vs2_o           (st_vs2),
+      .st_scalar_o        (st_scalar),
+      .st_rs2_o           (st_rs2),
+      .st_sew_o           (st_sew),
+      .st_lmul_o          (st_lmul),
+      .st_vl_o            (st_vl),
+      .st_vstart_o        (st_vstart),
+      .st_vxrm_o          (st_vxrm),
+      .st_chk_o           (st_chk),
+      .st_mop_o           (st_mop),
+      .st_eew_o           (st_eew),
+      .cpl_valid_i        (cpl_valid),
+      .cpl_rob_i          (cpl_rob),
+      .cmt_valid_i        (cmt_valid),
+      .cmt_vxsat_i        (cmt_vxsat),
+      .cmt_trap_i         (cmt_trap),
+      .cmt_trap_vstart_i  (cmt_trap_vstart),
+      .cmt_trap_vtype_i   (cmt_trap_vtype),
+      .cmt_trap_vl_i      (cmt_trap_vl),
+      .cmt_restore_i      (cmt_restore),
+      .cmt_err_i          (cmt_err),
+      .cmt_fault_held_i   (cmt_fault_held),
+      .trap_hold_i        (trap_hold),
+      .flush_i            (flush),
+      .vrf_clear_busy_i   (vrf_clear_busy),
+      .iq_busy_o          (iq_busy)
   );
 
   // REGISTER FILE, READ STAGE AND ARBITER
@@ -340,15 +376,15 @@ module rgv_top (
       .req_wr_addr_i    (gr_wr_addr),
       .req_rob_i        (gr_rob),
       .req_first_i      (gr_first),
+      .req_wr_ok_i      (gr_wr_ok),
       .req_prod_i       (gr_prod),
       .ds_valid_i       (ds_valid),
       .ds_prod_i        (ds_prod),
       .gnt_o            (gr_gnt),
       .rob_head_i       (rob_head),
-      .sb_ready_i       (sb_ready),
-      .sb_tag_i         (sb_tag),
-      .sb_busy_i        (sb_busy),
-      .sb_retag_i       (sb_retag),
+      .sb_pend_i        (sb_pend),
+      .sb_inc_i         (sb_inc_now),
+      .iss_own_i        (iss_own),
       .opd_o            (ex_opd),
       .wb_data_i        (wb_data),
       .wb_bmask_i       (wb_bmask),
@@ -365,6 +401,7 @@ module rgv_top (
       .trap_hold_i      (trap_hold),
       .flush_i          (flush),
       .sb_fault_i       (sb_fault),
+      .iss_fault_i      (iss_fault),
       .wr_valid_o       (wr_valid),
       .wr_addr_o        (wr_addr),
       .wr_rob_o         (wr_rob),
@@ -380,25 +417,16 @@ module rgv_top (
       .NREG(RGV_NREG),
       .EGS (RGV_EGS)
   ) u_sb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .ds_valid_i (sb_ds_valid),
-      .ds_regs_i  (sb_ds_regs),
-      .ds_clr_i   (sb_ds_clr),
-      .ds_rob_i   (ds_rob),
-      .wb_valid_i (wp_valid),
-      .wb_addr_i  (wp_addr),
-      .wb_rob_i   (wp_rob),
-      .cpl_valid_i(cpl_valid),
-      .cpl_rob_i  (cpl_rob),
-      .ready_o    (sb_ready),
-      .busy_o     (sb_busy),
-      .tag_o      (sb_tag),
-      .fault_o    (sb_fault)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush),
+      .ds_valid_i(sb_ds_valid),
+      .ds_inc_i  (sb_inc),
+      .wb_valid_i(wp_valid),
+      .wb_addr_i (wp_addr),
+      .pend_o    (sb_pend),
+      .fault_o   (sb_fault)
   );
-
-  // The scoreboard's voted tags are not read at dispatch.
 
   // reduction and load-store take no grant in the dispatch cycle
   assign gr_first[RGV_UNIT_RDP] = 1'b0;
@@ -414,65 +442,82 @@ module rgv_top (
       rgv_alu #(
           .UNIT(alu_index)
       ) u_alu (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .ds_valid_i   (ds_valid[alu_index]),
-          .ex_busy_o    (ex_busy[alu_index]),
-          .ds_op_i      (ds_op),
-          .ds_masked_i  (ds_masked),
-          .ds_opnd_i    (ds_opnd),
-          .ds_wide_vs2_i(ds_wide_vs2),
-          .ds_vd_i      (ds_vd),
-          .ds_vs1_i     (ds_vs1),
-          .ds_vs2_i     (ds_vs2),
-          .ds_scalar_i  (ds_scalar),
-          .ds_sew_i     (ds_sew),
-          .ds_lmul_i    (ds_lmul),
-          .ds_vl_i      (ds_vl),
-          .ds_vstart_i  (ds_vstart),
-          .ds_vxrm_i    (ds_vxrm),
-          .ds_rob_i     (ds_rob),
-          .ds_chk_i     (ds_chk),
-          .ds_prod_i    (ds_prod),
-          .st_valid_i   (st_valid),
-          .st_op_i      (st_op),
-          .st_masked_i  (st_masked),
-          .st_opnd_i    (st_opnd),
-          .st_wide_vs2_i(st_wide_vs2),
-          .st_vd_i      (st_vd),
-          .st_vs1_i     (st_vs1),
-          .st_vs2_i     (st_vs2),
-          .st_scalar_i  (st_scalar),
-          .st_sew_i     (st_sew),
-          .st_lmul_i    (st_lmul),
-          .st_vl_i      (st_vl),
-          .st_vstart_i  (st_vstart),
-          .st_vxrm_i    (st_vxrm),
-          .st_chk_i     (st_chk),
-          .gr_req_o     (gr_req[alu_index]),
-          .gr_first_o   (gr_first[alu_index]),
-          .gr_rd_en_o   (gr_rd_en[alu_index*RGV_NRD+:RGV_NRD]),
-          .gr_rd_addr_o (gr_rd_addr[alu_index*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
-          .gr_rd_chk_o  (gr_rd_chk[alu_index*RGV_NRD+:RGV_NRD]),
-          .gr_wr_en_o   (gr_wr_en[alu_index]),
-          .gr_wr_addr_o (gr_wr_addr[alu_index*RGV_EGA_W+:RGV_EGA_W]),
-          .gr_rob_o     (gr_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
-          .gr_prod_o    (gr_prod[alu_index*NU+:NU]),
-          .gr_gnt_i     (gr_gnt[alu_index]),
-          .ex_opd_i     (ex_opd[alu_index*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
-          .wb_data_o    (wb_data[alu_index*RGV_EG_W+:RGV_EG_W]),
-          .wb_bmask_o   (wb_bmask[alu_index*RGV_EG_W+:RGV_EG_W]),
-          .sat_valid_o  (sat_valid[alu_index]),
-          .sat_rob_o    (sat_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
-          .cpl_valid_o  (cpl_valid[alu_index]),
-          .cpl_rob_o    (cpl_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
-          .rp_kill_i    (rp_kill[alu_index]),
-          .rp_squash_i  (rp_squash),
-          .rp_wbkill_i  (rp_wbkill[alu_index]),
-          .flush_i      (flush),
-          .stop_valid_o (stop_valid[alu_index]),
-          .stop_rob_o   (stop_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
-          .stop_vstart_o(stop_vstart[alu_index*RGV_VSTART_W+:RGV_VSTART_W])
+          .clk_i              (clk_i),
+          .rst_ni             (rst_ni),
+          .ds_valid_i         (ds_valid[alu_index]),
+          .ex_busy_o          (ex_busy[alu_index]),
+          .ex_idle_o          (ex_idle[alu_index]),
+          .ds_op_i            (ds_op),
+          .ds_masked_i        (ds_masked),
+          .ds_opnd_i          (ds_opnd),
+          .ds_wide_vs2_i      (ds_wide_vs2),
+          .ds_vd_i            (ds_vd),
+          .ds_vs1_i           (ds_vs1),
+          .ds_vs2_i           (ds_vs2),
+          .ds_scalar_i        (ds_scalar),
+          .ds_sew_i           (ds_sew),
+          .ds_lmul_i          (ds_lmul),
+          .ds_vl_i            (ds_vl),
+          .ds_vstart_i        (ds_vstart),
+          .ds_vxrm_i          (ds_vxrm),
+          .ds_rob_i           (ds_rob),
+          .ds_chk_i           (ds_chk),
+          .ds_prod_i          (ds_prod),
+          .ds_war_valid_i     (ds_war_valid),
+          .ds_war_rob_i       (ds_war_rob),
+          .ds_first_hold_i    (ds_first_hold),
+          .st_valid_i         (st_valid),
+          .st_op_i            (st_op),
+          .st_masked_i        (st_masked),
+          .st_opnd_i          (st_opnd),
+          .st_wide_vs2_i      (st_wide_vs2),
+          .st_vd_i            (st_vd),
+          .st_vs1_i           (st_vs1),
+          .st_vs2_i           (st_vs2),
+          .st_scalar_i        (st_scalar),
+          .st_sew_i           (st_sew),
+          .st_lmul_i          (st_lmul),
+          .st_vl_i            (st_vl),
+          .st_vstart_i        (st_vstart),
+          .st_vxrm_i          (st_vxrm),
+          .st_chk_i           (st_chk),
+          .gr_req_o           (gr_req[alu_index]),
+          .gr_first_o         (gr_first[alu_index]),
+          .gr_rd_en_o         (gr_rd_en[alu_index*RGV_NRD+:RGV_NRD]),
+          .gr_rd_addr_o       (gr_rd_addr[alu_index*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
+          .gr_rd_chk_o        (gr_rd_chk[alu_index*RGV_NRD+:RGV_NRD]),
+          .gr_wr_en_o         (gr_wr_en[alu_index]),
+          .gr_wr_addr_o       (gr_wr_addr[alu_index*RGV_EGA_W+:RGV_EGA_W]),
+          .gr_rob_o           (gr_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .gr_prod_o          (gr_prod[alu_index*NU+:NU]),
+          .gr_wr_ok_o         (gr_wr_ok[alu_index]),
+          .gr_gnt_i           (gr_gnt[alu_index]),
+          .ex_opd_i           (ex_opd[alu_index*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
+          .wb_data_o          (wb_data[alu_index*RGV_EG_W+:RGV_EG_W]),
+          .wb_bmask_o         (wb_bmask[alu_index*RGV_EG_W+:RGV_EG_W]),
+          .sat_valid_o        (sat_valid[alu_index]),
+          .sat_rob_o          (sat_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .cpl_valid_o        (cpl_valid[alu_index]),
+          .cpl_rob_o          (cpl_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .cpl_valid_i        (cpl_valid),
+          .cpl_rob_i          (cpl_rob),
+          .ex_pub_valid_o     (ex_pub_valid[alu_index]),
+          .ex_pub_rob_o       (ex_pub_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .ex_pub_pos_o       (ex_pub_pos[alu_index*POS_W+:POS_W]),
+          .ex_pub_done_valid_o(ex_pub_done_valid[alu_index]),
+          .ex_pub_done_rob_o  (ex_pub_done_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .ex_pub_valid_i     (ex_pub_valid),
+          .ex_pub_rob_i       (ex_pub_rob),
+          .ex_pub_pos_i       (ex_pub_pos),
+          .ex_pub_done_valid_i(ex_pub_done_valid),
+          .ex_pub_done_rob_i  (ex_pub_done_rob),
+          .rp_kill_i          (rp_kill[alu_index]),
+          .rp_squash_i        (rp_squash),
+          .rp_wbkill_i        (rp_wbkill[alu_index]),
+          .flush_i            (flush),
+          .stop_valid_o       (stop_valid[alu_index]),
+          .stop_rob_o         (stop_rob[alu_index*RGV_ROB_W+:RGV_ROB_W]),
+          .stop_vstart_o      (stop_vstart[alu_index*RGV_VSTART_W+:RGV_VSTART_W])
       );
       assign cpl_data[alu_index*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
     end
@@ -480,65 +525,82 @@ module rgv_top (
 
   // MULTIPLY
   rgv_mul u_mul (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ds_valid_i   (ds_valid[RGV_UNIT_MUL]),
-      .ex_busy_o    (ex_busy[RGV_UNIT_MUL]),
-      .ds_op_i      (ds_op),
-      .ds_masked_i  (ds_masked),
-      .ds_opnd_i    (ds_opnd),
-      .ds_wide_vs2_i(ds_wide_vs2),
-      .ds_vd_i      (ds_vd),
-      .ds_vs1_i     (ds_vs1),
-      .ds_vs2_i     (ds_vs2),
-      .ds_scalar_i  (ds_scalar),
-      .ds_sew_i     (ds_sew),
-      .ds_lmul_i    (ds_lmul),
-      .ds_vl_i      (ds_vl),
-      .ds_vstart_i  (ds_vstart),
-      .ds_vxrm_i    (ds_vxrm),
-      .ds_rob_i     (ds_rob),
-      .ds_chk_i     (ds_chk),
-      .ds_prod_i    (ds_prod),
-      .st_valid_i   (st_valid),
-      .st_op_i      (st_op),
-      .st_masked_i  (st_masked),
-      .st_opnd_i    (st_opnd),
-      .st_wide_vs2_i(st_wide_vs2),
-      .st_vd_i      (st_vd),
-      .st_vs1_i     (st_vs1),
-      .st_vs2_i     (st_vs2),
-      .st_scalar_i  (st_scalar),
-      .st_sew_i     (st_sew),
-      .st_lmul_i    (st_lmul),
-      .st_vl_i      (st_vl),
-      .st_vstart_i  (st_vstart),
-      .st_vxrm_i    (st_vxrm),
-      .st_chk_i     (st_chk),
-      .gr_req_o     (gr_req[RGV_UNIT_MUL]),
-      .gr_first_o   (gr_first[RGV_UNIT_MUL]),
-      .gr_rd_en_o   (gr_rd_en[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
-      .gr_rd_addr_o (gr_rd_addr[RGV_UNIT_MUL*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
-      .gr_rd_chk_o  (gr_rd_chk[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
-      .gr_wr_en_o   (gr_wr_en[RGV_UNIT_MUL]),
-      .gr_wr_addr_o (gr_wr_addr[RGV_UNIT_MUL*RGV_EGA_W+:RGV_EGA_W]),
-      .gr_rob_o     (gr_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
-      .gr_prod_o    (gr_prod[RGV_UNIT_MUL*NU+:NU]),
-      .gr_gnt_i     (gr_gnt[RGV_UNIT_MUL]),
-      .ex_opd_i     (ex_opd[RGV_UNIT_MUL*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
-      .wb_data_o    (wb_data[RGV_UNIT_MUL*RGV_EG_W+:RGV_EG_W]),
-      .wb_bmask_o   (wb_bmask[RGV_UNIT_MUL*RGV_EG_W+:RGV_EG_W]),
-      .sat_valid_o  (sat_valid[RGV_UNIT_MUL]),
-      .sat_rob_o    (sat_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
-      .cpl_valid_o  (cpl_valid[RGV_UNIT_MUL]),
-      .cpl_rob_o    (cpl_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
-      .rp_kill_i    (rp_kill[RGV_UNIT_MUL]),
-      .rp_squash_i  (rp_squash),
-      .rp_wbkill_i  (rp_wbkill[RGV_UNIT_MUL]),
-      .flush_i      (flush),
-      .stop_valid_o (stop_valid[RGV_UNIT_MUL]),
-      .stop_rob_o   (stop_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
-      .stop_vstart_o(stop_vstart[RGV_UNIT_MUL*RGV_VSTART_W+:RGV_VSTART_W])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ds_valid_i         (ds_valid[RGV_UNIT_MUL]),
+      .ex_busy_o          (ex_busy[RGV_UNIT_MUL]),
+      .ex_idle_o          (ex_idle[RGV_UNIT_MUL]),
+      .ds_op_i            (ds_op),
+      .ds_masked_i        (ds_masked),
+      .ds_opnd_i          (ds_opnd),
+      .ds_wide_vs2_i      (ds_wide_vs2),
+      .ds_vd_i            (ds_vd),
+      .ds_vs1_i           (ds_vs1),
+      .ds_vs2_i           (ds_vs2),
+      .ds_scalar_i        (ds_scalar),
+      .ds_sew_i           (ds_sew),
+      .ds_lmul_i          (ds_lmul),
+      .ds_vl_i            (ds_vl),
+      .ds_vstart_i        (ds_vstart),
+      .ds_vxrm_i          (ds_vxrm),
+      .ds_rob_i           (ds_rob),
+      .ds_chk_i           (ds_chk),
+      .ds_prod_i          (ds_prod),
+      .ds_war_valid_i     (ds_war_valid),
+      .ds_war_rob_i       (ds_war_rob),
+      .ds_first_hold_i    (ds_first_hold),
+      .st_valid_i         (st_valid),
+      .st_op_i            (st_op),
+      .st_masked_i        (st_masked),
+      .st_opnd_i          (st_opnd),
+      .st_wide_vs2_i      (st_wide_vs2),
+      .st_vd_i            (st_vd),
+      .st_vs1_i           (st_vs1),
+      .st_vs2_i           (st_vs2),
+      .st_scalar_i        (st_scalar),
+      .st_sew_i           (st_sew),
+      .st_lmul_i          (st_lmul),
+      .st_vl_i            (st_vl),
+      .st_vstart_i        (st_vstart),
+      .st_vxrm_i          (st_vxrm),
+      .st_chk_i           (st_chk),
+      .gr_req_o           (gr_req[RGV_UNIT_MUL]),
+      .gr_first_o         (gr_first[RGV_UNIT_MUL]),
+      .gr_rd_en_o         (gr_rd_en[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
+      .gr_rd_addr_o       (gr_rd_addr[RGV_UNIT_MUL*RGV_NRD*RGV_EGA_W+:RGV_NRD*RGV_EGA_W]),
+      .gr_rd_chk_o        (gr_rd_chk[RGV_UNIT_MUL*RGV_NRD+:RGV_NRD]),
+      .gr_wr_en_o         (gr_wr_en[RGV_UNIT_MUL]),
+      .gr_wr_addr_o       (gr_wr_addr[RGV_UNIT_MUL*RGV_EGA_W+:RGV_EGA_W]),
+      .gr_rob_o           (gr_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .gr_prod_o          (gr_prod[RGV_UNIT_MUL*NU+:NU]),
+      .gr_wr_ok_o         (gr_wr_ok[RGV_UNIT_MUL]),
+      .gr_gnt_i           (gr_gnt[RGV_UNIT_MUL]),
+      .ex_opd_i           (ex_opd[RGV_UNIT_MUL*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
+      .wb_data_o          (wb_data[RGV_UNIT_MUL*RGV_EG_W+:RGV_EG_W]),
+      .wb_bmask_o         (wb_bmask[RGV_UNIT_MUL*RGV_EG_W+:RGV_EG_W]),
+      .sat_valid_o        (sat_valid[RGV_UNIT_MUL]),
+      .sat_rob_o          (sat_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .cpl_valid_o        (cpl_valid[RGV_UNIT_MUL]),
+      .cpl_rob_o          (cpl_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .cpl_valid_i        (cpl_valid),
+      .cpl_rob_i          (cpl_rob),
+      .ex_pub_valid_o     (ex_pub_valid[RGV_UNIT_MUL]),
+      .ex_pub_rob_o       (ex_pub_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .ex_pub_pos_o       (ex_pub_pos[RGV_UNIT_MUL*POS_W+:POS_W]),
+      .ex_pub_done_valid_o(ex_pub_done_valid[RGV_UNIT_MUL]),
+      .ex_pub_done_rob_o  (ex_pub_done_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .ex_pub_valid_i     (ex_pub_valid),
+      .ex_pub_rob_i       (ex_pub_rob),
+      .ex_pub_pos_i       (ex_pub_pos),
+      .ex_pub_done_valid_i(ex_pub_done_valid),
+      .ex_pub_done_rob_i  (ex_pub_done_rob),
+      .rp_kill_i          (rp_kill[RGV_UNIT_MUL]),
+      .rp_squash_i        (rp_squash),
+      .rp_wbkill_i        (rp_wbkill[RGV_UNIT_MUL]),
+      .flush_i            (flush),
+      .stop_valid_o       (stop_valid[RGV_UNIT_MUL]),
+      .stop_rob_o         (stop_rob[RGV_UNIT_MUL*RGV_ROB_W+:RGV_ROB_W]),
+      .stop_vstart_o      (stop_vstart[RGV_UNIT_MUL*RGV_VSTART_W+:RGV_VSTART_W])
   );
   assign cpl_data[RGV_UNIT_MUL*RGV_XLEN+:RGV_XLEN] = {RGV_XLEN{1'b0}};
 
@@ -548,6 +610,7 @@ module rgv_top (
       .rst_ni       (rst_ni),
       .ds_valid_i   (ds_valid[RGV_UNIT_RDP]),
       .ex_busy_o    (ex_busy[RGV_UNIT_RDP]),
+      .ex_idle_o    (ex_idle[RGV_UNIT_RDP]),
       .ds_op_i      (ds_op),
       .ds_masked_i  (ds_masked),
       .ds_opnd_i    (ds_opnd),
@@ -572,6 +635,7 @@ module rgv_top (
       .gr_wr_addr_o (gr_wr_addr[RGV_UNIT_RDP*RGV_EGA_W+:RGV_EGA_W]),
       .gr_rob_o     (gr_rob[RGV_UNIT_RDP*RGV_ROB_W+:RGV_ROB_W]),
       .gr_prod_o    (gr_prod[RGV_UNIT_RDP*NU+:NU]),
+      .gr_wr_ok_o   (gr_wr_ok[RGV_UNIT_RDP]),
       .gr_gnt_i     (gr_gnt[RGV_UNIT_RDP]),
       .ex_opd_i     (ex_opd[RGV_UNIT_RDP*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
       .wb_data_o    (wb_data[RGV_UNIT_RDP*RGV_EG_W+:RGV_EG_W]),
@@ -596,6 +660,7 @@ module rgv_top (
       .rst_ni       (rst_ni),
       .ds_valid_i   (ds_valid[RGV_UNIT_LSU]),
       .ex_busy_o    (ex_busy[RGV_UNIT_LSU]),
+      .ex_idle_o    (ex_idle[RGV_UNIT_LSU]),
       .ds_op_i      (ds_op),
       .ds_masked_i  (ds_masked),
       .ds_vd_i      (ds_vd),
@@ -619,6 +684,7 @@ module rgv_top (
       .gr_wr_addr_o (gr_wr_addr[RGV_UNIT_LSU*RGV_EGA_W+:RGV_EGA_W]),
       .gr_rob_o     (gr_rob[RGV_UNIT_LSU*RGV_ROB_W+:RGV_ROB_W]),
       .gr_prod_o    (gr_prod[RGV_UNIT_LSU*NU+:NU]),
+      .gr_wr_ok_o   (gr_wr_ok[RGV_UNIT_LSU]),
       .gr_gnt_i     (gr_gnt[RGV_UNIT_LSU]),
       .ex_opd_i     (ex_opd[RGV_UNIT_LSU*RGV_NRD*RGV_EG_W+:RGV_NRD*RGV_EG_W]),
       .wb_data_o    (wb_data[RGV_UNIT_LSU*RGV_EG_W+:RGV_EG_W]),
@@ -713,7 +779,7 @@ module rgv_top (
       .cmt_err_o        (cmt_err),
       .err_valid_i      (err_valid),
       .err_tval_i       (err_tval),
-      .sb_fault_i       (sb_fault),
+      .sb_fault_i       (ctrl_fault),
       .vrf_idle_i       (vrf_idle),
       .stop_valid_i     (stop_valid),
       .stop_rob_i       (stop_rob),
@@ -728,6 +794,7 @@ module rgv_top (
       .ul_restore_o     (ul_restore),
       .ul_restore_addr_o(ul_restore_addr),
       .ul_restore_old_o (ul_restore_old),
+      .fault_held_o     (cmt_fault_held),
       .busy_o           (rob_busy)
   );
 
