@@ -17,6 +17,7 @@ rgv_vrf.v
 rgv_sb_copy.v
 rgv_sb.v
 rgv_stop.v
+rgv_war.v
 rgv_alu_add.v
 rgv_alu_dp.v
 rgv_alu_uop.v

@@ -6,4 +6,5 @@ rgv_alu_stage.v
 rgv_alu_req.v
 rgv_alu_pipe.v
 rgv_stop.v
+rgv_war.v
 rgv_alu.v

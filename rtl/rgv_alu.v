@@ -22,6 +22,10 @@ module rgv_alu #(
     ds_rob_i,
     ds_chk_i,
     ds_prod_i,
+    ds_war_valid_i,
+    ds_war_rob_i,
+    ds_first_hold_i,
+    ex_idle_o,
     st_valid_i,
     st_op_i,
     st_masked_i,
@@ -46,6 +50,7 @@ module rgv_alu #(
     gr_wr_addr_o,
     gr_rob_o,
     gr_prod_o,
+    gr_wr_ok_o,
     gr_gnt_i,
     ex_opd_i,
     wb_data_o,
@@ -54,6 +59,18 @@ module rgv_alu #(
     sat_rob_o,
     cpl_valid_o,
     cpl_rob_o,
+    cpl_valid_i,
+    cpl_rob_i,
+    ex_pub_valid_o,
+    ex_pub_rob_o,
+    ex_pub_pos_o,
+    ex_pub_done_valid_o,
+    ex_pub_done_rob_o,
+    ex_pub_valid_i,
+    ex_pub_rob_i,
+    ex_pub_pos_i,
+    ex_pub_done_valid_i,
+    ex_pub_done_rob_i,
     rp_kill_i,
     rp_squash_i,
     rp_wbkill_i,
@@ -69,6 +86,8 @@ module rgv_alu #(
   localparam integer IDX_W = RGV_GEG_W;  // element group index within a register group
   localparam integer BASE_W = 9;  // element index of a micro-op's first element
   localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
+  localparam integer NAL = 3;  // aligned units: ALU 0, ALU 1, multiply
+  localparam integer POS_W = IDX_W + 1;  // published position, 0 to 32
 
   input wire clk_i;
   input wire rst_ni;
@@ -92,6 +111,10 @@ module rgv_alu #(
   input wire [RGV_ROB_W-1:0] ds_rob_i;
   input wire [RGV_CHK_W-1:0] ds_chk_i;
   input wire [RGV_NUNIT-1:0] ds_prod_i;
+  input wire [NAL-1:0] ds_war_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ds_war_rob_i;
+  input wire ds_first_hold_i;
+  output wire ex_idle_o;
 
   // staging
   input wire st_valid_i;
@@ -120,6 +143,7 @@ module rgv_alu #(
   output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
   output wire [RGV_ROB_W-1:0] gr_rob_o;
   output wire [RGV_NUNIT-1:0] gr_prod_o;
+  output wire gr_wr_ok_o;
   input wire gr_gnt_i;
 
   // operands and write-back
@@ -130,6 +154,20 @@ module rgv_alu #(
   output wire [RGV_ROB_W-1:0] sat_rob_o;
   output wire cpl_valid_o;
   output wire [RGV_ROB_W-1:0] cpl_rob_o;
+
+  // completions of every unit and positions of the aligned units
+  input wire [RGV_NUNIT-1:0] cpl_valid_i;
+  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
+  output wire ex_pub_valid_o;
+  output wire [RGV_ROB_W-1:0] ex_pub_rob_o;
+  output wire [POS_W-1:0] ex_pub_pos_o;
+  output wire ex_pub_done_valid_o;
+  output wire [RGV_ROB_W-1:0] ex_pub_done_rob_o;
+  input wire [NAL-1:0] ex_pub_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ex_pub_rob_i;
+  input wire [NAL*POS_W-1:0] ex_pub_pos_i;
+  input wire [NAL-1:0] ex_pub_done_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ex_pub_done_rob_i;
 
   // replay, trap and flush
   input wire rp_kill_i;
@@ -159,8 +197,7 @@ module rgv_alu #(
     ds_vstart_i,
     ds_vxrm_i,
     ds_chk_i,
-    st_lmul_i,
-    UNIT[0]
+    st_lmul_i
   };
 
 
@@ -269,34 +306,147 @@ module rgv_alu #(
       .second_uop_group_o(second_uop_group)
   );
 
+  // CONTEXTS
+  // Each context holds one instruction with its fields, ROB index and the request
+  // fields of its first micro-op, which a younger instruction restarts from after a
+  // rewind into the older one.
+  localparam integer INS_W = RGV_OP_W + 4 + RGV_OPND_W + 1 + 3 * RGV_REG_W + RGV_XLEN + RGV_SEW_W + RGV_VL_W +
+      RGV_VSTART_W + RGV_VXRM_W + RGV_ROB_W + RGV_CHK_W + RGV_NUNIT + 2 * IDX_W + 1;
+  localparam integer FIRST_W = 2 * RGV_NRD + RGV_RD_ADDRS_W + 1 + RGV_EGA_W + 2 + 2;
+  localparam integer CTX_W = INS_W + FIRST_W;
+  localparam integer ZERO_BIT = FIRST_W;  // the instruction has no micro-op
+  localparam integer ROB_LO = FIRST_W + 1 + 2 * IDX_W + RGV_NUNIT + RGV_CHK_W;
+
+  wire [CTX_W-1:0] stg_ctx = {
+    stg_op_q,
+    stg_widen_q,
+    stg_narrow_q,
+    stg_cmp_q,
+    stg_masked_q,
+    stg_opnd_q,
+    stg_wide_vs2_q,
+    stg_vd_q,
+    stg_vs1_q,
+    stg_vs2_q,
+    stg_scalar_q,
+    stg_sew_q,
+    stg_vl_q,
+    stg_vstart_q,
+    stg_vxrm_q,
+    ds_rob_i,
+    stg_chk_q,
+    ds_prod_i,
+    stg_last_idx_q,
+    stg_first_idx_q,
+    stg_empty_q,
+    stg_rd_en_q,
+    stg_rd_addr_q,
+    stg_rd_chk_q,
+    stg_write_q,
+    stg_wr_addr_q,
+    stg_masked_q,
+    stg_last_q,
+    stg_group_q
+  };
+
+  reg  [      1:0] ctx_valid_q;
+  reg  [2*CTX_W-1:0] ctx_q;
+  reg              old_q;  // context of the older instruction
+  wire             ctx_both = &ctx_valid_q;
+  wire             take_ctx = ctx_valid_q[old_q] ? !old_q : old_q;
+
   // SEQUENCER STATE
-  reg busy_q;
-  reg seq_valid_q;
-  reg seq_zero_q;
-  reg [5:0] seq_op_q;
-  reg seq_widen_q;
-  reg seq_narrow_q;
-  reg seq_cmp_q;
-  reg seq_masked_q;
-  reg [1:0] seq_opnd_q;
-  reg seq_wide_vs2_q;
-  reg [RGV_REG_W-1:0] seq_vd_q;
-  reg [RGV_REG_W-1:0] seq_vs1_q;
-  reg [RGV_REG_W-1:0] seq_vs2_q;
-  reg [RGV_XLEN-1:0] seq_scalar_q;
-  reg [1:0] seq_sew_q;
-  reg [RGV_VL_W-1:0] seq_vl_q;
-  reg [RGV_VSTART_W-1:0] seq_vstart_q;
-  reg [1:0] seq_vxrm_q;
-  reg [RGV_ROB_W-1:0] seq_rob_q;
-  reg [3:0] seq_chk_q;
-  reg [RGV_NUNIT-1:0] seq_prod_q;
-  reg [IDX_W-1:0] seq_idx_q;
-  reg [IDX_W-1:0] seq_last_q;
-  reg seq_half_q;
-  reg mask_loaded_q;
-  reg [1:0] mask_group_q;
+  reg              seq_valid_q;  // the sequenced context has micro-ops left to grant
+  reg              seq_ctx_q;
+  reg  [IDX_W-1:0] seq_idx_q;
+  reg              seq_half_q;
+  reg              mask_loaded_q;
+  reg  [      1:0] mask_group_q;
+  wire             young_ctx = !seq_ctx_q;
+
+  // sequenced instruction
+  wire [RGV_OP_W-1:0] seq_op_q;
+  wire seq_widen_q;
+  wire seq_narrow_q;
+  wire seq_cmp_q;
+  wire seq_masked_q;
+  wire [RGV_OPND_W-1:0] seq_opnd_q;
+  wire seq_wide_vs2_q;
+  wire [RGV_REG_W-1:0] seq_vd_q;
+  wire [RGV_REG_W-1:0] seq_vs1_q;
+  wire [RGV_REG_W-1:0] seq_vs2_q;
+  wire [RGV_XLEN-1:0] seq_scalar_q;
+  wire [RGV_SEW_W-1:0] seq_sew_q;
+  wire [RGV_VL_W-1:0] seq_vl_q;
+  wire [RGV_VSTART_W-1:0] seq_vstart_q;
+  wire [RGV_VXRM_W-1:0] seq_vxrm_q;
+  wire [RGV_ROB_W-1:0] seq_rob_q;
+  wire [RGV_CHK_W-1:0] seq_chk_q;
+  wire [RGV_NUNIT-1:0] seq_prod_q;
+  wire [IDX_W-1:0] seq_last_q;
+  wire [IDX_W-1:0] unused_seq_first_idx;
+  wire unused_seq_zero;
+  wire [FIRST_W-1:0] unused_seq_first;
+
+  assign {
+    seq_op_q,
+    seq_widen_q,
+    seq_narrow_q,
+    seq_cmp_q,
+    seq_masked_q,
+    seq_opnd_q,
+    seq_wide_vs2_q,
+    seq_vd_q,
+    seq_vs1_q,
+    seq_vs2_q,
+    seq_scalar_q,
+    seq_sew_q,
+    seq_vl_q,
+    seq_vstart_q,
+    seq_vxrm_q,
+    seq_rob_q,
+    seq_chk_q,
+    seq_prod_q,
+    seq_last_q,
+    unused_seq_first_idx,
+    unused_seq_zero,
+    unused_seq_first
+  } = seq_ctx_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+
+  // younger context and its first micro-op
+  wire [CTX_W-1:0] young_fields = young_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  wire [INS_W-2*IDX_W-2:0] unused_young_ins = young_fields[CTX_W-1:FIRST_W+2*IDX_W+1];
+  wire [IDX_W-1:0] unused_young_last = young_fields[FIRST_W+2*IDX_W:FIRST_W+IDX_W+1];
+  wire [IDX_W-1:0] young_first_idx = young_fields[FIRST_W+IDX_W:FIRST_W+1];
+  wire young_zero = young_fields[ZERO_BIT];
+  wire [RGV_NRD-1:0] young_rd_en;
+  wire [RGV_RD_ADDRS_W-1:0] young_rd_addr;
+  wire [RGV_NRD-1:0] young_rd_chk;
+  wire young_write;
+  wire [RGV_EGA_W-1:0] young_wr_addr;
+  wire young_mload;
+  wire young_last;
+  wire [1:0] young_group;
+  assign {
+    young_rd_en,
+    young_rd_addr,
+    young_rd_chk,
+    young_write,
+    young_wr_addr,
+    young_mload,
+    young_last,
+    young_group
+  } = young_fields[FIRST_W-1:0];
+
+  // older context
+  wire [CTX_W-1:0] old_fields = old_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  wire [RGV_ROB_W-1:0] old_rob = old_fields[ROB_LO+:RGV_ROB_W];
+  wire old_zero = old_fields[ZERO_BIT];
+  wire unused_old_fields = &{1'b0, old_fields[CTX_W-1:ROB_LO+RGV_ROB_W], old_fields[ROB_LO-1:ZERO_BIT+1],
+                             old_fields[ZERO_BIT-1:0]};
+
   wire wb_last_q;  // last write-back of an instruction
+  wire wb_ctx_q;
 
   // request registers and present micro-op
   wire [RGV_NRD-1:0] req_rd_en_q;
@@ -322,37 +472,80 @@ module rgv_alu #(
   wire [1:0] adv_group = req_mload_q ? req_group_q : mask_group_q;
 
   // REQUEST
-  // An idle unit presents its staged first micro-op from registers. The arbiter
-  // grants it only with this unit's dispatch valid, which keeps ds_valid_i off the
-  // request.
-  wire first_ready = !busy_q && !stg_empty_q;
+  // The staged first micro-op is on offer while the unit can take an instruction. The
+  // arbiter grants it only with this unit's dispatch valid, which keeps ds_valid_i off
+  // the request.
+  wire busy = seq_valid_q || ctx_both;
+  wire first_ready = !busy && !stg_empty_q;
   wire first_req = first_ready && ds_valid_i;
+  wire war_ok;
 
   assign gr_req_o = seq_valid_q || first_ready;
-  assign gr_first_o = !busy_q;
-  assign gr_rd_en_o = busy_q ? req_rd_en_q : stg_rd_en_q;
-  assign gr_rd_addr_o = busy_q ? req_rd_addr_q : stg_rd_addr_q;
-  assign gr_rd_chk_o = busy_q ? req_rd_chk_q : stg_rd_chk_q;
+  assign gr_first_o = !busy;
+  assign gr_rd_en_o = seq_valid_q ? req_rd_en_q : stg_rd_en_q;
+  assign gr_rd_addr_o = seq_valid_q ? req_rd_addr_q : stg_rd_addr_q;
+  assign gr_rd_chk_o = seq_valid_q ? req_rd_chk_q : stg_rd_chk_q;
   assign gr_wr_en_o = (seq_valid_q && req_write_q) || (first_ready && stg_write_q);
-  assign gr_wr_addr_o = busy_q ? req_wr_addr_q : stg_wr_addr_q;
-  assign gr_rob_o = busy_q ? seq_rob_q : ds_rob_i;
-  assign gr_prod_o = busy_q ? seq_prod_q : ds_prod_i;
-  assign ex_busy_o = busy_q;
+  assign gr_wr_addr_o = seq_valid_q ? req_wr_addr_q : stg_wr_addr_q;
+  assign gr_rob_o = seq_valid_q ? seq_rob_q : ds_rob_i;
+  assign gr_prod_o = seq_valid_q ? seq_prod_q : ds_prod_i;
+  assign ex_busy_o = busy;
+  assign ex_idle_o = !(|ctx_valid_q);
 
-  wire             seq_grant = seq_valid_q && gr_gnt_i;
-  wire             first_grant = first_req && gr_gnt_i;
-  wire             grant = seq_grant || first_grant;
+  // A first micro-op held by a WAR record is requested again from the next cycle, from
+  // the sequencer and behind the records of its context.
+  assign gr_wr_ok_o = seq_valid_q ? (!req_write_q || war_ok) : (!stg_write_q || !ds_first_hold_i);
+
+  wire seq_grant = seq_valid_q && gr_gnt_i;
+  wire first_grant = first_req && gr_gnt_i;
+  wire grant = seq_grant || first_grant;
+  wire last_grant = seq_grant && req_last_q && !req_mload_q;
+
+  // After a rewind into the older context, its last grant hands over to the younger one.
+  wire young_start = last_grant && (seq_ctx_q == old_q) && ctx_valid_q[young_ctx];
+
+  // PUBLISHED POSITION
+  assign ex_pub_valid_o = ctx_valid_q[seq_ctx_q];
+  assign ex_pub_rob_o = seq_rob_q;
+  assign ex_pub_pos_o = seq_valid_q ? {1'b0, seq_idx_q} : RGV_GROUP_EGS[POS_W-1:0];
+  assign ex_pub_done_valid_o = ctx_both && (seq_ctx_q != old_q);
+  assign ex_pub_done_rob_o = old_rob;
+
+  // WAR RECORDS
+  rgv_war #(
+      .UNIT(UNIT)
+  ) u_war (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .ds_valid_i         (ds_valid_i),
+      .take_ctx_i         (take_ctx),
+      .ds_war_valid_i     (ds_war_valid_i),
+      .ds_war_rob_i       (ds_war_rob_i),
+      .cpl_valid_i        (cpl_valid_i),
+      .cpl_rob_i          (cpl_rob_i),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .seq_ctx_i          (seq_ctx_q),
+      .seq_pos_i          (seq_idx_q),
+      .seq_ok_o           (war_ok)
+  );
 
   // PIPELINE STAGES
-  // Each micro-op carries the sequencer state from before its grant, so a rewind
-  // restores it exactly, mask-buffer bookkeeping included.
+  // Each micro-op carries its context and the sequencer state from before its grant, so
+  // a rewind restores it exactly, mask-buffer bookkeeping included.
   wire             rd_valid_q;
+  wire             rd_ctx_q;
   wire [IDX_W-1:0] rd_seq_idx_q;
   wire             rd_seq_half_q;
   wire             rd_seq_loaded_q;
   wire [      1:0] rd_seq_group_q;
 
   wire             ex_valid_q;
+  wire             ex_ctx_q;
   wire [IDX_W-1:0] ex_seq_idx_q;
   wire             ex_seq_half_q;
   wire             ex_seq_loaded_q;
@@ -367,11 +560,60 @@ module rgv_alu #(
   wire             drop_rd = rp_squash_i || rewind_ex || flush_i;
   wire             ex_live = ex_valid_q && !rp_kill_i && !flush_i;
 
+  wire             back_ctx = rewind_ex ? ex_ctx_q : rd_ctx_q;
   wire [IDX_W-1:0] back_idx = rewind_ex ? ex_seq_idx_q : rd_seq_idx_q;
   wire             back_half = rewind_ex ? ex_seq_half_q : rd_seq_half_q;
   wire             back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
   wire [      1:0] back_group = rewind_ex ? ex_seq_group_q : rd_seq_group_q;
 
+  // instruction of the micro-op rewound to
+  wire [RGV_OP_W-1:0] back_op;
+  wire back_widen;
+  wire back_narrow;
+  wire back_cmp;
+  wire back_masked;
+  wire [RGV_OPND_W-1:0] back_opnd;
+  wire back_wide_vs2;
+  wire [RGV_REG_W-1:0] back_vd;
+  wire [RGV_REG_W-1:0] back_vs1;
+  wire [RGV_REG_W-1:0] back_vs2;
+  wire [RGV_XLEN-1:0] unused_back_scalar;
+  wire [RGV_SEW_W-1:0] back_sew;
+  wire [RGV_VL_W-1:0] back_vl;
+  wire [RGV_VSTART_W-1:0] back_vstart;
+  wire [RGV_VXRM_W-1:0] unused_back_vxrm;
+  wire [RGV_ROB_W-1:0] unused_back_rob;
+  wire [RGV_CHK_W-1:0] back_chk;
+  wire [RGV_NUNIT-1:0] unused_back_prod;
+  wire [IDX_W-1:0] back_last;
+  wire [IDX_W-1:0] unused_back_first_idx;
+  wire unused_back_zero;
+  wire [FIRST_W-1:0] unused_back_first;
+
+  assign {
+    back_op,
+    back_widen,
+    back_narrow,
+    back_cmp,
+    back_masked,
+    back_opnd,
+    back_wide_vs2,
+    back_vd,
+    back_vs1,
+    back_vs2,
+    unused_back_scalar,
+    back_sew,
+    back_vl,
+    back_vstart,
+    unused_back_vxrm,
+    unused_back_rob,
+    back_chk,
+    unused_back_prod,
+    back_last,
+    unused_back_first_idx,
+    unused_back_zero,
+    unused_back_first
+  } = back_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
 
   rgv_alu_req u_req (
       .clk_i(clk_i),
@@ -381,6 +623,7 @@ module rgv_alu #(
       .rewind_i(rewind),
       .first_grant_i(first_grant),
       .seq_grant_i(seq_grant),
+      .young_start_i(young_start),
       .seq_widen_i(seq_widen_q),
       .seq_narrow_i(seq_narrow_q),
       .seq_cmp_i(seq_cmp_q),
@@ -396,6 +639,21 @@ module rgv_alu #(
       .seq_vstart_i(seq_vstart_q),
       .seq_vl_i(seq_vl_q),
       .seq_last_i(seq_last_q),
+      .back_widen_i(back_widen),
+      .back_narrow_i(back_narrow),
+      .back_cmp_i(back_cmp),
+      .back_op_i(back_op),
+      .back_masked_i(back_masked),
+      .back_opnd_i(back_opnd),
+      .back_wide_vs2_i(back_wide_vs2),
+      .back_vd_i(back_vd),
+      .back_vs1_i(back_vs1),
+      .back_vs2_i(back_vs2),
+      .back_sew_i(back_sew),
+      .back_chk_i(back_chk),
+      .back_vstart_i(back_vstart),
+      .back_vl_i(back_vl),
+      .back_last_i(back_last),
       .seq_idx_i(seq_idx_q),
       .seq_half_i(seq_half_q),
       .mask_loaded_i(mask_loaded_q),
@@ -424,6 +682,14 @@ module rgv_alu #(
       .stg_masked_i(stg_masked_q),
       .stg_last_i(stg_last_q),
       .stg_group_i(stg_group_q),
+      .young_rd_en_i(young_rd_en),
+      .young_rd_addr_i(young_rd_addr),
+      .young_rd_chk_i(young_rd_chk),
+      .young_write_i(young_write),
+      .young_wr_addr_i(young_wr_addr),
+      .young_mload_i(young_mload),
+      .young_last_i(young_last),
+      .young_group_i(young_group),
       .req_rd_en_o(req_rd_en_q),
       .req_rd_addr_o(req_rd_addr_q),
       .req_rd_chk_o(req_rd_chk_q),
@@ -440,102 +706,90 @@ module rgv_alu #(
       .uop_body_o(uop_body)
   );
 
+  // COMPLETION
+  // Completions leave in program order, so only the older context completes. One with
+  // nothing to write completes once it is the older one and no write-back completes. After
+  // a suppressed write-back nothing completes, because the trap that follows flushes the
+  // unit and restarts the instruction from its stop point.
+  wire [1:0] stop_frozen;
+  wire [RGV_ROB_W-1:0] wb_rob_q;
+  wire wb_poisoned = rp_wbkill_i || (|stop_frozen);
+  wire zero_cpl = ctx_valid_q[old_q] && old_zero && !wb_last_q && !(|stop_frozen);
+  wire cpl_ctx = wb_last_q ? wb_ctx_q : old_q;
+
+  assign cpl_valid_o = wb_last_q ? !wb_poisoned : zero_cpl;
+  assign cpl_rob_o = wb_last_q ? wb_rob_q : old_rob;
+
   // SEQUENCER
-  // The unit stays busy until the last micro-op has written back, so a rewind always
-  // targets the instruction it holds and a suppressed write-back finds it.
+  // A context is kept until its last write-back, so a rewind always targets an
+  // instruction the unit holds and a suppressed write-back finds it.
+  integer c;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
+      ctx_valid_q <= 2'b00;
+      ctx_q <= {2 * CTX_W{1'b0}};
+      old_q <= 1'b0;
       seq_valid_q <= 1'b0;
-      seq_zero_q <= 1'b0;
-      seq_op_q <= 6'd0;
-      seq_widen_q <= 1'b0;
-      seq_narrow_q <= 1'b0;
-      seq_cmp_q <= 1'b0;
-      seq_masked_q <= 1'b0;
-      seq_opnd_q <= RGV_OPND_VV;
-      seq_wide_vs2_q <= 1'b0;
-      seq_vd_q <= {RGV_REG_W{1'b0}};
-      seq_vs1_q <= {RGV_REG_W{1'b0}};
-      seq_vs2_q <= {RGV_REG_W{1'b0}};
-      seq_scalar_q <= {RGV_XLEN{1'b0}};
-      seq_sew_q <= RGV_SEW_8;
-      seq_vl_q <= {RGV_VL_W{1'b0}};
-      seq_vstart_q <= {RGV_VSTART_W{1'b0}};
-      seq_vxrm_q <= RGV_VXRM_RNU;
-      seq_rob_q <= {RGV_ROB_W{1'b0}};
-      seq_chk_q <= 4'd0;
-      seq_prod_q <= {RGV_NUNIT{1'b0}};
+      seq_ctx_q <= 1'b0;
       seq_idx_q <= {IDX_W{1'b0}};
-      seq_last_q <= {IDX_W{1'b0}};
       seq_half_q <= 1'b0;
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
     end else if (flush_i) begin
-      busy_q <= 1'b0;
+      ctx_valid_q <= 2'b00;
       seq_valid_q <= 1'b0;
-      seq_zero_q <= 1'b0;
       mask_loaded_q <= 1'b0;
-    end else if (rewind) begin
-      seq_valid_q <= 1'b1;
-      seq_idx_q <= back_idx;
-      seq_half_q <= back_half;
-      mask_loaded_q <= back_loaded;
-      mask_group_q <= back_group;
-    end else if (ds_valid_i) begin
-      busy_q <= 1'b1;
-      seq_valid_q <= !stg_empty_q && !(first_grant && stg_single_q);
-      seq_zero_q <= stg_empty_q;
-      seq_op_q <= stg_op_q;
-      seq_widen_q <= stg_widen_q;
-      seq_narrow_q <= stg_narrow_q;
-      seq_cmp_q <= stg_cmp_q;
-      seq_masked_q <= stg_masked_q;
-      seq_opnd_q <= stg_opnd_q;
-      seq_wide_vs2_q <= stg_wide_vs2_q;
-      seq_vd_q <= stg_vd_q;
-      seq_vs1_q <= stg_vs1_q;
-      seq_vs2_q <= stg_vs2_q;
-      seq_scalar_q <= stg_scalar_q;
-      seq_sew_q <= stg_sew_q;
-      seq_vl_q <= stg_vl_q;
-      seq_vstart_q <= stg_vstart_q;
-      seq_vxrm_q <= stg_vxrm_q;
-      seq_rob_q <= ds_rob_i;
-      seq_chk_q <= stg_chk_q;
-      seq_prod_q <= ds_prod_i;
-      seq_last_q <= stg_last_idx_q;
-      mask_group_q <= stg_group_q;
+    end else begin
+      for (c = 0; c < 2; c = c + 1) begin
+        if (ds_valid_i && (take_ctx == c[0])) begin
+          ctx_valid_q[c] <= 1'b1;
+          ctx_q[c*CTX_W+:CTX_W] <= stg_ctx;
+        end else if (cpl_valid_o && (cpl_ctx == c[0])) begin
+          ctx_valid_q[c] <= 1'b0;
+        end
+      end
+      if (cpl_valid_o) old_q <= !cpl_ctx;
 
-      // the sequencer starts at the second micro-op when the first won its grant
-      if (first_grant) begin
-        seq_idx_q <= second_idx;
-        seq_half_q <= second_half;
-        mask_loaded_q <= second_loaded;
-      end else begin
-        seq_idx_q <= stg_first_idx_q;
+      if (rewind) begin
+        seq_valid_q <= 1'b1;
+        seq_ctx_q <= back_ctx;
+        seq_idx_q <= back_idx;
+        seq_half_q <= back_half;
+        mask_loaded_q <= back_loaded;
+        mask_group_q <= back_group;
+      end else if (ds_valid_i) begin
+        seq_valid_q <= !stg_empty_q && !(first_grant && stg_single_q);
+        seq_ctx_q <= take_ctx;
+        mask_group_q <= stg_group_q;
+
+        // the sequencer starts at the second micro-op when the first won its grant
+        if (first_grant) begin
+          seq_idx_q <= second_idx;
+          seq_half_q <= second_half;
+          mask_loaded_q <= second_loaded;
+        end else begin
+          seq_idx_q <= stg_first_idx_q;
+          seq_half_q <= 1'b0;
+          mask_loaded_q <= 1'b0;
+        end
+      end else if (young_start) begin
+        seq_valid_q <= !young_zero;
+        seq_ctx_q <= young_ctx;
+        seq_idx_q <= young_first_idx;
         seq_half_q <= 1'b0;
         mask_loaded_q <= 1'b0;
-      end
-    end else begin
-      if (seq_zero_q && !wb_last_q) begin
-        seq_zero_q <= 1'b0;
-        busy_q <= 1'b0;
-      end
-      if (seq_grant) begin
-        if (req_last_q && !req_mload_q) seq_valid_q <= 1'b0;
+        mask_group_q <= young_group;
+      end else if (seq_grant) begin
+        if (last_grant) seq_valid_q <= 1'b0;
         seq_idx_q <= adv_idx;
         seq_half_q <= adv_half;
         mask_loaded_q <= adv_loaded;
         mask_group_q <= adv_group;
       end
-      if (!seq_valid_q && !seq_zero_q && !rd_valid_q && !ex_valid_q) busy_q <= 1'b0;
     end
   end
 
-  wire                 stop_frozen;
   wire [    END_W-1:0] wb_end_q;
-  wire [RGV_ROB_W-1:0] wb_rob_q;
   wire                 wb_write_q;
 
   rgv_alu_pipe u_pipe (
@@ -554,6 +808,7 @@ module rgv_alu #(
       .ex_live(ex_live),
       .ex_opd_i(ex_opd_i),
       .first_base(stg_base_q),
+      .first_ctx(take_ctx),
       .first_end(stg_end_q),
       .first_grant(first_grant),
       .first_mask_group(stg_group_q),
@@ -564,8 +819,8 @@ module rgv_alu #(
       .mask_group_q(mask_group_q),
       .mask_loaded_q(mask_loaded_q),
       .rewind(rewind),
-      .rp_wbkill_i(rp_wbkill_i),
       .rst_ni(rst_ni),
+      .seq_ctx_q(seq_ctx_q),
       .seq_grant(seq_grant),
       .seq_half_q(seq_half_q),
       .seq_idx_q(seq_idx_q),
@@ -578,22 +833,19 @@ module rgv_alu #(
       .seq_vxrm_q(seq_vxrm_q),
       .seq_wide_vs2_q(seq_wide_vs2_q),
       .seq_widen_q(seq_widen_q),
-      .seq_zero_q(seq_zero_q),
-      .stop_frozen(stop_frozen),
-      .stop_rob_o(stop_rob_o),
       .uop_base(uop_base),
-      .uop_body(busy_q ? uop_body : stg_body),
+      .uop_body(seq_valid_q ? uop_body : stg_body),
       .uop_end(uop_end),
       .uop_last(uop_last),
       .uop_mload(uop_mload),
       .uop_write(uop_write),
-      .cpl_rob_o(cpl_rob_o),
-      .cpl_valid_o(cpl_valid_o),
+      .ex_ctx_q(ex_ctx_q),
       .ex_seq_group_q(ex_seq_group_q),
       .ex_seq_half_q(ex_seq_half_q),
       .ex_seq_idx_q(ex_seq_idx_q),
       .ex_seq_loaded_q(ex_seq_loaded_q),
       .ex_valid_q(ex_valid_q),
+      .rd_ctx_q(rd_ctx_q),
       .rd_seq_group_q(rd_seq_group_q),
       .rd_seq_half_q(rd_seq_half_q),
       .rd_seq_idx_q(rd_seq_idx_q),
@@ -603,34 +855,52 @@ module rgv_alu #(
       .sat_valid_o(sat_valid_o),
       .wb_bmask_o(wb_bmask_o),
       .wb_data_o(wb_data_o),
+      .wb_ctx_q(wb_ctx_q),
       .wb_last_q(wb_last_q),
       .wb_end_q(wb_end_q),
       .wb_rob_q(wb_rob_q),
       .wb_write_q(wb_write_q)
   );
+
   // STOP POINT
-  rgv_stop u_stop (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .ds_valid_i   (ds_valid_i),
-      .ds_work_i    (!stg_empty_q),
-      .ds_rob_i     (ds_rob_i),
-      .ds_vstart_i  (stg_vstart_q),
-      .ds_zero_i    (1'b0),
-      .held_rob_i   (seq_rob_q),
-      .held_vstart_i(seq_vstart_q),
-      .held_zero_i  (1'b0),
-      .wb_valid_i   (wb_write_q),
-      .wb_rob_i     (wb_rob_q),
-      .wb_end_i     (wb_end_q),
-      .wbkill_i     (rp_wbkill_i),
-      .cpl_valid_i  (cpl_valid_o),
-      .cpl_rob_i    (cpl_rob_o),
-      .stop_valid_o (stop_valid_o),
-      .stop_rob_o   (stop_rob_o),
-      .stop_vstart_o(stop_vstart_o),
-      .stop_frozen_o(stop_frozen)
-  );
+  // One tracker per context. The older context is reported while it has writes left.
+  wire [1:0] stop_valid;
+  wire [2*RGV_ROB_W-1:0] stop_rob;
+  wire [2*RGV_VSTART_W-1:0] stop_vstart;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_stop
+      rgv_stop u_stop (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .flush_i      (flush_i),
+          .ds_valid_i   (ds_valid_i && (take_ctx == g)),
+          .ds_work_i    (!stg_empty_q),
+          .ds_rob_i     (ds_rob_i),
+          .ds_vstart_i  (stg_vstart_q),
+          .ds_zero_i    (1'b0),
+          .held_rob_i   ({RGV_ROB_W{1'b0}}),
+          .held_vstart_i({RGV_VSTART_W{1'b0}}),
+          .held_zero_i  (1'b0),
+          .wb_valid_i   (wb_write_q && (wb_ctx_q == g)),
+          .wb_rob_i     (wb_rob_q),
+          .wb_end_i     (wb_end_q),
+          .wbkill_i     (rp_wbkill_i),
+          .cpl_valid_i  (cpl_valid_o && (cpl_ctx == g)),
+          .cpl_rob_i    (cpl_rob_o),
+          .stop_valid_o (stop_valid[g]),
+          .stop_rob_o   (stop_rob[g*RGV_ROB_W+:RGV_ROB_W]),
+          .stop_vstart_o(stop_vstart[g*RGV_VSTART_W+:RGV_VSTART_W]),
+          .stop_frozen_o(stop_frozen[g])
+      );
+    end
+  endgenerate
+
+  wire stop_ctx = stop_valid[old_q] ? old_q : !old_q;
+
+  assign stop_valid_o = |stop_valid;
+  assign stop_rob_o = stop_ctx ? stop_rob[2*RGV_ROB_W-1:RGV_ROB_W] : stop_rob[RGV_ROB_W-1:0];
+  assign stop_vstart_o = stop_ctx ? stop_vstart[2*RGV_VSTART_W-1:RGV_VSTART_W] : stop_vstart[RGV_VSTART_W-1:0];
 
 endmodule

@@ -15,6 +15,7 @@ module rgv_alu_pipe (
     ex_live,
     ex_opd_i,
     first_base,
+    first_ctx,
     first_end,
     first_grant,
     first_mask_group,
@@ -25,8 +26,8 @@ module rgv_alu_pipe (
     mask_group_q,
     mask_loaded_q,
     rewind,
-    rp_wbkill_i,
     rst_ni,
+    seq_ctx_q,
     seq_grant,
     seq_half_q,
     seq_idx_q,
@@ -39,22 +40,19 @@ module rgv_alu_pipe (
     seq_vxrm_q,
     seq_wide_vs2_q,
     seq_widen_q,
-    seq_zero_q,
-    stop_frozen,
-    stop_rob_o,
     uop_base,
     uop_body,
     uop_end,
     uop_last,
     uop_mload,
     uop_write,
-    cpl_rob_o,
-    cpl_valid_o,
+    ex_ctx_q,
     ex_seq_group_q,
     ex_seq_half_q,
     ex_seq_idx_q,
     ex_seq_loaded_q,
     ex_valid_q,
+    rd_ctx_q,
     rd_seq_group_q,
     rd_seq_half_q,
     rd_seq_idx_q,
@@ -64,6 +62,7 @@ module rgv_alu_pipe (
     sat_valid_o,
     wb_bmask_o,
     wb_data_o,
+    wb_ctx_q,
     wb_last_q,
     wb_end_q,
     wb_rob_q,
@@ -98,6 +97,7 @@ module rgv_alu_pipe (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BASE_W-1:0] first_base;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire first_ctx;
   input wire [END_W-1:0] first_end;
   input wire first_grant;
   input wire [1:0] first_mask_group;
@@ -108,8 +108,8 @@ module rgv_alu_pipe (
   input wire [1:0] mask_group_q;
   input wire mask_loaded_q;
   input wire rewind;
-  input wire rp_wbkill_i;
   input wire rst_ni;
+  input wire seq_ctx_q;
   input wire seq_grant;
   input wire seq_half_q;
   input wire [IDX_W-1:0] seq_idx_q;
@@ -122,9 +122,6 @@ module rgv_alu_pipe (
   input wire [1:0] seq_vxrm_q;
   input wire seq_wide_vs2_q;
   input wire seq_widen_q;
-  input wire seq_zero_q;
-  input wire stop_frozen;
-  input wire [RGV_ROB_W-1:0] stop_rob_o;
   // the sequencer uses the other bits
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BASE_W-1:0] uop_base;
@@ -134,8 +131,7 @@ module rgv_alu_pipe (
   input wire uop_last;
   input wire uop_mload;
   input wire uop_write;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire cpl_valid_o;
+  output reg ex_ctx_q;
   output reg [1:0] ex_seq_group_q;
   output reg ex_seq_half_q;
   output reg [IDX_W-1:0] ex_seq_idx_q;
@@ -146,11 +142,13 @@ module rgv_alu_pipe (
   output reg [IDX_W-1:0] rd_seq_idx_q;
   output reg rd_seq_loaded_q;
   output reg rd_valid_q;
+  output reg rd_ctx_q;
   output wire [RGV_ROB_W-1:0] sat_rob_o;
   output wire sat_valid_o;
   output wire [RGV_EG_W-1:0] wb_bmask_o;
   output wire [RGV_EG_W-1:0] wb_data_o;
   output reg wb_last_q;
+  output reg wb_ctx_q;
   reg [  ELEMS_W-1:0] ex_body_q;
   reg                 ex_cmp_q;
   reg [    END_W-1:0] ex_end_q;
@@ -185,6 +183,7 @@ module rgv_alu_pipe (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
+      rd_ctx_q <= 1'b0;
       rd_mload_q <= 1'b0;
       rd_write_q <= 1'b0;
       rd_last_q <= 1'b0;
@@ -207,6 +206,7 @@ module rgv_alu_pipe (
     end else begin
       rd_valid_q <= grant && !rewind && !flush_i;
       if (seq_grant) begin
+        rd_ctx_q <= seq_ctx_q;
         rd_mload_q <= uop_mload;
         rd_write_q <= uop_write;
         rd_last_q <= !uop_mload && uop_last;
@@ -227,6 +227,7 @@ module rgv_alu_pipe (
         rd_seq_loaded_q <= mask_loaded_q;
         rd_seq_group_q <= mask_group_q;
       end else if (first_grant) begin
+        rd_ctx_q <= first_ctx;
         rd_mload_q <= ds_masked_i;
         rd_write_q <= first_write;
         rd_last_q <= first_single;
@@ -259,6 +260,7 @@ module rgv_alu_pipe (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_valid_q <= 1'b0;
+      ex_ctx_q <= 1'b0;
       ex_mload_q <= 1'b0;
       ex_write_q <= 1'b0;
       ex_last_q <= 1'b0;
@@ -280,6 +282,7 @@ module rgv_alu_pipe (
     end else begin
       ex_valid_q <= rd_valid_q && !drop_rd;
       if (rd_valid_q) begin
+        ex_ctx_q <= rd_ctx_q;
         ex_mload_q <= rd_mload_q;
         ex_write_q <= rd_write_q;
         ex_last_q <= rd_last_q;
@@ -435,6 +438,7 @@ module rgv_alu_pipe (
       wb_bmask_q <= {RGV_EG_W{1'b0}};
       wb_sat_q   <= 1'b0;
       wb_last_q  <= 1'b0;
+      wb_ctx_q   <= 1'b0;
       wb_rob_q   <= {RGV_ROB_W{1'b0}};
       wb_write_q <= 1'b0;
       wb_end_q   <= {END_W{1'b0}};
@@ -443,6 +447,7 @@ module rgv_alu_pipe (
       wb_last_q  <= ex_wb && ex_last_q;
       wb_write_q <= ex_wb;
       if (ex_wb) begin
+        wb_ctx_q <= ex_ctx_q;
         wb_rob_q <= ex_rob_q;
         wb_end_q <= ex_end_q;
       end
@@ -470,17 +475,5 @@ module rgv_alu_pipe (
   assign wb_bmask_o  = wb_bmask_q;
   assign sat_valid_o = wb_sat_q;
   assign sat_rob_o   = wb_rob_q;
-
-  // COMPLETION
-  // An instruction with nothing to write completes in the cycle after dispatch, or in
-  // the first later cycle without a write-back completion. It keeps the unit busy until
-  // then, so a deferred completion never meets the next instruction's. An instruction
-  // with a suppressed write-back never completes, because the trap that follows
-  // restarts it from its stop point.
-  wire wb_poisoned = rp_wbkill_i || (stop_frozen && (stop_rob_o == wb_rob_q));
-
-  assign cpl_valid_o = wb_last_q ? !wb_poisoned : seq_zero_q;
-  assign cpl_rob_o   = wb_last_q ? wb_rob_q : seq_rob_q;
-
 
 endmodule

@@ -7,6 +7,7 @@ module rgv_alu_req (
     rewind_i,
     first_grant_i,
     seq_grant_i,
+    young_start_i,
     seq_widen_i,
     seq_narrow_i,
     seq_cmp_i,
@@ -22,6 +23,21 @@ module rgv_alu_req (
     seq_vstart_i,
     seq_vl_i,
     seq_last_i,
+    back_widen_i,
+    back_narrow_i,
+    back_cmp_i,
+    back_op_i,
+    back_masked_i,
+    back_opnd_i,
+    back_wide_vs2_i,
+    back_vd_i,
+    back_vs1_i,
+    back_vs2_i,
+    back_sew_i,
+    back_chk_i,
+    back_vstart_i,
+    back_vl_i,
+    back_last_i,
     seq_idx_i,
     seq_half_i,
     mask_loaded_i,
@@ -50,6 +66,14 @@ module rgv_alu_req (
     stg_masked_i,
     stg_last_i,
     stg_group_i,
+    young_rd_en_i,
+    young_rd_addr_i,
+    young_rd_chk_i,
+    young_write_i,
+    young_wr_addr_i,
+    young_mload_i,
+    young_last_i,
+    young_group_i,
     req_rd_en_o,
     req_rd_addr_o,
     req_rd_chk_o,
@@ -80,6 +104,7 @@ module rgv_alu_req (
   input wire rewind_i;
   input wire first_grant_i;
   input wire seq_grant_i;
+  input wire young_start_i;
 
   // instruction held by the sequencer
   input wire seq_widen_i;
@@ -97,6 +122,23 @@ module rgv_alu_req (
   input wire [RGV_VSTART_W-1:0] seq_vstart_i;
   input wire [RGV_VL_W-1:0] seq_vl_i;
   input wire [IDX_W-1:0] seq_last_i;
+
+  // instruction of the micro-op rewound to
+  input wire back_widen_i;
+  input wire back_narrow_i;
+  input wire back_cmp_i;
+  input wire [5:0] back_op_i;
+  input wire back_masked_i;
+  input wire [1:0] back_opnd_i;
+  input wire back_wide_vs2_i;
+  input wire [RGV_REG_W-1:0] back_vd_i;
+  input wire [RGV_REG_W-1:0] back_vs1_i;
+  input wire [RGV_REG_W-1:0] back_vs2_i;
+  input wire [1:0] back_sew_i;
+  input wire [3:0] back_chk_i;
+  input wire [RGV_VSTART_W-1:0] back_vstart_i;
+  input wire [RGV_VL_W-1:0] back_vl_i;
+  input wire [IDX_W-1:0] back_last_i;
 
   // sequencer state of the present, following and rewound micro-ops
   input wire [IDX_W-1:0] seq_idx_i;
@@ -129,6 +171,16 @@ module rgv_alu_req (
   input wire stg_masked_i;
   input wire stg_last_i;
   input wire [1:0] stg_group_i;
+
+  // first micro-op of the younger context
+  input wire [RGV_NRD-1:0] young_rd_en_i;
+  input wire [RGV_RD_ADDRS_W-1:0] young_rd_addr_i;
+  input wire [RGV_NRD-1:0] young_rd_chk_i;
+  input wire young_write_i;
+  input wire [RGV_EGA_W-1:0] young_wr_addr_i;
+  input wire young_mload_i;
+  input wire young_last_i;
+  input wire [1:0] young_group_i;
 
   // request registers and present micro-op
   output wire [RGV_NRD-1:0] req_rd_en_o;
@@ -262,21 +314,21 @@ module rgv_alu_req (
   wire [1:0] back_uop_group;
 
   rgv_alu_uop u_back (
-      .widen_i   (seq_widen_i),
-      .narrow_i  (seq_narrow_i),
-      .cmp_i     (seq_cmp_i),
-      .merge_i   (seq_op_i == RGV_ALU_MERGE),
-      .masked_i  (seq_masked_i),
-      .vv_i      (seq_opnd_i == RGV_OPND_VV),
-      .wide_vs2_i(seq_wide_vs2_i),
-      .vd_i      (seq_vd_i),
-      .vs1_i     (seq_vs1_i),
-      .vs2_i     (seq_vs2_i),
-      .sew_i     (seq_sew_i),
-      .chk_i     (seq_chk_i),
-      .vstart_i  (seq_vstart_i),
-      .vl_i      (seq_vl_i),
-      .last_idx_i(seq_last_i),
+      .widen_i   (back_widen_i),
+      .narrow_i  (back_narrow_i),
+      .cmp_i     (back_cmp_i),
+      .merge_i   (back_op_i == RGV_ALU_MERGE),
+      .masked_i  (back_masked_i),
+      .vv_i      (back_opnd_i == RGV_OPND_VV),
+      .wide_vs2_i(back_wide_vs2_i),
+      .vd_i      (back_vd_i),
+      .vs1_i     (back_vs1_i),
+      .vs2_i     (back_vs2_i),
+      .sew_i     (back_sew_i),
+      .chk_i     (back_chk_i),
+      .vstart_i  (back_vstart_i),
+      .vl_i      (back_vl_i),
+      .last_idx_i(back_last_i),
       .idx_i     (back_idx_i),
       .half_i    (back_half_i),
       .loaded_i  (back_loaded_i),
@@ -338,6 +390,15 @@ module rgv_alu_req (
           req_group_q <= stg_group_i;
           req_wr_addr_q <= stg_wr_addr_i;
         end
+      end else if (young_start_i) begin
+        req_rd_en_q <= young_rd_en_i;
+        req_rd_addr_q <= young_rd_addr_i;
+        req_rd_chk_q <= young_rd_chk_i;
+        req_write_q <= young_write_i;
+        req_mload_q <= young_mload_i;
+        req_last_q <= young_last_i;
+        req_group_q <= young_group_i;
+        req_wr_addr_q <= young_wr_addr_i;
       end else if (seq_grant_i) begin
         req_rd_en_q <= adv_rd_en;
         req_rd_addr_q <= adv_rd_addr;

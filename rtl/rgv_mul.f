@@ -4,4 +4,5 @@ rgv_mul_req.v
 rgv_mul_stage.v
 rgv_mul_pipe.v
 rgv_stop.v
+rgv_war.v
 rgv_mul.v

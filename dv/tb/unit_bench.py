@@ -35,6 +35,9 @@ STAGE_FIELDS = (
     ("st_vxrm_i", 2), ("st_chk_i", 4),
 )
 REWIND_INPUTS = ("rp_kill_i", "rp_squash_i", "rp_wbkill_i", "flush_i")
+# WAR records, the first micro-op hold, the other aligned units' positions and every unit's completions
+WAR_INPUTS = ("ds_war_valid_i", "ds_war_rob_i", "ds_first_hold_i", "ex_pub_valid_i", "ex_pub_rob_i", "ex_pub_pos_i",
+              "ex_pub_done_valid_i", "ex_pub_done_rob_i", "cpl_valid_i", "cpl_rob_i")
 
 Request = namedtuple("Request", "rd_en rd_addr rd_chk wr_en wr_addr rob prod")
 
@@ -65,6 +68,9 @@ def zero_inputs(dut):
         for name in ("st_valid_i",) + tuple(name for name, _ in STAGE_FIELDS):
             getattr(dut, name).value = 0
     zero_rewind(dut)
+    for name in WAR_INPUTS:
+        if hasattr(dut, name):
+            getattr(dut, name).value = 0
 
 
 # STAGING BUS

@@ -1,0 +1,116 @@
+// WAR records of the two instruction contexts of an aligned unit and the write gate they form.
+module rgv_war #(
+    parameter integer UNIT = 0
+) (
+    clk_i,
+    rst_ni,
+    flush_i,
+    ds_valid_i,
+    take_ctx_i,
+    ds_war_valid_i,
+    ds_war_rob_i,
+    cpl_valid_i,
+    cpl_rob_i,
+    ex_pub_valid_i,
+    ex_pub_rob_i,
+    ex_pub_pos_i,
+    ex_pub_done_valid_i,
+    ex_pub_done_rob_i,
+    seq_ctx_i,
+    seq_pos_i,
+    seq_ok_o
+);
+
+  `include "rgv_defines.vh"
+
+  localparam integer NAL = 3;  // aligned units: ALU 0, ALU 1, multiply
+  localparam integer POS_W = RGV_GEG_W + 1;  // published position, 0 to 32
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire flush_i;
+
+  // dispatch into the free context
+  input wire ds_valid_i;
+  input wire take_ctx_i;
+  input wire [NAL-1:0] ds_war_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ds_war_rob_i;
+
+  // completions of every unit
+  input wire [RGV_NUNIT-1:0] cpl_valid_i;
+  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
+
+  // published positions of the aligned units
+  input wire [NAL-1:0] ex_pub_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ex_pub_rob_i;
+  input wire [NAL*POS_W-1:0] ex_pub_pos_i;
+  input wire [NAL-1:0] ex_pub_done_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ex_pub_done_rob_i;
+
+  // gate of the sequenced context at its present element group
+  input wire seq_ctx_i;
+  input wire [RGV_GEG_W-1:0] seq_pos_i;
+  output wire seq_ok_o;
+
+  // Only the aligned units can hold a recorded reader, and a unit never records itself.
+  wire unused_cpl = &{1'b0, cpl_valid_i[RGV_NUNIT-1:NAL], cpl_rob_i[RGV_NUNIT*RGV_ROB_W-1:NAL*RGV_ROB_W]};
+
+  reg [2*NAL-1:0] rec_valid_q;
+  reg [2*NAL*RGV_ROB_W-1:0] rec_rob_q;
+
+  // RECORD CLEAR
+  // A completion of the recorded instruction clears the record, also in the cycle the
+  // record is taken, because the issue unit sees that completion only a cycle later.
+  reg [NAL-1:0] ds_cpl;
+  reg [2*NAL-1:0] held_cpl;
+  integer u;
+  integer c;
+  always @* begin
+    for (u = 0; u < NAL; u = u + 1) begin
+      ds_cpl[u] = cpl_valid_i[u] && (cpl_rob_i[u*RGV_ROB_W+:RGV_ROB_W] == ds_war_rob_i[u*RGV_ROB_W+:RGV_ROB_W]);
+      for (c = 0; c < 2; c = c + 1) begin
+        held_cpl[c*NAL+u] = cpl_valid_i[u] &&
+            (cpl_rob_i[u*RGV_ROB_W+:RGV_ROB_W] == rec_rob_q[(c*NAL+u)*RGV_ROB_W+:RGV_ROB_W]);
+      end
+    end
+  end
+
+  // RECORDS
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= {2 * NAL{1'b0}};
+      rec_rob_q   <= {2 * NAL * RGV_ROB_W{1'b0}};
+    end else if (flush_i) begin
+      rec_valid_q <= {2 * NAL{1'b0}};
+    end else begin
+      for (c = 0; c < 2; c = c + 1) begin
+        for (u = 0; u < NAL; u = u + 1) begin
+          if (ds_valid_i && (take_ctx_i == c[0])) begin
+            rec_valid_q[c*NAL+u] <= ds_war_valid_i[u] && !ds_cpl[u] && (u != UNIT);
+            rec_rob_q[(c*NAL+u)*RGV_ROB_W+:RGV_ROB_W] <= ds_war_rob_i[u*RGV_ROB_W+:RGV_ROB_W];
+          end else if (held_cpl[c*NAL+u]) begin
+            rec_valid_q[c*NAL+u] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // GATE
+  // A record passes while its unit sequences the reader beyond this element group, or
+  // holds it finished in its older context.
+  reg [NAL-1:0] rec_pass;
+  reg [RGV_ROB_W-1:0] rob;
+  always @* begin
+    for (u = 0; u < NAL; u = u + 1) begin
+      rob = rec_rob_q[({31'd0, seq_ctx_i} * NAL + u) * RGV_ROB_W+:RGV_ROB_W];
+      rec_pass[u] = !rec_valid_q[{31'd0, seq_ctx_i} * NAL + u] ||
+          (ex_pub_valid_i[u] && (ex_pub_rob_i[u*RGV_ROB_W+:RGV_ROB_W] == rob) &&
+           (ex_pub_pos_i[u*POS_W+:POS_W] > {1'b0, seq_pos_i})) ||
+          (ex_pub_done_valid_i[u] && (ex_pub_done_rob_i[u*RGV_ROB_W+:RGV_ROB_W] == rob));
+    end
+  end
+
+  assign seq_ok_o = &rec_pass;
+
+endmodule
