@@ -3,7 +3,9 @@
 // The properties sample rst_ni through disable iff while the design resets
 // asynchronously, which Verilator reports as a mixed use of one net.
 /* verilator lint_off SYNCASYNCNET */
-module rgv_alu_chk (
+module rgv_alu_chk #(
+    parameter int UNIT = 0
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input logic         ds_valid_i,
@@ -12,6 +14,11 @@ module rgv_alu_chk (
     input logic [  8:0] ds_vstart_i,
     input logic [  2:0] ds_rob_i,
     input logic [  4:0] ds_prod_i,
+    input logic [  4:0] ds_vd_i,
+    input logic [  2:0] ds_war_valid_i,
+    input logic [  8:0] ds_war_rob_i,
+    input logic         ds_first_hold_i,
+    input logic         ex_idle_o,
     input logic         gr_req_o,
     input logic         gr_first_o,
     input logic [  2:0] gr_rd_en_o,
@@ -21,12 +28,25 @@ module rgv_alu_chk (
     input logic [  6:0] gr_wr_addr_o,
     input logic [  2:0] gr_rob_o,
     input logic [  4:0] gr_prod_o,
+    input logic         gr_wr_ok_o,
     input logic         gr_gnt_i,
     input logic [127:0] wb_bmask_o,
     input logic         sat_valid_o,
     input logic [  2:0] sat_rob_o,
     input logic         cpl_valid_o,
     input logic [  2:0] cpl_rob_o,
+    input logic [  4:0] cpl_valid_i,
+    input logic [ 14:0] cpl_rob_i,
+    input logic         ex_pub_valid_o,
+    input logic [  2:0] ex_pub_rob_o,
+    input logic [  5:0] ex_pub_pos_o,
+    input logic         ex_pub_done_valid_o,
+    input logic [  2:0] ex_pub_done_rob_o,
+    input logic [  2:0] ex_pub_valid_i,
+    input logic [  8:0] ex_pub_rob_i,
+    input logic [ 17:0] ex_pub_pos_i,
+    input logic [  2:0] ex_pub_done_valid_i,
+    input logic [  8:0] ex_pub_done_rob_i,
     input logic         rp_kill_i,
     input logic         rp_squash_i,
     input logic         rp_wbkill_i,
@@ -42,8 +62,9 @@ module rgv_alu_chk (
   int failures;
   /* verilator lint_on UNUSEDSIGNAL */
   int protocol_failures;
+  int context_failures;
   int unit_failures = 0;
-  assign failures = protocol_failures + unit_failures;
+  assign failures = protocol_failures + context_failures + unit_failures;
 
   logic req_live;  // from the unit protocol checker
 
@@ -57,7 +78,8 @@ module rgv_alu_chk (
   rgv_unit_chk #(
       .LATENCY        (RGV_LAT_ALU),
       .REQ_AT_DISPATCH(1'b1),
-      .WB_VALID_EXACT (1'b0)
+      .WB_VALID_EXACT (1'b0),
+      .BUSY_TO_WB     (1'b0)
   ) u_unit_chk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -92,6 +114,47 @@ module rgv_alu_chk (
       .failures_o  (protocol_failures)
   );
 
+  rgv_ctx_chk #(
+      .UNIT   (UNIT),
+      .LATENCY(RGV_LAT_ALU)
+  ) u_ctx_chk (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ds_valid_i         (ds_valid_i),
+      .ds_rob_i           (ds_rob_i),
+      .ds_vd_i            (ds_vd_i),
+      .ds_war_valid_i     (ds_war_valid_i),
+      .ds_war_rob_i       (ds_war_rob_i),
+      .ds_first_hold_i    (ds_first_hold_i),
+      .ex_busy_o          (ex_busy_o),
+      .ex_idle_o          (ex_idle_o),
+      .gr_req_o           (gr_req_o),
+      .gr_first_o         (gr_first_o),
+      .gr_wr_en_o         (gr_wr_en_o),
+      .gr_wr_addr_o       (gr_wr_addr_o),
+      .gr_rob_o           (gr_rob_o),
+      .gr_wr_ok_o         (gr_wr_ok_o),
+      .gr_gnt_i           (gr_gnt_i),
+      .cpl_valid_o        (cpl_valid_o),
+      .cpl_valid_i        (cpl_valid_i),
+      .cpl_rob_i          (cpl_rob_i),
+      .ex_pub_valid_o     (ex_pub_valid_o),
+      .ex_pub_rob_o       (ex_pub_rob_o),
+      .ex_pub_pos_o       (ex_pub_pos_o),
+      .ex_pub_done_valid_o(ex_pub_done_valid_o),
+      .ex_pub_done_rob_o  (ex_pub_done_rob_o),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .rp_wbkill_i        (rp_wbkill_i),
+      .flush_i            (flush_i),
+      .open_i             (open),
+      .req_live_i         (req_live),
+      .failures_o         (context_failures)
+  );
+
   // REQUESTS
   a_write_enabled_only_on_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gr_wr_en_o |-> gr_req_o)
@@ -100,28 +163,11 @@ module rgv_alu_chk (
     unit_failures++;
   end
 
-  // An instruction with nothing to write holds the unit until it completes, and may
-  // wait only behind write-back completions.
-  a_empty_holds_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ds_valid_i && ds_empty && !flush_i |=> ex_busy_o && !req_live)
+  // An instruction with nothing to write is held until it completes.
+  a_empty_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_valid_i && ds_empty && !flush_i |=> !ex_idle_o)
   else begin
-    $error("empty instruction left the unit idle or requested");
-    unit_failures++;
-  end
-
-  // Busy without a request means a completion or a micro-op still in RD, EX or write-back.
-  a_busy_without_req_completes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex_busy_o && !req_live |-> cpl_valid_o || rp_wbkill_i || $past(
-      gr_gnt_i
-  ) || $past(
-      gr_gnt_i, 2
-  ) || $past(
-      gr_gnt_i, 3
-  ))
-  else begin
-    $error("busy without a request, a micro-op in flight or a completion");
+    $error("empty instruction not held");
     unit_failures++;
   end
 
@@ -135,7 +181,9 @@ module rgv_alu_chk (
 
 endmodule
 
-bind rgv_alu rgv_alu_chk u_alu_chk (
+bind rgv_alu rgv_alu_chk #(
+    .UNIT(UNIT)
+) u_alu_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .ds_valid_i  (ds_valid_i),
@@ -144,6 +192,11 @@ bind rgv_alu rgv_alu_chk u_alu_chk (
     .ds_vstart_i (ds_vstart_i),
     .ds_rob_i    (ds_rob_i),
     .ds_prod_i   (ds_prod_i),
+    .ds_vd_i     (ds_vd_i),
+    .ds_war_valid_i(ds_war_valid_i),
+    .ds_war_rob_i(ds_war_rob_i),
+    .ds_first_hold_i(ds_first_hold_i),
+    .ex_idle_o   (ex_idle_o),
     .gr_req_o    (gr_req_o),
     .gr_first_o  (gr_first_o),
     .gr_rd_en_o  (gr_rd_en_o),
@@ -153,12 +206,25 @@ bind rgv_alu rgv_alu_chk u_alu_chk (
     .gr_wr_addr_o(gr_wr_addr_o),
     .gr_rob_o    (gr_rob_o),
     .gr_prod_o   (gr_prod_o),
+    .gr_wr_ok_o  (gr_wr_ok_o),
     .gr_gnt_i    (gr_gnt_i),
     .wb_bmask_o  (wb_bmask_o),
     .sat_valid_o (sat_valid_o),
     .sat_rob_o   (sat_rob_o),
     .cpl_valid_o (cpl_valid_o),
     .cpl_rob_o   (cpl_rob_o),
+    .cpl_valid_i (cpl_valid_i),
+    .cpl_rob_i   (cpl_rob_i),
+    .ex_pub_valid_o(ex_pub_valid_o),
+    .ex_pub_rob_o(ex_pub_rob_o),
+    .ex_pub_pos_o(ex_pub_pos_o),
+    .ex_pub_done_valid_o(ex_pub_done_valid_o),
+    .ex_pub_done_rob_o(ex_pub_done_rob_o),
+    .ex_pub_valid_i(ex_pub_valid_i),
+    .ex_pub_rob_i(ex_pub_rob_i),
+    .ex_pub_pos_i(ex_pub_pos_i),
+    .ex_pub_done_valid_i(ex_pub_done_valid_i),
+    .ex_pub_done_rob_i(ex_pub_done_rob_i),
     .rp_kill_i   (rp_kill_i),
     .rp_squash_i (rp_squash_i),
     .rp_wbkill_i (rp_wbkill_i),

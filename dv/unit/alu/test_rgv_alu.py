@@ -90,6 +90,7 @@ class Bench:
         self.force_kill = set()  # cycles with a kill and squash
         self.kills = 0
         self.lost = 0
+        self.both_lost = 0  # rewinds that took micro-ops of both contexts
         self.cycle = 0
         self.vrf = model.Vrf()
         self.ref = model.Vrf()
@@ -98,7 +99,9 @@ class Bench:
         self.inflight = {}  # rob -> record
         self.done = []
         self.deferred = 0
-        self.write_completions = set()  # cycles with a write-back completion
+        self.last_completion = None  # cycle of the unit's latest completion
+        self.pub = None  # scripted position of another aligned unit: (unit, valid, rob, pos, done_valid, done_rob)
+        self.war = None  # records given to the next dispatch: (valid bits, rob indices)
         self.errors = []
         self.checker_failures = 0
         self.stager = unit.Stager(dut, random.Random(seed + 1000))
@@ -176,6 +179,10 @@ class Bench:
                 self.error(f"cycle {now}: completion of rob {rob}, which is not in flight")
                 return
             text = record["text"]
+            older = [r for r in self.inflight.values() if r["dispatched"] < record["dispatched"]]
+            if older:
+                self.error(f"{text}: completed before the older {older[0]['text']}")
+            record["completed"] = now
             if record["uops"]:
                 self.error(f"{text}: completed with {len(record['uops'])} micro-ops not granted")
             if rob in self.reservations.owners():
@@ -185,14 +192,17 @@ class Bench:
             if record["expected_writes"]:
                 if record["last_write"] != now:
                     self.error(f"{text}: completion at {now}, last write-back at {record['last_write']}")
-                self.write_completions.add(now)
             else:
-                # the cycle after dispatch, or the first later one free of write-back completions
+                # the cycle after dispatch, or the cycle after the older instruction's completion
                 start = record["dispatched"] + 1
-                if now < start or any(c not in self.write_completions for c in range(start, now)):
-                    self.error(f"{text}: empty instruction completed at {now}, dispatched {record['dispatched']}")
-                elif now > start:
+                if self.last_completion is not None and self.last_completion >= record["dispatched"]:
+                    start = max(start, self.last_completion + 1)
+                if now != start:
+                    self.error(f"{text}: empty instruction completed at {now}, dispatched {record['dispatched']}, "
+                               f"expected {start}")
+                elif now > record["dispatched"] + 1:
                     self.deferred += 1
+            self.last_completion = now
             if record["sat_seen"] != record["sat"]:
                 self.error(f"{text}: saturation reported {record['sat_seen']}, expected {record['sat']}")
             self.done.append(record)
@@ -238,13 +248,15 @@ class Bench:
         for entry in lost:
             self.granted.pop(entry["cycle"])
             self.reservations.take(entry["cycle"] + 3)
-        if lost:
-            record = lost[0]["record"]
-            if any(entry["record"] is not record for entry in lost):
-                self.error(f"cycle {now}: micro-ops of two instructions in RD and EX")
-            record["uops"][:0] = [entry["uop"] for entry in lost]
-            record["lost"] += len(lost)
-            self.lost += len(lost)
+        # The lost micro-ops go back to their instructions, which can be two: a younger
+        # instruction restarts at its first micro-op after the older one.
+        for entry in reversed(lost):
+            record = entry["record"]
+            record["uops"].insert(0, entry["uop"])
+            record["lost"] += 1
+            self.lost += 1
+        if len({id(entry["record"]) for entry in lost}) == 2:
+            self.both_lost += 1
         return True
 
     def grant(self):
@@ -268,6 +280,10 @@ class Bench:
             return False
         request = unit.read_request(dut)
         wr_en, wr_addr, rob = request.wr_en, request.wr_addr, request.rob
+        if wr_en and not int(dut.gr_wr_ok_o.value):
+            # the WAR gate holds the write
+            dut.gr_gnt_i.value = 0
+            return False
         reads = {s: (request.rd_addr[s], request.rd_chk[s]) for s in range(unit.SLOTS) if request.rd_en[s]}
         hazard = self.reservations.blocks([addr for addr, _ in reads.values()], now)
         if hazard or self.rng.random() < self.stall:
@@ -574,18 +590,19 @@ async def test_back_to_back(dut):
             ins["vl"] = 0
         program.append(ins)
     await bench.run(program)
-    # The unit takes an instruction only after the last micro-op of the previous one has
-    # left EX, so an empty instruction never meets a write-back completion any more. The
-    # deferral rule is still checked in observe for every completion.
+    # An empty instruction behind a draining one completes after it, in the cycle after the
+    # older completion, which observe checks for every completion.
     dut._log.info(f"{bench.deferred} deferred empty completions")
+    assert bench.deferred > 10, f"only {bench.deferred} empty instructions waited for an older one"
 
 
 @cocotb.test()
 async def test_dispatch_to_write_back(dut):
     """With every request granted, the first micro-op is granted in the dispatch cycle, a
     first micro-op that writes does so three cycles after dispatch, and the next
-    instruction in the unit is granted four cycles after its predecessor's last grant, once
-    that micro-op has written back."""
+    instruction in the unit is granted in the cycle after its predecessor's last grant, or
+    in the cycle after the completion of the instruction before that, whichever is later
+    (two instructions held at most)."""
     rng = random.Random(15)
     bench = Bench(dut, seed=15)
     bench.random_vrf()
@@ -612,9 +629,13 @@ async def test_dispatch_to_write_back(dut):
                       f"first write by micro-op {first_writer}")
         assert latency == 3 + first_writer, f"{text}: dispatch to first write-back {latency} cycles"
     assert any(r["first_write"] - r["dispatched"] == 3 for r in records)
-    for older, newer in zip(records, records[1:]):
-        assert newer["grants"][0] == older["grants"][-1] + 4, \
-            f"{newer['text']}: first grant in cycle {newer['grants'][0]}, previous last grant in {older['grants'][-1]}"
+    for index, newer in enumerate(records[1:], start=1):
+        older = records[index - 1]
+        want = older["grants"][-1] + 1
+        if index >= 2:
+            want = max(want, records[index - 2]["completed"] + 1)
+        assert newer["grants"][0] == want, \
+            f"{newer['text']}: first grant in cycle {newer['grants'][0]}, expected {want}"
 
 
 @cocotb.test()
