@@ -20,6 +20,10 @@ module rgv_mul (
     ds_rob_i,
     ds_chk_i,
     ds_prod_i,
+    ds_war_valid_i,
+    ds_war_rob_i,
+    ds_first_hold_i,
+    ex_idle_o,
     st_valid_i,
     st_op_i,
     st_masked_i,
@@ -44,6 +48,7 @@ module rgv_mul (
     gr_wr_addr_o,
     gr_rob_o,
     gr_prod_o,
+    gr_wr_ok_o,
     gr_gnt_i,
     ex_opd_i,
     wb_data_o,
@@ -52,6 +57,18 @@ module rgv_mul (
     sat_rob_o,
     cpl_valid_o,
     cpl_rob_o,
+    cpl_valid_i,
+    cpl_rob_i,
+    ex_pub_valid_o,
+    ex_pub_rob_o,
+    ex_pub_pos_o,
+    ex_pub_done_valid_o,
+    ex_pub_done_rob_o,
+    ex_pub_valid_i,
+    ex_pub_rob_i,
+    ex_pub_pos_i,
+    ex_pub_done_valid_i,
+    ex_pub_done_rob_i,
     rp_kill_i,
     rp_squash_i,
     rp_wbkill_i,
@@ -74,6 +91,8 @@ module rgv_mul (
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
   localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
   localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
+  localparam integer NAL = 3;  // aligned units: ALU 0, ALU 1, multiply
+  localparam integer POS_W = GEG_W + 1;  // published position, 0 to 32
 
   input wire clk_i;
   input wire rst_ni;
@@ -97,6 +116,10 @@ module rgv_mul (
   input wire [RGV_ROB_W-1:0] ds_rob_i;
   input wire [RGV_CHK_W-1:0] ds_chk_i;
   input wire [RGV_NUNIT-1:0] ds_prod_i;
+  input wire [NAL-1:0] ds_war_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ds_war_rob_i;
+  input wire ds_first_hold_i;
+  output wire ex_idle_o;
 
   // staging
   input wire st_valid_i;
@@ -125,6 +148,7 @@ module rgv_mul (
   output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
   output wire [RGV_ROB_W-1:0] gr_rob_o;
   output wire [RGV_NUNIT-1:0] gr_prod_o;
+  output wire gr_wr_ok_o;
   input wire gr_gnt_i;
 
   // operands and write-back
@@ -135,6 +159,20 @@ module rgv_mul (
   output wire [RGV_ROB_W-1:0] sat_rob_o;
   output wire cpl_valid_o;
   output wire [RGV_ROB_W-1:0] cpl_rob_o;
+
+  // completions of every unit and positions of the aligned units
+  input wire [RGV_NUNIT-1:0] cpl_valid_i;
+  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
+  output wire ex_pub_valid_o;
+  output wire [RGV_ROB_W-1:0] ex_pub_rob_o;
+  output wire [POS_W-1:0] ex_pub_pos_o;
+  output wire ex_pub_done_valid_o;
+  output wire [RGV_ROB_W-1:0] ex_pub_done_rob_o;
+  input wire [NAL-1:0] ex_pub_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ex_pub_rob_i;
+  input wire [NAL*POS_W-1:0] ex_pub_pos_i;
+  input wire [NAL-1:0] ex_pub_done_valid_i;
+  input wire [NAL*RGV_ROB_W-1:0] ex_pub_done_rob_i;
 
   // replay, trap and flush
   input wire rp_kill_i;
@@ -242,98 +280,149 @@ module rgv_mul (
       .second_request_o(second_request)
   );
 
-  // INSTRUCTION REGISTERS
-  reg [   REG_W-1:0] ins_vd_q;
-  reg [   REG_W-1:0] ins_vs1_q;
-  reg [   REG_W-1:0] ins_vs2_q;
-  reg [    XLEN-1:0] ins_scalar_q;
-  reg [         1:0] ins_sew_q;
-  reg [         1:0] ins_eew_q;
-  reg [    VL_W-1:0] ins_vl_q;
-  reg [VSTART_W-1:0] ins_vstart_q;
-  reg [         1:0] ins_vxrm_q;
-  reg [   ROB_W-1:0] ins_rob_q;
-  reg [         3:0] ins_chk_q;
-  reg [      NU-1:0] ins_prod_q;
-  reg                ins_masked_q;
-  reg                ins_vx_q;
-  reg                ins_wide_q;
-  reg                ins_acc_q;
-  reg                ins_sub_q;
-  reg                ins_smul_q;
-  reg                ins_high_q;
-  reg                ins_a_signed_q;
-  reg                ins_b_signed_q;
+  // CONTEXTS
+  // Each context holds one instruction with its fields, ROB index and the request of its
+  // first micro-op, which a younger instruction restarts from after a rewind into the
+  // older one.
+  localparam integer INS_W = 3 * REG_W + XLEN + 2 + 2 + VL_W + VSTART_W + 2 + ROB_W + 4 + NU + 10 + 2 * GEG_W + 1;
+  localparam integer CTX_W = INS_W + REQ_W;
+  localparam integer ZERO_BIT = REQ_W;  // the instruction has no micro-op
+  localparam integer ROB_LO = REQ_W + 1 + 2 * GEG_W + 10 + NU + 4;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ins_vd_q       <= {REG_W{1'b0}};
-      ins_vs1_q      <= {REG_W{1'b0}};
-      ins_vs2_q      <= {REG_W{1'b0}};
-      ins_scalar_q   <= {XLEN{1'b0}};
-      ins_sew_q      <= RGV_SEW_8;
-      ins_eew_q      <= RGV_SEW_8;
-      ins_vl_q       <= {VL_W{1'b0}};
-      ins_vstart_q   <= {VSTART_W{1'b0}};
-      ins_vxrm_q     <= RGV_VXRM_RNU;
-      ins_rob_q      <= {ROB_W{1'b0}};
-      ins_chk_q      <= 4'd0;
-      ins_prod_q     <= {NU{1'b0}};
-      ins_masked_q   <= 1'b0;
-      ins_vx_q       <= 1'b0;
-      ins_wide_q     <= 1'b0;
-      ins_acc_q      <= 1'b0;
-      ins_sub_q      <= 1'b0;
-      ins_smul_q     <= 1'b0;
-      ins_high_q     <= 1'b0;
-      ins_a_signed_q <= 1'b0;
-      ins_b_signed_q <= 1'b0;
-    end else if (ds_valid_i) begin
-      ins_vd_q       <= stg_vd_q;
-      ins_vs1_q      <= stg_vs1_q;
-      ins_vs2_q      <= stg_vs2_q;
-      ins_scalar_q   <= stg_scalar_rep_q;
-      ins_sew_q      <= stg_sew_q;
-      ins_eew_q      <= stg_eew_q;
-      ins_vl_q       <= stg_vl_q;
-      ins_vstart_q   <= stg_vstart_q;
-      ins_vxrm_q     <= stg_vxrm_q;
-      ins_rob_q      <= ds_rob_i;
-      ins_chk_q      <= stg_chk_q;
-      ins_prod_q     <= ds_prod_i;
-      ins_masked_q   <= stg_masked_q;
-      ins_vx_q       <= stg_vx_q;
-      ins_wide_q     <= stg_wide_q;
-      ins_acc_q      <= stg_acc_q;
-      ins_sub_q      <= stg_sub_q;
-      ins_smul_q     <= stg_smul_q;
-      ins_high_q     <= stg_high_q;
-      ins_a_signed_q <= stg_a_signed_q;
-      ins_b_signed_q <= stg_b_signed_q;
-    end
-  end
+  wire [CTX_W-1:0] stg_ctx = {
+    stg_vd_q,
+    stg_vs1_q,
+    stg_vs2_q,
+    stg_scalar_rep_q,
+    stg_sew_q,
+    stg_eew_q,
+    stg_vl_q,
+    stg_vstart_q,
+    stg_vxrm_q,
+    ds_rob_i,
+    stg_chk_q,
+    ds_prod_i,
+    stg_masked_q,
+    stg_vx_q,
+    stg_wide_q,
+    stg_acc_q,
+    stg_sub_q,
+    stg_smul_q,
+    stg_high_q,
+    stg_a_signed_q,
+    stg_b_signed_q,
+    1'b0,
+    stg_last_eg_q,
+    stg_first_eg_q,
+    !stg_work_q,
+    stg_request_q
+  };
 
-  // SEQUENCER
-  reg              busy_q;
-  reg              seq_active_q;
-  reg              seq_mload_q;  // next micro-op loads the mask buffer
-  reg  [GEG_W-1:0] seq_eg_q;
-  reg  [GEG_W-1:0] seq_last_eg_q;
-  reg  [REQ_W-1:0] req_q;  // request fields of the micro-op on offer
-  wire             pipe_busy;
+  reg [1:0] ctx_valid_q;
+  reg [2*CTX_W-1:0] ctx_q;
+  reg old_q;  // context of the older instruction
+  wire ctx_both = &ctx_valid_q;
+  wire take_ctx = ctx_valid_q[old_q] ? !old_q : old_q;
 
-  wire             seq_gnt = seq_active_q & gr_gnt_i;
-  wire             seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
+  // SEQUENCER STATE
+  reg seq_active_q;  // the sequenced context has micro-ops left to grant
+  reg seq_ctx_q;
+  reg seq_mload_q;  // next micro-op loads the mask buffer
+  reg [GEG_W-1:0] seq_eg_q;
+  reg [REQ_W-1:0] req_q;  // request fields of the micro-op on offer
+  wire young_ctx = !seq_ctx_q;
 
-  // An idle unit presents its staged first micro-op from registers. The arbiter
-  // grants it only with this unit's dispatch valid.
-  wire             first_ready = ~busy_q & stg_work_q;
-  wire             first_req = first_ready & ds_valid_i;
-  wire             first_gnt = first_req & gr_gnt_i;
-  wire             first_single = ~stg_masked_q & (stg_first_eg_q == stg_last_eg_q);
-  wire             first_done = first_gnt & first_single;
+  // sequenced instruction
+  wire [REG_W-1:0] ins_vd_q;
+  wire [REG_W-1:0] ins_vs1_q;
+  wire [REG_W-1:0] ins_vs2_q;
+  wire [XLEN-1:0] ins_scalar_q;
+  wire [1:0] ins_sew_q;
+  wire [1:0] ins_eew_q;
+  wire [VL_W-1:0] ins_vl_q;
+  wire [VSTART_W-1:0] ins_vstart_q;
+  wire [1:0] ins_vxrm_q;
+  wire [ROB_W-1:0] ins_rob_q;
+  wire [3:0] ins_chk_q;
+  wire [NU-1:0] ins_prod_q;
+  wire ins_masked_q;
+  wire ins_vx_q;
+  wire ins_wide_q;
+  wire ins_acc_q;
+  wire ins_sub_q;
+  wire ins_smul_q;
+  wire ins_high_q;
+  wire ins_a_signed_q;
+  wire ins_b_signed_q;
+  wire unused_ins_spare;
+  wire [GEG_W-1:0] seq_last_eg_q;
+  wire [GEG_W-1:0] unused_ins_first_eg;
+  wire unused_ins_zero;
+  wire [REQ_W-1:0] unused_ins_request;
+
+  assign {
+    ins_vd_q,
+    ins_vs1_q,
+    ins_vs2_q,
+    ins_scalar_q,
+    ins_sew_q,
+    ins_eew_q,
+    ins_vl_q,
+    ins_vstart_q,
+    ins_vxrm_q,
+    ins_rob_q,
+    ins_chk_q,
+    ins_prod_q,
+    ins_masked_q,
+    ins_vx_q,
+    ins_wide_q,
+    ins_acc_q,
+    ins_sub_q,
+    ins_smul_q,
+    ins_high_q,
+    ins_a_signed_q,
+    ins_b_signed_q,
+    unused_ins_spare,
+    seq_last_eg_q,
+    unused_ins_first_eg,
+    unused_ins_zero,
+    unused_ins_request
+  } = seq_ctx_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+
+  // younger context and its first micro-op
+  wire [CTX_W-1:0] young_fields = young_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  wire [REQ_W-1:0] young_request = young_fields[REQ_W-1:0];
+  wire young_zero = young_fields[ZERO_BIT];
+  wire [GEG_W-1:0] young_first_eg = young_fields[ZERO_BIT+GEG_W:ZERO_BIT+1];
+  wire young_masked = young_fields[CTX_W-INS_W+1+2*GEG_W+9];
+  wire unused_young_fields = &{1'b0, young_fields[CTX_W-1:CTX_W-INS_W+1+2*GEG_W+10],
+                               young_fields[CTX_W-INS_W+1+2*GEG_W+8:ZERO_BIT+GEG_W+1]};
+
+  // older context
+  wire [CTX_W-1:0] old_fields = old_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  wire [ROB_W-1:0] old_rob = old_fields[ROB_LO+:ROB_W];
+  wire old_zero = old_fields[ZERO_BIT];
+  wire unused_old_fields = &{1'b0, old_fields[CTX_W-1:ROB_LO+ROB_W], old_fields[ROB_LO-1:ZERO_BIT+1],
+                             old_fields[ZERO_BIT-1:0]};
+
+  // REQUEST STATE
+  wire seq_gnt = seq_active_q & gr_gnt_i;
+  wire seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
+  wire last_gnt = seq_gnt & seq_last_uop;
+
+  // The staged first micro-op is on offer while the unit can take an instruction. The
+  // arbiter grants it only with this unit's dispatch valid.
+  wire busy = seq_active_q | ctx_both;
+  wire first_ready = ~busy & stg_work_q;
+  wire first_req = first_ready & ds_valid_i;
+  wire first_gnt = first_req & gr_gnt_i;
+  wire first_single = ~stg_masked_q & (stg_first_eg_q == stg_last_eg_q);
+  wire first_done = first_gnt & first_single;
   wire [GEG_W-1:0] seq_next_eg = seq_eg_q + {{(GEG_W - 1) {1'b0}}, 1'b1};
-  reg              seq_next_mask_edge;
+  reg seq_next_mask_edge;
+
+  // After a rewind into the older context, its last grant hands over to the younger one.
+  wire young_start = last_gnt & (seq_ctx_q == old_q) & ctx_valid_q[young_ctx];
 
   // a new v0 element group starts every 128 elements
   always @(*) begin
@@ -345,34 +434,70 @@ module rgv_mul (
   end
 
   // REWIND
-  // The RD and EX1 stages carry each micro-op's element group and mask-load flag,
-  // which is all the sequencer state it was granted from. A killed micro-op in EX1
-  // takes the younger one in RD with it. Tokens of instructions without work are not
-  // micro-ops and pass kills and squashes.
-  wire             rd_valid_q;
-  wire             rd_mload_q;
-  wire             rd_wr_q;
+  // The RD and EX1 stages carry each micro-op's context, element group and mask-load
+  // flag, which is all the sequencer state it was granted from. A killed micro-op in EX1
+  // takes the younger one in RD with it.
+  wire rd_valid_q;
+  wire rd_ctx_q;
+  wire rd_mload_q;
+  wire rd_wr_q;
   wire [GEG_W-1:0] rd_eg_q;
-  wire             ex1_valid_q;
-  wire             ex1_mload_q;
-  wire             ex1_wr_q;
+  wire ex1_valid_q;
+  wire ex1_ctx_q;
+  wire ex1_mload_q;
+  wire ex1_wr_q;
   wire [GEG_W-1:0] ex1_eg_q;
 
-  wire             rd_uop = rd_valid_q & (rd_wr_q | rd_mload_q);
-  wire             ex1_uop = ex1_wr_q | ex1_mload_q;
-  wire             rewind_ex = rp_kill_i & ex1_uop;
-  wire             rewind_rd = ~rewind_ex & rp_squash_i & rd_uop;
-  wire             rewind = rewind_ex | rewind_rd;
-  wire             rd_drop = flush_i | (rd_uop & (rp_squash_i | rewind_ex));
-  wire             ex1_live = ex1_valid_q & ~(rp_kill_i & ex1_uop) & ~flush_i;
+  wire rd_uop = rd_valid_q & (rd_wr_q | rd_mload_q);
+  wire ex1_uop = ex1_wr_q | ex1_mload_q;
+  wire rewind_ex = rp_kill_i & ex1_uop;
+  wire rewind_rd = ~rewind_ex & rp_squash_i & rd_uop;
+  wire rewind = rewind_ex | rewind_rd;
+  wire rd_drop = flush_i | (rd_uop & (rp_squash_i | rewind_ex));
+  wire ex1_live = ex1_valid_q & ~(rp_kill_i & ex1_uop) & ~flush_i;
+  wire back_ctx = rewind_ex ? ex1_ctx_q : rd_ctx_q;
   wire [GEG_W-1:0] back_eg = rewind_ex ? ex1_eg_q : rd_eg_q;
-  wire             back_mload = rewind_ex ? ex1_mload_q : rd_mload_q;
+  wire back_mload = rewind_ex ? ex1_mload_q : rd_mload_q;
+
+  // instruction of the micro-op rewound to
+  wire [CTX_W-1:0] back_fields = back_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  wire [REG_W-1:0] back_vd;
+  wire [REG_W-1:0] back_vs1;
+  wire [REG_W-1:0] back_vs2;
+  wire [XLEN+2-1:0] unused_back_scalar_sew;
+  wire [1:0] back_eew;
+  wire [VL_W+VSTART_W+2+ROB_W-1:0] unused_back_range;
+  wire [3:0] back_chk;
+  wire [NU-1:0] unused_back_prod;
+  wire unused_back_masked;
+  wire back_vx;
+  wire back_wide;
+  wire back_acc;
+  wire [5:0] unused_back_kind;
+  wire [2*GEG_W+1+REQ_W-1:0] unused_back_first;
+
+  assign {
+    back_vd,
+    back_vs1,
+    back_vs2,
+    unused_back_scalar_sew,
+    back_eew,
+    unused_back_range,
+    back_chk,
+    unused_back_prod,
+    unused_back_masked,
+    back_vx,
+    back_wide,
+    back_acc,
+    unused_back_kind,
+    unused_back_first
+  } = back_fields;
 
   // NEXT REQUESTS
   // Each is computed from registered state, and the grant, a rewind or the dispatch
   // only picks one of them.
   wire [GEG_W-1:0] adv_eg = seq_mload_q ? seq_eg_q : seq_next_eg;
-  wire             adv_mload = ~seq_mload_q & ins_masked_q & seq_next_mask_edge;
+  wire adv_mload = ~seq_mload_q & ins_masked_q & seq_next_mask_edge;
   wire [REQ_W-1:0] adv_request;
   wire [REQ_W-1:0] back_request;
 
@@ -393,47 +518,80 @@ module rgv_mul (
   rgv_mul_req u_back (
       .eg_i(back_eg),
       .mload_i(back_mload),
-      .eew_i(ins_eew_q),
-      .wide_i(ins_wide_q),
-      .acc_i(ins_acc_q),
-      .vx_i(ins_vx_q),
-      .chk_i(ins_chk_q),
-      .vs2_i(ins_vs2_q),
-      .vs1_i(ins_vs1_q),
-      .vd_i(ins_vd_q),
+      .eew_i(back_eew),
+      .wide_i(back_wide),
+      .acc_i(back_acc),
+      .vx_i(back_vx),
+      .chk_i(back_chk),
+      .vs2_i(back_vs2),
+      .vs1_i(back_vs1),
+      .vd_i(back_vd),
       .request_o(back_request)
   );
 
-  // The unit stays busy until the last micro-op has written back, so a rewind always
-  // targets the instruction it holds and a suppressed write-back finds it.
+  // COMPLETION
+  // Completions leave in program order, so only the older context completes. One with
+  // nothing to write completes once it is the older one and no write-back completes. After
+  // a suppressed write-back nothing completes, because the trap that follows flushes the
+  // unit and restarts the instruction from its stop point.
+  wire [1:0] stop_frozen;
+  wire wb_last_q;
+  wire wb_ctx_q;
+  wire [ROB_W-1:0] wb_rob_q;
+  wire wb_poisoned = rp_wbkill_i | (|stop_frozen);
+  wire zero_cpl = ctx_valid_q[old_q] & old_zero & ~wb_last_q & ~(|stop_frozen);
+  wire cpl_ctx = wb_last_q ? wb_ctx_q : old_q;
+
+  assign cpl_valid_o = wb_last_q ? ~wb_poisoned : zero_cpl;
+  assign cpl_rob_o = wb_last_q ? wb_rob_q : old_rob;
+
+  // SEQUENCER
+  // A context is kept until its last write-back, so a rewind always targets an
+  // instruction the unit holds and a suppressed write-back finds it.
+  integer c;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q        <= 1'b0;
-      seq_active_q  <= 1'b0;
-      seq_mload_q   <= 1'b0;
-      seq_eg_q      <= {GEG_W{1'b0}};
-      seq_last_eg_q <= {GEG_W{1'b0}};
-      req_q         <= {REQ_W{1'b0}};
-    end else if (flush_i) begin
-      busy_q       <= 1'b0;
+      ctx_valid_q  <= 2'b00;
+      ctx_q        <= {2 * CTX_W{1'b0}};
+      old_q        <= 1'b0;
       seq_active_q <= 1'b0;
-    end else if (rewind) begin
-      seq_active_q <= 1'b1;
-      seq_eg_q     <= back_eg;
-      seq_mload_q  <= back_mload;
-      req_q        <= back_request;
-    end else if (ds_valid_i) begin
-      busy_q        <= 1'b1;
-      seq_active_q  <= stg_work_q & ~first_done;
-      seq_mload_q   <= stg_masked_q & ~first_gnt;
-      seq_eg_q      <= first_gnt ? second_eg : stg_first_eg_q;
-      seq_last_eg_q <= stg_last_eg_q;
-      req_q         <= first_gnt ? second_request : stg_request_q;
+      seq_ctx_q    <= 1'b0;
+      seq_mload_q  <= 1'b0;
+      seq_eg_q     <= {GEG_W{1'b0}};
+      req_q        <= {REQ_W{1'b0}};
+    end else if (flush_i) begin
+      ctx_valid_q  <= 2'b00;
+      seq_active_q <= 1'b0;
     end else begin
-      if (!seq_active_q && !pipe_busy) begin
-        busy_q <= 1'b0;
+      for (c = 0; c < 2; c = c + 1) begin
+        if (ds_valid_i && (take_ctx == c[0])) begin
+          ctx_valid_q[c] <= 1'b1;
+          ctx_q[c*CTX_W+:CTX_W] <= stg_ctx;
+        end else if (cpl_valid_o && (cpl_ctx == c[0])) begin
+          ctx_valid_q[c] <= 1'b0;
+        end
       end
-      if (seq_gnt && seq_last_uop) begin
+      if (cpl_valid_o) old_q <= ~cpl_ctx;
+
+      if (rewind) begin
+        seq_active_q <= 1'b1;
+        seq_ctx_q    <= back_ctx;
+        seq_eg_q     <= back_eg;
+        seq_mload_q  <= back_mload;
+        req_q        <= back_request;
+      end else if (ds_valid_i) begin
+        seq_active_q <= stg_work_q & ~first_done;
+        seq_ctx_q    <= take_ctx;
+        seq_mload_q  <= stg_masked_q & ~first_gnt;
+        seq_eg_q     <= first_gnt ? second_eg : stg_first_eg_q;
+        req_q        <= first_gnt ? second_request : stg_request_q;
+      end else if (young_start) begin
+        seq_active_q <= ~young_zero;
+        seq_ctx_q    <= young_ctx;
+        seq_mload_q  <= young_masked;
+        seq_eg_q     <= young_first_eg;
+        req_q        <= young_request;
+      end else if (last_gnt) begin
         seq_active_q <= 1'b0;
       end else if (seq_gnt) begin
         seq_eg_q    <= adv_eg;
@@ -443,13 +601,14 @@ module rgv_mul (
     end
   end
 
-  assign ex_busy_o = busy_q;
+  assign ex_busy_o = busy;
+  assign ex_idle_o = ~(|ctx_valid_q);
 
   // MICRO-OP ON OFFER
-  // The staged first micro-op while idle, or the sequencer's present one while busy.
-  wire [GEG_W-1:0] uop_eg = busy_q ? seq_eg_q : stg_first_eg_q;
-  wire [1:0] uop_eew = busy_q ? ins_eew_q : stg_eew_q;
-  wire uop_mload = busy_q ? seq_mload_q : stg_masked_q;
+  // The staged first micro-op while the unit can take one, or the sequencer's present one.
+  wire [GEG_W-1:0] uop_eg = seq_active_q ? seq_eg_q : stg_first_eg_q;
+  wire [1:0] uop_eew = seq_active_q ? ins_eew_q : stg_eew_q;
+  wire uop_mload = seq_active_q ? seq_mload_q : stg_masked_q;
   wire [MOFF_W-1:0] mask_offset;
 
   // 4-bit window offset of the destination element group
@@ -457,15 +616,50 @@ module rgv_mul (
                        (uop_eew == RGV_SEW_16) ? {uop_eg[3:0], 1'b0} : uop_eg;
 
   // REQUEST
-  wire [REQ_W-1:0] request = busy_q ? req_q : stg_request_q;
-  wire             request_write;
+  wire [REQ_W-1:0] request = seq_active_q ? req_q : stg_request_q;
+  wire request_write;
+  wire war_ok;
 
   assign gr_req_o = seq_active_q | first_ready;
-  assign gr_first_o = ~busy_q;
+  assign gr_first_o = ~busy;
   assign {gr_rd_en_o, gr_rd_chk_o, gr_rd_addr_o, request_write, gr_wr_addr_o} = request;
   assign gr_wr_en_o = request_write;
-  assign gr_rob_o = busy_q ? ins_rob_q : ds_rob_i;
-  assign gr_prod_o = busy_q ? ins_prod_q : ds_prod_i;
+  assign gr_rob_o = seq_active_q ? ins_rob_q : ds_rob_i;
+  assign gr_prod_o = seq_active_q ? ins_prod_q : ds_prod_i;
+
+  // A first micro-op held by a WAR record is requested again from the next cycle, from
+  // the sequencer and behind the records of its context.
+  assign gr_wr_ok_o = ~request_write | (seq_active_q ? war_ok : ~ds_first_hold_i);
+
+  // PUBLISHED POSITION
+  assign ex_pub_valid_o = ctx_valid_q[seq_ctx_q];
+  assign ex_pub_rob_o = ins_rob_q;
+  assign ex_pub_pos_o = seq_active_q ? {1'b0, seq_eg_q} : RGV_GROUP_EGS[POS_W-1:0];
+  assign ex_pub_done_valid_o = ctx_both & (seq_ctx_q != old_q);
+  assign ex_pub_done_rob_o = old_rob;
+
+  // WAR RECORDS
+  rgv_war #(
+      .UNIT(RGV_UNIT_MUL)
+  ) u_war (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .ds_valid_i         (ds_valid_i),
+      .take_ctx_i         (take_ctx),
+      .ds_war_valid_i     (ds_war_valid_i),
+      .ds_war_rob_i       (ds_war_rob_i),
+      .cpl_valid_i        (cpl_valid_i),
+      .cpl_rob_i          (cpl_rob_i),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .seq_ctx_i          (seq_ctx_q),
+      .seq_pos_i          (seq_eg_q),
+      .seq_ok_o           (war_ok)
+  );
 
   wire [GEG_W:0] uop_eg_next = {1'b0, uop_eg} + {{GEG_W{1'b0}}, 1'b1};
   wire [END_W-1:0] uop_end = {{(END_W - GEG_W - 1) {1'b0}}, uop_eg_next} << (3'd4 - {1'b0, uop_eew});
@@ -473,8 +667,8 @@ module rgv_mul (
   // BODY ELEMENTS
   // Per byte of the destination element group: the element lies in [vstart, vl).
   wire [EG_BYTES-1:0] uop_body;
-  wire [VSTART_W-1:0] body_vstart = busy_q ? ins_vstart_q : stg_vstart_q;
-  wire [VL_W-1:0] body_vl = busy_q ? ins_vl_q : stg_vl_q;
+  wire [VSTART_W-1:0] body_vstart = seq_active_q ? ins_vstart_q : stg_vstart_q;
+  wire [VL_W-1:0] body_vl = seq_active_q ? ins_vl_q : stg_vl_q;
 
   genvar body_byte;
   generate
@@ -494,13 +688,10 @@ module rgv_mul (
     end
   endgenerate
 
-  wire stop_frozen;
-  wire [ROB_W-1:0] sat_rob_q;
   wire [END_W-1:0] wb_end_q;
   wire wb_wr_q;
 
   rgv_mul_pipe u_pipe (
-      .busy_q(busy_q),
       .clk_i(clk_i),
       .ds_a_signed(stg_a_signed_q),
       .ds_acc(stg_acc_q),
@@ -512,13 +703,12 @@ module rgv_mul (
       .ds_sew_i(stg_sew_q),
       .ds_smul(stg_smul_q),
       .ds_sub(stg_sub_q),
-      .ds_valid_i(ds_valid_i),
       .ds_vx(stg_vx_q),
       .ds_vxrm_i(stg_vxrm_q),
       .ds_wide(stg_wide_q),
-      .ds_work(stg_work_q),
       .ex1_live(ex1_live),
       .ex_opd_i(ex_opd_i),
+      .first_ctx(take_ctx),
       .first_gnt(first_gnt),
       .first_single(first_single),
       .flush_i(flush_i),
@@ -538,23 +728,22 @@ module rgv_mul (
       .mask_offset(mask_offset),
       .rd_drop(rd_drop),
       .rewind(rewind),
-      .rp_wbkill_i(rp_wbkill_i),
       .rst_ni(rst_ni),
+      .seq_active_q(seq_active_q),
+      .seq_ctx_q(seq_ctx_q),
       .seq_gnt(seq_gnt),
       .seq_last_uop(seq_last_uop),
-      .stop_frozen(stop_frozen),
-      .stop_rob_o(stop_rob_o),
       .uop_body(uop_body),
       .uop_eew(uop_eew),
       .uop_eg(uop_eg),
       .uop_end(uop_end),
       .uop_mload(uop_mload),
-      .cpl_rob_o(cpl_rob_o),
-      .cpl_valid_o(cpl_valid_o),
+      .ex1_ctx_q(ex1_ctx_q),
       .ex1_eg_q(ex1_eg_q),
       .ex1_mload_q(ex1_mload_q),
       .ex1_valid_q(ex1_valid_q),
       .ex1_wr_q(ex1_wr_q),
+      .rd_ctx_q(rd_ctx_q),
       .rd_eg_q(rd_eg_q),
       .rd_mload_q(rd_mload_q),
       .rd_valid_q(rd_valid_q),
@@ -563,34 +752,52 @@ module rgv_mul (
       .sat_valid_o(sat_valid_o),
       .wb_bmask_o(wb_bmask_o),
       .wb_data_o(wb_data_o),
-      .sat_rob_q(sat_rob_q),
+      .wb_rob_q(wb_rob_q),
+      .wb_ctx_q(wb_ctx_q),
       .wb_end_q(wb_end_q),
       .wb_wr_q(wb_wr_q),
-      .pipe_busy(pipe_busy)
+      .wb_last_q(wb_last_q)
   );
+
   // STOP POINT
-  rgv_stop u_stop (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .ds_valid_i   (ds_valid_i),
-      .ds_work_i    (stg_work_q),
-      .ds_rob_i     (ds_rob_i),
-      .ds_vstart_i  (stg_vstart_q),
-      .ds_zero_i    (1'b0),
-      .held_rob_i   (ins_rob_q),
-      .held_vstart_i(ins_vstart_q),
-      .held_zero_i  (1'b0),
-      .wb_valid_i   (wb_wr_q),
-      .wb_rob_i     (sat_rob_q),
-      .wb_end_i     (wb_end_q),
-      .wbkill_i     (rp_wbkill_i),
-      .cpl_valid_i  (cpl_valid_o),
-      .cpl_rob_i    (cpl_rob_o),
-      .stop_valid_o (stop_valid_o),
-      .stop_rob_o   (stop_rob_o),
-      .stop_vstart_o(stop_vstart_o),
-      .stop_frozen_o(stop_frozen)
-  );
+  // One tracker per context. The older context is reported while it has writes left.
+  wire [1:0] stop_valid;
+  wire [2*ROB_W-1:0] stop_rob;
+  wire [2*VSTART_W-1:0] stop_vstart;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_stop
+      rgv_stop u_stop (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .flush_i      (flush_i),
+          .ds_valid_i   (ds_valid_i && (take_ctx == g)),
+          .ds_work_i    (stg_work_q),
+          .ds_rob_i     (ds_rob_i),
+          .ds_vstart_i  (stg_vstart_q),
+          .ds_zero_i    (1'b0),
+          .held_rob_i   ({ROB_W{1'b0}}),
+          .held_vstart_i({VSTART_W{1'b0}}),
+          .held_zero_i  (1'b0),
+          .wb_valid_i   (wb_wr_q && (wb_ctx_q == g)),
+          .wb_rob_i     (wb_rob_q),
+          .wb_end_i     (wb_end_q),
+          .wbkill_i     (rp_wbkill_i),
+          .cpl_valid_i  (cpl_valid_o && (cpl_ctx == g)),
+          .cpl_rob_i    (cpl_rob_o),
+          .stop_valid_o (stop_valid[g]),
+          .stop_rob_o   (stop_rob[g*ROB_W+:ROB_W]),
+          .stop_vstart_o(stop_vstart[g*VSTART_W+:VSTART_W]),
+          .stop_frozen_o(stop_frozen[g])
+      );
+    end
+  endgenerate
+
+  wire stop_ctx = stop_valid[old_q] ? old_q : ~old_q;
+
+  assign stop_valid_o = |stop_valid;
+  assign stop_rob_o = stop_ctx ? stop_rob[2*ROB_W-1:ROB_W] : stop_rob[ROB_W-1:0];
+  assign stop_vstart_o = stop_ctx ? stop_vstart[2*VSTART_W-1:VSTART_W] : stop_vstart[VSTART_W-1:0];
 
 endmodule

@@ -1,6 +1,5 @@
 // Multiply unit pipeline: RD, EX1, EX2 and EX3 stages, the mask buffer, write-back and completion.
 module rgv_mul_pipe (
-    busy_q,
     clk_i,
     ds_a_signed,
     ds_acc,
@@ -12,13 +11,12 @@ module rgv_mul_pipe (
     ds_sew_i,
     ds_smul,
     ds_sub,
-    ds_valid_i,
     ds_vx,
     ds_vxrm_i,
     ds_wide,
-    ds_work,
     ex1_live,
     ex_opd_i,
+    first_ctx,
     first_gnt,
     first_single,
     flush_i,
@@ -38,23 +36,22 @@ module rgv_mul_pipe (
     mask_offset,
     rd_drop,
     rewind,
-    rp_wbkill_i,
     rst_ni,
+    seq_active_q,
+    seq_ctx_q,
     seq_gnt,
     seq_last_uop,
-    stop_frozen,
-    stop_rob_o,
     uop_body,
     uop_eew,
     uop_eg,
     uop_end,
     uop_mload,
-    cpl_rob_o,
-    cpl_valid_o,
+    ex1_ctx_q,
     ex1_eg_q,
     ex1_mload_q,
     ex1_valid_q,
     ex1_wr_q,
+    rd_ctx_q,
     rd_eg_q,
     rd_mload_q,
     rd_valid_q,
@@ -63,10 +60,11 @@ module rgv_mul_pipe (
     sat_valid_o,
     wb_bmask_o,
     wb_data_o,
-    sat_rob_q,
+    wb_rob_q,
+    wb_ctx_q,
     wb_end_q,
     wb_wr_q,
-    pipe_busy
+    wb_last_q
 );
 
   `include "rgv_defines.vh"
@@ -80,7 +78,6 @@ module rgv_mul_pipe (
   localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
   localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
 
-  input wire busy_q;
   input wire clk_i;
   input wire ds_a_signed;
   input wire ds_acc;
@@ -92,13 +89,12 @@ module rgv_mul_pipe (
   input wire [RGV_SEW_W-1:0] ds_sew_i;
   input wire ds_smul;
   input wire ds_sub;
-  input wire ds_valid_i;
   input wire ds_vx;
   input wire [RGV_VXRM_W-1:0] ds_vxrm_i;
   input wire ds_wide;
-  input wire ds_work;
   input wire ex1_live;
   input wire [RGV_OPNDS_W-1:0] ex_opd_i;
+  input wire first_ctx;
   input wire first_gnt;
   input wire first_single;
   input wire flush_i;
@@ -118,19 +114,17 @@ module rgv_mul_pipe (
   input wire [MOFF_W-1:0] mask_offset;
   input wire rd_drop;
   input wire rewind;
-  input wire rp_wbkill_i;
   input wire rst_ni;
+  input wire seq_active_q;
+  input wire seq_ctx_q;
   input wire seq_gnt;
   input wire seq_last_uop;
-  input wire stop_frozen;
-  input wire [RGV_ROB_W-1:0] stop_rob_o;
   input wire [EG_BYTES-1:0] uop_body;
   input wire [1:0] uop_eew;
   input wire [GEG_W-1:0] uop_eg;
   input wire [END_W-1:0] uop_end;
   input wire uop_mload;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire cpl_valid_o;
+  output reg ex1_ctx_q;
   output reg [GEG_W-1:0] ex1_eg_q;
   output reg ex1_mload_q;
   output reg ex1_valid_q;
@@ -138,6 +132,7 @@ module rgv_mul_pipe (
   output reg [GEG_W-1:0] rd_eg_q;
   output reg rd_mload_q;
   output reg rd_valid_q;
+  output reg rd_ctx_q;
   output reg rd_wr_q;
   output wire [RGV_ROB_W-1:0] sat_rob_o;
   output wire sat_valid_o;
@@ -145,11 +140,6 @@ module rgv_mul_pipe (
   output wire [RGV_EG_W-1:0] wb_data_o;
 
   // RD STAGE
-  // An instruction with no body element still needs an in-order completion, so when
-  // older micro-ops are in flight it enters RD as a token that writes nothing.
-  output wire pipe_busy;  // a micro-op or token in RD to EX3
-  wire                ds_token = ds_valid_i & ~ds_work & pipe_busy;
-  wire                ds_early_cpl = ds_valid_i & ~ds_work & ~pipe_busy;
 
   reg                 rd_last_q;
   reg  [   ROB_W-1:0] rd_rob_q;
@@ -173,6 +163,7 @@ module rgv_mul_pipe (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q    <= 1'b0;
+      rd_ctx_q      <= 1'b0;
       rd_mload_q    <= 1'b0;
       rd_wr_q       <= 1'b0;
       rd_last_q     <= 1'b0;
@@ -201,33 +192,28 @@ module rgv_mul_pipe (
     end else if (seq_gnt | first_gnt) begin
       // a first micro-op takes its context from the dispatch bus
       rd_valid_q    <= 1'b1;
+      rd_ctx_q      <= seq_active_q ? seq_ctx_q : first_ctx;
       rd_mload_q    <= uop_mload;
       rd_wr_q       <= ~uop_mload;
-      rd_last_q     <= busy_q ? seq_last_uop : first_single;
-      rd_rob_q      <= busy_q ? ins_rob_q : ds_rob_i;
+      rd_last_q     <= seq_active_q ? seq_last_uop : first_single;
+      rd_rob_q      <= seq_active_q ? ins_rob_q : ds_rob_i;
       rd_eg_q       <= uop_eg;
       rd_body_q     <= uop_body;
       rd_moff_q     <= mask_offset;
       rd_eew_q      <= uop_eew;
-      rd_masked_q   <= busy_q ? ins_masked_q : ds_masked_i;
-      rd_scalar_q   <= busy_q ? ins_scalar_q : ds_scalar_rep;
-      rd_vx_q       <= busy_q ? ins_vx_q : ds_vx;
-      rd_sew_q      <= busy_q ? ins_sew_q : ds_sew_i;
-      rd_wide_q     <= busy_q ? ins_wide_q : ds_wide;
-      rd_a_signed_q <= busy_q ? ins_a_signed_q : ds_a_signed;
-      rd_b_signed_q <= busy_q ? ins_b_signed_q : ds_b_signed;
-      rd_high_q     <= busy_q ? ins_high_q : ds_high;
-      rd_acc_q      <= busy_q ? ins_acc_q : ds_acc;
-      rd_sub_q      <= busy_q ? ins_sub_q : ds_sub;
-      rd_smul_q     <= busy_q ? ins_smul_q : ds_smul;
-      rd_vxrm_q     <= busy_q ? ins_vxrm_q : ds_vxrm_i;
+      rd_masked_q   <= seq_active_q ? ins_masked_q : ds_masked_i;
+      rd_scalar_q   <= seq_active_q ? ins_scalar_q : ds_scalar_rep;
+      rd_vx_q       <= seq_active_q ? ins_vx_q : ds_vx;
+      rd_sew_q      <= seq_active_q ? ins_sew_q : ds_sew_i;
+      rd_wide_q     <= seq_active_q ? ins_wide_q : ds_wide;
+      rd_a_signed_q <= seq_active_q ? ins_a_signed_q : ds_a_signed;
+      rd_b_signed_q <= seq_active_q ? ins_b_signed_q : ds_b_signed;
+      rd_high_q     <= seq_active_q ? ins_high_q : ds_high;
+      rd_acc_q      <= seq_active_q ? ins_acc_q : ds_acc;
+      rd_sub_q      <= seq_active_q ? ins_sub_q : ds_sub;
+      rd_smul_q     <= seq_active_q ? ins_smul_q : ds_smul;
+      rd_vxrm_q     <= seq_active_q ? ins_vxrm_q : ds_vxrm_i;
       rd_end_q      <= uop_end;
-    end else if (ds_token) begin
-      rd_valid_q <= 1'b1;
-      rd_mload_q <= 1'b0;
-      rd_wr_q    <= 1'b0;
-      rd_last_q  <= 1'b1;
-      rd_rob_q   <= ds_rob_i;
     end else begin
       rd_valid_q <= 1'b0;
       rd_mload_q <= 1'b0;
@@ -261,6 +247,7 @@ module rgv_mul_pipe (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex1_valid_q    <= 1'b0;
+      ex1_ctx_q      <= 1'b0;
       ex1_mload_q    <= 1'b0;
       ex1_wr_q       <= 1'b0;
       ex1_last_q     <= 1'b0;
@@ -285,6 +272,7 @@ module rgv_mul_pipe (
       ex1_end_q      <= {END_W{1'b0}};
     end else begin
       ex1_valid_q    <= rd_pass;
+      ex1_ctx_q      <= rd_ctx_q;
       ex1_mload_q    <= rd_pass & rd_mload_q;
       ex1_wr_q       <= rd_pass & rd_wr_q;
       ex1_last_q     <= rd_pass & rd_last_q;
@@ -368,13 +356,13 @@ module rgv_mul_pipe (
   );
 
   // EX2 AND EX3 STAGES
-  reg                 ex2_valid_q;
+  reg                 ex2_ctx_q;
   reg                 ex2_wr_q;
   reg                 ex2_last_q;
   reg  [   ROB_W-1:0] ex2_rob_q;
   reg  [EG_BYTES-1:0] ex2_active_q;
   reg  [   END_W-1:0] ex2_end_q;
-  reg                 ex3_valid_q;
+  reg                 ex3_ctx_q;
   reg                 ex3_wr_q;
   reg                 ex3_last_q;
   reg  [   ROB_W-1:0] ex3_rob_q;
@@ -385,26 +373,26 @@ module rgv_mul_pipe (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex2_valid_q  <= 1'b0;
+      ex2_ctx_q    <= 1'b0;
       ex2_wr_q     <= 1'b0;
       ex2_last_q   <= 1'b0;
       ex2_rob_q    <= {ROB_W{1'b0}};
       ex2_active_q <= {EG_BYTES{1'b0}};
       ex2_end_q    <= {END_W{1'b0}};
-      ex3_valid_q  <= 1'b0;
+      ex3_ctx_q    <= 1'b0;
       ex3_wr_q     <= 1'b0;
       ex3_last_q   <= 1'b0;
       ex3_rob_q    <= {ROB_W{1'b0}};
       ex3_active_q <= {EG_BYTES{1'b0}};
       ex3_end_q    <= {END_W{1'b0}};
     end else begin
-      ex2_valid_q  <= ex1_live;
+      ex2_ctx_q    <= ex1_ctx_q;
       ex2_wr_q     <= ex1_write;
       ex2_last_q   <= ex1_last_q & ex1_live;
       ex2_rob_q    <= ex1_rob_q;
       ex2_active_q <= ex1_write ? ex1_active : {EG_BYTES{1'b0}};
       ex2_end_q    <= ex1_end_q;
-      ex3_valid_q  <= ex2_valid_q & ~flush_i;
+      ex3_ctx_q    <= ex2_ctx_q;
       ex3_wr_q     <= ex2_wr_q & ~flush_i;
       ex3_last_q   <= ex2_last_q & ~flush_i;
       ex3_rob_q    <= ex2_rob_q;
@@ -413,18 +401,15 @@ module rgv_mul_pipe (
     end
   end
 
-  assign pipe_busy = rd_valid_q | ex1_valid_q | ex2_valid_q | ex3_valid_q;
-
   // WRITE-BACK REGISTERS
   reg [EG_W-1:0] wb_data_q;
   reg [EG_BYTES-1:0] wb_bytes_q;
   output reg wb_wr_q;
   output reg [END_W-1:0] wb_end_q;
   reg sat_valid_q;
-  output reg [ROB_W-1:0] sat_rob_q;
-  reg cpl_valid_q;
-  reg cpl_write_q;  // the completion comes with the last write-back
-  reg [ROB_W-1:0] cpl_rob_q;
+  output reg [ROB_W-1:0] wb_rob_q;
+  output reg wb_ctx_q;
+  output reg wb_last_q;  // the last write-back of an instruction
 
   always @(posedge clk_i) begin
     wb_data_q <= ex3_result;
@@ -436,25 +421,22 @@ module rgv_mul_pipe (
       wb_wr_q     <= 1'b0;
       wb_end_q    <= {END_W{1'b0}};
       sat_valid_q <= 1'b0;
-      sat_rob_q   <= {ROB_W{1'b0}};
-      cpl_valid_q <= 1'b0;
-      cpl_write_q <= 1'b0;
-      cpl_rob_q   <= {ROB_W{1'b0}};
+      wb_rob_q    <= {ROB_W{1'b0}};
+      wb_ctx_q    <= 1'b0;
+      wb_last_q   <= 1'b0;
     end else if (flush_i) begin
       wb_bytes_q  <= {EG_BYTES{1'b0}};
       wb_wr_q     <= 1'b0;
       sat_valid_q <= 1'b0;
-      cpl_valid_q <= 1'b0;
-      cpl_write_q <= 1'b0;
+      wb_last_q   <= 1'b0;
     end else begin
       wb_bytes_q  <= ex3_active_q;
       wb_wr_q     <= ex3_wr_q;
       wb_end_q    <= ex3_end_q;
       sat_valid_q <= ex3_wr_q & (|(ex3_sat & ex3_active_q));
-      sat_rob_q   <= ex3_rob_q;
-      cpl_valid_q <= ex3_last_q | ds_early_cpl;
-      cpl_write_q <= ex3_last_q & ex3_wr_q;
-      cpl_rob_q   <= ds_early_cpl ? ds_rob_i : ex3_rob_q;
+      wb_rob_q    <= ex3_rob_q;
+      wb_ctx_q    <= ex3_ctx_q;
+      wb_last_q   <= ex3_last_q;
     end
   end
 
@@ -465,17 +447,8 @@ module rgv_mul_pipe (
     end
   endgenerate
 
-  assign wb_data_o   = wb_data_q;
-  assign sat_valid_o = sat_valid_q;
-  assign sat_rob_o   = sat_rob_q;
-
-  // COMPLETION
-  // An instruction with a suppressed write-back never completes, because the trap that
-  // follows restarts it from its stop point.
-  wire cpl_poisoned = cpl_write_q & (rp_wbkill_i | (stop_frozen & (stop_rob_o == cpl_rob_q)));
-
-  assign cpl_valid_o = cpl_valid_q & ~cpl_poisoned;
-  assign cpl_rob_o   = cpl_rob_q;
-
+  assign wb_data_o     = wb_data_q;
+  assign sat_valid_o   = sat_valid_q;
+  assign sat_rob_o     = wb_rob_q;
 
 endmodule

@@ -12,6 +12,11 @@ module rgv_mul_chk (
     input logic [  8:0] ds_vstart_i,
     input logic [  2:0] ds_rob_i,
     input logic [  4:0] ds_prod_i,
+    input logic [  4:0] ds_vd_i,
+    input logic [  2:0] ds_war_valid_i,
+    input logic [  8:0] ds_war_rob_i,
+    input logic         ds_first_hold_i,
+    input logic         ex_idle_o,
     input logic         gr_req_o,
     input logic         gr_first_o,
     input logic [  2:0] gr_rd_en_o,
@@ -21,12 +26,25 @@ module rgv_mul_chk (
     input logic [  6:0] gr_wr_addr_o,
     input logic [  2:0] gr_rob_o,
     input logic [  4:0] gr_prod_o,
+    input logic         gr_wr_ok_o,
     input logic         gr_gnt_i,
     input logic [127:0] wb_bmask_o,
     input logic         sat_valid_o,
     input logic [  2:0] sat_rob_o,
     input logic         cpl_valid_o,
     input logic [  2:0] cpl_rob_o,
+    input logic [  4:0] cpl_valid_i,
+    input logic [ 14:0] cpl_rob_i,
+    input logic         ex_pub_valid_o,
+    input logic [  2:0] ex_pub_rob_o,
+    input logic [  5:0] ex_pub_pos_o,
+    input logic         ex_pub_done_valid_o,
+    input logic [  2:0] ex_pub_done_rob_o,
+    input logic [  2:0] ex_pub_valid_i,
+    input logic [  8:0] ex_pub_rob_i,
+    input logic [ 17:0] ex_pub_pos_i,
+    input logic [  2:0] ex_pub_done_valid_i,
+    input logic [  8:0] ex_pub_done_rob_i,
     input logic         wb_wr_q,
     input logic         rp_kill_i,
     input logic         rp_squash_i,
@@ -43,8 +61,11 @@ module rgv_mul_chk (
   int failures;
   /* verilator lint_on UNUSEDSIGNAL */
   int protocol_failures;
+  int context_failures;
   int unit_failures = 0;
-  assign failures = protocol_failures + unit_failures;
+  assign failures = protocol_failures + context_failures + unit_failures;
+
+  logic [RGV_ROB_DEPTH-1:0] open;
 
   logic req_live;  // from the unit protocol checker
 
@@ -53,7 +74,8 @@ module rgv_mul_chk (
   rgv_unit_chk #(
       .LATENCY        (RGV_LAT_MUL),
       .REQ_AT_DISPATCH(1'b1),
-      .WB_VALID_EXACT (1'b1)
+      .WB_VALID_EXACT (1'b1),
+      .BUSY_TO_WB     (1'b0)
   ) u_unit_chk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -84,10 +106,51 @@ module rgv_mul_chk (
       .stop_valid_o(stop_valid_o),
       .stop_rob_o  (stop_rob_o),
       .req_live_o  (req_live),
-      .open_o      (),
+      .open_o      (open),
       .failures_o  (protocol_failures)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  rgv_ctx_chk #(
+      .UNIT   (RGV_UNIT_MUL),
+      .LATENCY(RGV_LAT_MUL)
+  ) u_ctx_chk (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ds_valid_i         (ds_valid_i),
+      .ds_rob_i           (ds_rob_i),
+      .ds_vd_i            (ds_vd_i),
+      .ds_war_valid_i     (ds_war_valid_i),
+      .ds_war_rob_i       (ds_war_rob_i),
+      .ds_first_hold_i    (ds_first_hold_i),
+      .ex_busy_o          (ex_busy_o),
+      .ex_idle_o          (ex_idle_o),
+      .gr_req_o           (gr_req_o),
+      .gr_first_o         (gr_first_o),
+      .gr_wr_en_o         (gr_wr_en_o),
+      .gr_wr_addr_o       (gr_wr_addr_o),
+      .gr_rob_o           (gr_rob_o),
+      .gr_wr_ok_o         (gr_wr_ok_o),
+      .gr_gnt_i           (gr_gnt_i),
+      .cpl_valid_o        (cpl_valid_o),
+      .cpl_valid_i        (cpl_valid_i),
+      .cpl_rob_i          (cpl_rob_i),
+      .ex_pub_valid_o     (ex_pub_valid_o),
+      .ex_pub_rob_o       (ex_pub_rob_o),
+      .ex_pub_pos_o       (ex_pub_pos_o),
+      .ex_pub_done_valid_o(ex_pub_done_valid_o),
+      .ex_pub_done_rob_o  (ex_pub_done_rob_o),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .rp_wbkill_i        (rp_wbkill_i),
+      .flush_i            (flush_i),
+      .open_i             (open),
+      .req_live_i         (req_live),
+      .failures_o         (context_failures)
+  );
 
   // OUTSTANDING INSTRUCTIONS
   // Dispatched and not yet completed, oldest first.
@@ -174,6 +237,11 @@ bind rgv_mul rgv_mul_chk u_mul_chk (
     .ds_vstart_i (ds_vstart_i),
     .ds_rob_i    (ds_rob_i),
     .ds_prod_i   (ds_prod_i),
+    .ds_vd_i     (ds_vd_i),
+    .ds_war_valid_i(ds_war_valid_i),
+    .ds_war_rob_i(ds_war_rob_i),
+    .ds_first_hold_i(ds_first_hold_i),
+    .ex_idle_o   (ex_idle_o),
     .gr_req_o    (gr_req_o),
     .gr_first_o  (gr_first_o),
     .gr_rd_en_o  (gr_rd_en_o),
@@ -183,12 +251,25 @@ bind rgv_mul rgv_mul_chk u_mul_chk (
     .gr_wr_addr_o(gr_wr_addr_o),
     .gr_rob_o    (gr_rob_o),
     .gr_prod_o   (gr_prod_o),
+    .gr_wr_ok_o  (gr_wr_ok_o),
     .gr_gnt_i    (gr_gnt_i),
     .wb_bmask_o  (wb_bmask_o),
     .sat_valid_o (sat_valid_o),
     .sat_rob_o   (sat_rob_o),
     .cpl_valid_o (cpl_valid_o),
     .cpl_rob_o   (cpl_rob_o),
+    .cpl_valid_i (cpl_valid_i),
+    .cpl_rob_i   (cpl_rob_i),
+    .ex_pub_valid_o(ex_pub_valid_o),
+    .ex_pub_rob_o(ex_pub_rob_o),
+    .ex_pub_pos_o(ex_pub_pos_o),
+    .ex_pub_done_valid_o(ex_pub_done_valid_o),
+    .ex_pub_done_rob_o(ex_pub_done_rob_o),
+    .ex_pub_valid_i(ex_pub_valid_i),
+    .ex_pub_rob_i(ex_pub_rob_i),
+    .ex_pub_pos_i(ex_pub_pos_i),
+    .ex_pub_done_valid_i(ex_pub_done_valid_i),
+    .ex_pub_done_rob_i(ex_pub_done_rob_i),
     .wb_wr_q     (wb_wr_q),
     .rp_kill_i   (rp_kill_i),
     .rp_squash_i (rp_squash_i),

@@ -68,6 +68,11 @@ def zero_inputs(dut):
         for name in ("st_valid_i",) + tuple(name for name, _ in STAGE_FIELDS):
             getattr(dut, name).value = 0
     zero_rewind(dut)
+    zero_war(dut)
+
+
+def zero_war(dut):
+    """No WAR record, no first-micro-op hold, no other unit publishing and no completion."""
     for name in WAR_INPUTS:
         if hasattr(dut, name):
             getattr(dut, name).value = 0
@@ -136,6 +141,7 @@ async def reset(dut, idle):
     Returns the checker failures counted so far, the base of later counts."""
     cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
     idle()
+    zero_war(dut)
     dut.rst_ni.value = 0
     for _ in range(3):
         await RisingEdge(dut.clk_i)

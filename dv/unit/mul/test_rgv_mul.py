@@ -238,6 +238,7 @@ class MulBench:
         self.prev_req = None
         self.completed = []
         self.uop_grant_cycles = []
+        self.last_cpl = None  # cycle of the latest completion
         self.stager = unit.Stager(dut, random.Random(rng.random()))
 
     def load(self, regs):
@@ -378,9 +379,11 @@ class MulBench:
         assert entry["granted"] == len(entry["uops"]), f"{self.name(ins)}: completed after {entry['granted']} of {len(entry['uops'])} micro-ops"
         assert not any(g["entry"] is entry for g in self.grants.values() if g["wr_en"]), f"{self.name(ins)}: completed before its last write-back"
         if not entry["uops"]:
-            latency = n - entry["dispatch"]
-            limit = 1 if entry["older"] == 0 else LAT + 1
-            assert 1 <= latency <= limit, f"{self.name(ins)}: no-work completion {latency} cycles after dispatch"
+            # the cycle after dispatch, or the cycle after the older instruction's completion
+            want = entry["dispatch"] + 1
+            if self.last_cpl is not None:
+                want = max(want, self.last_cpl + 1)
+            assert n == want, f"{self.name(ins)}: no-work completion in cycle {n}, expected {want}"
         if self.array.data != entry["regs"].data:
             for address in range(NEG):
                 got, want = self.array.eg(address), entry["regs"].eg(address)
@@ -388,6 +391,8 @@ class MulBench:
                     raise AssertionError(f"{self.name(ins)}: v{address // 4} EG {address % 4} is {got:032x}, expected {want:032x}")
         assert entry["sat_seen"] == entry["sat"], f"{self.name(ins)}: vxsat report {entry['sat_seen']}, expected {entry['sat']}"
         self.completed.append(entry)
+        entry["completed"] = n
+        self.last_cpl = n
 
     def check_stop(self, n):
         """The stop point names the oldest instruction held, and its first element not written."""
@@ -490,8 +495,13 @@ class MulBench:
         del fields["rd_chk"]
         if self.prev_req is not None:
             assert fields == self.prev_req, f"cycle {n}: request changed before its grant"
-        entry = self.current
+        # The request belongs to the instruction its ROB index names: after a rewind into the
+        # older context that is not the latest one dispatched.
+        entry = next((e for e in self.outstanding if e["ins"]["rob"] == fields["rob"]), None)
+        assert entry is not None, f"cycle {n}: request of ROB {fields['rob']}, which is not outstanding"
         ins = entry["ins"]
+        younger = [e for e in self.outstanding if e["dispatch"] > entry["dispatch"] and e["granted"]]
+        assert not younger, f"cycle {n}: {self.name(ins)} requested while a younger instruction holds grants"
         assert entry["granted"] < len(entry["uops"]), f"{self.name(ins)}: more micro-ops than destination element groups"
         want = entry["uops"][entry["granted"]]
         label = f"{self.name(ins)} micro-op {entry['granted']}"
@@ -652,9 +662,9 @@ async def test_throughput(dut):
     assert first == list(range(first[0], first[0] + 32)), f"grants of the first instruction on cycles {first}"
     second = cycles[32:]
     assert len(second) == 33 and second == list(range(second[0], second[0] + 33)), f"grants of the second instruction on cycles {second}"
-    # the second instruction is dispatched as soon as the last micro-op of the first has
-    # written back, and granted at once
-    assert second[0] == first[-1] + 6, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
+    # the second instruction is dispatched in the cycle after the first's last grant and
+    # granted at once, so the grants run on without a bubble
+    assert second[0] == first[-1] + 1, f"first instruction's last grant in cycle {first[-1]}, second's first in {second[0]}"
 
 
 @cocotb.test()
