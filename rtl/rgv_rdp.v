@@ -4,6 +4,7 @@ module rgv_rdp (
     rst_ni,
     ds_valid_i,
     ex_busy_o,
+    ex_idle_o,
     ds_op_i,
     ds_masked_i,
     ds_opnd_i,
@@ -28,6 +29,7 @@ module rgv_rdp (
     gr_wr_addr_o,
     gr_rob_o,
     gr_prod_o,
+    gr_wr_ok_o,
     gr_gnt_i,
     ex_opd_i,
     wb_data_o,
@@ -90,6 +92,7 @@ module rgv_rdp (
   // dispatch
   input wire ds_valid_i;
   output wire ex_busy_o;
+  output wire ex_idle_o;
   input wire [RGV_OP_W-1:0] ds_op_i;
   input wire ds_masked_i;
   input wire [RGV_OPND_W-1:0] ds_opnd_i;
@@ -116,6 +119,7 @@ module rgv_rdp (
   output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
   output wire [RGV_ROB_W-1:0] gr_rob_o;
   output wire [RGV_NUNIT-1:0] gr_prod_o;
+  output wire gr_wr_ok_o;
   input wire gr_gnt_i;
 
   // operands, write-back and completion
@@ -638,5 +642,9 @@ module rgv_rdp (
       .stop_vstart_o(stop_vstart_o),
       .stop_frozen_o(stop_frozen)
   );
+
+  // The unit holds one instruction at a time and never receives a WAR record.
+  assign ex_idle_o  = !ex_busy_o;
+  assign gr_wr_ok_o = 1'b1;
 
 endmodule
