@@ -227,3 +227,69 @@ def drive_rewind(dut, kill):
 
 def stop_point(dut):
     return int(dut.stop_valid_o.value), int(dut.stop_rob_o.value), int(dut.stop_vstart_o.value)
+
+
+# WAR GATE
+PUB_END = 32  # published position once the last micro-op has been granted
+
+
+class Reader:
+    """Another aligned unit that holds an older reader (ROB index rob) of the unit's
+    destination, as its ex_pub_* outputs show it. In mode "pos" it publishes rob with a
+    position that starts at start and rises by one every step cycles. In mode "other" it
+    publishes another instruction until cpl_at, where it reports the completion of rob. In
+    mode "done" it publishes another instruction and, from done_at, rob as its finished
+    older context."""
+
+    def __init__(self, dut, unit, rob, mode="pos", start=0, step=2, cpl_at=None, done_at=None):
+        self.dut = dut
+        self.unit = unit
+        self.rob = rob
+        self.mode = mode
+        self.start = start
+        self.step = step
+        self.cpl_at = cpl_at
+        self.done_at = done_at
+        self.begin = None
+        self.completed = False
+        self.shown = {}  # cycle -> (valid, rob, pos, done valid, done rob)
+
+    def drive(self, cycle):
+        """Drives this cycle's published position and completions of the other units."""
+        if self.begin is None:
+            self.begin = cycle
+        other = (self.rob + 5) % 8
+        if self.mode == "pos":
+            pos = min(PUB_END, self.start + (cycle - self.begin) // self.step)
+            shown = (1, self.rob, pos, 0, 0)
+        elif self.mode == "done":
+            done = self.done_at is not None and cycle >= self.done_at
+            shown = (1, other, 3, int(done), self.rob if done else other)
+        else:
+            shown = (1, other, 0, 0, 0)
+        if self.completed:
+            shown = (0, 0, 0, 0, 0)
+        self.shown[cycle] = shown
+        valid, rob, pos, done_valid, done_rob = shown
+        self.dut.ex_pub_valid_i.value = valid << self.unit
+        self.dut.ex_pub_rob_i.value = rob << (3 * self.unit)
+        self.dut.ex_pub_pos_i.value = pos << (6 * self.unit)
+        self.dut.ex_pub_done_valid_i.value = done_valid << self.unit
+        self.dut.ex_pub_done_rob_i.value = done_rob << (3 * self.unit)
+        cpl = self.cpl_at is not None and cycle == self.cpl_at
+        self.dut.cpl_valid_i.value = int(cpl) << self.unit
+        self.dut.cpl_rob_i.value = (self.rob if cpl else 0) << (3 * self.unit)
+        if cpl:
+            self.completed = True
+
+    def passes(self, cycle, index):
+        """The record passes a write of relative EG index in this cycle, by the rule of the
+        WAR gate: a completion seen in an earlier cycle clears it."""
+        if self.cpl_at is not None and cycle > self.cpl_at:
+            return True
+        valid, rob, pos, done_valid, done_rob = self.shown[cycle]
+        return bool((valid and rob == self.rob and pos > index) or (done_valid and done_rob == self.rob))
+
+    def record(self):
+        """ds_war_valid and ds_war_rob for the writer's dispatch."""
+        return 1 << self.unit, self.rob << (3 * self.unit)

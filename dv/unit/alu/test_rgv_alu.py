@@ -100,8 +100,9 @@ class Bench:
         self.done = []
         self.deferred = 0
         self.last_completion = None  # cycle of the unit's latest completion
-        self.pub = None  # scripted position of another aligned unit: (unit, valid, rob, pos, done_valid, done_rob)
-        self.war = None  # records given to the next dispatch: (valid bits, rob indices)
+        self.reader = None  # another aligned unit with an older reader of the destinations
+        self.war_holds = 0  # cycles in which gr_wr_ok held a write request
+        self.kill_dispatches = 0  # dispatches in a kill or squash cycle
         self.errors = []
         self.checker_failures = 0
         self.stager = unit.Stager(dut, random.Random(seed + 1000))
@@ -267,6 +268,8 @@ class Bench:
         dut.rp_squash_i.value = 0
         self.granted.pop(now - 3, None)
         if self.inject():
+            if int(dut.ds_valid_i.value):
+                self.kill_dispatches += 1
             return False
         if self.hold:
             dut.gr_gnt_i.value = 0
@@ -282,6 +285,7 @@ class Bench:
         wr_en, wr_addr, rob = request.wr_en, request.wr_addr, request.rob
         if wr_en and not int(dut.gr_wr_ok_o.value):
             # the WAR gate holds the write
+            self.war_holds += 1
             dut.gr_gnt_i.value = 0
             return False
         reads = {s: (request.rd_addr[s], request.rd_chk[s]) for s in range(unit.SLOTS) if request.rd_en[s]}
@@ -304,6 +308,12 @@ class Bench:
                        f"expected reads {want_reads} write {want_write}")
         if request.prod != record["ins"]["prod"]:
             self.error(f"cycle {now}: gr_prod_o differs from ds_prod_i")
+        if wr_en and record["ins"].get("war") and self.reader is not None:
+            index = wr_addr - 4 * record["ins"]["vd"]
+            if not self.reader.passes(now, index):
+                self.error(f"cycle {now}: {record['text']} writes relative EG {index} before the reader passed it")
+            if record["ins"].get("first_hold") and now == record["dispatched"]:
+                self.error(f"cycle {now}: {record['text']} first micro-op granted under ds_first_hold")
         slots = [self.rng.getrandbits(unit.EG_BITS) for _ in range(unit.SLOTS)]
         for slot, (addr, _) in reads.items():
             slots[slot] = self.vrf.eg(addr)
@@ -366,6 +376,9 @@ class Bench:
             self.observe()
             self.drive_operands()
             dut.ds_valid_i.value = 0
+            dut.ds_war_valid_i.value = 0
+            dut.ds_war_rob_i.value = 0
+            dut.ds_first_hold_i.value = 0
             self.stager.cycle()
             dispatch = queue and not int(dut.ex_busy_o.value) and next_rob not in self.inflight \
                 and not self.hold and self.rng.random() >= self.gap
@@ -392,7 +405,21 @@ class Bench:
                     "stop_seen": None,
                 }
                 self.drive_dispatch(ins, next_rob)
+                if ins.get("war"):
+                    valid, robs = self.reader.record()
+                    dut.ds_war_valid_i.value = valid
+                    dut.ds_war_rob_i.value = robs
+                    if ins.get("cpl_at_dispatch"):
+                        self.reader.cpl_at = self.cycle
+                    self.reader.drive(self.cycle)
+                    # the issue unit holds the first micro-op while its record does not pass
+                    first = next(w for _, w in expected_uops(ins) if w is not None) - 4 * ins["vd"]
+                    if not self.reader.passes(self.cycle, first):
+                        ins["first_hold"] = True
+                dut.ds_first_hold_i.value = int(bool(ins.get("first_hold")))
                 next_rob = (next_rob + 1) % 8
+            if self.reader is not None and self.reader.shown.get(self.cycle) is None:
+                self.reader.drive(self.cycle)
             await Timer(1, unit="ns")
             granted = self.grant()
             if self.hook is not None and self.hook(self):
@@ -762,4 +789,218 @@ async def test_suppressed_write(dut):
         assert int(dut.stop_vstart_o.value) == max(ins["vstart"], stop_element(ins, record["suppressed"]))
         bench.hold = False
         await bench.flush()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+# BACK-TO-BACK INSTRUCTIONS
+def independent(rng, count, sew=32, lmul=1, vl=None, op="ADD"):
+    """Unmasked instructions at full vl that read registers none of them writes."""
+    program = []
+    dests = list(range(8, 32, lmul))
+    for index in range(count):
+        ins = make_ins(rng, op, sew=sew, lmul=lmul, vstart=0, masked=False, opnd="vv")
+        ins["vl"] = lmul * 512 // sew if vl is None else vl
+        ins["vd"] = dests[index % len(dests)]
+        ins["vs2"], ins["vs1"] = 0, 0 if lmul >= 4 else lmul
+        program.append(ins)
+    return program
+
+
+@cocotb.test()
+async def test_no_bubble(dut):
+    """Instructions of three micro-ops or more follow each other with no bubble: each first
+    micro-op is granted in its dispatch cycle, the cycle after the previous instruction's last
+    grant. The measured gap is logged."""
+    rng = random.Random(20)
+    bench = Bench(dut, seed=20)
+    bench.random_vrf()
+    await bench.reset()
+    for lmul, sew, vl in ((1, 32, 12), (1, 32, 16), (2, 16, None), (8, 32, None)):
+        start = len(bench.done)
+        await bench.run(independent(rng, 6, sew=sew, lmul=lmul, vl=vl))
+        records = sorted(bench.done[start:], key=lambda r: r["dispatched"])
+        gaps = [newer["grants"][0] - older["grants"][-1] - 1 for older, newer in zip(records, records[1:])]
+        dut._log.info(f"LMUL {lmul} SEW {sew} vl {records[0]['ins']['vl']}: "
+                      f"{len(records[0]['grants'])} micro-ops each, bubbles between instructions {gaps}")
+        assert gaps == [0] * len(gaps), f"bubbles {gaps}"
+        for record in records:
+            assert record["grants"][0] == record["dispatched"], f"{record['text']}: first grant after dispatch"
+            grants = record["grants"]
+            assert grants == list(range(grants[0], grants[0] + len(grants))), f"{record['text']}: grants {grants}"
+
+
+@cocotb.test()
+async def test_rewind_into_older(dut):
+    """A kill of the older instruction's last micro-op in EX while the younger one's first is
+    in RD: both are lost, the unit sequences the older again, then restarts the younger at its
+    first micro-op. A squash alone rewinds only the younger, and a kill in the dispatch cycle
+    leaves the new instruction waiting in the free context."""
+    rng = random.Random(21)
+    bench = Bench(dut, seed=21)
+    bench.random_vrf()
+    await bench.reset()
+    for op in ("ADD", "MSLT", "NCLIP", "WADD", "ADD"):
+        for masked in (False, True):
+            older = make_ins(rng, op, lmul=1, vstart=0, masked=masked)
+            older["vl"] = older["lmul"] * 512 // older["sew"]
+            younger = make_ins(rng, rng.choice(["ADD", "MSEQ", "SADD", "NSRL"]), lmul=1, vstart=0, masked=masked)
+            younger["vl"] = younger["lmul"] * 512 // younger["sew"]
+            total = len(expected_uops(older))
+            rob = bench_next_rob(bench)
+            bench.kill_plan = {rob: {total - 1}}
+            start = len(bench.done)
+            await bench.run([older, younger])
+            first, second = sorted(bench.done[start:], key=lambda r: r["dispatched"])
+            assert first["lost"] >= 1 and second["lost"] >= 1, \
+                f"{first['text']}: lost {first['lost']}, younger lost {second['lost']}"
+            assert second["grants"][0] < first["grants"][-1] < second["grants"][-1], \
+                f"older grants {first['grants']}, younger grants {second['grants']}"
+    assert bench.both_lost >= 10, f"only {bench.both_lost} rewinds took micro-ops of both contexts"
+
+    # random kills and squashes on short instructions, so they fall across the hand-over
+    bench2 = Bench(dut, seed=22, kill=0.15, squash=0.15, stall=0.1)
+    bench2.vrf, bench2.ref = bench.vrf, bench.ref
+    bench2.checker_failures = bench.checker_failures
+    program = []
+    for _ in range(300):
+        ins = make_ins(rng, rng.choice(model.OPS), lmul=1)
+        if rng.random() < 0.1:
+            ins["vl"] = 0
+        program.append(ins)
+    await bench2.run(program)
+    dut._log.info(f"{bench2.both_lost} rewinds across two contexts, {bench2.kill_dispatches} dispatches "
+                  f"in a kill or squash cycle")
+    assert bench2.both_lost > 5 and bench2.kill_dispatches > 5
+
+
+def bench_next_rob(bench):
+    """ROB index that run() gives the first instruction of its next program."""
+    return 0
+
+
+@cocotb.test()
+async def test_flush_two_held(dut):
+    """A flush while the unit holds two instructions, the younger with micro-ops granted:
+    both are dropped, and the unit is idle with no request, stop point or completion."""
+    rng = random.Random(23)
+    bench = Bench(dut, seed=23, stall=0.1)
+    bench.random_vrf()
+    await bench.reset()
+    flushed = 0
+    for trial in range(20):
+        program = independent(rng, 2, sew=rng.choice([8, 16, 32]), lmul=rng.choice([1, 2]))
+        after = rng.randrange(1, 3)
+
+        def hook(bench, after=after):
+            records = sorted(bench.inflight.values(), key=lambda r: r["dispatched"])
+            return len(records) == 2 and len(records[1]["grants"]) >= after
+
+        bench.hook = hook
+        await bench.run(program)
+        bench.hook = None
+        if len(bench.inflight) == 2:
+            flushed += 1
+        await bench.flush()
+        assert int(dut.ex_idle_o.value) == 1, "a context still held after the flush"
+        await bench.run([make_ins(rng, rng.choice(model.OPS)) for _ in range(2)])
+    assert flushed >= 15, f"only {flushed} flushes with two instructions held"
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def test_suppressed_write_older(dut):
+    """A suppressed write-back of the older instruction while the younger one runs: the stop
+    point stays on the older at that EG, neither instruction completes, and the flush frees
+    both contexts."""
+    rng = random.Random(24)
+    bench = Bench(dut, seed=24)
+    bench.random_vrf()
+    await bench.reset()
+    for trial in range(12):
+        program = independent(rng, 2, sew=32, lmul=1, op=rng.choice(["ADD", "SADDU", "MERGE"]))
+        state = {"phase": 0}
+
+        def hook(bench, state=state):
+            records = sorted(bench.inflight.values(), key=lambda r: r["dispatched"])
+            if state["phase"] == 0:
+                reservation = bench.reservations.get(bench.cycle + 1)
+                if len(records) == 2 and records[1]["grants"] and reservation is not None \
+                        and reservation[1] == records[0]["rob"]:
+                    bench.wbkill_at.add(bench.cycle + 1)
+                    bench.force_kill.add(bench.cycle + 2)
+                    state["phase"] = 1
+                return False
+            if state["phase"] == 1:
+                bench.hold = True
+            state["phase"] += 1
+            return state["phase"] > 10
+
+        bench.hook = hook
+        await bench.run(program)
+        bench.hook = None
+        records = sorted(bench.inflight.values(), key=lambda r: r["dispatched"])
+        assert len(records) == 2, f"{len(records)} instructions held after a suppressed write-back"
+        older = records[0]
+        assert older["suppressed"] is not None, f"{older['text']}: no write-back was suppressed"
+        assert unit.stop_point(dut) == (1, older["rob"], stop_element(older["ins"], older["suppressed"]))
+        bench.hold = False
+        await bench.flush()
+        assert int(dut.ex_idle_o.value) == 1
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+# WAR GATE
+@cocotb.test()
+async def test_war_gate(dut):
+    """A writer with a WAR record for an older reader in another aligned unit, whose position
+    is scripted: each write of relative EG k is granted only once the reader publishes a
+    position above k, or its finished older context, or has completed, and the first
+    micro-op is held out of its dispatch cycle by ds_first_hold."""
+    rng = random.Random(25)
+    bench = Bench(dut, seed=25)
+    bench.random_vrf()
+    await bench.reset()
+    other = 1 if int(dut.UNIT.value) == 0 else 0
+    cases = [
+        ("pos", {"start": 0, "step": 3}, {}),
+        ("pos", {"start": 2, "step": 1}, {"ahead": True}),
+        ("pos", {"start": 0, "step": 2}, {"first_hold": True}),
+        ("other", {"cpl_at": None}, {}),
+        ("other", {}, {"cpl_at_dispatch": True}),
+        ("done", {}, {}),
+        ("pos", {"start": 0, "step": 4, "unit": 2}, {}),
+    ]
+    for mode, options, flags in cases:
+        options = dict(options)
+        reader_unit = options.pop("unit", other)
+        writer = independent(rng, 1, sew=32, lmul=2)[0]
+        ahead = flags.pop("ahead", False)
+        writer.update(war=True, **flags)
+        reader = unit.Reader(dut, reader_unit, rob=7, mode=mode, **options)
+        if mode == "other" and not flags:
+            reader.cpl_at = bench.cycle + 30
+        if mode == "done":
+            reader.done_at = bench.cycle + 20
+        bench.reader = reader
+        holds = bench.war_holds
+        start = len(bench.done)
+        await bench.run([writer])
+        record = bench.done[start]
+        dut._log.info(f"{mode} {options} {flags}: grants {record['grants']}, "
+                      f"{bench.war_holds - holds} cycles held by gr_wr_ok")
+        if ahead:
+            # a reader that stays ahead never holds the writer
+            grants = record["grants"]
+            assert bench.war_holds == holds and grants == list(range(grants[0], grants[0] + len(grants))), \
+                "a reader ahead of the writer held it"
+        elif flags.get("cpl_at_dispatch"):
+            # held only in the dispatch cycle, by ds_first_hold, and cleared with the completion
+            assert bench.war_holds == holds + 1 and record["grants"][0] == record["dispatched"] + 1, \
+                "a record of a reader completing at dispatch held the writer"
+        else:
+            assert bench.war_holds > holds, "the record never held the writer"
+        if flags.get("first_hold"):
+            assert record["grants"][0] > record["dispatched"], "first micro-op granted under ds_first_hold"
+        bench.reader = None
+        unit.zero_war(dut)
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
