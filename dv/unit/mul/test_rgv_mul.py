@@ -239,6 +239,12 @@ class MulBench:
         self.completed = []
         self.uop_grant_cycles = []
         self.last_cpl = None  # cycle of the latest completion
+        self.both_lost = 0  # rewinds that took micro-ops of both contexts
+        self.wbkill_at = set()  # cycles whose write-back the register file suppresses
+        self.force_kill = set()  # cycles with a kill and squash
+        self.hold = False  # no grants and no dispatch
+        self.reader = None  # another aligned unit with an older reader of the destinations
+        self.war_holds = 0  # cycles in which gr_wr_ok held a write request
         self.stager = unit.Stager(dut, random.Random(rng.random()))
 
     def load(self, regs):
@@ -288,6 +294,11 @@ class MulBench:
             self.cycle += 1
             n = self.cycle
             assert n < self.cycle_limit, "cycle watchdog: the unit stopped making progress"
+            dut.rp_wbkill_i.value = int(n in self.wbkill_at)
+            dut.ds_war_valid_i.value = 0
+            dut.ds_war_rob_i.value = 0
+            dut.ds_first_hold_i.value = 0
+            await Timer(1, unit="ps")
             self.check_stop(n)
             self.read_stage(n)
             self.write_back(n)
@@ -295,7 +306,7 @@ class MulBench:
             self.drive_operands(n)
             busy = self.val("ex_busy_o")
             self.stager.cycle()
-            if pending and not busy and self.rng.random() < self.dispatch_rate \
+            if pending and not busy and not self.hold and self.rng.random() < self.dispatch_rate \
                     and self.stager.can_dispatch(id(pending[0])):
                 self.dispatch(pending.pop(0), n)
                 self.stager.dispatched()
@@ -307,6 +318,8 @@ class MulBench:
                     self.stager.stage(id(pending[0]), self.fields(pending[0]))
                 else:
                     self.stager.maybe_again()
+            if self.reader is not None and self.reader.shown.get(n) is None:
+                self.reader.drive(n)
             await Timer(1, unit="ns")
             self.grant(n)
             if self.hook is not None and self.hook(self):
@@ -335,6 +348,18 @@ class MulBench:
         self.outstanding.append(entry)
         self.current = entry
         self.drive_dispatch(ins)
+        if ins.get("war"):
+            valid, robs = self.reader.record()
+            self.dut.ds_war_valid_i.value = valid
+            self.dut.ds_war_rob_i.value = robs
+            if ins.get("cpl_at_dispatch"):
+                self.reader.cpl_at = n
+            self.reader.drive(n)
+            # the issue unit holds the first micro-op while its record does not pass
+            first = next(u["wr_addr"] for u in entry["uops"] if u["wr_en"]) - 4 * ins["vd"]
+            if not self.reader.passes(n, first):
+                ins["first_hold"] = True
+        self.dut.ds_first_hold_i.value = int(bool(ins.get("first_hold")))
 
     def read_stage(self, n):
         record = self.grants.get(n - 1)
@@ -363,6 +388,12 @@ class MulBench:
         if record["entry"]["first_wb"] is None:
             record["entry"]["first_wb"] = n
         old = self.array.eg(record["wr_addr"])
+        if self.val("rp_wbkill_i"):
+            # the register file suppresses the write, so the EG keeps its old value
+            written.discard(record["wr_addr"])
+            record["entry"]["suppressed"] = record["wr_addr"]
+            data, bmask = old, 0
+        record["entry"]["last_wb"] = n
         self.array.set_eg(record["wr_addr"], unit.merge(old, data, bmask))
         self.reservations.drop_before(n)
         if sat_valid:
@@ -406,6 +437,8 @@ class MulBench:
         deew = 2 * ins["sew"] if ins["op"] in WIDENING else ins["sew"]
         dests = [u["wr_addr"] for u in entry["uops"] if u["wr_en"]]
         first = next((a for a in dests if a not in entry["written"]), None)
+        if entry.get("suppressed") is not None:
+            first = entry["suppressed"]
         want = ins["vstart"] if first is None else max(ins["vstart"], (first - 4 * ins["vd"]) * (128 // deew))
         got = unit.stop_point(self.dut)
         assert got == (1, ins["rob"], want), f"cycle {n}: {self.name(ins)}: stop point {got}, expected (1, {ins['rob']}, {want})"
@@ -416,7 +449,7 @@ class MulBench:
         ex = self.grants.get(n - 2)
         rd = self.grants.get(n - 1)
         planned = ex is not None and (ex["entry"]["ins"]["rob"], ex["index"]) in self.kill_plan
-        kill = unit.rewind_choice(self.rng, planned, self.kill, self.squash)
+        kill = unit.rewind_choice(self.rng, planned, self.kill, self.squash, forced=n in self.force_kill)
         if kill is None:
             return False
         if planned:
@@ -425,6 +458,8 @@ class MulBench:
         dut.gr_gnt_i.value = 0
         self.kills += 1
         self.prev_req = None
+        if ex is not None and rd is not None and kill and ex["entry"] is not rd["entry"]:
+            self.both_lost += 1
         for cycle, record in ((n - 2, ex if kill else None), (n - 1, rd)):
             if record is None:
                 continue
@@ -482,6 +517,9 @@ class MulBench:
         dut.rp_squash_i.value = 0
         if self.inject(n):
             return
+        if self.hold:
+            dut.gr_gnt_i.value = 0
+            return
         if not self.val("gr_req_o") or (self.val("gr_first_o") and not self.val("ds_valid_i")):
             # a staged first micro-op is granted only with its dispatch
             assert self.prev_req is None, f"cycle {n}: request dropped before its grant"
@@ -514,6 +552,15 @@ class MulBench:
         if want["wr_en"]:
             assert fields["wr_addr"] == want["wr_addr"], f"{label}: writes EG {fields['wr_addr']}, expected {want['wr_addr']}"
         assert fields["rob"] == ins["rob"] and fields["prod"] == ins["prod"], f"{label}: wrong ROB index or producers"
+        if fields["wr_en"] and not self.val("gr_wr_ok_o"):
+            # the WAR gate holds the write
+            self.war_holds += 1
+            dut.gr_gnt_i.value = 0
+            self.prev_req = fields
+            return
+        if fields["wr_en"] and ins.get("war") and self.reader is not None:
+            index = fields["wr_addr"] - 4 * ins["vd"]
+            assert self.reader.passes(n, index), f"cycle {n}: {label} writes relative EG {index} before the reader passed it"
         # in-pipeline rule: no read of an EG with a granted write still ahead
         ready = not self.reservations.blocks([request.rd_addr[s] for s in range(unit.SLOTS) if request.rd_en[s]], n)
         if ready and self.rng.random() < self.grant_rate:
@@ -749,3 +796,170 @@ async def test_flush(dut):
             op, sew, lmul = random_op_config(rng)
             more.append(make_instr(rng, op, sew, lmul))
         await bench.run(more)
+
+
+# BACK-TO-BACK INSTRUCTIONS
+def independent(rng, count, op=None, sew=32, lmul=1):
+    """Unmasked .vv instructions at full vl into distinct destinations."""
+    program = []
+    dests = list(range(8, 32, lmul))
+    for index in range(count):
+        program.append(make_instr(rng, MUL if op is None else op, sew, lmul, opnd=OPND_VV, masked=False,
+                                  vl=vlmax(sew, lmul), vstart=0, vd=dests[index % len(dests)]))
+    return program
+
+
+@cocotb.test()
+async def test_back_to_back_write_back(dut):
+    """Two independent vmul.vv at LMUL 1: the second's first write-back comes one cycle after
+    the first's last, with no bubble between their grants. A third instruction behind two of
+    four micro-ops starts one cycle late, because the first is still writing back. Longer
+    instructions follow each other with no bubble at all."""
+    bench, rng = await start(dut, 30, grant_rate=1.0, dispatch_rate=1.0)
+    program = independent(rng, 3)
+    await bench.run(program)
+    first, second, third = bench.completed[-3:]
+    gap = second["first_wb"] - first["last_wb"]
+    dut._log.info(f"vmul.vv LMUL 1: first write-back of the second {gap} cycle(s) after the last of the first")
+    assert gap == 1, f"second's first write-back {gap} cycles after the first's last"
+    assert second["grant_cycles"][0] == first["grant_cycles"][-1] + 1
+    late = third["grant_cycles"][0] - second["grant_cycles"][-1] - 1
+    dut._log.info(f"third instruction: {late} cycle(s) of bubble behind two of four micro-ops")
+    assert late == 1, f"third instruction started {late} cycles late"
+    for lmul in (2, 8):
+        start_index = len(bench.completed)
+        await bench.run(independent(rng, 4, lmul=lmul))
+        done = bench.completed[start_index:]
+        gaps = [b["grant_cycles"][0] - a["grant_cycles"][-1] - 1 for a, b in zip(done, done[1:])]
+        dut._log.info(f"LMUL {lmul}: bubbles between instructions {gaps}")
+        assert gaps == [0] * len(gaps), f"LMUL {lmul}: bubbles {gaps}"
+
+
+@cocotb.test()
+async def test_rewind_into_older(dut):
+    """Kills of the older instruction's last micro-op while the younger one has started, and
+    random kills and squashes across the hand-over: every EG is written once and the results
+    match the model."""
+    bench, rng = await start(dut, 31, grant_rate=1.0, dispatch_rate=1.0)
+    for trial in range(12):
+        op, sew, lmul = random_op_config(rng)
+        older = make_instr(rng, op, sew, lmul, vl=vlmax(sew, lmul), vstart=0)
+        younger = make_instr(rng, MUL, 32, 1, vl=16, vstart=0)
+        count = len(expected_uops(dict(older)))
+        bench.kill_plan.add((bench.next_rob, count - 1))
+        await bench.run([older, younger])
+    dut._log.info(f"{bench.both_lost} kills took micro-ops of both contexts")
+    assert bench.both_lost >= 10, f"only {bench.both_lost} kills took micro-ops of both contexts"
+    bench.kill, bench.squash, bench.grant_rate = 0.12, 0.12, 0.9
+    program = []
+    for _ in range(400):
+        op, sew, lmul = random_op_config(rng)
+        program.append(make_instr(rng, op, sew, 1, vl=None if rng.random() < 0.9 else 0))
+    before = bench.both_lost
+    await bench.run(program)
+    dut._log.info(f"{bench.both_lost - before} more in a random stream, {bench.lost} micro-ops replayed")
+    assert bench.both_lost - before > 5
+
+
+@cocotb.test()
+async def test_flush_two_held(dut):
+    """A flush while the unit holds two instructions, the younger with micro-ops granted:
+    both contexts are dropped and the unit is idle."""
+    bench, rng = await start(dut, 32, grant_rate=0.9, dispatch_rate=1.0)
+    flushed = 0
+    for trial in range(20):
+        after = rng.randrange(1, 3)
+
+        def hook(bench, after=after):
+            return len(bench.outstanding) == 2 and bench.outstanding[1]["granted"] >= after
+
+        bench.hook = hook
+        await bench.run(independent(rng, 2, lmul=rng.choice([1, 2])))
+        bench.hook = None
+        flushed += len(bench.outstanding) == 2
+        await bench.flush()
+        assert bench.val("ex_idle_o") == 1, "a context still held after the flush"
+        await bench.run([make_instr(rng, *random_op_config(rng)) for _ in range(2)])
+    assert flushed >= 15, f"only {flushed} flushes with two instructions held"
+
+
+@cocotb.test()
+async def test_suppressed_write_older(dut):
+    """A suppressed write-back of the older instruction while the younger one runs: the stop
+    point stays on the older at that EG, nothing completes, and the flush frees both."""
+    bench, rng = await start(dut, 33, grant_rate=1.0, dispatch_rate=1.0)
+    for trial in range(10):
+        state = {"phase": 0}
+
+        def hook(bench, state=state):
+            n = bench.cycle
+            if state["phase"] == 0:
+                if len(bench.outstanding) == 2 and bench.outstanding[1]["granted"]:
+                    older = bench.outstanding[0]
+                    due = bench.grants.get(n + 1 - LAT)
+                    if due is not None and due["entry"] is older and due["wr_en"]:
+                        bench.wbkill_at.add(n + 1)
+                        bench.force_kill.add(n + 2)
+                        state["phase"] = 1
+                return False
+            if state["phase"] == 1:
+                bench.hold = True
+            state["phase"] += 1
+            return state["phase"] > 10
+
+        bench.hook = hook
+        await bench.run(independent(rng, 2, lmul=2))
+        bench.hook = None
+        assert len(bench.outstanding) == 2, f"{len(bench.outstanding)} instructions held after a suppressed write"
+        older = bench.outstanding[0]
+        ins = older["ins"]
+        assert older.get("suppressed") is not None, "no write-back was suppressed"
+        want = (older["suppressed"] - 4 * ins["vd"]) * (128 // ins["sew"])
+        assert unit.stop_point(dut) == (1, ins["rob"], want)
+        bench.hold = False
+        await bench.flush()
+        assert bench.val("ex_idle_o") == 1
+
+
+# WAR GATE
+@cocotb.test()
+async def test_war_gate(dut):
+    """A writer with a WAR record for an older reader in an ALU, whose position is scripted:
+    each write of relative EG k is granted only once the reader passes k, and no later."""
+    bench, rng = await start(dut, 34, grant_rate=1.0, dispatch_rate=1.0)
+    cases = [
+        ("pos", {"start": 0, "step": 3}, {}),
+        ("pos", {"start": 2, "step": 1}, {"ahead": True}),
+        ("other", {}, {"cpl_at_dispatch": True}),
+        ("other", {"cpl_in": 25}, {}),
+        ("done", {"done_in": 15}, {}),
+        ("pos", {"start": 0, "step": 2, "unit": 1}, {}),
+    ]
+    for mode, options, flags in cases:
+        options = dict(options)
+        flags = dict(flags)
+        reader_unit = options.pop("unit", 0)
+        cpl_in = options.pop("cpl_in", None)
+        done_in = options.pop("done_in", None)
+        ahead = flags.pop("ahead", False)
+        writer = independent(rng, 1, lmul=2)[0]
+        writer.update(war=True, **flags)
+        reader = unit.Reader(dut, reader_unit, rob=7, mode=mode, **options)
+        if cpl_in is not None:
+            reader.cpl_at = bench.cycle + cpl_in
+        if done_in is not None:
+            reader.done_at = bench.cycle + done_in
+        bench.reader = reader
+        holds = bench.war_holds
+        await bench.run([writer])
+        entry = bench.completed[-1]
+        grants = entry["grant_cycles"]
+        dut._log.info(f"{mode} {options} {flags}: grants {grants}, {bench.war_holds - holds} cycles held by gr_wr_ok")
+        if ahead:
+            assert bench.war_holds == holds and grants == list(range(grants[0], grants[0] + len(grants)))
+        elif flags.get("cpl_at_dispatch"):
+            assert bench.war_holds == holds + 1 and grants[0] == entry["dispatch"] + 1
+        else:
+            assert bench.war_holds > holds, "the record never held the writer"
+        bench.reader = None
+        unit.zero_war(dut)
