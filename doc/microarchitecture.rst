@@ -24,7 +24,7 @@ Units
      - ``rgv_sb``, ``rgv_sb_copy``
      - pending-write count per EG, three voted copies with parity
    * - ALU
-     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
+     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_uop``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
      - ``rgv_mul``, ``rgv_mul_stage``, ``rgv_mul_req``, ``rgv_mul_pipe``, ``rgv_mul_dp``
@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``, one instance per context in the ALUs and the multiply unit, and the WAR records and the gate they form come from ``rgv_war``, shared by the ALUs and the multiply unit.
 
 Pipeline
 --------
@@ -382,11 +382,13 @@ A younger writer W writes EG x of its destination only after every older reader 
      - same
      - the unit's older context holds an instruction that has been granted all its micro-ops while the unit sequences the younger one, and its ROB index
 
+Every aligned unit takes the ``ex_pub_*`` vectors of all three (unit u in bits 3u to 3u+2 of the ROB indices and 6u to 6u+5 of the positions) and ignores its own slice, so the three are wired alike. It also takes the completions of all five units (``cpl_valid`` and ``cpl_rob``, the vectors that the commit unit takes) to clear its records. ``ex_pub_valid`` is the sequenced context's valid bit, ``ex_pub_rob`` its ROB index, and ``ex_pub_done_valid`` is set while both contexts are held and the sequenced one is the younger. All five are a few gates on registers.
+
 A record for unit u with ROB index q passes a write micro-op of relative EG index k when ``ex_pub_rob[u] == q`` and ``ex_pub_pos[u] > k``, or when ``ex_pub_done_valid[u]`` is set and ``ex_pub_done_rob[u] == q``. A record is cleared when unit u reports completion of q, and a cleared record passes. A completion of q in the dispatch cycle itself clears the record as the unit takes it, because the in-flight table shows that completion only from the next cycle. While u shows another ROB index, the record does not pass, even after a rewind of u into an older instruction: completion is final, and a published index is not. ``gr_wr_ok`` is the AND over the valid records, formed in the unit from registers (``ex_pub_*``, the records and the request register's EG index), so it reaches the arbiter as early as the other request fields. Aligned-class micro-op k writes relative EG k, so no index translation is needed.
 
 The published position is registered, so a write is granted at least one cycle after the reader's micro-op that reads x. A killed micro-op is killed two cycles after its grant, and a squashed one one cycle after, and no grant is made in the kill cycle. The writer's micro-op, granted in between, is then in RD and squashed with it, and the rewound reader publishes the lower position from the next cycle. A reader that read x from a chain register has also finished with x at its grant + 1, before the writer's write lands at its grant + L.
 
-A first micro-op is not granted in its dispatch cycle when one of its WAR records does not already pass for its own EG (``ds_first_hold``). The issue unit forms this in the dispatch cycle from registers: the record's ROB index against ``ex_pub_rob``, ``ex_pub_pos`` and ``ex_pub_done_rob`` of the record's unit, and the first EG of the instruction. Such a first micro-op is requested from the unit's sequencer from the next cycle, gated like any other micro-op. A writer whose reader has already read the first EG (``vadd.vv v16, v8, v9`` then ``vadd.vv v8, v1, v2`` with the queue empty) is therefore granted in its dispatch cycle and keeps the 4-cycle issue to write-back.
+A first micro-op is not granted in its dispatch cycle when one of its WAR records does not already pass for its own EG (``ds_first_hold``). The issue unit forms this in the dispatch cycle from registers: the record's ROB index against ``ex_pub_rob``, ``ex_pub_pos`` and ``ex_pub_done_rob`` of the record's unit, and the first EG of the instruction. The unit applies it through ``gr_wr_ok``: while it offers its staged first micro-op, ``gr_wr_ok`` is low when that micro-op writes and ``ds_first_hold`` is set, so the arbiter needs no input of its own for it. A first micro-op without a write (a mask-buffer load) is not held. Such a first micro-op is requested from the unit's sequencer from the next cycle, gated like any other micro-op. A writer whose reader has already read the first EG (``vadd.vv v16, v8, v9`` then ``vadd.vv v8, v1, v2`` with the queue empty) is therefore granted in its dispatch cycle and keeps the 4-cycle issue to write-back.
 
 Grant
 ~~~~~
@@ -476,7 +478,7 @@ The two ALUs and the multiply unit take their next instruction in the cycle afte
 
 - A unit has two contexts, each with the sequencer fields, ROB index, saturation and stop-point state of one instruction, and a pointer to the one it sequences. ``ex_busy`` is high while the sequenced context has micro-ops left to grant or both contexts hold an instruction. At most two instructions are held. In the multiply unit a third instruction that follows one of four micro-ops or fewer (LMUL 1 at SEW 32) therefore starts one cycle late, because the first is still writing back.
 - Every micro-op carries its context bit through RD, EX and the later stages with the sequencer state from before its grant, as today. ``wb_*``, ``sat_rob``, ``cpl_rob``, ``rp_wbkill`` and the stop point use the context of the micro-op concerned.
-- The older context is kept until its last write-back, then freed. Completions leave a unit in program order, one per cycle. A younger instruction without micro-ops (vl 0) completes only after the older context.
+- The older context is kept until its last write-back, then freed. Completions leave a unit in program order, one per cycle. A younger instruction without micro-ops (vl 0) completes only after the older context, in the cycle after the older one's completion.
 - ``stop_valid``, ``stop_rob`` and ``stop_vstart`` name the older context while it has writes left, and otherwise the younger. Commit takes a stop point only for the ROB head, and the head can only be the older one while both are held.
 
 Rewind with two contexts:
@@ -484,7 +486,7 @@ Rewind with two contexts:
 - A kill or squash rewinds to the oldest killed or squashed micro-op, whichever context it belongs to. When it belongs to the older context, every micro-op of the younger context was granted after it and is squashed with it: the younger instruction's first micro-op can be granted one cycle after the older one's last at the earliest, and the kill cycle makes no grant. The unit sequences the older context again from the rewind point, and the younger context restarts at its first micro-op once the older has been granted its last micro-op again. The younger has written nothing and collected nothing, so it needs only its first-micro-op state, which the context keeps (first index, mask group, cleared collect state).
 - A dispatch to the unit in the kill cycle is possible when the older context had finished granting. The new instruction enters the free context and waits as above.
 - While the unit sequences the older context again, ``ex_busy`` is high.
-- A write-back suppressed for an uncorrectable old word (``rp_wbkill``) belongs to the context of the due write. The register file drops every later write of the unit, and those belong to that context or the younger one, which the trap flushes.
+- A write-back suppressed for an uncorrectable old word (``rp_wbkill``) belongs to the context of the due write. The register file drops every later write of the unit, and those belong to that context or the younger one, which the trap flushes. The unit therefore reports no completion from either context after the suppression until the flush, so the younger instruction cannot complete ahead of the older one.
 
 The reduction and permute unit keeps "busy until last write-back". The load-store unit overlaps only a load after a load (see Loads). A store keeps its write-tail hand-off.
 
