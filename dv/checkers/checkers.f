@@ -11,3 +11,4 @@ rgv_lsu_chk.sv
 rgv_cmt_chk.sv
 rgv_top_chk.sv
 rgv_read_chk.sv
+rgv_order_chk.sv
