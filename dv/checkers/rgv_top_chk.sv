@@ -505,7 +505,7 @@ module rgv_top_chk (
         for (int slot = 0; slot < NRD; slot++) begin
           rd_valid_q[unit*NRD+slot] <= gr_gnt[unit] && gr_rd_en[unit*NRD+slot];
         end
-        rd_rob_q[unit] <= unit_rob_now[unit];
+        rd_rob_q[unit] <= gr_rob[unit*ROB_W+:ROB_W];
       end
       rd_addr_q <= gr_rd_addr;
     end
@@ -537,14 +537,36 @@ module rgv_top_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_double_upset |-> !early_read)
   else $error("cycle %0d: a_no_early_read failed, the case is printed above", $sampled(cycle));
 
-  // the grant's ROB index names the instruction that the unit took last
+  // The grant's ROB index names the instruction that the unit took last, or
+  // the one before it while that is still in flight, which a unit that takes
+  // its next instruction early rewinds to after a kill.
+  logic [ROB_W-1:0] unit_prev_rob_q[NU];
+  logic             foreign_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unit = 0; unit < NU; unit++) unit_prev_rob_q[unit] <= '0;
+    end else begin
+      for (int unit = 0; unit < NU; unit++) begin
+        if (ds_valid[unit]) unit_prev_rob_q[unit] <= unit_rob_q[unit];
+      end
+    end
+  end
+
+  always_comb begin
+    foreign_grant = 1'b0;
+    for (int unit = 0; unit < NU; unit++) begin
+      automatic logic [ROB_W-1:0] rob = gr_rob[unit*ROB_W+:ROB_W];
+      automatic logic [ROB_W-1:0] previous = ds_valid[unit] ? unit_rob_q[unit] : unit_prev_rob_q[unit];
+      if (gr_gnt[unit] && rob != unit_rob_now[unit]
+          && !(rob == previous && in_flight_q[previous] && unit_q[previous] == unit)) begin
+        foreign_grant = 1'b1;
+      end
+    end
+  end
+
   a_grant_rob :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (gr_gnt[0] |-> gr_rob[0+:ROB_W] == unit_rob_now[0])
-      and (gr_gnt[1] |-> gr_rob[ROB_W+:ROB_W] == unit_rob_now[1])
-      and (gr_gnt[2] |-> gr_rob[2*ROB_W+:ROB_W] == unit_rob_now[2])
-      and (gr_gnt[3] |-> gr_rob[3*ROB_W+:ROB_W] == unit_rob_now[3])
-      and (gr_gnt[4] |-> gr_rob[4*ROB_W+:ROB_W] == unit_rob_now[4]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !foreign_grant)
   else $error("cycle %0d: a grant for an instruction that its unit does not hold", $sampled(cycle));
 
   // The case behind a failure is printed at the edge that samples it,
