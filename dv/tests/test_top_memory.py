@@ -594,3 +594,33 @@ async def throughput_targets(dut):
     monitor.trace = None
     await harness.finish()
     assert ok, "a throughput target was missed"
+
+
+BACK_TO_BACK_LOAD_FLOOR = 0.95  # read beats per cycle, at least
+
+
+@cocotb.test()
+async def back_to_back_loads(dut):
+    """Unit-stride loads at LMUL 8 one after another, each answer 7 cycles after its request: the read
+    data channel stays busy across the boundaries between loads."""
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 9, resp_ready_rate=1.0)
+    harness.axi.set_traffic(RAM_LATENCY, 0.0, min_latency=RAM_LATENCY)
+    monitor = harness.axi.monitor
+    await harness.run_ops([set_vtype(32, 8)])
+    await harness.drain()
+
+    monitor.trace = []
+    await harness.run_ops([memory_op(False, "unit", 32, vd, WINDOW + 0x1000 * k)
+                           for k, vd in enumerate((8, 16, 24, 0))])
+    await harness.drain()
+    trip = round_trips(monitor.trace, "ar", "r")
+    answers = [cycle for cycle, kind, _ in monitor.trace if kind == "r"]
+    monitor.trace = None
+    assert trip <= 7, f"the RAM answered after {trip} cycles, the figure holds for 7"
+    rate = len(answers) / (answers[-1] - answers[0] + 1)
+    print(f"TARGET back_to_back_load_beats_per_cycle={rate:.3f} limit={BACK_TO_BACK_LOAD_FLOOR}",
+          flush=True)
+    harness.log.info(f"{len(answers)} read beats from cycle {answers[0]} to {answers[-1]}")
+    await harness.finish()
+    assert rate >= BACK_TO_BACK_LOAD_FLOOR, \
+        f"{rate:.3f} read beats per cycle across back-to-back loads, below {BACK_TO_BACK_LOAD_FLOOR}"
