@@ -92,7 +92,7 @@ test-unit-lsu:
 	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress dispatch tail
+TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress dispatch tail chain
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
@@ -103,6 +103,7 @@ test-top-%: cases
 # deposits of upsets break the checkers' no-upset invariants on purpose
 test-top-radiation: TOP_OPTIONS = +rgv_upsets
 test-top-regress: TOP_OPTIONS = +rgv_upsets
+test-top-chain: TOP_OPTIONS = +rgv_upsets
 
 # the smoke test again with every flop starting from a random value
 test-top-random-init: TOP_MODULE = smoke
@@ -127,7 +128,7 @@ test-verilator: cases
 # top-level tests miss. Each run writes its own data file, and the report
 # merges them and judges the floors and the cover points.
 COV_DIR := $(BUILD)/coverage
-COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory tail cover
+COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory tail chain cover
 COV_UNITS := lsu
 COV_DATA := $(foreach test,$(COV_TESTS),$(COV_DIR)/data/top_$(test).dat) \
 	$(foreach unit,$(COV_UNITS),$(COV_DIR)/data/unit_$(unit).dat)
@@ -158,6 +159,7 @@ coverage-build: cases
 
 # upsets are deposited on purpose, so the checks that they break are off
 COV_OPTIONS_radiation := --plusarg +rgv_upsets
+COV_OPTIONS_chain := --plusarg +rgv_upsets
 
 $(filter $(COV_DIR)/data/top_%,$(COV_DATA)): $(COV_DIR)/data/top_%.dat: coverage-build
 	mkdir -p $(COV_DIR)/data $(COV_DIR)/run/top_$*
