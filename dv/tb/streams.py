@@ -300,16 +300,21 @@ class StreamGenerator:
     By default a stream holds ALU and configuration instructions only. With mixed, multiply,
     reduction, slide and scalar-move instructions and producer-consumer pairs are added. The mixed
     option draws nothing from the generator in the default case, so the ALU-only seeds keep their
-    streams.
+    streams. With dense, runs of instructions on a few register groups that depend on each other in
+    every direction are added, and they too draw nothing when the option is off.
     """
 
     EDGE_SCALARS = (0, 1, 2, 0x7F, 0x80, 0xFF, 0x7FFF, 0x8000, 0xFFFF, 0x7FFFFFFF,
                     0x80000000, 0xFFFFFFFF, 0xFFFFFFFE)
 
+    DENSE_BASES = (8, 16, 24, 0, 4, 20)
+
     def __init__(self, seed, illegal_rate=0.04, wild_rate=0.04, mixed=False, memory=None,
-                 memory_rate=0.25):
+                 memory_rate=0.25, dense=False, dense_rate=0.5):
         self.rng = random.Random(seed)
         self.mixed = mixed
+        self.dense = dense
+        self.dense_rate = dense_rate
         self.memory = memory                 # (base, bytes) of the window that loads and stores use
         self.memory_rate = memory_rate
         self.illegal_rate = illegal_rate
@@ -594,6 +599,74 @@ class StreamGenerator:
         follower = self.rng.choice((self.mul_op, self.slide_op, self.rdp_op, self.alu_op))
         return [csr_write(CSR_VSTART, value), follower()]
 
+    # dependency-dense runs
+
+    def dense_group(self, size, avoid=(), allow_v0=True):
+        """A group from a few fixed bases, so that runs keep meeting the same registers."""
+        choices = []
+        for base in self.DENSE_BASES:
+            span = set(range(base, base + size))
+            if base % size or (base == 0 and not allow_v0):
+                continue
+            if any(span & set(range(b, b + s)) for b, s in avoid):
+                continue
+            choices.append(base)
+        if not choices:
+            return self.group(size, avoid=avoid, allow_v0=allow_v0)
+        return self.rng.choice(choices)
+
+    def dense_arith(self, vd, vs2, vs1, vm, unit=None):
+        """A single-width .vv operation of the ALU or the multiply unit."""
+        rng = self.rng
+        if unit is None:
+            unit = rng.choice(("alu", "mul"))
+        if unit == "alu":
+            name = rng.choice([n for n, v in ALU_OPS.items() if v[3] == "plain" and "v" in v[2]])
+        else:
+            name = rng.choice(("vmul", "vmulh", "vmulhu", "vmulhsu", "vsmul"))
+        return alu(name, "v", vd, vs2, vs1, vm=vm)
+
+    def dense_ops(self):
+        """A few instructions on two or three groups that each depend on the one before: in-place
+        updates, accumulators, a source overwritten by its consumer, a reader between two writers of
+        its source, several writers of one group, or widening and narrowing neighbours."""
+        rng = self.rng
+        if self.vill:
+            return [self.vset()]
+        lmul, sew = self.lmul, self.sew
+        vm = 0 if rng.random() < 0.3 else 1
+        a = self.dense_group(lmul, allow_v0=vm)
+        b = self.dense_group(lmul, avoid=((a, lmul),), allow_v0=vm)
+        c = self.dense_group(lmul, avoid=((a, lmul), (b, lmul)), allow_v0=vm)
+        arith = self.dense_arith
+        pattern = rng.choice(("in_place", "accumulate", "overwrite", "reader", "writers", "widen"))
+        if pattern == "in_place":
+            ops = [arith(a, a, b, vm), arith(a, a, c, vm), arith(a, b, a, vm)]
+        elif pattern == "accumulate":
+            names = [rng.choice(("vmacc", "vnmsac")) for _ in range(3)]
+            ops = [mul(names[0], "v", a, b, c, vm=vm), mul(names[1], "v", a, c, b, vm=vm),
+                   arith(b, a, c, vm, "alu"), mul(names[2], "v", a, b, b, vm=vm)]
+        elif pattern == "overwrite":
+            ops = [arith(a, b, c, vm), arith(b, a, c, vm), arith(c, b, a, vm)]
+        elif pattern == "reader":
+            ops = [arith(a, b, c, vm), arith(c, a, a, vm), arith(a, b, b, vm)]
+        elif pattern == "writers":
+            ops = [arith(a, b, c, vm, "alu"), arith(a, c, b, vm, "mul"), arith(a, b, b, vm, "alu"),
+                   arith(c, a, a, vm)]
+        elif sew < 32 and lmul < 8:
+            wide = self.dense_group(2 * lmul, allow_v0=vm)
+            a = self.dense_group(lmul, avoid=((wide, 2 * lmul),), allow_v0=vm)
+            b = self.dense_group(lmul, avoid=((wide, 2 * lmul), (a, lmul)), allow_v0=vm)
+            ops = [alu(rng.choice(("vwadd", "vwaddu", "vwsub")), "v", wide, a, b, vm=vm),
+                   alu(rng.choice(("vwadd.w", "vwsubu.w")), "v", wide, wide, a, vm=vm),
+                   alu(rng.choice(("vnsrl", "vnsra", "vnclipu")), "v", a, wide, b, vm=vm),
+                   arith(b, a, a, vm)]
+        else:
+            ops = [arith(a, a, a, vm), arith(b, a, a, vm), arith(a, b, a, vm)]
+        if rng.random() < 0.15:
+            ops.insert(0, csr_write(CSR_VSTART, rng.randrange(0, max(self.vl, 1))))
+        return ops
+
     # loads and stores
 
     def memory_ops(self):
@@ -662,6 +735,8 @@ class StreamGenerator:
 
     def chunk(self):
         """The next instruction, or the next few that belong together."""
+        if self.dense and self.rng.random() < self.dense_rate:
+            return self.dense_ops()
         pick = self.rng.random()
         if self.memory is not None:
             if pick < self.memory_rate:

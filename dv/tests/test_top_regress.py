@@ -24,6 +24,8 @@ FIRST_SEED = int(os.environ.get("REGRESS_FIRST", 1))
 SEEDS = int(os.environ.get("REGRESS_SEEDS", 30))
 TRACE = os.environ.get("REGRESS_TRACE") == "1"          # log every instruction as it is sent
 LENGTH = int(os.environ.get("REGRESS_LENGTH", 250))
+DENSE_FIRST = int(os.environ.get("REGRESS_DENSE_FIRST", 101))
+DENSE_SEEDS = int(os.environ.get("REGRESS_DENSE_SEEDS", 8))
 ACCESS_FAULTS = (CAUSE_LOAD_FAULT, CAUSE_STORE_FAULT)
 MISALIGNED = (CAUSE_LOAD_MISALIGNED, CAUSE_STORE_MISALIGNED)
 
@@ -682,7 +684,7 @@ class RegressHarness(RadiationHarness):
 # TEST
 
 async def regression(dut, seed, unit_faults=True, split_faults=True, memory_operands=True, split_stores=True,
-                     signature=None):
+                     signature=None, dense=False):
     rng = random.Random(f"regress {seed}")
     harness = RegressHarness(dut, seed, rng)
     harness.signature = signature
@@ -705,8 +707,10 @@ async def regression(dut, seed, unit_faults=True, split_faults=True, memory_oper
     fault_rate = rng.choice((0.0, 0.1, 0.25))
     lookahead = rng.choice((2, 4, 8, 16))
     gen = StreamGenerator(seed, illegal_rate=0.02, wild_rate=0.02, mixed=True,
-                          memory=(WINDOW, WINDOW_BYTES), memory_rate=rng.choice((0.2, 0.35, 0.5)))
-    harness.log.info(f"seed {seed}: resp_ready_i rate {harness.env.resp_ready_rate}, offers only when "
+                          memory=(WINDOW, WINDOW_BYTES), memory_rate=rng.choice((0.2, 0.35, 0.5)),
+                          dense=dense)
+    harness.log.info(f"seed {seed}: {'dependency-dense stream, ' if dense else ''}resp_ready_i rate "
+                     f"{harness.env.resp_ready_rate}, offers only when "
                      f"ready {harness.env.offer_only_when_ready}, AXI latency up to {max_latency}, pause "
                      f"rate {pause_rate}, upset rate {upsets.rate}, copy flip rate {flips.rate}, resets "
                      f"before {resets}, fault rate {fault_rate}, lookahead {lookahead}")
@@ -733,6 +737,13 @@ ENABLED = DEFAULT + tuple(name for name in os.environ.get("REGRESS_ENABLE", "").
 @cocotb.parametrize(seed=tuple(range(FIRST_SEED, FIRST_SEED + SEEDS)))
 async def random_regression(dut, seed):
     await regression(dut, salted(seed), **{name: name in ENABLED for name in KINDS})
+
+
+# streams that keep returning to a few register groups, with every other stimulus as above
+@cocotb.test()
+@cocotb.parametrize(seed=tuple(range(DENSE_FIRST, DENSE_FIRST + DENSE_SEEDS)))
+async def dense_regression(dut, seed):
+    await regression(dut, salted(seed), dense=True, **{name: name in ENABLED for name in KINDS})
 
 
 # KNOWN FAILURES
