@@ -19,10 +19,10 @@ Levels
      - each unit against an independent Python model in its own test: the register file and arbiter, the check code, the scoreboard with deposited upsets, the commit unit and undo log, the issue unit (with a legality sweep against the reference model), the ALU, multiply, reduction/permute and load-store units
    * - top
      - ``dv/tests/test_top_*.py``
-     - the whole block through its ports: random streams on fixed seeds, programs, directed review cases, targets, reset, radiation, memory, the load-store write tail, configuration
+     - the whole block through its ports: random streams on fixed seeds, programs, directed review cases, dependency chains, targets, reset, radiation, memory, the load-store write tail, configuration
    * - assertions
      - ``dv/checkers``
-     - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (exactly once per committed instruction, undo-log restore, no read before the producer's write, issue handshake)
+     - bound SystemVerilog checkers on every unit's handshakes, queues and invariants, on in every simulation; ``rgv_top_chk`` holds the block-level invariants (exactly once per committed instruction, undo-log restore, no read before the producer's write, issue handshake) and ``rgv_order_chk`` the write order per EG
    * - Verilator
      - ``make test-verilator``, ``make coverage``
      - the smoke and review tests on a second simulator; every top-level module there for coverage
@@ -30,20 +30,22 @@ Levels
 Invariants
 ----------
 
-The block-level checks in ``rgv_top_chk`` keep their own record per ROB entry, built from the dispatch bus, the allocation, the grants, the write-port reports, the completions, the flush and the ports. They read no scoreboard state, ready bit, guard vote or unit counter.
+The block-level checks in ``rgv_top_chk`` and ``rgv_order_chk`` keep their own record per ROB entry, built from the dispatch bus, the allocation, the grants, the write-port reports, the completions, the flush and the ports. They read no scoreboard state, ready bit, guard vote or unit counter. A read in RD is charged to the ROB index of the grant that made it, so a unit may hold a new instruction while an older one of its own still has micro-ops in flight.
 
 - Every destination EG is written exactly once per committed instruction, also under replay. ``a_write_once`` checks each write and ``a_exactly_once_at_commit`` checks each response against the EGs that the checker computes from the dispatch fields. These are the EGs of the destination group that hold an element from vstart to vl-1 at the destination EEW, with one bit per element for a mask destination. A reduction and ``vmv.s.x`` write element 0 only, and ``vslideup`` starts at the larger of vstart and its offset. A trapped instruction must have written exactly the EGs of its elements below the trap's vstart.
 - After a trap, every EG that a flushed instruction wrote holds its earlier value again once the undo log has been written back (``a_trap_restores_younger``). One bit per word may differ, because the radiation tests deposit upsets at any cycle.
 - No consumer reads an EG that its producer has not written (``a_no_early_read``). The checker records the EGs that each in-flight writer still owes and checks every operand read in RD against the older writers, reads of the instruction's own destination group included.
-- All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off only ``a_no_early_read``, through the checker's ``sb_double_upset`` flag, until the cause 25 trap.
+- No write of EG n passes an older in-flight reader of n or an older in-flight writer of n (``a_war_order`` and ``a_waw_order`` in ``rgv_order_chk``). At dispatch the checker records the EGs that the instruction must write, as for ``a_write_once``, and the EGs that it must read: for the ALU and multiply units the source groups at their EEW (vs2 wide for the ``.w`` and narrowing forms, the accumulator of ``vmacc`` and ``vnmsac``), for the load-store unit the store data and the index group, and the v0 EGs of the mask bits, in each case the EGs that hold an element from vstart to vl-1. When a write port reports a write of n, every older reader of n must have read it and every older writer of n must have reached it with a write (a suppressed write counts). The same write must come before any later read of n by an older instruction and any later write of n by an older writer, which also covers the reads of the reduction and permute unit, whose EGs are not predicted.
+- Under replay, a read counts only if it stands: a squash in its RD cycle, or a kill of its unit in that cycle or in the next, when the micro-op is in EX, takes it back, and the instruction must read n again before a younger write of n. A flush ends every record, so the undo-log restore writes, which are not reported on the write ports, are never judged as instruction writes.
+- All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off ``a_no_early_read``, ``a_war_order`` and ``a_waw_order``, through ``rgv_top_chk``'s ``sb_double_upset`` flag, until the cause 25 trap.
 - A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
 
-Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``) and an undo log that is never written back (``a_trap_restores_younger``).
+Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``), an undo log that is never written back (``a_trap_restores_younger``), and the issue unit's WAR check and its WAW block each forced off (``a_war_order`` and ``a_waw_order``, in ``make test-top-chain``). With the WAR check off, the first failure came from a pair of ``test_top_chain.allocations`` in which the reference model saw no difference, because the younger write put back the value that the older reader needed.
 
 Targets
 -------
 
-Each target is measured by a test and printed as ``TARGET name=value limit=L``. The test fails when the value is over the limit.
+Each target is measured by a test and printed as ``TARGET name=value limit=L``. The test fails when the value is over the limit, or below it for a rate. The completion gaps of two dependent instructions are measured between their responses, with the response port always ready. The back-to-back gaps run from the last write-back of the first instruction to the first write-back of the second, told apart by the ROB index of each write report.
 
 .. list-table::
    :header-rows: 1
@@ -57,9 +59,24 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
    * - ``mul_issue_to_writeback``
      - 6 cycles
      - ``make test-top-targets``
-   * - ``dependent_add_gap`` (two dependent vadd.vv, SEW 32, LMUL 8)
+   * - ``dependent_add_gap`` (two dependent vadd.vv, SEW 32, LMUL 8: ``vadd.vv v8, v16, v24`` then ``vadd.vv v0, v8, v16``)
      - 5 cycles
      - ``make test-top-targets``
+   * - ``dependent_add_gap_in_place`` (``vadd.vv v8, v8, v16`` then ``vadd.vv v8, v8, v24``)
+     - 5 cycles
+     - ``make test-top-targets``
+   * - ``dependent_add_gap_overwrite`` (``vadd.vv v8, v0, v16`` then ``vadd.vv v0, v8, v24``)
+     - 5 cycles
+     - ``make test-top-targets``
+   * - ``vmacc_pair_gap`` (``vmacc.vv v8, v1, v2`` then ``vmacc.vv v8, v3, v4``, SEW 32, LMUL 1)
+     - 1 cycle
+     - ``make test-top-targets``
+   * - ``vmul_pair_gap`` (two independent vmul.vv, SEW 32, LMUL 1)
+     - 1 cycle
+     - ``make test-top-targets``
+   * - ``back_to_back_load_beats_per_cycle`` (four unit-stride loads, SEW 32, LMUL 8, every answer 7 cycles after its request, from the first to the last read beat)
+     - at least 0.95 beats per cycle
+     - ``make test-top-memory``
    * - ``replay_cost_single``, ``replay_cost_chained``
      - 14 cycles
      - ``make test-top-radiation``
@@ -112,6 +129,18 @@ The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the acce
 
 The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, drives ``rob_head`` from an in-order commit and checks each access when it commits, so a store may complete after a younger access. Its tail tests cover the same block cases, write errors in the tail, an error response in the cycle of the last write's data (the hand-off race), completions of the tail and the main context in one cycle, a trap at a younger load, reset with the tail busy, and a flush after a store's stop point.
 
+Dependency chains
+-----------------
+
+``dv/tests/test_top_chain.py`` (``make test-top-chain``) drives instructions that share register groups, each against the reference model with every checker on. The WAR and WAW rules of the design as it stands hold whole instructions, so these cases pass on it and check the EG-level freedoms once those are built.
+
+- A renamed pair, an in-place pair, a consumer that overwrites its producer's source and two ``vmacc`` into one accumulator, at every SEW and LMUL, masked and unmasked, once with vl below VLMAX and a nonzero vstart on the first instruction and once over the whole group. A vstart write waits for an empty ROB, so only the first instruction of a pair can start above zero and still overlap the second.
+- Two writers of one group in the two ALUs and in an ALU and the multiply unit, with the same vl and with either one shorter, a third writer while two are in flight, a reader between two writers of its source, and an older reader, accumulator or writer that waits for a load while a younger instruction is free to write the same group.
+- A single-bit upset in a source word that the producer has still to read, deposited in the cycle of the consumer's first write to the shared group. A double-bit upset in the older writer's source, deposited once the younger writer of the same group has written or the older one has reached EG 8, must trap at the older writer with vstart at the first element of the bad EG, and after the restart a store of the group and the register file must match the model. On this RTL the younger writer has not started when the upset lands.
+- A trap at the first of two instructions for one unit (ALU or multiply), and single-copy and two-copy scoreboard upsets on a register with two writers in flight. The deposit code knows the entry layout in one helper.
+
+The module runs with ``+rgv_upsets``, which turns off the checks that a deposit into the scoreboard copies breaks on purpose (the array-read part of ``rgv_read_chk`` and the copy checks of ``rgv_sb_chk``), for every case in it.
+
 Random regression
 -----------------
 
@@ -125,7 +154,9 @@ Each seed draws its own traffic:
 - single-bit and double-bit register-file upsets and single-copy scoreboard flips at random cycles;
 - up to two resets in mid-traffic, after which a vset and a load are offered in the first ready cycle.
 
-Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes, and ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed set, the stream length and the stimulus kinds.
+The dependency-dense seeds (``dense_regression``) add runs of a few instructions on two or three register groups from a small set: in-place updates, accumulators, a source overwritten by its consumer, a reader between two writers of its source, three writers of one group, and widening and narrowing neighbours.
+
+Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes on a quiet machine, and the eight dependency-dense seeds add under a minute. ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_DENSE_SEEDS``, ``REGRESS_DENSE_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed sets, the stream length and the stimulus kinds. Dense seed 106 is a listed known failure: a zero-stride masked store whose write is answered with an error sends a write again after every write was sent, which the AXI monitor refuses.
 
 Coverage
 --------
@@ -170,7 +201,7 @@ Coverage
 Known failures
 --------------
 
-A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. The list is empty on this RTL. The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
+A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. On this RTL it holds the four gap targets beside ``dependent_add_gap`` and the back-to-back load rate, which need WAR and WAW resolved per EG and units that take their next instruction once the previous one has been granted its last micro-op, and one dependency-dense regression seed (see Random regression). The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
 
 Netlists and layout
 -------------------
