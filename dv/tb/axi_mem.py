@@ -615,12 +615,17 @@ class AxiMonitor:
         plan = record.plan
         if txn.address % BEAT_BYTES:
             return "a unit-stride beat must be 16-byte aligned"
-        if txn.address in record.beats_issued:
-            # a store writes a beat again only after an error on it; a load reads one again
-            # only when it was on the bus after a failed beat and its data was not kept
-            again = txn.address in record.error_beats or (
-                not txn.write and any(beat < txn.address for beat in record.error_beats))
-            if not again:
+        if txn.address in record.beats_issued and txn.write:
+            # a store writes a beat again only when its latest write was answered with an error
+            latest = [t for t in record.transactions if t.beat == txn.address][-1]
+            if latest.resp is None:
+                return f"beat written again while its write of cycle {latest.cycle} is unanswered"
+            if latest.resp == 0:
+                return f"beat written again after its write of cycle {latest.cycle} was answered OKAY"
+        elif txn.address in record.beats_issued:
+            # a load reads a beat again only after an error on it, or when it was on the bus after
+            # a failed beat and its data was not kept
+            if not any(beat <= txn.address for beat in record.error_beats):
                 return "beat already issued"
         elements = plan.beat_elements(txn.address)
         low, high = plan.body

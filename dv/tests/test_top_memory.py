@@ -388,6 +388,67 @@ async def unit_stride_unaligned_retry(dut):
     await harness.finish()
 
 
+# Unit-stride stores at LMUL 8 whose failed beats fail again when they are sent after a clean retry:
+# base offset from a 16-byte boundary, and the beats (counted from the first) that hold a faulting
+# byte of a masked-off element.
+AGAIN_CASES = {
+    "pair": (0, (4, 7)),
+    "neighbours": (4, (3, 4)),
+    "chain": (0, (2, 5, 12)),
+}
+AGAIN_WRITE_LATENCY = 20
+
+
+def far_okay_beats(trace, distance):
+    """Beats answered OKAY that were on the bus when a beat answered with an error for the second
+    time, more than distance beats after it, as (failed beat, beat) pairs."""
+    failed, on_bus, pairs = set(), [], []
+    for _, channel, txn in trace:
+        if channel == "w":
+            on_bus.append(txn)
+        elif channel == "b":
+            on_bus = [t for t in on_bus if t is not txn]
+            if txn.beat is not None and txn.resp:
+                if txn.beat in failed:
+                    pairs += [(txn.beat, t.beat) for t in on_bus
+                              if t.beat is not None and t.resp == 0 and t.beat - txn.beat > 16 * distance]
+                failed.add(txn.beat)
+    return pairs
+
+
+@cocotb.test()
+@cocotb.parametrize(case=tuple(AGAIN_CASES))
+async def unit_stride_store_beat_fails_again(dut, case):
+    """A beat that failed on the bus behind an earlier failed beat fails again when it is sent after
+    that beat's clean retry, with OKAY beats more than 8 beats after it on the bus: every failed beat
+    resolves to no element, and no beat answered OKAY is written again (the monitor checks it)."""
+    offset, failing = AGAIN_CASES[case]
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 10 + len(failing) + offset)
+    # answers late enough that 8 writes are on the bus whenever an error comes back
+    harness.axi.set_traffic(2, 0.0, write_latency=(AGAIN_WRITE_LATENCY, AGAIN_WRITE_LATENCY))
+    monitor = harness.axi.monitor
+    vl = vlmax(32, 8)
+    base = WINDOW + 0x6000 + offset
+    masked_off = [4 * beat for beat in failing]
+    await set_reg(harness, 0, mask_bytes([index not in masked_off for index in range(vl)]))
+    await harness.run_ops([set_vtype(32, 8)])
+    await harness.drain()
+    harness.model.fault_addresses.update(base + 4 * index + 1 for index in masked_off)
+
+    monitor.trace = []
+    store = memory_op(True, "unit", 32, 8, base, vm=0)
+    pending = harness.issue_op(store)
+    assert not pending.expected.trap, f"the test set-up is wrong: the model answers {store.text} with a trap"
+    await pending.done.wait()
+    await harness.drain()
+    trace, monitor.trace = monitor.trace, None
+    harness.model.fault_addresses.clear()
+    harness.axi.check(f"after {store.text}")
+    assert far_okay_beats(trace, 8), \
+        f"the test set-up is wrong: no beat answered OKAY lay more than 8 beats after a second failed beat"
+    await harness.finish()
+
+
 # CHAINING
 
 class WriteBackWatch:

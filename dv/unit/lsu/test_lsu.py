@@ -1271,6 +1271,84 @@ async def test_unaligned_retry(dut):
     bench.finish()
 
 
+# Unit-stride stores at LMUL 8 whose failed beats fail again once sent after a clean retry: the base,
+# and the beats (from the first) with an error on a masked-off element.
+FAILS_AGAIN = ((0x4000, (4, 7)), (0x4204, (3, 4)), (0x4400, (2, 5, 12)), (0x4602, (1, 2, 9)))
+
+
+def okay_beats_written_again(writes):
+    latest, again = {}, []
+    for w in writes:
+        if w.size == 4 and latest.get(w.addr) == 0:
+            again.append(w.addr)
+        latest[w.addr] = w.resp
+    return again
+
+
+def far_okay_beats(writes, distance):
+    """Beats answered OKAY that were on the bus when a beat was answered with an error for the
+    second time, more than distance beats after it."""
+    far, failed = [], set()
+    for k, w in enumerate(writes):
+        if w.size != 4 or not w.resp:
+            continue
+        if w.addr in failed:
+            far += [v.addr for v in writes[k + 1:] if v.size == 4 and v.resp == 0
+                    and v.aw_cycle < w.b_cycle and v.addr - w.addr > 16 * distance]
+        failed.add(w.addr)
+    return far
+
+
+@cocotb.test()
+async def test_beat_fails_again(dut):
+    """A beat that failed on the bus behind an earlier failed beat fails again when it is sent after
+    that beat's clean retry, with OKAY beats more than 8 beats after it on the bus. Every failed beat
+    resolves to no element, and no beat answered OKAY is written again."""
+    errors = []
+    bench = Bench(dut, 12, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.mem_ram.whole_beat = True
+
+    # each write response held until 20 cycles after its write, so 8 writes are on the bus
+    # whenever an error comes back
+    def delayed(c, queue):
+        oldest = bench.writes[bench.b_count] if bench.b_count < len(bench.writes) else None
+        if oldest is not None and oldest.aw_cycle is not None and c - oldest.aw_cycle >= 20:
+            bench.mem_ram.held.discard("b")
+        else:
+            bench.mem_ram.held.add("b")
+
+    bench.hooks.append(delayed)
+    for base, beats in FAILS_AGAIN:
+        block = base & ~0xF
+        errors[:] = [(base + 16 * b + 1, base + 16 * b + 2) for b in beats]
+        init, mem = random_state(rng)
+        set_mask(init, 128, [i for i in range(128) if i // 4 not in beats or i % 4])
+        acc = Access(True, MOP_UNIT, 2, 2, 3, 128, 8, base, masked=True)
+        acc.head_delay = 0
+        await bench.run([acc], init=init, mem_init=mem)
+        if acc.expect.trap:
+            bench.error(f"test setup: the model traps: {acc}")
+        writes = [w for w in bench.writes if w.owner is acc]
+        again = okay_beats_written_again(writes)
+        if again:
+            bench.error(f"beats {[hex(a) for a in again]} answered OKAY and written again: {acc}")
+            log_writes(bench, writes)
+        if not far_okay_beats(writes, 8):
+            log_writes(bench, writes)
+            bench.error(f"test setup: no beat answered OKAY lay more than 8 beats after a second "
+                        f"failed beat (block {block:#x}): {acc}")
+        if bench.failures:
+            break
+    bench.hooks.remove(delayed)
+    bench.mem_ram.held.discard("b")
+    bench.mem_ram.whole_beat = False
+    errors[:] = []
+    bench.finish()
+
+
 @cocotb.test()
 async def test_write_error_with_writes_queued(dut):
     """A write error comes back while 8 writes are outstanding and the next one waits to be sent:
