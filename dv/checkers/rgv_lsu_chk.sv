@@ -1,4 +1,4 @@
-// AXI handshake, outstanding-limit, fault, write-tail and request checks for the load-store unit.
+// AXI handshake, outstanding-limit, fault, write-tail, resend and request checks for the load-store unit.
 
 // The properties sample rst_ni through disable iff while the design resets
 // asynchronously, which Verilator reports as a mixed use of one net.
@@ -26,6 +26,7 @@ module rgv_lsu_chk (
     input logic         store,
     input logic [  2:0] rob,
     input logic         main_take,
+    input logic         ag_start,
     input logic         handoff,
     input logic         tail_busy,
     input logic         tail_keep,
@@ -355,6 +356,51 @@ module rgv_lsu_chk (
     failures++;
   end
 
+  // NO BEAT ANSWERED OKAY WRITTEN AGAIN
+  // The record holds the beats of the current store answered OKAY, counted in 16-byte blocks
+  // from its first beat, the lowest it sends. It is cleared when the store takes its first
+  // write, by which time every write of the older store has been answered.
+  localparam int Beats = 33;
+  logic fresh_q;  // the current instruction has taken no write yet
+  logic base_known_q;
+  logic [27:0] base_block_q;
+  logic [Beats-1:0] ok_beats_q;
+  logic [27:0] aw_beat, b_beat;
+  assign aw_beat = m_axi_awaddr[31:4] - base_block_q;
+  assign b_beat  = out_block_q[size_rd] - base_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b1;
+      base_known_q <= 1'b0;
+      base_block_q <= '0;
+      ok_beats_q <= '0;
+    end else begin
+      if (ag_start) fresh_q <= 1'b1;
+      else if (main_take) fresh_q <= 1'b0;
+      if (main_take && fresh_q) begin
+        base_known_q <= 1'b0;
+        ok_beats_q   <= '0;
+      end else begin
+        if (aw_hs && m_axi_awsize == BeatSize && !base_known_q) begin
+          base_known_q <= 1'b1;
+          base_block_q <= m_axi_awaddr[31:4];
+        end
+        if (b_hs && !b_err && size_q[size_rd] == BeatSize && base_known_q && b_beat < 28'(Beats))
+          ok_beats_q[b_beat[5:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_okay_beat_not_again :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_hs && m_axi_awsize == BeatSize && base_known_q && aw_beat < 28'(Beats) |->
+      !ok_beats_q[aw_beat[5:0]])
+  else begin
+    $error("store beat written again after it was answered OKAY");
+    failures++;
+  end
+
   // REQUESTS
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -411,6 +457,7 @@ bind rgv_lsu rgv_lsu_chk u_lsu_chk (
     .store        (store),
     .rob          (rob),
     .main_take    (ag_take && store),
+    .ag_start     (ag_start),
     .handoff      (handoff),
     .tail_busy    (tail_busy),
     .tail_keep    (tail_keep),
