@@ -355,7 +355,7 @@ Stores
 Faults
 ~~~~~~
 
-- An error response on a unit-stride beat is resolved to the element as the interface specification (Memory accesses) requires: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit records in ``beat_ok_q`` which of the next 8 beats were answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). After a clean retry the address generator skips those beats (``skip_q``). A later failed beat of the same access keeps the marks of the beats after it, counted from itself. Beats skipped after a retry let the beats on the bus reach past the 8 marks, and an answer there is not marked, so that beat is sent again with the same data (a known issue).
+- An error response on a unit-stride beat is resolved to the element as the interface specification (Memory accesses) requires: the unit stops issuing (S_DRAIN), collects the answers of the transactions on the bus, then retries the beat's active elements alone (S_RETRY, the address generator's retry mode), and the first that fails is the faulting element. An element at an unaligned base is retried byte by byte over its bytes in the failed beat (``bmode_q`` in ``rgv_lsu_agen``), so no retry touches a neighbour's byte. While draining, the unit marks in ``beat_ok_q`` every beat answered OKAY (for a load, whose data went into the load buffer: an answer that does not fit is taken and dropped, so the drain cannot stall on a full buffer). ``beat_ok_q`` has one bit for each of the 33 beats an access can span, and the marks are kept until the next instruction. A clean retry loads the marks of the beats after the failed one into the address generator's ``skip_q``, which skips a marked beat in one cycle and shifts by one bit as it advances. Only bit 0 of that register reaches the request, so the request path does not grow. A later failed beat finds the marks of every earlier drain, so no beat answered OKAY is sent again at any distance from it. We keep a mark per beat rather than a window behind the failed beat, because the beats skipped after each retry let the beats on the bus run further ahead of the next failed beat: with 8 writes outstanding the distance grows by up to 6 beats with each beat that fails again.
 - A load writes the elements below the faulting element and drops the remaining responses.
 - After an error response on a write, no new write is issued and the outstanding responses are collected. Writes of later elements that were already on the bus may have been performed.
 - The write tracking queue keeps the data of each outstanding write as it was sent (8 entries of 128 bits), and the data of the failed beat is held while its elements are retried. A store retry therefore reads no register, so it can go ahead while grants are stopped for a pending register-file error. Store data reads restart at the failed beat only after the retries, for the beats that follow.

@@ -84,6 +84,7 @@ module rgv_lsu (
   localparam integer PTR_W = 6;  // element group pointer, 0 to 32
   localparam integer MASK_W = 512;
   localparam integer MK_W = 3;  // mask element groups, 0 to 4
+  localparam integer SKIP_W = 32;  // beats after a failed one
 
 
   input wire clk_i;
@@ -211,7 +212,7 @@ module rgv_lsu (
   wire ag_retry;
   wire [RGV_XLEN-1:0] retry_addr;
   wire [JW_W-1:0] retry_jw;
-  wire [7:0] skip_beats;
+  wire [SKIP_W-1:0] skip_beats;
   wire [PTR_W-1:0] data_avail;
   wire ld_keep;
   wire ld_drain;

@@ -47,6 +47,7 @@ module rgv_lsu_agen (
   localparam integer EL_W = 10;  // element index, 0 to 512
   localparam integer PEG_W = 8;  // signed element group position
   localparam integer LANES = 16;
+  localparam integer SKIP_W = 32;  // beats after a failed one
 
   localparam [2:0] A_IDLE = 3'd0;
   localparam [2:0] A_MUL = 3'd1;
@@ -79,7 +80,7 @@ module rgv_lsu_agen (
   input wire retry_i;
   input wire [RGV_XLEN-1:0] retry_addr_i;
   input wire [JW_W-1:0] retry_jw_i;
-  input wire [PEG_W-1:0] skip_i;  // beats after the retried one that were answered OKAY
+  input wire [SKIP_W-1:0] skip_i;  // beats after the retried one that were answered OKAY
 
   // operand buffers
   input wire [RGV_VLEN-1:0] mask_i;
@@ -118,7 +119,7 @@ module rgv_lsu_agen (
   reg                    bmode_q;  // retry of unaligned elements, one byte per transaction
   reg         [JW_W-1:0] jb_q;  // register byte of the byte retry
   reg         [JW_W-1:0] jb_end_q;
-  reg         [     7:0] skip_q;
+  reg         [SKIP_W-1:0] skip_q;
 
   // SHARED
   wire                   unit = (mop_i == RGV_MOP_UNIT);
@@ -356,7 +357,7 @@ module rgv_lsu_agen (
       bmode_q <= 1'b0;
       jb_q <= {JW_W{1'b0}};
       jb_end_q <= {JW_W{1'b0}};
-      skip_q <= 8'd0;
+      skip_q <= {SKIP_W{1'b0}};
     end else if (stop_i) begin
       state_q <= A_IDLE;
       retry_q <= 1'b0;
@@ -365,7 +366,7 @@ module rgv_lsu_agen (
       state_q <= A_MUL;
       retry_q <= 1'b0;
       bmode_q <= 1'b0;
-      skip_q  <= 8'd0;
+      skip_q  <= {SKIP_W{1'b0}};
     end else if (retry_i) begin
       state_q <= A_ELEM;
       retry_q <= 1'b1;

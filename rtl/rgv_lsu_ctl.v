@@ -121,6 +121,8 @@ module rgv_lsu_ctl (
   localparam integer PEG_W = 8;  // signed element group position
   localparam integer PTR_W = 6;  // element group pointer, 0 to 32
   localparam integer MK_W = 3;  // mask element groups, 0 to 4
+  localparam integer BEATS = 33;  // unit-stride beats of an access at any base
+  localparam integer SKIP_W = 32;  // beats after a failed one
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_RUN = 3'd1;
@@ -195,7 +197,7 @@ module rgv_lsu_ctl (
   output wire ag_retry_o;
   output wire [RGV_XLEN-1:0] retry_addr_o;
   output wire [JW_W-1:0] retry_jw_o;
-  output wire [7:0] skip_o;
+  output wire [SKIP_W-1:0] skip_o;
   output wire [PTR_W-1:0] data_avail_o;
 
   // channels
@@ -297,7 +299,7 @@ module rgv_lsu_ctl (
   reg [PTR_W-1:0] ix_end_q;
 
   // FAULT RECORD
-  reg [7:0] beat_ok_q;  // beats after the failed one answered OKAY while draining
+  reg [BEATS-1:0] beat_ok_q;  // beats answered OKAY while draining, one bit per beat
   reg fault_mis_q;
   reg [31:0] fault_addr_q;
   reg [JW_W-1:0] fault_jw_q;
@@ -377,23 +379,20 @@ module rgv_lsu_ctl (
   // does not see the end position before its own start.
   assign ag_stop = flush_i || (state_q == S_CPL) || handoff;
 
-  // A beat after the failed one that was answered OKAY while draining (and, for a load, whose
-  // data was kept) is not sent again when the access continues after a clean retry.
-  wire [JW_W-1:0] ok_dist = rsp_jw_i - fault_jw_q;
-  wire [2:0] ok_index = ok_dist[6:4] - 3'd1;
-  wire ok_far = |ok_dist[JW_W-1:7];
-  // After a clean retry the beats on the bus can reach past the 8 marks, and such a beat is
-  // not marked, so it is sent again rather than marked in the place of another beat.
-  wire ok_near = (ok_dist[JW_W-1:4] != 8'd0) && (ok_dist[JW_W-1:4] <= 8'd8);
-  wire ok_mark = (state_q == S_DRAIN) && rsp_valid_i && !rsp_err_i && !rsp_single_i && rsp_kept_i &&
-                 ok_near;
+  // Every beat answered OKAY while draining (and, for a load, whose data was kept) is marked
+  // for the rest of the access, so none is sent again however far the next failed beat lies
+  // behind it. Bit 0 is the beat that starts 16 bytes below register byte 0.
+  wire [5:0] ok_beat = rsp_jw_i[9:4] + 6'd1;
+  wire ok_mark = (state_q == S_DRAIN) && rsp_valid_i && !rsp_err_i && !rsp_single_i && rsp_kept_i;
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) beat_ok_q <= 8'd0;
-    else if (ds_take) beat_ok_q <= 8'd0;
-    // a later failed beat keeps the marks of the beats after it, counted from itself
-    else if (take_err) beat_ok_q <= ok_far ? 8'd0 : (beat_ok_q >> ok_dist[6:4]);
-    else if (ok_mark) beat_ok_q[ok_index] <= 1'b1;
+    if (!rst_ni) beat_ok_q <= {BEATS{1'b0}};
+    else if (ds_take) beat_ok_q <= {BEATS{1'b0}};
+    else if (ok_mark) beat_ok_q[ok_beat] <= 1'b1;
   end
+
+  // the marks of the beats after the failed one, first in bit 0, for the retry
+  wire [5:0] skip_shift = fault_jw_q[9:4] + 6'd2;
+  wire [BEATS-1:0] skip_beats = beat_ok_q >> skip_shift;
 
   // SEQUENCER STATE
   always @(posedge clk_i or negedge rst_ni) begin
@@ -579,7 +578,7 @@ module rgv_lsu_ctl (
     ds_vl_last[EL_W-1],
     ds_vl_last[6:0],
     fault_jlast[JW_W-1:10],
-    ok_dist[3:0],
+    skip_beats[BEATS-1],
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],
     load_stop[EL_W-1],
@@ -620,7 +619,7 @@ module rgv_lsu_ctl (
   assign handoff_o = handoff && !flush_i;
   assign retry_addr_o = fault_addr_q;
   assign retry_jw_o = fault_jw_q;
-  assign skip_o = beat_ok_q;
+  assign skip_o = skip_beats[SKIP_W-1:0];
   assign data_avail_o = data_avail;
   assign ld_keep_o = (state_q == S_RUN) || (state_q == S_MISWAIT) || (state_q == S_DRAIN);
   assign ld_drain_o = (state_q == S_DRAIN);
