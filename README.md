@@ -132,7 +132,6 @@ Every block passes at both corners. The register file's worst path at the slow c
 
 - Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -416 ps, on the load-store unit's request, whose fields are still built combinationally, into the arbiter's read selects and through the grant into the reduction unit. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths and the ROB tail into the grant also miss, and each stage moves by up to 290 ps between runs.
 - Two loads in a row still lose cycles at the boundary (0.757 beats per cycle across instructions in `make test-top-memory`, 0.677 for load-load pairs in `make test-top-tail`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
-- In the main context, a store beat that is answered OKAY more than 8 beats after a second failed beat of the same store is sent again with the same data, because the unit keeps OKAY marks for only the 8 beats after the failed one. The interface specification (Memory accesses) says such a beat is not sent again. Memory ends up correct. `test_top_memory.unit_stride_store_beat_fails_again` and `test_lsu.test_beat_fails_again` show it and are listed as known failures.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
