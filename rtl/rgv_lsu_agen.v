@@ -119,7 +119,6 @@ module rgv_lsu_agen (
   reg                    bmode_q;  // retry of unaligned elements, one byte per transaction
   reg         [JW_W-1:0] jb_q;  // register byte of the byte retry
   reg         [JW_W-1:0] jb_end_q;
-  reg         [SKIP_W-1:0] skip_q;
 
   // SHARED
   wire                   unit = (mop_i == RGV_MOP_UNIT);
@@ -193,6 +192,7 @@ module rgv_lsu_agen (
   wire u_data_ok = u_need_eg < data_avail_i;
   wire u_ready = u_mask_ok && u_data_ok;
   wire u_any = |u_lanes;
+  reg [SKIP_W-1:0] skip_q;  // beats ahead answered OKAY, the next in bit 0
   wire u_skip = skip_q[0];
   wire u_last = ($signed(ujw_q + 12'sd16) >= $signed(jend));
   wire        [EL_W-1:0] u_elem = (u_neg || (u_e0[EL_W-1:0] < {1'b0, vstart_i})) ? {1'b0, vstart_i}
