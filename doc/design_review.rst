@@ -202,8 +202,8 @@ These faults were found by the block checker, the random regression and the writ
      - ``test_top_regress`` (the full mix, default seeds), ``dv/unit/lsu`` (suppressed write-back)
    * - A unit-stride store with two beats answered SLVERR whose failed bytes were inactive: after the second beat's retries, the unit sent again a later beat that had been answered OKAY, and one OKAY mark could land on the wrong beat, so a failed beat could be skipped.
      - wrong data
-     - A later failed beat keeps the OKAY marks of the beats after it, counted from itself, and an answer past the eight marks is not marked. A beat answered more than 8 beats past the second failed beat is still sent again with the same data (README known issues).
-     - ``test_top_tail.unit_store_error_then_load`` (case two, inactive, offsets 0 and 2), ``dv/unit/lsu`` ``test_tail_two_failed_writes``
+     - Every beat answered OKAY while the access drains is marked for the rest of the access, one mark per beat, so no beat answered OKAY is sent again however far it lies behind a later failed beat. A first fix kept eight marks behind the failed beat, and a beat answered more than 8 beats past a second failed beat was still sent again.
+     - ``test_top_tail.unit_store_error_then_load`` (case two, inactive, offsets 0 and 2), ``dv/unit/lsu`` ``test_tail_two_failed_writes`` and ``test_beat_fails_again``, ``test_top_memory.unit_stride_store_beat_fails_again``, ``a_okay_beat_not_again`` in ``rgv_lsu_chk``
    * - Random regression seed 25, ``vse16.v v0`` at 0x20b86c: an element retry sent by the main context before the hand-off failed in the write tail, and the tail reported a stale offset in its tval (the previous element's address in that run). The fault came with the change that registered the offset for timing.
      - wrong trap value
      - A failed single-element write in the tail registers its element's offset with its index, as a failed element retry of a beat does.
