@@ -485,7 +485,8 @@ module rgv_top_chk (
 
   // CONSUMER AFTER PRODUCER
   // A micro-op granted in cycle t reads its operands in RD at t+1, from the
-  // array or from a chain register loaded by a write at t. Every operand read
+  // array, from a chain register loaded by a write at t, or from the word a port
+  // writes at t+1 (early chain). Every operand read
   // is checked against the EGs that older in-flight writers still owe, so an
   // unchecked read of the instruction's own destination group is held to
   // the same rule.
@@ -494,6 +495,16 @@ module rgv_top_chk (
   logic [      ROB_W-1:0] rd_rob_q  [NU];
   logic                   early_read;
   string                  early_read_text;
+
+  // An early-chain read takes in RD the word a port writes in that same cycle.
+  function automatic logic written_now(int writer, int eg);
+    written_now = 1'b0;
+    for (int port = 0; port < NWR; port++) begin
+      if (wp_valid[port] && int'(wp_rob[port*ROB_W+:ROB_W]) == writer
+          && int'(wp_addr[port*EGA_W+:EGA_W]) == eg)
+        written_now = 1'b1;
+    end
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,7 +532,8 @@ module rgv_top_chk (
           automatic int eg = int'(rd_addr_q[(unit*NRD+slot)*EGA_W+:EGA_W]);
           for (int writer = 0; writer < ROB_DEPTH; writer++) begin
             if (writer != reader && in_flight_q[writer] && age_q[writer] < age_q[reader]
-                && expected_q[writer][eg] && !written_q[writer][eg]) begin
+                && expected_q[writer][eg] && !written_q[writer][eg]
+                && !written_now(writer, eg)) begin
               early_read = 1'b1;
               early_read_text = $sformatf(
                   "unit %0d (ROB %0d) slot %0d reads EG %0d, which ROB %0d has not written yet",
