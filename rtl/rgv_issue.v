@@ -430,6 +430,7 @@ module rgv_issue (
       .lmul_i      (fwd_lmul),
       .vl_i        (fwd_vl),
       .vstart_i    (fwd_vstart),
+      .offset_i    (dec_scalar),
       .illegal_o   (dec_illegal),
       .dst_regs_o  (dec_dst),
       .src_regs_o  (dec_src),

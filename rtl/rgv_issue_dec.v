@@ -24,6 +24,7 @@ module rgv_issue_dec (
     lmul_i,
     vl_i,
     vstart_i,
+    offset_i,
     illegal_o,
     dst_regs_o,
     src_regs_o,
@@ -64,6 +65,7 @@ module rgv_issue_dec (
   input wire [RGV_LMUL_W-1:0] lmul_i;
   input wire [RGV_VL_W-1:0] vl_i;
   input wire [RGV_VSTART_W-1:0] vstart_i;
+  input wire [RGV_XLEN-1:0] offset_i;  // slide offset, the scalar operand
 
   // results
   output wire illegal_o;
@@ -193,8 +195,14 @@ module rgv_issue_dec (
   wire [RGV_VSTART_W-1:0] vl_last = vl_i[RGV_VSTART_W-1:0] - 1'b1;
   wire [2:0] eg_shift = single_d_i ? 3'd0 : mask_d_i ? 3'd7 : (3'd4 - eew_vd);
 
-  assign clr_body_o = writes_vd_i && (vl_i != {RGV_VL_W{1'b0}}) && ({1'b0, vstart_i} < vl_i);
-  assign clr_first_o = single_d_i ? {RGV_VSTART_W{1'b0}} : (vstart_i >> eg_shift);
+  // vslideup writes from the larger of vstart and its offset, and a pending count
+  // must match the EGs an instruction writes.
+  wire slide_past = slideup_i && (offset_i > {{(RGV_XLEN - RGV_VSTART_W) {1'b0}}, vstart_i});
+  wire slide_beyond = slideup_i && (offset_i >= {{(RGV_XLEN - RGV_VL_W) {1'b0}}, vl_i});
+  wire [RGV_VSTART_W-1:0] first_elem = slide_past ? offset_i[RGV_VSTART_W-1:0] : vstart_i;
+
+  assign clr_body_o = writes_vd_i && (vl_i != {RGV_VL_W{1'b0}}) && ({1'b0, vstart_i} < vl_i) && !slide_beyond;
+  assign clr_first_o = single_d_i ? {RGV_VSTART_W{1'b0}} : (first_elem >> eg_shift);
   assign clr_last_o = single_d_i ? {RGV_VSTART_W{1'b0}} : (vl_last >> eg_shift);
 
 endmodule

@@ -354,7 +354,11 @@ class Reference:
             elif out.fields.get("single_dst"):
                 out.clr.add(4 * dst.base)
             else:
-                for i in range(st.vstart, st.vl):
+                # vslideup leaves the elements below its offset untouched (RVV 1.0)
+                first = st.vstart
+                if out.fields.get("slide_offset") is not None:
+                    first = max(first, out.fields["slide_offset"])
+                for i in range(first, st.vl):
                     out.clr.add(4 * dst.base + (i * dst.eew // 8) // EG_BYTES)
         return out
 
@@ -417,6 +421,8 @@ class Reference:
             if shape == "accumulate":
                 sources.append(Operand(vd, sew, lmul))
                 out.reads_vd = True
+            if shape == "slideup":
+                out.fields["slide_offset"] = scalar
             if shape == "slideup" and dst.set() & sources[0].set():
                 return self._illegal(insn)
         elif shape == "merge":
