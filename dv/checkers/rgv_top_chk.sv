@@ -46,7 +46,11 @@ module rgv_top_chk (
     input logic [14:0] cpl_rob,
     input logic        flush,
     input logic        cmt_restore,
-    input logic        vrf_clear_busy
+    input logic        vrf_clear_busy,
+
+    // undo-log write-back
+    input logic [ 1:0] ul_restore,
+    input logic [13:0] ul_restore_addr
 );
 
   `include "rgv_defines.vh"
@@ -301,11 +305,52 @@ module rgv_top_chk (
     end
   end
 
+  // TESTBENCH DEPOSITS
+  // The testbench keeps the XOR of every change it has deposited into the
+  // register-file words and writes it into tb_flips after each deposit, at a
+  // falling edge. Its change since the last rising edge gives the deposits of
+  // this cycle. A deposited bit stays live until a counted instruction write
+  // or an undo-log write-back rewrites its EG at the end of a cycle. Scrub
+  // writes are not seen here. They need not be, because every EG that the
+  // restore check judges has been rewritten by its flushed writer since.
+  /* verilator lint_off UNDRIVEN */
+  bit   [NEG*RAW_EG_W-1:0] tb_flips;  // written by the testbench only
+  /* verilator lint_on UNDRIVEN */
+  bit   [NEG*RAW_EG_W-1:0] tb_flips_q;
+  logic [    RAW_EG_W-1:0] flips_now      [NEG];
+  logic [    RAW_EG_W-1:0] live_q         [NEG];
+  logic [         NEG-1:0] rewritten;
+
+  always_ff @(posedge clk_i) tb_flips_q <= tb_flips;
+
+  always_comb begin
+    for (int eg = 0; eg < NEG; eg++) begin
+      flips_now[eg] = tb_flips[eg*RAW_EG_W+:RAW_EG_W] ^ tb_flips_q[eg*RAW_EG_W+:RAW_EG_W];
+    end
+    rewritten = '0;
+    for (int port = 0; port < NWR; port++) begin
+      if (write_counts[port]) rewritten[wp_addr[port*EGA_W+:EGA_W]] = 1'b1;
+      if (ul_restore[port]) rewritten[ul_restore_addr[port*EGA_W+:EGA_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int eg = 0; eg < NEG; eg++) live_q[eg] <= '0;
+    end else begin
+      for (int eg = 0; eg < NEG; eg++) begin
+        live_q[eg] <= rewritten[eg] ? '0 : live_q[eg] ^ flips_now[eg];
+      end
+    end
+  end
+
   // UNDO-LOG RESTORE
-  // After a trap every EG that a flushed instruction wrote holds again what
-  // it held before the oldest such write. One bit per word may differ,
-  // because the radiation test deposits single-bit upsets at any cycle and
-  // the undo log keeps the word that the write port read a cycle earlier.
+  // After a trap every EG that a flushed instruction wrote holds again the
+  // raw words that the oldest such write overwrote. The write port read them
+  // a cycle before its write, so a deposit made in the write cycle itself is
+  // not in the log and is taken off the recorded image. A bit deposited
+  // before that read comes back with the restore. The only difference
+  // allowed is a bit deposited after the last write-back of its EG.
   logic                restore_wait_q;
   logic [     NEG-1:0] restore_due_q;
   logic [RAW_EG_W-1:0] restore_image_q[NEG];
@@ -320,13 +365,15 @@ module rgv_top_chk (
         if (restore_due_q[eg]) begin
           for (int lane = 0; lane < RGV_LANES; lane++) begin
             automatic logic [RGV_WORD_W-1:0] seen = vrf_raw[eg][lane*RGV_WORD_W+:RGV_WORD_W];
+            automatic logic [RGV_WORD_W-1:0] live =
+                live_q[eg][lane*RGV_WORD_W+:RGV_WORD_W] ^ flips_now[eg][lane*RGV_WORD_W+:RGV_WORD_W];
             automatic logic [RGV_WORD_W-1:0] want =
-                restore_image_q[eg][lane*RGV_WORD_W+:RGV_WORD_W];
-            if ($countones(seen ^ want) > 1) begin
+                restore_image_q[eg][lane*RGV_WORD_W+:RGV_WORD_W] ^ live;
+            if (seen !== want && !restore_error) begin
               restore_error = 1'b1;
               restore_error_text = $sformatf(
-                  "EG %0d lane %0d holds %010h after the undo-log restore, expected %010h",
-                  eg, lane, seen, want);
+                  "EG %0d lane %0d holds %010h after the undo-log restore, expected %010h (live deposited bits %010h)",
+                  eg, lane, seen, want, live);
             end
           end
         end
@@ -378,7 +425,7 @@ module rgv_top_chk (
           automatic logic [ROB_W-1:0] rob = wp_rob[port*ROB_W+:ROB_W];
           automatic logic [EGA_W-1:0] eg = wp_addr[port*EGA_W+:EGA_W];
           written_q[rob][eg] <= 1'b1;
-          before_q[rob][eg]  <= vrf_raw[eg];
+          before_q[rob][eg]  <= vrf_raw[eg] ^ flips_now[eg];
         end
       end
 
@@ -600,5 +647,7 @@ bind rgv_top rgv_top_chk u_top_chk (
     .cpl_rob       (cpl_rob),
     .flush         (flush),
     .cmt_restore   (cmt_restore),
-    .vrf_clear_busy(vrf_clear_busy)
+    .vrf_clear_busy(vrf_clear_busy),
+    .ul_restore    (ul_restore),
+    .ul_restore_addr(ul_restore_addr)
 );

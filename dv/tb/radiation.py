@@ -230,7 +230,7 @@ class Radiation:
         return int(value)
 
     def deposit(self, lane, address, raw):
-        self.vrf.word_handle(lane, address).value = raw & ((1 << WORD_BITS) - 1)
+        self.vrf.write_word(lane, address, raw & ((1 << WORD_BITS) - 1))
 
     def flip_word(self, lane, address, bits):
         if (lane, address) in self.open:
@@ -445,6 +445,21 @@ class Injector:
             addresses = int(address_handle.value)
             return any((valid >> port) & 1 and (addresses >> (7 * port)) & 0x7F == address
                        for port in range(len(valid_handle.value)))
+        return trigger
+
+    def on_return(self, address):
+        """True once every word of the EG holds again what it held when the trigger was made, after
+        the EG was rewritten (an undo-log write-back)."""
+        vrf = self.harness.vrf
+        held = [vrf.word_handle(lane, address).value for lane in range(LANES)]
+        changed = []
+
+        def trigger():
+            now = [vrf.word_handle(lane, address).value for lane in range(LANES)]
+            if now != held:
+                changed.append(True)
+                return False
+            return bool(changed)
         return trigger
 
 

@@ -5,6 +5,9 @@ WORD_BYTES = 4
 EG_BYTES = LANES * WORD_BYTES
 VLENB = EGS_PER_REG * EG_BYTES
 
+WORD_BITS = 39
+EG_BITS = LANES * WORD_BITS
+
 CHECK_POSITIONS = (1, 2, 4, 8, 16, 32)
 DATA_POSITIONS = tuple(p for p in range(1, 39) if p not in CHECK_POSITIONS)
 
@@ -56,11 +59,20 @@ class VrfError(AssertionError):
 
 
 class VrfAccess:
-    """Peek and poke of register-file words through the test-access names."""
+    """Peek and poke of register-file words through the test-access names.
+
+    Every change written into a word is also told to the block-level checker, whose undo-log
+    restore check must know which bits the testbench changed and when. The checker gets the XOR
+    of all changes so far in tb_flips, one bit per bit of the array."""
 
     def __init__(self, dut):
         self.dut = dut
         self._words = {}
+        self._flips = 0
+        try:
+            self._flips_handle = dut.u_top_chk.tb_flips
+        except AttributeError:
+            self._flips_handle = None
 
     @staticmethod
     def _child(scope, name, index):
@@ -91,8 +103,25 @@ class VrfAccess:
                            f"needs {encode(word) >> 32:#04x}")
         return word
 
-    def poke_word(self, lane, address, data):
-        self.word_handle(lane, address).value = encode(data)
+    def write_word(self, lane, address, raw, tell=True):
+        """Deposits a raw 39-bit word and records the bits it changed."""
+        handle = self.word_handle(lane, address)
+        if self._flips_handle is None:
+            handle.value = raw
+            return
+        before = handle.value
+        handle.value = raw
+        if before.is_resolvable:
+            self._flips ^= (int(before) ^ raw) << (address * EG_BITS + lane * WORD_BITS)
+        if tell:
+            self.tell_checker()
+
+    def tell_checker(self):
+        if self._flips_handle is not None:
+            self._flips_handle.value = self._flips
+
+    def poke_word(self, lane, address, data, tell=True):
+        self.write_word(lane, address, encode(data), tell)
 
     # whole registers, as the model holds them: byte 0 is element 0 of SEW 8
 
@@ -105,21 +134,24 @@ class VrfAccess:
                 out[offset:offset + WORD_BYTES] = data.to_bytes(WORD_BYTES, "little")
         return out
 
-    def poke_reg(self, reg, contents):
+    def poke_reg(self, reg, contents, tell=True):
         if len(contents) != VLENB:
             raise ValueError(f"register contents must be {VLENB} bytes")
         for eg in range(EGS_PER_REG):
             for lane in range(LANES):
                 offset = eg * EG_BYTES + lane * WORD_BYTES
                 data = int.from_bytes(contents[offset:offset + WORD_BYTES], "little")
-                self.poke_word(lane, eg_address(reg, eg), data)
+                self.poke_word(lane, eg_address(reg, eg), data, tell=False)
+        if tell:
+            self.tell_checker()
 
     def peek_all(self):
         return [self.peek_reg(r) for r in range(REGS)]
 
     def poke_all(self, regs):
         for r in range(REGS):
-            self.poke_reg(r, regs[r])
+            self.poke_reg(r, regs[r], tell=False)
+        self.tell_checker()
 
 
 def diff_regs(expected, seen, limit=8):
