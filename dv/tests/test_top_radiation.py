@@ -8,7 +8,7 @@ from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BI
 from tb.runner import MismatchError, seed_from_environment
 from tb.streams import (CSR_VSTART, CSR_VXSAT, Op, StreamGenerator, alu, csr_write, mul, reduction,
                         set_vtype, vlmax)
-from tb.vrf_access import EGS_PER_REG, LANES, VLENB
+from tb.vrf_access import EGS_PER_REG, LANES, VLENB, is_codeword
 
 REPLAY_COST_LIMIT = 14
 TRAP_LATENCY_LIMIT = 8
@@ -324,6 +324,65 @@ async def uncorrectable_source(dut, case):
         record = await double_flip_case(harness, case, seed)
         latencies.append(record.latency)
     harness.log.info(f"{case}: detection to trap response by seed {latencies}")
+
+
+# DEPOSITS AROUND AN UNDO-LOG RESTORE
+
+def rewritten_by_next_edge(harness, lane, address, what):
+    """A check for the next falling edge: the word holds a codeword again, so the design rewrote it."""
+    def check():
+        if not is_codeword(harness.radiation.raw(lane, address)):
+            raise MismatchError(f"seed {harness.seed}: the upset {what} was not overwritten at the next edge")
+    harness.injector.checks.append(check)
+
+
+@cocotb.test()
+async def restore_deposit_orders(dut):
+    """Single-bit upsets on the consumer's destination words in every order against its write and
+    the undo-log write-back, while a double-bit upset traps the producer: the restore check must
+    pass in each order, with only the bit deposited after the write-back left in the array."""
+    harness = await new_harness(dut, 550)
+    radiation, injector = harness.radiation, harness.injector
+    for seed in DOUBLE_SEEDS[:4]:
+        rng = random.Random(f"orders {harness.seed} {seed}")
+        await harness.restart_from(register_contents(rng))
+        harness.env.resp_ready_hold = 1
+        await harness.run_restartable([set_vtype(32, 8)])
+        bit = rng.randrange(DATA_BITS)
+
+        # the consumer writes v0 EGs 0 to 11 before the producer traps on v16 EG 12, and the
+        # write-back then goes two EGs a cycle, newest first
+        await deposit_now(harness, lambda: radiation.flip_word(1, group_address(0, 2), [bit]))
+        injector.at(injector.on_write(group_address(8, 12)),
+                    lambda: radiation.flip_word(seed % LANES, group_address(16, 12), double_bits(rng, seed)),
+                    "double upset in v16 EG 12")
+
+        def in_write_cycle():
+            radiation.flip_word(2, group_address(0, 5), [bit])
+            rewritten_by_next_edge(harness, 2, group_address(0, 5), "in the write cycle")
+        injector.at(injector.on_write(group_address(0, 5)), in_write_cycle, "v0 EG 5 in its write cycle")
+        injector.at(injector.on_write(group_address(0, 8)),
+                    lambda: radiation.flip_word(3, group_address(0, 6), [rng.choice(CHECK_BIT_POSITIONS)]),
+                    "v0 EG 6 after its write")
+
+        def in_restore_cycle():
+            radiation.flip_word(1, group_address(0, 9), [bit])
+            rewritten_by_next_edge(harness, 1, group_address(0, 9), "in the write-back cycle")
+        injector.at(injector.on_return(group_address(0, 11)), in_restore_cycle,
+                    "v0 EG 9 in its write-back cycle")
+        injector.at(injector.on_return(group_address(0, 0)),
+                    lambda: radiation.flip_word(0, group_address(0, 10), [bit]),
+                    "v0 EG 10 after the write-back")
+
+        harness.traps.clear()
+        await harness.run_restartable(CHAINED_PAIR)
+        if not injector.idle:
+            raise MismatchError(f"seed {harness.seed}: never deposited: "
+                                + ", ".join(label for _, _, label in injector.actions))
+        if len(harness.traps) != 1 or harness.traps[0].index != 0:
+            raise MismatchError(f"seed {harness.seed}: expected one trap at the producer, "
+                                f"got {[record.text for record in harness.traps]}")
+        await harness.finish_radiation()
 
 
 @cocotb.test()
