@@ -245,7 +245,7 @@ $(GATE_NETLIST):
 gate-reset: $(GATE_NETLIST)
 	$(call gate_run,reset,test_gate_reset)
 
-# the smoke test, then the first single-upset replay case, on the netlist
+# the smoke test, then the first single-upset replay case and the chained replay cases, on the netlist
 gate-test: $(GATE_NETLIST)
 	$(call gate_run,smoke,test_gate_smoke)
 	$(call gate_run,radiation,test_gate_radiation)

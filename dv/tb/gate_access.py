@@ -94,8 +94,14 @@ def netlist_flops(path):
     return words, probes
 
 
+_attached = []
+
+
 def attach(dut):
-    """Points the testbench's register-file access and probes at the netlist's flip-flops."""
+    """Points the testbench's register-file access and probes at the netlist's flip-flops. The
+    netlist is read once, by the first test of a module."""
+    if _attached:
+        return
     words, probes = netlist_flops(os.environ["GATE_NETLIST"])
     missing = [key for key in ((lane, address) for lane in range(vrf_access.LANES)
                                for address in range(vrf_access.REGS * vrf_access.EGS_PER_REG))
@@ -123,3 +129,4 @@ def attach(dut):
             self.handles[name] = InvertedOutput(cell(probe_dut, cell_name))
 
     radiation.Probes.__init__ = probes_init
+    _attached.append(dut)

@@ -447,6 +447,22 @@ class Injector:
                        for port in range(len(valid_handle.value)))
         return trigger
 
+    def on_change(self, address):
+        """True once a word of the EG differs from what it held at the first falling edge after the
+        trigger was made. It reads only the register-file flops, which the netlist keeps, and fires
+        half a cycle after the edge that wrote them. The first look waits for that falling edge,
+        because a deposit on the netlist loads only at the next rising edge."""
+        vrf = self.harness.vrf
+        held = []
+
+        def trigger():
+            now = [vrf.word_handle(lane, address).value for lane in range(LANES)]
+            if not held:
+                held.extend(now)
+                return False
+            return now != held
+        return trigger
+
     def on_return(self, address):
         """True once every word of the EG holds again what it held when the trigger was made, after
         the EG was rewritten (an undo-log write-back)."""
