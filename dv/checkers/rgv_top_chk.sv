@@ -317,8 +317,8 @@ module rgv_top_chk (
   bit   [NEG*RAW_EG_W-1:0] tb_flips;  // written by the testbench only
   /* verilator lint_on UNDRIVEN */
   bit   [NEG*RAW_EG_W-1:0] tb_flips_q;
-  logic [    RAW_EG_W-1:0] flips_now      [NEG];
-  logic [    RAW_EG_W-1:0] live_q         [NEG];
+  logic [    RAW_EG_W-1:0] flips_now[NEG];
+  logic [    RAW_EG_W-1:0] live_q   [NEG];  // deposited bits not rewritten since
   logic [         NEG-1:0] rewritten;
 
   always_ff @(posedge clk_i) tb_flips_q <= tb_flips;
