@@ -33,12 +33,21 @@ Invariants
 The block-level checks in ``rgv_top_chk`` keep their own record per ROB entry, built from the dispatch bus, the allocation, the grants, the write-port reports, the completions, the flush and the ports. They read no scoreboard state, ready bit, guard vote or unit counter.
 
 - Every destination EG is written exactly once per committed instruction, also under replay. ``a_write_once`` checks each write and ``a_exactly_once_at_commit`` checks each response against the EGs that the checker computes from the dispatch fields. These are the EGs of the destination group that hold an element from vstart to vl-1 at the destination EEW, with one bit per element for a mask destination. A reduction and ``vmv.s.x`` write element 0 only, and ``vslideup`` starts at the larger of vstart and its offset. A trapped instruction must have written exactly the EGs of its elements below the trap's vstart.
-- After a trap, every EG that a flushed instruction wrote holds its earlier value again once the undo log has been written back (``a_trap_restores_younger``). One bit per word may differ, because the radiation tests deposit upsets at any cycle.
+- After a trap, every EG that a flushed instruction wrote holds again, once the undo log has been written back, the raw words that the oldest such write overwrote (``a_trap_restores_younger``). The check is exact. The testbench writes the XOR of every change it deposits into the register file into the checker's ``tb_flips`` through the simulator's access, and the checker takes each cycle's deposits from the change of that vector across the clock edge. A deposited bit counts as live until an instruction write that was not suppressed, or a write-back from the undo log, rewrites its EG. The restored word must then be as follows for each order of deposit, write and write-back:
+
+  * a bit deposited before the write port reads the old word, one cycle before the write, is in the log (unless a scrub write has corrected it first) and comes back with the restore;
+  * a bit deposited in the write cycle itself is overwritten and is not in the log, so the checker takes it off the image it recorded in that cycle;
+  * a bit deposited between the write and the last write-back of its EG is overwritten by the write-back;
+  * a bit deposited after that write-back is still live, and it is the only difference the check accepts.
+
+  Scrub writes are not visible on the block-level nets. They need not be, because every EG that the check judges has been rewritten by its flushed writer after any earlier deposit. ``test_top_radiation.restore_deposit_orders`` deposits in each of these orders around one trap.
 - No consumer reads an EG that its producer has not written (``a_no_early_read``). The checker records the EGs that each in-flight writer still owes and checks every operand read in RD against the older writers, reads of the instruction's own destination group included.
 - All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off only ``a_no_early_read``, through the checker's ``sb_double_upset`` flag, until the cause 25 trap.
 - A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
 
-Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``) and an undo log that is never written back (``a_trap_restores_younger``).
+Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``), and an undo log that is never written back or whose write-back flips one bit (``a_trap_restores_younger``).
+
+For the flipped bit, a copy of the RTL folder had ``.ul_restore_old_i (ul_restore_old ^ {{(RGV_NWR * OLD_W - 45){1'b0}}, 1'b1, 44'd0})`` at the register-file instance in ``rgv_top.v``, which flips data bit 5 of the lane 1 word in every write-back on port 0. ``make test-top-radiation RTL_DIR=`` with that folder (and a ``BUILD`` folder of its own) failed 22 of its 61 tests, each on ``a_trap_restores_younger``. The check with its former one-bit allowance let the same bug through in ``restore_deposit_orders`` and ``uncorrectable_source``, where only the testbench's comparison of the register file with the model at the trap failed.
 
 Targets
 -------
@@ -175,10 +184,18 @@ A new test that fails on the design stays in the suite. ``dv/tests/known_failure
 Netlists and layout
 -------------------
 
-``make pnr`` lays out each unit on its own and ``make pnr-summary`` fails on any unrouted net, router DRC violation or negative slack at either corner. ``make pnr-equiv`` proves each routed netlist equal to its RTL, and ``make gate-test`` and ``make gate-reset`` run the smoke test, one replay case and a reset from X on the full-size netlist of ``make synth``. These run outside CI. The README gives the figures and the RTL they were measured on.
+``make pnr`` lays out each unit on its own and ``make pnr-summary`` fails on any unrouted net, router DRC violation or negative slack at either corner. ``make pnr-equiv`` proves each routed netlist equal to its RTL. These run outside CI. The README gives the figures and the RTL they were measured on.
+
+``make gate-reset`` and ``make gate-test`` run on the full-size netlist of ``make synth``, also outside CI. The first checks the control outputs from X through reset. The second runs the smoke test and these radiation cases (``dv/tests/test_gate_radiation.py``), with expected values from the reference model as on the RTL:
+
+- the first case of ``replay_cost_single``;
+- every case of ``replay_cost_chained``, with the same seeds, words and bits;
+- every case of ``vmacc_chain_single_flips``.
+
+The testbench reaches the register-file words through the flip-flops that synthesis names after the RTL's ``word_q`` bits. A deposit forces their D inputs over the next rising edge, because a cell model's state cannot be written, so the word changes at that edge and not at the falling edge as on the RTL. A write by the design at that same edge would be lost. None of these cases deposits into a word that is written at that edge, and a lost write would show as a difference from the model. The RTL cases of the chained pair and the vmacc chain deposit when the write port reports a write of a trigger EG (``u_vrf.wp_valid_wb``), which synthesis does not keep. On the netlist they deposit once the flops of that EG have changed, half a cycle after the write instead of half a cycle before it. On the netlist, ``make gate-test`` measured a replay cost of 3 cycles for the single case, 5 for every chained-pair case and 9 for every vmacc-chain case, the same as the RTL tests. The netlist cases were also run once on the RTL, outside the make targets, with the same costs.
 
 Not run
 -------
 
 - ``make pnr`` as one command end to end, recovery and removal timing of the reset, a layout of the top level, and KLayout DRC or LVS.
-- The chained replay cases on the netlist, because their trigger reads a net that synthesis does not keep.
+- The other cases that deposit on a write-port report (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``) and the rest of the radiation tests on the netlist. The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.

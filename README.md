@@ -126,7 +126,7 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 | rgv_rdp | 8,425 | 1,077 | 681.9 ps | 11.4 ps | 839.2 ps | 12.1 ps | 0 | 0 | pass |
 | rgv_lsu (with the write tail) | 40,849 | 5,353 | 372.5 ps | 37.5 ps | 1104.9 ps | 19.1 ps | 0 | 0 | pass |
 
-Every block passes at both corners. The register file's worst path at the slow corner runs from a port to a port (the scoreboard tag into the grant output), which the block budget gives 40% of the period, and its margin of 6.6 ps is thin: layouts of earlier versions of the same grant logic landed between -19.1 ps and +19.1 ps. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
+Every block passes at both corners. The register file's worst path at the slow corner runs from a port to a port (the scoreboard tag into the grant output), which the block budget gives 40% of the period, and its margin of 6.6 ps is thin: layouts of earlier versions of the same grant logic landed between -19.1 ps and +19.1 ps. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case, at the same cost as on the RTL) both pass.
 
 ## Known issues
 
@@ -141,7 +141,6 @@ Every block passes at both corners. The register file's worst path at the slow c
 - The register file meets setup at the slow corner in its own layout by only 6.6 ps (`make pnr-summary`), on port-to-port paths into the grant. Layout runs of the same logic vary by about 20 ps, so a re-run can miss. The block budget cannot see the cross-unit paths that `make synth` reports, so every block passes at block level while the whole design misses.
 - A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
-- The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
 - The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
-- The equivalence of the routed netlists is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
+- The equivalence of the routed netlists is proved with registers not paired one to one.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
