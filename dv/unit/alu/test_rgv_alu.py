@@ -1004,3 +1004,24 @@ async def test_war_gate(dut):
         bench.reader = None
         unit.zero_war(dut)
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def test_war_gate_random(dut):
+    """Back-to-back writers that all hold a record of one slow reader, with random kills,
+    squashes and stalls: no write passes the reader, and every result matches the model."""
+    rng = random.Random(26)
+    bench = Bench(dut, seed=26, kill=0.05, squash=0.05, stall=0.1)
+    bench.random_vrf()
+    await bench.reset()
+    for trial in range(4):
+        program = independent(rng, 6, sew=rng.choice([8, 16, 32]), lmul=rng.choice([1, 2]))
+        for ins in program:
+            ins["war"] = True
+        bench.reader = unit.Reader(dut, 2, rob=7, mode="pos", start=0, step=rng.choice([2, 5]))
+        holds = bench.war_holds
+        await bench.run(program)
+        assert bench.war_holds > holds
+        bench.reader = None
+        unit.zero_war(dut)
+    dut._log.info(f"{bench.war_holds} cycles held by gr_wr_ok, {bench.lost} micro-ops replayed")
