@@ -76,6 +76,8 @@ module rgv_war #(
   end
 
   // RECORDS
+  integer rc;
+  integer ru;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= {2 * NAL{1'b0}};
@@ -83,13 +85,13 @@ module rgv_war #(
     end else if (flush_i) begin
       rec_valid_q <= {2 * NAL{1'b0}};
     end else begin
-      for (c = 0; c < 2; c = c + 1) begin
-        for (u = 0; u < NAL; u = u + 1) begin
-          if (ds_valid_i && (take_ctx_i == c[0])) begin
-            rec_valid_q[c*NAL+u] <= ds_war_valid_i[u] && !ds_cpl[u] && (u != UNIT);
-            rec_rob_q[(c*NAL+u)*RGV_ROB_W+:RGV_ROB_W] <= ds_war_rob_i[u*RGV_ROB_W+:RGV_ROB_W];
-          end else if (held_cpl[c*NAL+u]) begin
-            rec_valid_q[c*NAL+u] <= 1'b0;
+      for (rc = 0; rc < 2; rc = rc + 1) begin
+        for (ru = 0; ru < NAL; ru = ru + 1) begin
+          if (ds_valid_i && (take_ctx_i == rc[0])) begin
+            rec_valid_q[rc*NAL+ru] <= ds_war_valid_i[ru] && !ds_cpl[ru] && (ru != UNIT);
+            rec_rob_q[(rc*NAL+ru)*RGV_ROB_W+:RGV_ROB_W] <= ds_war_rob_i[ru*RGV_ROB_W+:RGV_ROB_W];
+          end else if (held_cpl[rc*NAL+ru]) begin
+            rec_valid_q[rc*NAL+ru] <= 1'b0;
           end
         end
       end
@@ -99,15 +101,17 @@ module rgv_war #(
   // GATE
   // A record passes while its unit sequences the reader beyond this element group, or
   // holds it finished in its older context.
+  wire [NAL-1:0] sel_valid = seq_ctx_i ? rec_valid_q[2*NAL-1:NAL] : rec_valid_q[NAL-1:0];
+  wire [NAL*RGV_ROB_W-1:0] sel_rob = seq_ctx_i ? rec_rob_q[2*NAL*RGV_ROB_W-1:NAL*RGV_ROB_W] :
+                                                 rec_rob_q[NAL*RGV_ROB_W-1:0];
   reg [NAL-1:0] rec_pass;
-  reg [RGV_ROB_W-1:0] rob;
+  integer gu;
   always @* begin
-    for (u = 0; u < NAL; u = u + 1) begin
-      rob = rec_rob_q[({31'd0, seq_ctx_i} * NAL + u) * RGV_ROB_W+:RGV_ROB_W];
-      rec_pass[u] = !rec_valid_q[{31'd0, seq_ctx_i} * NAL + u] ||
-          (ex_pub_valid_i[u] && (ex_pub_rob_i[u*RGV_ROB_W+:RGV_ROB_W] == rob) &&
-           (ex_pub_pos_i[u*POS_W+:POS_W] > {1'b0, seq_pos_i})) ||
-          (ex_pub_done_valid_i[u] && (ex_pub_done_rob_i[u*RGV_ROB_W+:RGV_ROB_W] == rob));
+    for (gu = 0; gu < NAL; gu = gu + 1) begin
+      rec_pass[gu] = !sel_valid[gu] ||
+          (ex_pub_valid_i[gu] && (ex_pub_rob_i[gu*RGV_ROB_W+:RGV_ROB_W] == sel_rob[gu*RGV_ROB_W+:RGV_ROB_W]) &&
+           (ex_pub_pos_i[gu*POS_W+:POS_W] > {1'b0, seq_pos_i})) ||
+          (ex_pub_done_valid_i[gu] && (ex_pub_done_rob_i[gu*RGV_ROB_W+:RGV_ROB_W] == sel_rob[gu*RGV_ROB_W+:RGV_ROB_W]));
     end
   end
 
