@@ -349,20 +349,20 @@ module rgv_alu #(
     stg_group_q
   };
 
-  reg  [      1:0] ctx_valid_q;
-  reg  [2*CTX_W-1:0] ctx_q;
-  reg              old_q;  // context of the older instruction
-  wire             ctx_both = &ctx_valid_q;
-  wire             take_ctx = ctx_valid_q[old_q] ? !old_q : old_q;
+  reg [1:0] ctx_valid_q;
+  reg [2*CTX_W-1:0] ctx_q;
+  reg old_q;  // context of the older instruction
+  wire ctx_both = &ctx_valid_q;
+  wire take_ctx = ctx_valid_q[old_q] ? !old_q : old_q;
 
   // SEQUENCER STATE
-  reg              seq_valid_q;  // the sequenced context has micro-ops left to grant
-  reg              seq_ctx_q;
-  reg  [IDX_W-1:0] seq_idx_q;
-  reg              seq_half_q;
-  reg              mask_loaded_q;
-  reg  [      1:0] mask_group_q;
-  wire             young_ctx = !seq_ctx_q;
+  reg seq_valid_q;  // the sequenced context has micro-ops left to grant
+  reg seq_ctx_q;
+  reg [IDX_W-1:0] seq_idx_q;
+  reg seq_half_q;
+  reg mask_loaded_q;
+  reg [1:0] mask_group_q;
+  wire young_ctx = !seq_ctx_q;
 
   // sequenced instruction
   wire [RGV_OP_W-1:0] seq_op_q;
@@ -537,58 +537,58 @@ module rgv_alu #(
   // PIPELINE STAGES
   // Each micro-op carries its context and the sequencer state from before its grant, so
   // a rewind restores it exactly, mask-buffer bookkeeping included.
-  wire             rd_valid_q;
-  wire             rd_ctx_q;
-  wire [IDX_W-1:0] rd_seq_idx_q;
-  wire             rd_seq_half_q;
-  wire             rd_seq_loaded_q;
-  wire [      1:0] rd_seq_group_q;
+  wire                    rd_valid_q;
+  wire                    rd_ctx_q;
+  wire [       IDX_W-1:0] rd_seq_idx_q;
+  wire                    rd_seq_half_q;
+  wire                    rd_seq_loaded_q;
+  wire [             1:0] rd_seq_group_q;
 
-  wire             ex_valid_q;
-  wire             ex_ctx_q;
-  wire [IDX_W-1:0] ex_seq_idx_q;
-  wire             ex_seq_half_q;
-  wire             ex_seq_loaded_q;
-  wire [      1:0] ex_seq_group_q;
+  wire                    ex_valid_q;
+  wire                    ex_ctx_q;
+  wire [       IDX_W-1:0] ex_seq_idx_q;
+  wire                    ex_seq_half_q;
+  wire                    ex_seq_loaded_q;
+  wire [             1:0] ex_seq_group_q;
 
   // REWIND
   // A killed micro-op in EX takes the younger one in RD with it. Otherwise a squash
   // of RD rewinds to the micro-op there, and one in EX finishes normally.
-  wire             rewind_ex = rp_kill_i && ex_valid_q;
-  wire             rewind_rd = !rewind_ex && rp_squash_i && rd_valid_q;
-  wire             rewind = rewind_ex || rewind_rd;
-  wire             drop_rd = rp_squash_i || rewind_ex || flush_i;
-  wire             ex_live = ex_valid_q && !rp_kill_i && !flush_i;
+  wire                    rewind_ex = rp_kill_i && ex_valid_q;
+  wire                    rewind_rd = !rewind_ex && rp_squash_i && rd_valid_q;
+  wire                    rewind = rewind_ex || rewind_rd;
+  wire                    drop_rd = rp_squash_i || rewind_ex || flush_i;
+  wire                    ex_live = ex_valid_q && !rp_kill_i && !flush_i;
 
-  wire             back_ctx = rewind_ex ? ex_ctx_q : rd_ctx_q;
-  wire [IDX_W-1:0] back_idx = rewind_ex ? ex_seq_idx_q : rd_seq_idx_q;
-  wire             back_half = rewind_ex ? ex_seq_half_q : rd_seq_half_q;
-  wire             back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
-  wire [      1:0] back_group = rewind_ex ? ex_seq_group_q : rd_seq_group_q;
+  wire                    back_ctx = rewind_ex ? ex_ctx_q : rd_ctx_q;
+  wire [       IDX_W-1:0] back_idx = rewind_ex ? ex_seq_idx_q : rd_seq_idx_q;
+  wire                    back_half = rewind_ex ? ex_seq_half_q : rd_seq_half_q;
+  wire                    back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
+  wire [             1:0] back_group = rewind_ex ? ex_seq_group_q : rd_seq_group_q;
 
   // instruction of the micro-op rewound to
-  wire [RGV_OP_W-1:0] back_op;
-  wire back_widen;
-  wire back_narrow;
-  wire back_cmp;
-  wire back_masked;
-  wire [RGV_OPND_W-1:0] back_opnd;
-  wire back_wide_vs2;
-  wire [RGV_REG_W-1:0] back_vd;
-  wire [RGV_REG_W-1:0] back_vs1;
-  wire [RGV_REG_W-1:0] back_vs2;
-  wire [RGV_XLEN-1:0] unused_back_scalar;
-  wire [RGV_SEW_W-1:0] back_sew;
-  wire [RGV_VL_W-1:0] back_vl;
+  wire [    RGV_OP_W-1:0] back_op;
+  wire                    back_widen;
+  wire                    back_narrow;
+  wire                    back_cmp;
+  wire                    back_masked;
+  wire [  RGV_OPND_W-1:0] back_opnd;
+  wire                    back_wide_vs2;
+  wire [   RGV_REG_W-1:0] back_vd;
+  wire [   RGV_REG_W-1:0] back_vs1;
+  wire [   RGV_REG_W-1:0] back_vs2;
+  wire [    RGV_XLEN-1:0] unused_back_scalar;
+  wire [   RGV_SEW_W-1:0] back_sew;
+  wire [    RGV_VL_W-1:0] back_vl;
   wire [RGV_VSTART_W-1:0] back_vstart;
-  wire [RGV_VXRM_W-1:0] unused_back_vxrm;
-  wire [RGV_ROB_W-1:0] unused_back_rob;
-  wire [RGV_CHK_W-1:0] back_chk;
-  wire [RGV_NUNIT-1:0] unused_back_prod;
-  wire [IDX_W-1:0] back_last;
-  wire [IDX_W-1:0] unused_back_first_idx;
-  wire unused_back_zero;
-  wire [FIRST_W-1:0] unused_back_first;
+  wire [  RGV_VXRM_W-1:0] unused_back_vxrm;
+  wire [   RGV_ROB_W-1:0] unused_back_rob;
+  wire [   RGV_CHK_W-1:0] back_chk;
+  wire [   RGV_NUNIT-1:0] unused_back_prod;
+  wire [       IDX_W-1:0] back_last;
+  wire [       IDX_W-1:0] unused_back_first_idx;
+  wire                    unused_back_zero;
+  wire [     FIRST_W-1:0] unused_back_first;
 
   assign {
     back_op,
@@ -718,7 +718,7 @@ module rgv_alu #(
   wire cpl_ctx = wb_last_q ? wb_ctx_q : old_q;
 
   assign cpl_valid_o = wb_last_q ? !wb_poisoned : zero_cpl;
-  assign cpl_rob_o = wb_last_q ? wb_rob_q : old_rob;
+  assign cpl_rob_o   = wb_last_q ? wb_rob_q : old_rob;
 
   // SEQUENCER
   // A context is kept until its last write-back, so a rewind always targets an
@@ -736,8 +736,8 @@ module rgv_alu #(
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
     end else if (flush_i) begin
-      ctx_valid_q <= 2'b00;
-      seq_valid_q <= 1'b0;
+      ctx_valid_q   <= 2'b00;
+      seq_valid_q   <= 1'b0;
       mask_loaded_q <= 1'b0;
     end else begin
       for (c = 0; c < 2; c = c + 1) begin
@@ -789,8 +789,8 @@ module rgv_alu #(
     end
   end
 
-  wire [    END_W-1:0] wb_end_q;
-  wire                 wb_write_q;
+  wire [END_W-1:0] wb_end_q;
+  wire             wb_write_q;
 
   rgv_alu_pipe u_pipe (
       .clk_i(clk_i),

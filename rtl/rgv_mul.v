@@ -543,7 +543,7 @@ module rgv_mul (
   wire cpl_ctx = wb_last_q ? wb_ctx_q : old_q;
 
   assign cpl_valid_o = wb_last_q ? ~wb_poisoned : zero_cpl;
-  assign cpl_rob_o = wb_last_q ? wb_rob_q : old_rob;
+  assign cpl_rob_o   = wb_last_q ? wb_rob_q : old_rob;
 
   // SEQUENCER
   // A context is kept until its last write-back, so a rewind always targets an

@@ -141,24 +141,24 @@ module rgv_mul_pipe (
 
   // RD STAGE
 
-  reg                 rd_last_q;
-  reg  [   ROB_W-1:0] rd_rob_q;
-  reg  [EG_BYTES-1:0] rd_body_q;
-  reg  [  MOFF_W-1:0] rd_moff_q;
-  reg  [         1:0] rd_eew_q;
-  reg                 rd_masked_q;
-  reg  [    XLEN-1:0] rd_scalar_q;
-  reg                 rd_vx_q;
-  reg  [         1:0] rd_sew_q;
-  reg                 rd_wide_q;
-  reg                 rd_a_signed_q;
-  reg                 rd_b_signed_q;
-  reg                 rd_high_q;
-  reg                 rd_acc_q;
-  reg                 rd_sub_q;
-  reg                 rd_smul_q;
-  reg  [         1:0] rd_vxrm_q;
-  reg  [   END_W-1:0] rd_end_q;
+  reg                rd_last_q;
+  reg [   ROB_W-1:0] rd_rob_q;
+  reg [EG_BYTES-1:0] rd_body_q;
+  reg [  MOFF_W-1:0] rd_moff_q;
+  reg [         1:0] rd_eew_q;
+  reg                rd_masked_q;
+  reg [    XLEN-1:0] rd_scalar_q;
+  reg                rd_vx_q;
+  reg [         1:0] rd_sew_q;
+  reg                rd_wide_q;
+  reg                rd_a_signed_q;
+  reg                rd_b_signed_q;
+  reg                rd_high_q;
+  reg                rd_acc_q;
+  reg                rd_sub_q;
+  reg                rd_smul_q;
+  reg [         1:0] rd_vxrm_q;
+  reg [   END_W-1:0] rd_end_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,8 +447,8 @@ module rgv_mul_pipe (
     end
   endgenerate
 
-  assign wb_data_o     = wb_data_q;
-  assign sat_valid_o   = sat_valid_q;
-  assign sat_rob_o     = wb_rob_q;
+  assign wb_data_o   = wb_data_q;
+  assign sat_valid_o = sat_valid_q;
+  assign sat_rob_o   = wb_rob_q;
 
 endmodule
