@@ -284,10 +284,10 @@ module rgv_mul (
   // Each context holds one instruction with its fields, ROB index and the request of its
   // first micro-op, which a younger instruction restarts from after a rewind into the
   // older one.
-  localparam integer INS_W = 3 * REG_W + XLEN + 2 + 2 + VL_W + VSTART_W + 2 + ROB_W + 4 + NU + 10 + 2 * GEG_W + 1;
+  localparam integer INS_W = 3 * REG_W + XLEN + 2 + 2 + VL_W + VSTART_W + 2 + ROB_W + 4 + NU + 9 + 2 * GEG_W + 1;
   localparam integer CTX_W = INS_W + REQ_W;
   localparam integer ZERO_BIT = REQ_W;  // the instruction has no micro-op
-  localparam integer ROB_LO = REQ_W + 1 + 2 * GEG_W + 10 + NU + 4;
+  localparam integer ROB_LO = REQ_W + 1 + 2 * GEG_W + 9 + NU + 4;
 
   wire [CTX_W-1:0] stg_ctx = {
     stg_vd_q,
@@ -311,7 +311,6 @@ module rgv_mul (
     stg_high_q,
     stg_a_signed_q,
     stg_b_signed_q,
-    1'b0,
     stg_last_eg_q,
     stg_first_eg_q,
     !stg_work_q,
@@ -354,7 +353,6 @@ module rgv_mul (
   wire ins_high_q;
   wire ins_a_signed_q;
   wire ins_b_signed_q;
-  wire unused_ins_spare;
   wire [GEG_W-1:0] seq_last_eg_q;
   wire [GEG_W-1:0] unused_ins_first_eg;
   wire unused_ins_zero;
@@ -382,7 +380,6 @@ module rgv_mul (
     ins_high_q,
     ins_a_signed_q,
     ins_b_signed_q,
-    unused_ins_spare,
     seq_last_eg_q,
     unused_ins_first_eg,
     unused_ins_zero,
@@ -394,9 +391,9 @@ module rgv_mul (
   wire [REQ_W-1:0] young_request = young_fields[REQ_W-1:0];
   wire young_zero = young_fields[ZERO_BIT];
   wire [GEG_W-1:0] young_first_eg = young_fields[ZERO_BIT+GEG_W:ZERO_BIT+1];
-  wire young_masked = young_fields[CTX_W-INS_W+1+2*GEG_W+9];
-  wire unused_young_fields = &{1'b0, young_fields[CTX_W-1:CTX_W-INS_W+1+2*GEG_W+10],
-                               young_fields[CTX_W-INS_W+1+2*GEG_W+8:ZERO_BIT+GEG_W+1]};
+  wire young_masked = young_fields[CTX_W-INS_W+1+2*GEG_W+8];
+  wire unused_young_fields = &{1'b0, young_fields[CTX_W-1:CTX_W-INS_W+1+2*GEG_W+9],
+                               young_fields[CTX_W-INS_W+1+2*GEG_W+7:ZERO_BIT+GEG_W+1]};
 
   // older context
   wire [CTX_W-1:0] old_fields = old_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
@@ -473,7 +470,7 @@ module rgv_mul (
   wire back_vx;
   wire back_wide;
   wire back_acc;
-  wire [5:0] unused_back_kind;
+  wire [4:0] unused_back_kind;
   wire [2*GEG_W+1+REQ_W-1:0] unused_back_first;
 
   assign {
