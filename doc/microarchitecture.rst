@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``, one instance per context in the ALUs and the multiply unit, and the WAR records and the gate they form come from ``rgv_war``, shared by the ALUs and the multiply unit.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``, with one instance per context in the ALUs and the multiply unit. The WAR records of those three units and the gate they form sit in another shared module, ``rgv_war``.
 
 Pipeline
 --------
