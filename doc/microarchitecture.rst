@@ -318,7 +318,7 @@ The generation table (``iss_own``, 8 entries x 32 registers x 2 bits) sits in ``
 
 Each 2-bit field of ``iss_own`` carries a parity bit, written with the field. Every field's parity is checked in every cycle, and any failure is registered as ``iss_fault``, which raises the cause 25 trap through the same path as ``sb_fault``: the error is latched in the next cycle and every unit's micro-ops in RD and EX are killed in the cycle after. A read or write granted on the upset value is therefore killed before its write lands, as under a two-copy scoreboard upset. The WAR records in the units and the in-flight table carry no check, and an upset in them can let a write go early or hold an instruction until the next flush. This is a known weakness, of the same kind as an upset in a unit's sequencer.
 
-The arbiter takes ``iss_own`` as a flat vector and, per unit, selects the row of ``gr_rob`` (an 8:1 select of 64 bits) and then, per slot and for the write, the register's 2 bits (a 32:1 select). Both selects come from registers and run beside the ``sb_pend`` lookup of the slot.
+The arbiter takes ``iss_own`` as a flat vector and, per unit, selects the row of ``gr_rob`` (an 8:1 select of 64 bits) and then, per slot and for the write, the register's 2 bits (a 32:1 select). Both selects come from registers and run beside the ``sb_pend`` lookup of the slot. The parity bits stay in the issue unit, which checks every field, so the arbiter takes the counts alone.
 
 The read rule
 ~~~~~~~~~~~~~
@@ -329,7 +329,7 @@ A read of EG x (register r) by a requested micro-op of instruction e is ready wh
 - ``sb_pend[x] == own[e][r] + 1`` and a made write falls due at x in this cycle (``due_made``). The due write is then the one older writer still owing x, because a younger writer of x is granted its write only after e has read x (the WAR rules), and it lands first: the read takes it from the chain register;
 - ``sb_pend[x] == own[e][r] + 1`` and an instruction write to x is reserved for the next cycle (the entry after the due one, ``early_hit``). This is an early chain: the read takes in RD the word that the port writes in that same cycle (the merged write word that the chain register captures at the end of the cycle), and needs no read port. Whether that write will be suppressed for an uncorrectable old word is not known at the grant. If it is, the error is latched in the cycle after RD and the reader's micro-op, then in EX, is killed with every other, so the wrong operand never reaches a write. The early chain is what lets ``vmacc.vv v8, v3, v4`` follow ``vmacc.vv v8, v1, v2`` at LMUL 1 with one cycle between the first's last write-back and the second's first.
 
-For the early chain the reservation rule is taken from the entry after next: a read is ready when no write to x is reserved two or more cycles ahead.
+For the early chain the reservation rule is taken from the entry after next: a read is ready when no write to x is reserved two or more cycles ahead. Every other read of x waits while a write to x is reserved for the next cycle (an unchecked read, or a checked one whose count is not exactly one above ``own``), and takes that write from the chain register a cycle later. An early-chain read has no place in priority rule 1 under Grant, because it can wait a cycle for the chain register.
 
 A due write is made when it is an instruction write whose old word is correctable in every lane (``due_bad`` clear, registered from the old-word read in the cycle before, as today). The write port may suppress a write with a bad old word, and the write mask that decides this arrives too late for the grant. A scrub write is not an instruction write and makes nothing ready.
 
@@ -339,7 +339,7 @@ There is no self-tag rule, due-tag result (``due_ok``) or ``sb_retag`` any more.
 
 Every source read waits as above, also when the source group overlaps the destination group.
 
-The arbiter passes every checked read to the read stage (``rd_chk``), with ``rd_own``, the ``own`` value used at the grant (0 for a first micro-op), ``rd_inc``, set when this cycle's dispatch adds a pending write at x (``ds_valid`` of any unit and x in ``sb_inc``), and ``rd_early``, set for an early-chain read. The guard vote in RD fails when the voted ``sb_pend[x]`` of the RD cycle is above ``rd_own + rd_inc + rd_early``, because the early chain's write is still counted in the RD cycle. Between grant and RD, ``sb_pend[x]`` falls by the due write the grant relied on and rises only by that dispatch, so a read that was granted fails the vote only after a scoreboard upset.
+The arbiter passes every checked read served from the array or by the early chain to the read stage (``rd_chk``, one bit per operand slot), with ``rd_own``, the ``own`` value used at the grant (0 for a first micro-op), ``rd_inc``, set when this cycle's dispatch adds a pending write at x (``ds_valid`` of any unit and x in ``sb_inc``), and ``rd_early``, set for an early-chain read. The guard vote in RD fails when the voted ``sb_pend[x]`` of the RD cycle is above ``rd_own + rd_inc + rd_early``, because the early chain's write is still counted in the RD cycle. Between grant and RD, ``sb_pend[x]`` falls by the due write the grant relied on and rises only by that dispatch, so a read that was granted fails the vote only after a scoreboard upset. The register file registers this cycle's ``sb_inc`` with ``ds_valid`` for ``rd_inc``, and looks up an early-chain read's count at the address of the port's due write in the RD cycle. A read from a chain register is not voted, as before.
 
 When a write port writes x in this cycle, the operand comes from that port's chain register and uses no read port. This is only a source of data: a checked read of x still needs the read rule above.
 
@@ -465,7 +465,7 @@ The writer tag and valid bit are gone: no rule reads them. ``sb_pend`` replaces 
 
 An instruction's writes must match its ``sb_inc`` set exactly when it completes without a trap, or a count stays up and its readers wait until the next flush. Every unit writes each destination EG of its body exactly once today (the write-once rule), so the sets agree. An instruction that completes with a memory fault leaves counts up, and the fault's trap flushes them when that instruction becomes the oldest. Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``, registered in the commit unit), because everything younger is flushed by its trap anyway and a further writer of the same EGs would raise a count to 3.
 
-A voted count of 3 can only follow an undetected multi-bit upset. The scoreboard checker flags it.
+A voted count of 3 can only follow an undetected multi-bit upset. The scoreboard checker flags it. The update saturates at 0 and at 3, so an upset that sends a count below 0 or above 3 leaves it at the limit instead of wrapping.
 
 Synthesis must keep all three copies, as before: ``make synth`` checks 864 scoreboard flops (three copies of 32 entries of 9 bits).
 
@@ -588,7 +588,7 @@ A unit keeps the sequencer state of the micro-ops in its RD and EX stages, with 
 
 No write of a chained consumer or of a younger writer of the same EG can have been granted on a killed or squashed micro-op's behalf. A consumer reads EG x only after its producer's write of x, which is cancelled with the producer's micro-op and made again. A younger writer of x is held by the write gate until the older write of x is made, and by the WAR gate until the older reader's micro-op for x was granted in an earlier cycle, and that grant is at most two cycles before its kill, so the younger writer's micro-op is still in RD and squashed.
 
-A failed guard vote (a read from the array that the arbiter passed on as checked, whose ``sb_pend`` in the RD cycle is above ``rd_own + rd_inc``) is handled in the same way, without the scrub write.
+A failed guard vote (a read from the array or an early-chain read that the arbiter passed on as checked, whose ``sb_pend`` in the RD cycle is above ``rd_own + rd_inc + rd_early``) is handled in the same way, without the scrub write. The units whose slot failed the vote are killed.
 
 The cost is 3 to 4 cycles for one instruction, and a chained consumer catches up by priority rule 2. The budget is 14 cycles.
 

@@ -46,7 +46,8 @@ module rgv_top_chk (
     input logic [14:0] cpl_rob,
     input logic        flush,
     input logic        cmt_restore,
-    input logic        vrf_clear_busy
+    input logic        vrf_clear_busy,
+    input logic [14:0] rd_early
 );
 
   `include "rgv_defines.vh"
@@ -195,6 +196,7 @@ module rgv_top_chk (
   logic [RAW_EG_W-1:0] before_q     [ROB_DEPTH]    [NEG];  // EG as it was before this writer
   int unsigned         dispatches_q;
   logic [   ROB_W-1:0] unit_rob_q   [       NU];
+  logic [   ROB_W-1:0] unit_prev_q  [       NU];  // the instruction the unit took before
 
   // REGISTER-FILE CONTENTS
   // Read through the test-access names, to see what the undo log left behind.
@@ -360,6 +362,7 @@ module rgv_top_chk (
         written_q[rob]   <= '0;
       end
       for (int unit = 0; unit < NU; unit++) unit_rob_q[unit] <= '0;
+      for (int unit = 0; unit < NU; unit++) unit_prev_q[unit] <= '0;
       for (int slot = 0; slot < ORDER_DEPTH; slot++) order_rob_q[slot] <= '0;
       dispatches_q    <= 0;
       order_head_q    <= 0;
@@ -454,6 +457,9 @@ module rgv_top_chk (
       end
       if (ds_valid != '0) dispatches_q <= dispatches_q + 1;
       for (int unit = 0; unit < NU; unit++) unit_rob_q[unit] <= unit_rob_now[unit];
+      for (int unit = 0; unit < NU; unit++) begin
+        if (ds_valid[unit]) unit_prev_q[unit] <= unit_rob_q[unit];
+      end
     end
   end
 
@@ -485,10 +491,11 @@ module rgv_top_chk (
 
   // CONSUMER AFTER PRODUCER
   // A micro-op granted in cycle t reads its operands in RD at t+1, from the
-  // array or from a chain register loaded by a write at t. Every operand read
-  // is checked against the EGs that older in-flight writers still owe, so an
-  // unchecked read of the instruction's own destination group is held to
-  // the same rule.
+  // array, from a chain register loaded by a write at t, or by the early
+  // chain from the write at t+1 itself, which then counts as made for it.
+  // Every operand read is checked against the EGs that older in-flight
+  // writers still owe, so an unchecked read of the instruction's own
+  // destination group is held to the same rule.
   logic [     NU*NRD-1:0] rd_valid_q;
   logic [NU*NRD*EGA_W-1:0] rd_addr_q;
   logic [      ROB_W-1:0] rd_rob_q  [NU];
@@ -505,7 +512,7 @@ module rgv_top_chk (
         for (int slot = 0; slot < NRD; slot++) begin
           rd_valid_q[unit*NRD+slot] <= gr_gnt[unit] && gr_rd_en[unit*NRD+slot];
         end
-        rd_rob_q[unit] <= unit_rob_now[unit];
+        rd_rob_q[unit] <= gr_rob[unit*ROB_W+:ROB_W];
       end
       rd_addr_q <= gr_rd_addr;
     end
@@ -520,8 +527,15 @@ module rgv_top_chk (
           automatic int reader = int'(rd_rob_q[unit]);
           automatic int eg = int'(rd_addr_q[(unit*NRD+slot)*EGA_W+:EGA_W]);
           for (int writer = 0; writer < ROB_DEPTH; writer++) begin
+            automatic logic landing = 1'b0;
+            for (int port = 0; port < NWR; port++) begin
+              if (write_counts[port] && int'(wp_rob[port*ROB_W+:ROB_W]) == writer
+                  && int'(wp_addr[port*EGA_W+:EGA_W]) == eg)
+                landing = 1'b1;
+            end
             if (writer != reader && in_flight_q[writer] && age_q[writer] < age_q[reader]
-                && expected_q[writer][eg] && !written_q[writer][eg]) begin
+                && expected_q[writer][eg] && !written_q[writer][eg]
+                && !(rd_early[unit*NRD+slot] && landing)) begin
               early_read = 1'b1;
               early_read_text = $sformatf(
                   "unit %0d (ROB %0d) slot %0d reads EG %0d, which ROB %0d has not written yet",
@@ -537,14 +551,19 @@ module rgv_top_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_double_upset |-> !early_read)
   else $error("cycle %0d: a_no_early_read failed, the case is printed above", $sampled(cycle));
 
-  // the grant's ROB index names the instruction that the unit took last
+  // the grant's ROB index names one of the two instructions the unit took
+  // last, the older one after a rewind into it
+  logic [NU-1:0] grant_rob_ok;
+  always_comb begin
+    for (int unit = 0; unit < NU; unit++) begin
+      grant_rob_ok[unit] = !gr_gnt[unit] || gr_rob[unit*ROB_W+:ROB_W] == unit_rob_now[unit]
+          || (!ds_valid[unit] && gr_rob[unit*ROB_W+:ROB_W] == unit_prev_q[unit]
+              && in_flight_q[unit_prev_q[unit]]);
+    end
+  end
+
   a_grant_rob :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (gr_gnt[0] |-> gr_rob[0+:ROB_W] == unit_rob_now[0])
-      and (gr_gnt[1] |-> gr_rob[ROB_W+:ROB_W] == unit_rob_now[1])
-      and (gr_gnt[2] |-> gr_rob[2*ROB_W+:ROB_W] == unit_rob_now[2])
-      and (gr_gnt[3] |-> gr_rob[3*ROB_W+:ROB_W] == unit_rob_now[3])
-      and (gr_gnt[4] |-> gr_rob[4*ROB_W+:ROB_W] == unit_rob_now[4]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &grant_rob_ok)
   else $error("cycle %0d: a grant for an instruction that its unit does not hold", $sampled(cycle));
 
   // The case behind a failure is printed at the edge that samples it,
@@ -600,5 +619,6 @@ bind rgv_top rgv_top_chk u_top_chk (
     .cpl_rob       (cpl_rob),
     .flush         (flush),
     .cmt_restore   (cmt_restore),
-    .vrf_clear_busy(vrf_clear_busy)
+    .vrf_clear_busy(vrf_clear_busy),
+    .rd_early      (u_vrf.rd_early_rd)
 );
