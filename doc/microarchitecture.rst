@@ -669,7 +669,7 @@ The register file generates the kill and squash signals for every internal error
      - an uncorrectable register-file word was found (cause 24), with tval as doc/interface.rst gives it. Registered, in the cycle of the kill
    * - ``iss_fault``
      - 1
-     - issue, register file
+     - issue, register file and commit
      - a parity failure in the generation table, registered. Handled as ``sb_fault`` (cause 25)
    * - ``cmt_fault_held``
      - 1

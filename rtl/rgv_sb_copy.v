@@ -73,7 +73,16 @@ module rgv_sb_copy #(
         localparam integer ADDRESS = reg_index * EGS + eg_index;
         wire [COUNT_W:0] count_up = {1'b0, vote[eg_index*COUNT_W+:COUNT_W]}
             + {{COUNT_W{1'b0}}, ds_valid_i && ds_inc_i[ADDRESS]};
-        wire [COUNT_W-1:0] written = {1'b0, sb_wb_hot[ADDRESS]} + {1'b0, sb_wb_hot[NEG+ADDRESS]};
+
+        reg [COUNT_W-1:0] written;
+        integer written_port;
+        always @* begin
+          written = {COUNT_W{1'b0}};
+          for (written_port = 0; written_port < RGV_NWR; written_port = written_port + 1) begin
+            written = written + {{(COUNT_W - 1) {1'b0}}, sb_wb_hot[written_port*NEG+ADDRESS]};
+          end
+        end
+
         wire [COUNT_W:0] count_down = count_up - {1'b0, written};
         wire underflow = count_up < {1'b0, written};
         wire overflow = count_down > COUNT_TOP;
