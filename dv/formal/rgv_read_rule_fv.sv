@@ -286,6 +286,12 @@ module rgv_read_rule_fv #(
   always_ff @(posedge clk_i) started_q <= 1'b1;
   initial started_q = 1'b0;
 
+  logic [2:0] tail_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tail_q <= '0;
+    else if (ds_valid_i) tail_q <= tail_q + 3'd1;
+  end
+
   logic [NUNIT*NREG-1:0] unit_src;
   logic [NREG-1:0] live_srcs;
   logic [NREG-1:0] other_dsts;
@@ -322,6 +328,8 @@ module rgv_read_rule_fv #(
       assume (ds_unit_i < 3'(NUNIT));
       assume (!unit_busy_q[ds_unit_i]);
       assume (!live_q[ds_rob_i]);
+      // the ROB allocates at its tail
+      assume (ds_rob_i == tail_q);
       assume ((ds_dst_i & live_srcs) == '0);
       assume ((ds_dst_i & other_dsts) == '0);
       // a second writer in the same unit writes the same EGs of the same group
