@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_VALID,
+from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_PARITY,
                           RadiationHarness, RandomCopyFlips, RandomUpsets, deposit_now, model_word,
                           operand_groups, register_contents, report_target, sweep_ops)
 from tb.runner import MismatchError, seed_from_environment
@@ -375,9 +375,10 @@ async def scoreboard_two_copies_chained(dut, direction, pair):
     harness = await new_harness(dut, 700 + 10 * pair[0] + pair[1] + (direction == "1to0") * 100)
     radiation, injector = harness.radiation, harness.injector
     await harness.run_restartable([set_vtype(32, 8)])
-    # v13 holds EGs 20 to 23 of the producer's group, still unwritten when v8 EG 10 is written
+    # v13 holds EGs 20 to 23 of the producer's group, still unwritten when v8 EG 10 is written, so
+    # the count of its EG 0 is 1: clearing bit 0 lets a read through, setting bit 1 holds it
     reg = 13
-    bit = 0 if direction == "0to1" else ENTRY_VALID
+    bit = 1 if direction == "0to1" else 0
     want = 0 if direction == "0to1" else 1
     seen = []
 
@@ -402,18 +403,19 @@ async def scoreboard_two_copies_chained(dut, direction, pair):
 
 
 @cocotb.test()
-@cocotb.parametrize(direction=("0to1", "1to0"))
-async def scoreboard_two_copies_idle(dut, direction):
+@cocotb.parametrize(field=("count", "parity"))
+async def scoreboard_two_copies_idle(dut, field):
     """Two copies flipped with nothing in flight: the trap is taken at the next instruction."""
-    harness = await new_harness(dut, 800 + (direction == "1to0"))
+    harness = await new_harness(dut, 800 + (field == "parity"))
     radiation = harness.radiation
     await harness.run_restartable([set_vtype(16, 2), csr_write(CSR_VSTART, 9)])
     reg = 20
-    bit = ENTRY_VALID if direction == "0to1" else 2
+    # every count of an idle entry is 0, and so is its parity
+    bit = 2 if field == "count" else ENTRY_PARITY
 
     def action():
         voted = radiation.voted_entry(reg)
-        if (voted >> bit) & 1 != (direction == "1to0"):
+        if voted != 0:
             raise MismatchError(f"idle entry of v{reg} is {voted:#05x}")
         harness.dut.u_top_chk.sb_double_upset.value = 1
         radiation.flip_copies(reg, [(0, bit), (2, bit)])
