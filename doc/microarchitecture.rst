@@ -456,14 +456,14 @@ Scoreboard and chaining
 
 For each EG the scoreboard holds ``sb_pend``, the number of in-flight writers that have not yet written it (0, 1 or 2, two bits), with one parity bit over the four counts of a register (nine bits per register, as before). There are three copies, each in its own module instance. Each cycle every copy is written with the bitwise majority of the three copies, with that cycle's updates applied and parity recomputed, so a single upset is outvoted on the read and repaired at the next edge.
 
-- Dispatch of a writer adds 1 to every EG it will write (``sb_inc``: the EGs that hold a body element, from vstart to vl-1).
+- Dispatch of a writer adds 1 to every EG it will write (``sb_inc``: the EGs that hold a body element, from vstart to vl-1, and for ``vslideup`` from the larger of vstart and the offset, since the unit writes nothing below the offset).
 - Every write reported on ``wp_valid`` subtracts 1 from its EG. This includes a write suppressed for an uncorrectable old word and a due write dropped after one, because grants stop at the next cycle until the flush.
 - A dispatch and a write-back of the same EG in one cycle apply both. Two instruction writes of one EG never fall in one cycle (the write gate), and a scrub write is not reported.
 - Completion changes nothing. Flush returns every count to 0, and so does reset.
 
 The writer tag and valid bit are gone: no rule reads them. ``sb_pend`` replaces ``ready_o``, ``tag_o`` and ``busy_o``, and the scoreboard no longer takes the ROB indices of the writes or the completions.
 
-An instruction's writes must match its ``sb_inc`` set exactly when it completes without a trap, or a count stays up and its readers wait until the next flush. Every unit writes each destination EG of its body exactly once today (the write-once rule), so the sets agree. An instruction that completes with a memory fault leaves counts up, and the fault's trap flushes them when that instruction becomes the oldest. Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``, registered in the commit unit), because everything younger is flushed by its trap anyway and a further writer of the same EGs would raise a count to 3.
+An instruction's writes must match its ``sb_inc`` set exactly when it completes without a trap, or a count stays up and its readers wait until the next flush. Every unit writes each EG of that set exactly once (the write-once rule), so the sets agree. The old ready bits hid a mismatch, because a completion set them all, and a count does not. An instruction that completes with a memory fault leaves counts up, and the fault's trap flushes them when that instruction becomes the oldest. Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``, registered in the commit unit), because everything younger is flushed by its trap anyway and a further writer of the same EGs would raise a count to 3.
 
 A voted count of 3 can only follow an undetected multi-bit upset. The scoreboard checker flags it. The update saturates at 0 and at 3, so an upset that sends a count below 0 or above 3 leaves it at the limit instead of wrapping.
 
