@@ -50,7 +50,8 @@ module rgv_top_chk (
 
     // undo-log write-back
     input logic [ 1:0] ul_restore,
-    input logic [13:0] ul_restore_addr
+    input logic [13:0] ul_restore_addr,
+    input logic [14:0] rd_early
 );
 
   `include "rgv_defines.vh"
@@ -199,6 +200,7 @@ module rgv_top_chk (
   logic [RAW_EG_W-1:0] before_q     [ROB_DEPTH]    [NEG];  // EG as it was before this writer
   int unsigned         dispatches_q;
   logic [   ROB_W-1:0] unit_rob_q   [       NU];
+  logic [   ROB_W-1:0] unit_prev_q  [       NU];  // the instruction the unit took before
 
   // REGISTER-FILE CONTENTS
   // Read through the test-access names, to see what the undo log left behind.
@@ -407,6 +409,7 @@ module rgv_top_chk (
         written_q[rob]   <= '0;
       end
       for (int unit = 0; unit < NU; unit++) unit_rob_q[unit] <= '0;
+      for (int unit = 0; unit < NU; unit++) unit_prev_q[unit] <= '0;
       for (int slot = 0; slot < ORDER_DEPTH; slot++) order_rob_q[slot] <= '0;
       dispatches_q    <= 0;
       order_head_q    <= 0;
@@ -501,6 +504,9 @@ module rgv_top_chk (
       end
       if (ds_valid != '0) dispatches_q <= dispatches_q + 1;
       for (int unit = 0; unit < NU; unit++) unit_rob_q[unit] <= unit_rob_now[unit];
+      for (int unit = 0; unit < NU; unit++) begin
+        if (ds_valid[unit]) unit_prev_q[unit] <= unit_rob_q[unit];
+      end
     end
   end
 
@@ -532,26 +538,17 @@ module rgv_top_chk (
 
   // CONSUMER AFTER PRODUCER
   // A micro-op granted in cycle t reads its operands in RD at t+1, from the
-  // array, from a chain register loaded by a write at t, or from the word a port
-  // writes at t+1 (early chain). Every operand read
-  // is checked against the EGs that older in-flight writers still owe, so an
-  // unchecked read of the instruction's own destination group is held to
-  // the same rule.
+  // array, from a chain register loaded by a write at t, or by the early
+  // chain from the write at t+1 itself, which then counts as made for it.
+  // Every operand read is checked against the EGs that older in-flight
+  // writers still owe, so an unchecked read of the instruction's own
+  // destination group is held to the same rule.
   logic [     NU*NRD-1:0] rd_valid_q;
   logic [NU*NRD*EGA_W-1:0] rd_addr_q;
   logic [      ROB_W-1:0] rd_rob_q  [NU];
   logic                   early_read;
   string                  early_read_text;
 
-  // An early-chain read takes in RD the word a port writes in that same cycle.
-  function automatic logic written_now(int writer, int eg);
-    written_now = 1'b0;
-    for (int port = 0; port < NWR; port++) begin
-      if (wp_valid[port] && int'(wp_rob[port*ROB_W+:ROB_W]) == writer
-          && int'(wp_addr[port*EGA_W+:EGA_W]) == eg)
-        written_now = 1'b1;
-    end
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -578,9 +575,15 @@ module rgv_top_chk (
           automatic int reader = int'(rd_rob_q[unit]);
           automatic int eg = int'(rd_addr_q[(unit*NRD+slot)*EGA_W+:EGA_W]);
           for (int writer = 0; writer < ROB_DEPTH; writer++) begin
+            automatic logic landing = 1'b0;
+            for (int port = 0; port < NWR; port++) begin
+              if (write_counts[port] && int'(wp_rob[port*ROB_W+:ROB_W]) == writer
+                  && int'(wp_addr[port*EGA_W+:EGA_W]) == eg)
+                landing = 1'b1;
+            end
             if (writer != reader && in_flight_q[writer] && age_q[writer] < age_q[reader]
                 && expected_q[writer][eg] && !written_q[writer][eg]
-                && !written_now(writer, eg)) begin
+                && !(rd_early[unit*NRD+slot] && landing)) begin
               early_read = 1'b1;
               early_read_text = $sformatf(
                   "unit %0d (ROB %0d) slot %0d reads EG %0d, which ROB %0d has not written yet",
@@ -596,36 +599,19 @@ module rgv_top_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_double_upset |-> !early_read)
   else $error("cycle %0d: a_no_early_read failed, the case is printed above", $sampled(cycle));
 
-  // The grant's ROB index names the instruction that the unit took last, or
-  // the one before it while that is still in flight, which a unit that takes
-  // its next instruction early rewinds to after a kill.
-  logic [ROB_W-1:0] unit_prev_rob_q[NU];
-  logic             foreign_grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unit = 0; unit < NU; unit++) unit_prev_rob_q[unit] <= '0;
-    end else begin
-      for (int unit = 0; unit < NU; unit++) begin
-        if (ds_valid[unit]) unit_prev_rob_q[unit] <= unit_rob_q[unit];
-      end
-    end
-  end
-
+  // the grant's ROB index names one of the two instructions the unit took
+  // last, the older one after a rewind into it
+  logic [NU-1:0] grant_rob_ok;
   always_comb begin
-    foreign_grant = 1'b0;
     for (int unit = 0; unit < NU; unit++) begin
-      automatic logic [ROB_W-1:0] rob = gr_rob[unit*ROB_W+:ROB_W];
-      automatic logic [ROB_W-1:0] previous = ds_valid[unit] ? unit_rob_q[unit] : unit_prev_rob_q[unit];
-      if (gr_gnt[unit] && rob != unit_rob_now[unit]
-          && !(rob == previous && in_flight_q[previous] && unit_q[previous] == unit)) begin
-        foreign_grant = 1'b1;
-      end
+      grant_rob_ok[unit] = !gr_gnt[unit] || gr_rob[unit*ROB_W+:ROB_W] == unit_rob_now[unit]
+          || (!ds_valid[unit] && gr_rob[unit*ROB_W+:ROB_W] == unit_prev_q[unit]
+              && in_flight_q[unit_prev_q[unit]]);
     end
   end
 
   a_grant_rob :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !foreign_grant)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &grant_rob_ok)
   else $error("cycle %0d: a grant for an instruction that its unit does not hold", $sampled(cycle));
 
   // The case behind a failure is printed at the edge that samples it,
@@ -683,5 +669,6 @@ bind rgv_top rgv_top_chk u_top_chk (
     .cmt_restore   (cmt_restore),
     .vrf_clear_busy(vrf_clear_busy),
     .ul_restore    (ul_restore),
-    .ul_restore_addr(ul_restore_addr)
+    .ul_restore_addr(ul_restore_addr),
+    .rd_early      (u_vrf.rd_early_rd)
 );
