@@ -20,7 +20,7 @@ CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
 	cases mutants mutants-draw mutants-equiv formal formal-faults synth test-verilator coverage coverage-build \
-	clean pnr pnr-block pnr-summary pnr-equiv gate-test gate-reset
+	clean pnr-top pnr-top-synth pnr-top-layout pnr-top-summary pnr-top-equiv gate-test gate-reset
 
 all: ci
 ci: lint test elab formal mutants coverage
@@ -193,7 +193,8 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS
-# The whole design at the slow corner, with the per-stage worst paths.
+# The whole design at the slow corner, with the per-stage worst paths before repair, a diagnostic
+# that make pnr-top signs off.
 synth:
 	$(TOOLS_DIR)synth-block $(TOP) $(RTL_F) 2500 $(BUILD)/synth syn/rgv_top.sdc syn/stages.tcl
 	grep -A2 "^== stage" $(BUILD)/synth/$(TOP).log
@@ -201,45 +202,42 @@ synth:
 	echo "scoreboard flops $$flops, expected 864"; test "$$flops" -eq 864
 
 # LAYOUT
-# Each unit is placed and routed on its own from one layout config and one block SDC. Blocks run
-# one after another, each on PNR_CORES threads; the summary fails on any missing report or violation.
-PNR_BLOCKS := rgv_vrf rgv_sb rgv_cmt rgv_issue rgv_alu rgv_mul rgv_rdp rgv_lsu
-PNR_BUILD := $(BUILD)/pnr
-PNR_CORES ?= 3
-BLOCK ?= rgv_sb
+# The whole design is synthesized with the top-level SDC and laid out flat in one piece, at both
+# corners, on PNR_CORES threads. The summary fails on any missing report or violation.
+PNR_CORES ?= 4
+PNR_TOP_BUILD := $(BUILD)/pnr-top
+PNR_TOP_DIR := $(PNR_TOP_BUILD)/$(TOP)
+PNR_TOP_NETLIST := $(PNR_TOP_DIR)/layout/results/asap7/$(TOP)/base/6_final.v
 
-pnr:
-	for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory pnr-block BLOCK=$$block || echo "layout of $$block failed"; \
-	done
-	$(MAKE) --no-print-directory pnr-summary
+pnr-top:
+	$(MAKE) --no-print-directory pnr-top-synth
+	$(MAKE) --no-print-directory pnr-top-layout
+	$(MAKE) --no-print-directory pnr-top-summary
 
-pnr-block:
-	$(call block_synth,$(BLOCK),$(RTL_DIR)/$(BLOCK).f,pnr/block.sdc,$(PNR_BUILD)/$(BLOCK)/synth)
-	$(call block_layout,$(BLOCK),$(PNR_BUILD)/$(BLOCK)/synth/$(BLOCK).v,pnr/config.mk,$(PNR_BUILD)/$(BLOCK)/layout,$(PNR_CORES))
+pnr-top-synth:
+	$(call block_synth,$(TOP),$(RTL_F),syn/rgv_top.sdc,$(PNR_TOP_DIR)/synth)
 
-pnr-summary:
-	$(PYTHON) pnr/summary.py --build $(PNR_BUILD) $(PNR_BLOCKS)
+pnr-top-layout:
+	$(call block_layout,$(TOP),$(PNR_TOP_DIR)/synth/$(TOP).v,pnr/config.mk,$(PNR_TOP_DIR)/layout,$(PNR_CORES))
 
-# Each routed netlist against its RTL, after make pnr, within EQUIV_WALL seconds a block
-EQUIV_WALL ?= 1800
-routed_netlist = $(PNR_BUILD)/$(1)/layout/results/asap7/$(1)/base/6_final.v
+pnr-top-summary:
+	$(PYTHON) pnr/summary.py --build $(PNR_TOP_BUILD) --paths $(TOP)
 
-pnr-equiv:
-	status=0; \
-	for block in $(PNR_BLOCKS); do \
-	  $(call block_equiv,$$block,$(PNR_BUILD)/$$block/synth,$(call routed_netlist,$$block),$(PNR_BUILD)/$$block/equiv,$(EQUIV_WALL)) || status=1; \
-	done; \
-	exit $$status
+# The routed netlist against the RTL, after make pnr-top, within EQUIV_WALL seconds
+EQUIV_WALL ?= 3600
+
+pnr-top-equiv:
+	$(call block_equiv,$(TOP),$(PNR_TOP_DIR)/synth,$(PNR_TOP_NETLIST),$(PNR_TOP_DIR)/equiv,$(EQUIV_WALL))
 
 # GATE-LEVEL SIMULATION
-# The full-size netlist of make synth with the ASAP7 cell models, started from X.
-GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+# A full-size netlist with the ASAP7 cell models, started from X: that of make synth unless
+# GATE_NETLIST names another, such as the routed one of make pnr-top ($(PNR_TOP_NETLIST)).
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 gate_run = GATE_NETLIST=$(abspath $(GATE_NETLIST)) $(call cocotb_run,$(BUILD)/gate/$(1),$(TOP),$(2),$(PYPATH),$(GATE_NETLIST) $(GATE_CELLS),$(GATE_SIM_OPTIONS))
 
-$(GATE_NETLIST):
+$(BUILD)/synth/$(TOP).v:
 	$(MAKE) --no-print-directory synth
 
 gate-reset: $(GATE_NETLIST)

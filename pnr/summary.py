@@ -22,6 +22,7 @@ def read_signoff(path):
         (re.compile(r"^unrouted (\d+)$"), lambda m: {"unrouted": int(m[1])}),
         (re.compile(r"^cells (\d+)$"), lambda m: {"cells": int(m[1])}),
         (re.compile(r"^area ([\d.]+)$"), lambda m: {"area": float(m[1])}),
+        (re.compile(r"^core ([\d.]+)$"), lambda m: {"core": float(m[1])}),
         (
             re.compile(r"^corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$"),
             lambda m: {f"setup {m[1]}": float(m[2]), f"hold {m[1]}": float(m[3])},
@@ -35,7 +36,7 @@ def read_signoff(path):
                 break
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
-    needed = ["nets", "unrouted", "cells", "area"]
+    needed = ["nets", "unrouted", "cells", "area", "core"]
     needed += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
     missing = [key for key in needed if key not in figures]
     if missing:
@@ -66,6 +67,29 @@ def read_drc(path, metrics_path):
     return count
 
 
+def read_paths(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    pattern = re.compile(r"^path (\w+) (-?[\d.]+) (\S+) (\S+)$")
+    paths = {corner: [] for corner in CORNERS}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = pattern.match(line.strip())
+        if not match or match[1] not in paths:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+        paths[match[1]].append((float(match[2]), match[3], match[4]))
+    empty = [corner for corner, found in paths.items() if not found]
+    if empty:
+        raise ReportError(f"{path}: no paths for {', '.join(empty)}")
+    return paths
+
+
+def unit_of(name):
+    # The first instance of a pin's name is the unit; a name without one is a port.
+    if "/" not in name:
+        return "port"
+    return re.split(r"[./]", name.lstrip("\\"), maxsplit=1)[0]
+
+
 def read_seconds(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -75,13 +99,15 @@ def read_seconds(path):
     return int(text)
 
 
-def block_row(build, block):
+def block_row(build, block, paths=False):
     layout = build / block / "layout"
     reports = layout / "reports" / "asap7" / block / "base"
     logs = layout / "logs" / "asap7" / block / "base"
     figures = read_signoff(reports / "6_signoff.rpt")
     figures["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")
     figures["seconds"] = read_seconds(layout / "run_seconds")
+    if paths:
+        figures["paths"] = read_paths(reports / "6_paths.rpt")
     faults = []
     if figures["unrouted"]:
         faults.append(f"{figures['unrouted']} unrouted")
@@ -99,27 +125,34 @@ def main():
     parser = argparse.ArgumentParser(
         description="One row per laid-out block from the flow's reports; fails on any gap or violation.")
     parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("--paths", action="store_true",
+                        help="also list the worst setup paths of each corner with their units")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
-    header = ["block", "cells", "area um2"]
+    header = ["block", "cells", "area um2", "utilization"]
     header += [f"{kind} {corner} ps" for corner in CORNERS for kind in ("setup", "hold")]
     header += ["nets", "unrouted", "DRC", "run s", "result"]
     print(" | ".join(header))
     failed = 0
     for block in args.blocks:
         try:
-            figures, faults = block_row(args.build, block)
+            figures, faults = block_row(args.build, block, args.paths)
         except (ReportError, ValueError) as error:
             print(f"{block} | report error: {error}")
             failed += 1
             continue
-        row = [block, str(figures["cells"]), f"{figures['area']:.1f}"]
+        utilization = 100 * figures["area"] / figures["core"]
+        row = [block, str(figures["cells"]), f"{figures['area']:.1f}", f"{utilization:.1f}%"]
         row += [f"{figures[f'{kind} {corner}']:.1f}" for corner in CORNERS for kind in ("setup", "hold")]
         row += [str(figures[key]) for key in ("nets", "unrouted", "drc", "seconds")]
         row.append("miss: " + ", ".join(faults) if faults else "pass")
         print(" | ".join(row))
         failed += bool(faults)
+        for corner, paths in figures.get("paths", {}).items():
+            print(f"{block} worst setup paths at {corner}: slack ps | start (unit) | end (unit)")
+            for slack, start, end in paths:
+                print(f"  {slack:.1f} | {start} ({unit_of(start)}) | {end} ({unit_of(end)})")
     if failed:
         print(f"{failed} of {len(args.blocks)} blocks fail")
         return 1

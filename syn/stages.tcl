@@ -1,24 +1,27 @@
-# Worst path into the registers of each pipeline stage and unit
-proc stage_report {name pattern} {
-  puts "== stage $name"
-  set cells [get_cells -quiet $pattern]
-  if {[llength $cells] == 0} {
-    puts "no registers match $pattern"
-    return
+# A caller that defines these two procedures first, such as the layout's sign-off report, keeps its own.
+if {[info commands stage_report] eq ""} {
+  # Worst path into the registers of each pipeline stage and unit
+  proc stage_report {name pattern} {
+    puts "== stage $name"
+    set cells [get_cells -quiet $pattern]
+    if {[llength $cells] == 0} {
+      puts "no registers match $pattern"
+      return
+    }
+    report_checks -to $cells -format end -group_path_count 1
   }
-  report_checks -to $cells -format end -path_count 1
-}
 
-# Worst path between two groups of registers
-proc path_report {name from to} {
-  puts "== stage $name"
-  set starts [get_cells -quiet $from]
-  set ends [get_cells -quiet $to]
-  if {[llength $starts] == 0 || [llength $ends] == 0} {
-    puts "no registers match $from or $to"
-    return
+  # Worst path between two groups of registers
+  proc path_report {name from to} {
+    puts "== stage $name"
+    set starts [get_cells -quiet $from]
+    set ends [get_cells -quiet $to]
+    if {[llength $starts] == 0 || [llength $ends] == 0} {
+      puts "no registers match $from or $to"
+      return
+    }
+    report_checks -from $starts -to $ends -format end -group_path_count 1
   }
-  report_checks -from $starts -to $ends -format end -path_count 1
 }
 
 stage_report "dispatch (DS)" u_issue.*
