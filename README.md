@@ -2,7 +2,7 @@
 
 Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload processor. It executes a subset of RVV 1.0 Zve32x (SEW 8, 16 and 32, LMUL 1 to 8) at VLEN 512 on a four-lane, 128-bit datapath, next to the scalar core and on its clock. The register file is protected by a SECDED code, the scoreboard is held in three voted copies, and traps are precise to the element.
 
-Version 1.0. Every feature of the specification is built and tested at the top level, `make pnr` passes for every block at both corners, and no data corruption or hang is known. The whole design does not meet 400 MHz in `make synth`, and that and the other open points are listed under Known issues.
+Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners (`make pnr-top`), and no data corruption or hang is known. The open points are listed under Known issues.
 
 ```
                  issue port (insn, rs1, rs2, tag)                 response port
@@ -59,7 +59,7 @@ make -j"$(nproc)" lint test elab formal mutants coverage
 - `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the read rule, scoreboard upsets, commit order). `make formal-faults` shows each proof failing on a deliberate test bug.
 - `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone).
 - `make coverage`: every top-level test module on Verilator with line, branch and cover-group counters, with a floor of 90% for line and branch coverage and every cover point hit or listed.
-- Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths, the three scoreboard copies), `make pnr` with `make pnr-summary` and `make pnr-equiv` (layout of each unit and the equivalence of each routed netlist), `make gate-test` and `make gate-reset` (the full-size netlist in the simulator).
+- Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths before repair, the three scoreboard copies), `make pnr-top` with `make pnr-top-summary` and `make pnr-top-equiv` (layout of the whole design in one piece and the equivalence of its routed netlist), `make gate-test` and `make gate-reset` (a full-size netlist in the simulator, that of `make synth` unless `GATE_NETLIST` names another).
 
 The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emulator (qemu-riscv32 with Zve32x, VLEN 512 and ELEN 32, per-instruction state logging), which stands in for Spike because no registry here serves Spike. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -88,9 +88,9 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is the tool's path report before repair, with ideal clocks and wires estimated by fan-out. Timing is not met: on this RTL the worst slack is -416 ps (267,663 cells, 45,641 flops), on the load-store request into the grant. The same run's estimate after buffering and the clock tree (the tool's layout estimate) meets the clock with 70 ps to spare, but that is not a sign-off figure and the stage table is the one we track.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL its worst slack is -416 ps (267,663 cells, 45,641 flops), on the load-store request into the grant. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock.
 
-| Stage (endpoint registers) | Worst slack | Path |
+| Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
 | dispatch (DS) | -364 ps | issue port through predecode and legality into the dispatch stage |
 | grant (GR) | -416 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
@@ -113,24 +113,59 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 
 ### Layout
 
-`make pnr` places and routes each unit on its own, from `pnr/config.mk` and `pnr/block.sdc`, on ASAP7 at 2500 ps at the WC and BC corners, because the whole design is far past the size the flow takes in one piece. Each unit port gets 30% of the period on each side. The figures below were measured on this RTL with `make pnr-block` for each block and `make pnr-summary` (`make pnr` runs the same steps one after another).
+`make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold (50 ps at inputs, -50 ps at outputs). The port delays count from a virtual clock that follows our own clock tree, because the scalar core's registers hang on the same clock. The reset is the only exception, and its reason is given in the constraints. `make pnr-top-summary` reads the sign-off reports and fails on a missing report or section, an unparsed line, an unrouted net, a router DRC violation, or a negative setup or hold slack at either corner.
 
-| Block | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rgv_vrf (with the arbiter) | 198,668 | 26,562 | 6.6 ps | 17.7 ps | 425.9 ps | 3.9 ps | 0 | 0 | pass |
-| rgv_sb | 9,683 | 1,262 | 974.1 ps | 30.7 ps | 1302.9 ps | 17.3 ps | 0 | 0 | pass |
-| rgv_cmt | 31,251 | 4,524 | 503.4 ps | 29.0 ps | 721.6 ps | 16.4 ps | 0 | 0 | pass |
-| rgv_issue | 10,556 | 1,439 | 66.6 ps | 20.1 ps | 516.0 ps | 16.0 ps | 0 | 0 | pass |
-| rgv_alu (one instance) | 17,135 | 2,079 | 196.7 ps | 16.8 ps | 818.4 ps | 13.5 ps | 0 | 0 | pass |
-| rgv_mul | 22,756 | 2,953 | 182.7 ps | 33.8 ps | 783.3 ps | 16.4 ps | 0 | 0 | pass |
-| rgv_rdp | 8,425 | 1,077 | 681.9 ps | 11.4 ps | 839.2 ps | 12.1 ps | 0 | 0 | pass |
-| rgv_lsu (with the write tail) | 40,849 | 5,353 | 372.5 ps | 37.5 ps | 1104.9 ps | 19.1 ps | 0 | 0 | pass |
+| Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `make pnr-top` | 309,819 | 43,203 | 54.2% | 147.4 ps | 33.1 ps | 819.4 ps | 17.8 ps | 0 | 0 | `u_lsu.u_ld.ar_rec_q[15]` to `m_axi_arvalid` | pass |
 
-Every block passes at both corners. The register file's worst path at the slow corner runs from a port to a port (the scoreboard tag into the grant output), which the block budget gives 40% of the period, and its margin of 6.6 ps is thin: layouts of earlier versions of the same grant logic landed between -19.1 ps and +19.1 ps. `make pnr-equiv` proves every routed netlist equal to its RTL (mode replace, registers not paired one to one; the issue, load-store and register-file blocks with the RTL's unknown values as don't-care). On the full-size netlist of `make synth`, `make gate-reset` (control outputs known from X through reset) and `make gate-test` (the smoke test and the first single-upset replay case) both pass.
+Cells and area leave out fill and tap cells. Synthesis gives 270,108 cells (45,641 flops), and repair and the clock tree add the rest. On 4 threads of a shared machine the synthesis took 4 minutes in 1.7 GB and the layout 39 minutes in 4.9 GB at its peak (detailed route).
+
+The ten worst setup endpoints at the slow corner are all on port paths or inside one unit. The paths that cross two units (the grant) come further down the list.
+
+| Slack | Start | End |
+| --- | --- | --- |
+| 147.4 ps | load-store read channel (`u_lsu.u_ld.ar_rec_q[15]`) | `m_axi_arvalid` |
+| 171.5 ps | `issue_insn_i[30]` | multiply staged request (`u_mul.u_stage.stg_scalar_rep_q[27]`) |
+| 172.0 ps | `issue_insn_i[30]` | multiply staged request (`u_mul.u_stage.stg_scalar_rep_q[11]`) |
+| 177.8 ps | `issue_insn_i[14]` | dispatch stage (`u_issue.ds_illegal_q`) |
+| 178.0 ps | load-store read channel (`u_lsu.u_ld.rd_ptr_q[2]`) | `m_axi_rready` |
+| 196.4 ps | `issue_insn_i[26]` | ALU 1 staged request (`g_alu[1].u_alu.u_stage.stg_write_q`) |
+| 196.5 ps | `issue_insn_i[26]` | ALU 0 staged request (`g_alu[0].u_alu.u_stage.stg_write_q`) |
+| 202.1 ps | ALU 0 datapath (`g_alu[0].u_alu.u_pipe.u_dp.inv_x_q`) | ALU 0 result (`g_alu[0].u_alu.u_pipe.wb_data_q[62]`) |
+| 206.5 ps | `issue_insn_i[26]` | ALU 0 staged request (`g_alu[0].u_alu.u_stage.stg_end_q[7]`) |
+| 208.2 ps | `issue_insn_i[26]` | ALU 1 staged request (`g_alu[1].u_alu.u_stage.stg_end_q[7]`) |
+
+The layout also reports the worst setup path at the slow corner into each stage group of the synthesis table (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 242 ps to spare.
+
+| Stage (endpoint registers) | Setup WC | Path |
+| --- | --- | --- |
+| dispatch (DS) | 177.8 ps | `issue_insn_i` into the dispatch stage |
+| grant (GR) | 242.5 ps | load-store unit (`u_lsu.u_ctl.deew_q`) into the arbiter's reservation log |
+| grant from arbiter state | 351.8 ps | |
+| grant from scoreboard | 391.5 ps | |
+| grant from ROB | 377.6 ps | |
+| grant to units | 367.0 ps | |
+| read stage (RD) | 762.3 ps | |
+| ALU execute (EX) | 196.4 ps | `issue_insn_i` into the ALU's staged request |
+| ALU result (EX to WB) | 202.1 ps | ALU datapath |
+| multiply (EX1 to EX3) | 171.5 ps | `issue_insn_i` into the multiply unit's staged request |
+| multiply datapath | 225.6 ps | multiply EX1 to EX2 |
+| reduction and permute | 278.9 ps | multiply unit's busy flag into the reduction unit's read request |
+| load-store | 227.7 ps | load-store controls into the address generator's product |
+| write-back (WB) | 425.7 ps | |
+| write ports | 237.3 ps | arbiter reservations into the write port's old word |
+| scoreboard | 449.8 ps | |
+| commit | 612.4 ps | |
+
+The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under an hour.
+
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). It took 24 minutes in 9.5 GB. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On this layout `make gate-reset` passes (3 minutes, 5.6 GB) and so does `make gate-test` (the smoke test and the first single-upset replay case, 10 minutes, 6.2 GB).
 
 ## Known issues
 
-- Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -416 ps, on the load-store unit's request, whose fields are still built combinationally, into the arbiter's read selects and through the grant into the reduction unit. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths and the ROB tail into the grant also miss, and each stage moves by up to 290 ps between runs.
+- The stage table of `make synth`, the path report before repair, still misses the clock by up to 416 ps (see Synthesis), on the load-store request into the grant, the dispatch port path, the ALU and multiply datapaths and the ROB tail into the grant. The routed whole design meets it at both corners (`make pnr-top`, 147.4 ps of setup slack at WC), but from one layout run only, so the spread between runs of the same RTL is not known.
+- The reset is a false path in the top-level constraints, so recovery and removal at the registers are not timed in layout. The release must come from a synchronizer on the same clock in the integration.
 - Two loads in a row still lose cycles at the boundary (0.757 beats per cycle across instructions in `make test-top-memory`, 0.677 for load-load pairs in `make test-top-tail`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - In the main context, a store beat that is answered OKAY more than 8 beats after a second failed beat of the same store is sent again with the same data, because the unit keeps OKAY marks for only the 8 beats after the failed one. The interface specification (Memory accesses) says such a beat is not sent again. Memory ends up correct. Found by reasoning and a scratch test during design, not reached by the committed tests.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
@@ -138,10 +173,9 @@ Every block passes at both corners. The register file's worst path at the slow c
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
 - `rgv_top.v` (734 lines) is mostly instance connections and has not been split.
-- The register file meets setup at the slow corner in its own layout by only 6.6 ps (`make pnr-summary`), on port-to-port paths into the grant. Layout runs of the same logic vary by about 20 ps, so a re-run can miss. The block budget cannot see the cross-unit paths that `make synth` reports, so every block passes at block level while the whole design misses.
 - A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
 - The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
 - The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
-- The equivalence of the routed netlists is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
+- The equivalence of the routed netlist is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
