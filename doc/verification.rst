@@ -175,10 +175,10 @@ A new test that fails on the design stays in the suite. ``dv/tests/known_failure
 Netlists and layout
 -------------------
 
-``make pnr`` lays out each unit on its own and ``make pnr-summary`` fails on any unrouted net, router DRC violation or negative slack at either corner. ``make pnr-equiv`` proves each routed netlist equal to its RTL, and ``make gate-test`` and ``make gate-reset`` run the smoke test, one replay case and a reset from X on the full-size netlist of ``make synth``. These run outside CI. The README gives the figures and the RTL they were measured on.
+``make pnr-top`` lays out the whole design in one piece, and ``make pnr-top-summary`` fails on any unrouted net, router DRC violation or negative setup or hold slack at either corner. ``make pnr-top-equiv`` proves the routed netlist equal to the RTL, and ``make gate-test`` and ``make gate-reset`` run the smoke test, one replay case and a reset from X on a full-size netlist, that of ``make synth`` or the routed one named by ``GATE_NETLIST``. These run outside CI. The README gives the figures and the RTL they were measured on.
 
 Not run
 -------
 
-- ``make pnr`` as one command end to end, recovery and removal timing of the reset, a layout of the top level, and KLayout DRC or LVS.
+- ``make pnr-top`` as one command end to end (its synthesis, layout and summary steps were run one by one), recovery and removal timing of the reset, and KLayout DRC or LVS.
 - The chained replay cases on the netlist, because their trigger reads a net that synthesis does not keep.

@@ -119,7 +119,7 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `make pnr-top` | 309,819 | 43,203 | 54.2% | 147.4 ps | 33.1 ps | 819.4 ps | 17.8 ps | 0 | 0 | `u_lsu.u_ld.ar_rec_q[15]` to `m_axi_arvalid` | pass |
 
-Cells and area leave out fill and tap cells. Synthesis gives 270,108 cells (45,641 flops), and repair and the clock tree add the rest. On 4 threads of a shared machine the synthesis took 4 minutes in 1.7 GB and the layout 39 minutes in 4.9 GB at its peak (detailed route).
+The figures were measured with `make pnr-top-synth`, `make pnr-top-layout` and `make pnr-top-summary`, run one after another. The final report step was run a second time on the same routed design, after a fix to its stage report, and `make pnr-top` has not yet been run as one command. Cells and area leave out fill and tap cells. Synthesis gives 270,108 cells (45,641 flops), and repair and the clock tree add the rest. On 4 threads of a shared machine the synthesis took 4 minutes in 1.7 GB and the layout 39 minutes in 4.9 GB at its peak (detailed route).
 
 The ten worst setup endpoints at the slow corner are all on port paths or inside one unit. The paths that cross two units (the grant) come further down the list.
 
