@@ -184,9 +184,9 @@ A new test that fails on the design stays in the suite. ``dv/tests/known_failure
 Netlists and layout
 -------------------
 
-``make pnr`` lays out each unit on its own and ``make pnr-summary`` fails on any unrouted net, router DRC violation or negative slack at either corner. ``make pnr-equiv`` proves each routed netlist equal to its RTL. These run outside CI. The README gives the figures and the RTL they were measured on.
+``make pnr-top`` lays out the whole design in one piece, and ``make pnr-top-summary`` fails on any unrouted net, router DRC violation or negative setup or hold slack at either corner. ``make pnr-top-equiv`` proves the routed netlist equal to the RTL. These run outside CI. The README gives the figures and the RTL they were measured on.
 
-``make gate-reset`` and ``make gate-test`` run on the full-size netlist of ``make synth``, also outside CI. The first checks the control outputs from X through reset. The second runs the smoke test and these radiation cases (``dv/tests/test_gate_radiation.py``), with expected values from the reference model as on the RTL:
+``make gate-reset`` and ``make gate-test`` run on a full-size netlist, that of ``make synth`` or the routed one named by ``GATE_NETLIST``, also outside CI. The first checks the control outputs from X through reset. The second runs the smoke test and these radiation cases (``dv/tests/test_gate_radiation.py``), with expected values from the reference model as on the RTL:
 
 - the first case of ``replay_cost_single``;
 - every case of ``replay_cost_chained``, with the same seeds, words and bits;
@@ -197,5 +197,5 @@ The testbench reaches the register-file words through the flip-flops that synthe
 Not run
 -------
 
-- ``make pnr`` as one command end to end, recovery and removal timing of the reset, a layout of the top level, and KLayout DRC or LVS.
+- ``make pnr-top`` as one command end to end (its synthesis, layout and summary steps were run one by one), recovery and removal timing of the reset, and KLayout DRC or LVS.
 - The other cases that deposit on a write-port report (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``) and the rest of the radiation tests on the netlist. The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.
