@@ -63,6 +63,9 @@ module rgv_vrf_arb #(
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
   localparam integer NREG = NEG / EGS;
   localparam integer REG_W = EGA_W - $clog2(EGS);
+  localparam integer GRANT_AGE = 8;  // refused ready cycles before a request is urgent
+  localparam integer AGE_W = $clog2(GRANT_AGE + 1);
+  localparam [AGE_W-1:0] AGE_LAST = GRANT_AGE[AGE_W-1:0] - 1'b1;
 
   input wire clk_i;
   input wire rst_ni;
@@ -327,8 +330,11 @@ module rgv_vrf_arb #(
   end
 
   // SERVICE ORDER
-  // Chain readers go first, since a chain register holds its value for one
-  // cycle only, then the registered order.
+  // Urgent units go first, in the order they became urgent. Then chain
+  // readers, since a chain register holds its value for one cycle only, then
+  // the registered order. The urgent order is registered and meets the chain
+  // bits in the same AND-OR as the registered order.
+  reg [NUNIT*NUNIT-1:0] lead_q;  // bit v*NUNIT+u: urgent unit v is served before unit u
   reg [NUNIT*NUNIT-1:0] ahead;  // bit v*NUNIT+u: unit v is served before unit u
   integer ahead_unit;
   integer ahead_other;
@@ -337,9 +343,11 @@ module rgv_vrf_arb #(
     for (ahead_other = 0; ahead_other < NUNIT; ahead_other = ahead_other + 1) begin
       for (ahead_unit = 0; ahead_unit < NUNIT; ahead_unit = ahead_unit + 1) begin
         ahead[ahead_other*NUNIT+ahead_unit] = ahead_other != ahead_unit
-            && ((unit_chain[ahead_other] && !unit_chain[ahead_unit])
-                || (unit_chain[ahead_other] == unit_chain[ahead_unit]
-                    && order_q[ahead_other*NUNIT+ahead_unit]));
+            && (lead_q[ahead_other*NUNIT+ahead_unit]
+                || (!lead_q[ahead_unit*NUNIT+ahead_other]
+                    && ((unit_chain[ahead_other] && !unit_chain[ahead_unit])
+                        || (unit_chain[ahead_other] == unit_chain[ahead_unit]
+                            && order_q[ahead_other*NUNIT+ahead_unit]))));
       end
     end
   end
@@ -422,6 +430,47 @@ module rgv_vrf_arb #(
         end
       end
       new_write[back_unit] = gnt_o[back_unit] && req_wr_en_i[back_unit];
+    end
+  end
+
+  // AGE RULE
+  // A ranked request that was ready and refused in GRANT_AGE cycles since
+  // its unit's last grant becomes urgent. A unit stays urgent until it is
+  // granted or drops the request, and one that becomes urgent goes behind
+  // every unit already urgent, so no urgent unit is passed twice by another.
+  reg [NUNIT*AGE_W-1:0] age_q;
+  reg [NUNIT*AGE_W-1:0] age_d;
+  reg [NUNIT-1:0] urgent_q;
+  reg [NUNIT-1:0] urgent_stay;
+  reg [NUNIT-1:0] urgent_new;
+  reg [NUNIT-1:0] urgent_d;
+  reg [NUNIT*NUNIT-1:0] lead_d;
+  reg age_restart;
+  integer age_unit;
+  integer age_other;
+
+  always @* begin
+    for (age_unit = 0; age_unit < NUNIT; age_unit = age_unit + 1) begin
+      age_restart = gnt_o[age_unit] || !req_valid_i[age_unit] || req_first_i[age_unit];
+      age_d[age_unit*AGE_W+:AGE_W] = age_q[age_unit*AGE_W+:AGE_W];
+      if (age_restart) age_d[age_unit*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+      else if (unit_ok[age_unit] && !urgent_q[age_unit])
+        age_d[age_unit*AGE_W+:AGE_W] = age_q[age_unit*AGE_W+:AGE_W] + 1'b1;
+      urgent_stay[age_unit] = urgent_q[age_unit] && !age_restart;
+      urgent_new[age_unit] = !urgent_q[age_unit] && !age_restart && unit_ok[age_unit]
+          && age_q[age_unit*AGE_W+:AGE_W] == AGE_LAST;
+      urgent_d[age_unit] = urgent_stay[age_unit] || urgent_new[age_unit];
+    end
+    for (age_unit = 0; age_unit < NUNIT; age_unit = age_unit + 1) begin
+      for (age_other = 0; age_other < NUNIT; age_other = age_other + 1) begin
+        lead_d[age_unit*NUNIT+age_other] = age_unit != age_other && urgent_d[age_unit]
+            && (!urgent_d[age_other]
+                || (urgent_stay[age_unit] && urgent_stay[age_other]
+                    && lead_q[age_unit*NUNIT+age_other])
+                || (urgent_stay[age_unit] && urgent_new[age_other])
+                || (urgent_new[age_unit] && urgent_new[age_other]
+                    && order_q[age_unit*NUNIT+age_other]));
+      end
     end
   end
 
@@ -524,6 +573,9 @@ module rgv_vrf_arb #(
           order_q[reset_unit*NUNIT+reset_other] <= reset_unit < reset_other;
         end
       end
+      age_q      <= {NUNIT * AGE_W{1'b0}};
+      urgent_q   <= {NUNIT{1'b0}};
+      lead_q     <= {NUNIT * NUNIT{1'b0}};
       rd_valid_q <= {NRD{1'b0}};
       rd_sel_q   <= {NRD * NEG{1'b0}};
       rd_addr_q  <= {NRD * EGA_W{1'b0}};
@@ -531,6 +583,9 @@ module rgv_vrf_arb #(
       opd_src_q  <= {NSLOT * NSRC{1'b0}};
     end else begin
       order_q <= order_d;
+      age_q <= age_d;
+      urgent_q <= urgent_d;
+      lead_q <= lead_d;
       rd_valid_q <= rd_valid_d;
       rd_sel_q <= rd_sel_d;
       rd_addr_q <= rd_addr_d;
