@@ -34,7 +34,10 @@ module rgv_vrf_chk #(
     input logic [        NWR*NEG-1:0] lane_sel_wb,
     input logic [          NUNIT-1:0] req_first_i,
     input logic [          NUNIT-1:0] ds_valid_i,
-    input logic [    NUNIT*NUNIT-1:0] order_q
+    input logic [    NUNIT*NUNIT-1:0] order_q,
+    input logic [          NUNIT-1:0] unit_ok,
+    input logic [          NUNIT-1:0] log_write,
+    input logic                       log_credit  // an undo-log credit is left
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,6 +46,7 @@ module rgv_vrf_chk #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int DEPTH = RGV_LAT_MAX;
+  localparam int GRANT_WAIT_LIMIT = 12;  // Grant order, microarchitecture
 
   function automatic int unit_latency(int unit);
     case (unit)
@@ -165,6 +169,31 @@ module rgv_vrf_chk #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cycles_q <= 0;
     else if (cycles_q < RGV_CLEAR_CYCLES + 1) cycles_q <= cycles_q + 1;
+  end
+
+  // REFUSED READY CYCLES
+  // A ranked request is ready when its reads are ready while grants are
+  // allowed, as the arbiter's own lookups find them, and its write, when it
+  // needs an undo-log credit, finds one left. The count restarts at each
+  // grant and whenever the ranked request is withdrawn.
+  logic [NUNIT-1:0] unit_ready;
+  int wait_q[NUNIT];
+
+  always_comb begin
+    for (int unit = 0; unit < NUNIT; unit++) begin
+      unit_ready[unit] = unit_ok[unit] && (!log_write[unit] || log_credit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unit = 0; unit < NUNIT; unit++) wait_q[unit] <= 0;
+    end else begin
+      for (int unit = 0; unit < NUNIT; unit++) begin
+        if (gnt_o[unit] || !req_valid_i[unit] || req_first_i[unit]) wait_q[unit] <= 0;
+        else if (unit_ready[unit] && wait_q[unit] <= GRANT_WAIT_LIMIT) wait_q[unit] <= wait_q[unit] + 1;
+      end
+    end
   end
 
   // PROPERTIES
@@ -305,6 +334,13 @@ module rgv_vrf_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o & req_first_i))
   else $error("two first micro-ops granted in one cycle");
 
+  for (genvar unit = 0; unit < NUNIT; unit++) begin : g_wait
+    a_grant_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unit_ready[unit] && !gnt_o[unit] |-> wait_q[unit] < GRANT_WAIT_LIMIT)
+    else $error("unit %0d refused in %0d ready cycles", unit, $sampled(wait_q[unit]) + 1);
+  end
+
   a_order_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_total)
   else $error("grant order is not a total order");
@@ -348,5 +384,8 @@ bind rgv_vrf rgv_vrf_chk #(
     .lane_sel_wb  (lane_sel_wb),
     .req_first_i  (req_first_i),
     .ds_valid_i   (ds_valid_i),
-    .order_q      (u_arb.order_q)
+    .order_q      (u_arb.order_q),
+    .unit_ok      (u_arb.unit_ok),
+    .log_write    (u_arb.log_write),
+    .log_credit   (u_arb.log_credits[1])
 );
