@@ -92,7 +92,7 @@ test-unit-lsu:
 	$(call unit_run,lsu,rgv_lsu,test_lsu,lsu,$(RTL_DIR)/rgv_lsu.f dv/checkers/rgv_lsu_chk.sv,)
 
 # top-level tests
-TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress dispatch tail
+TOP_TESTS := smoke random programs targets reset review mulrdp config radiation memory regress dispatch tail grant
 
 test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 
@@ -127,7 +127,7 @@ test-verilator: cases
 # top-level tests miss. Each run writes its own data file, and the report
 # merges them and judges the floors and the cover points.
 COV_DIR := $(BUILD)/coverage
-COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory tail cover
+COV_TESTS := smoke random programs targets reset review mulrdp config radiation memory tail cover grant
 COV_UNITS := lsu
 COV_DATA := $(foreach test,$(COV_TESTS),$(COV_DIR)/data/top_$(test).dat) \
 	$(foreach unit,$(COV_UNITS),$(COV_DIR)/data/unit_$(unit).dat)
