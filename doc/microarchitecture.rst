@@ -246,6 +246,25 @@ The arbiter keeps the order of the five units as a registered matrix, one bit pe
 
 A consumer above its producer cannot starve it: the consumer is granted only while its reads are ready, and it reaches the first EG its producer has not written within the producer's own progress, after which every grant goes past it to the producer.
 
+The order alone does not bound the wait of a unit placed below a chain. Each instruction that is dispatched while its producer is in flight goes above that producer, so a stream of chained instructions in the other units stays above a unit that was placed at the bottom, and only a full ROB ends the stream. Two chained adds alone can take all three read ports in every cycle (the producer reads two EGs, and the consumer one beside its chain read). An age rule therefore comes before the order and before the chain-reader priority:
+
+- A unit's age counts the cycles in which its ranked micro-op is ready and not granted. It restarts at each grant of the unit and when the unit drops its ranked request.
+- At an age of 8 the unit becomes urgent, and it stays urgent until it is granted or drops the request.
+- Urgent units are served before every other unit, chain readers included, in the order in which they became urgent. Units that become urgent in the same cycle keep the registered order among themselves.
+- The age, the urgent set and the urgent order are registers. They meet the chain bits in the same AND-OR as the registered order, so the grant decision gains no logic level.
+
+A chain reader that an urgent unit passes loses its chain register and reads the EG from the array in a later cycle, once the ready bit is set.
+
+A ranked micro-op is ready in a cycle when its request is present, every read is ready in the sense of Micro-op requests and grants, grants are not held, and, for a write of an instruction other than the oldest, an undo-log credit is left at the start of the cycle. Port fit is not part of readiness, because a micro-op served first always fits. Its reads need at most the three read ports. Of the two write ports, a write at latency 3 can find only one reserved by an earlier grant (a multiply write granted two cycles before), and nothing is reserved five cycles ahead when a multiply write is granted.
+
+The bound is the following. A ready ranked micro-op is refused in at most 12 cycles in which it is ready: 8 before it becomes urgent, then at most one for each of the other four units that became urgent before it. In every such cycle a micro-op of another unit is granted ahead of it, and a unit that passes it while urgent stands behind it if it becomes urgent again. A ranked micro-op therefore waits at most 12 + H + C + R cycles for its grant, counted from the first cycle its request is presented, where
+
+- H counts the cycles in which grants are held: replay squash, scrub write, trap hold and undo-log restore, flush, and the clear after reset;
+- C counts the cycles in which its write needs an undo-log credit and none is left;
+- R counts the cycles in which one of its reads is not ready.
+
+Credits return only at commit and the oldest instruction needs none, so C depends on the progress of the oldest instruction, not on the grant order. A first micro-op is outside the bound: it is granted only in its dispatch cycle, and from the next cycle on it is a ranked request.
+
 The first micro-op
 ~~~~~~~~~~~~~~~~~~
 
