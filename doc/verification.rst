@@ -66,11 +66,14 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
    * - ``trap_latency`` (detection to trap response)
      - 8 cycles
      - ``make test-top-radiation``
+   * - ``grant_wait_max`` (ready cycles in which a reduction micro-op is refused, against chained adds, multiplies and stores)
+     - 12 cycles
+     - ``make test-top-grant``
 
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``dv/formal``, about 8 minutes on three cores, most of it the read rule. Each task has a time limit of 20 minutes. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, about 8 minutes on three cores, most of it the read rule. The grant bound adds about 2 minutes on one core. Each task has a time limit of 20 minutes. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -93,8 +96,17 @@ Proofs
    * - every allocated instruction gets exactly one response, in allocation order, under free completion order, backpressure and traps
      - unbounded
      - ``a_resp_in_order``, ``a_resp_none_lost`` in ``rgv_cmt_chk``
+   * - a ready ranked micro-op is refused in at most 12 ready cycles before its grant (the bound of Grant order), under any requests, ready bits, holds, kills, flushes and undo-log occupancy (register-file arbiter at 8 registers of 2 EGs)
+     - unbounded (PDR)
+     - ``a_grant_wait`` in ``rgv_vrf_chk``
 
-The read-rule harness drives dispatch as the rules allow (one instruction per cycle to an idle unit, WAR and WAW, ``ds_prod`` from the in-flight writers) and leaves out the trap path. ``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. We do not prove freedom from starvation in the grant order, and the seven-cycle bound does not reach a multiply write retagged just before it falls due.
+The read-rule harness drives dispatch as the rules allow (one instruction per cycle to an idle unit, WAR and WAW, ``ds_prod`` from the in-flight writers) and leaves out the trap path. Its seven-cycle bound does not reach a multiply write retagged just before it falls due.
+
+The grant-bound harness leaves every input of the arbiter free, except that dispatch sends to one unit at most. Readiness is taken from the arbiter's own read lookups and credit count, both in the proof and in ``a_grant_wait``. The proof therefore covers the grant order and not the lookups themselves, and a lookup that kept a ready read looking not ready would escape it. Two cover points show a reduction request refused while ready and one granted while urgent.
+
+``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. The grant-bound proof's fault is a unit that never becomes urgent, which leaves the arbiter as it was before the age rule. On that copy ``make test-top-grant`` fails too, through ``a_grant_wait`` and its own limit.
+
+``make test-top-grant`` issues 36 rounds of a chained add, a multiply of its sum and, every other round, a store of the sum, with a reduction after every third round's add. The stream is arranged so that each reduction is dispatched at the bottom of the grant order while every later instruction has a producer in flight, and the adds run on both ALUs. The test counts the ready cycles in which each reduction micro-op is refused, treating a cycle as ready when grants are not held and a needed credit is left (the reduction's sources have no writer), and checks every result against the reference model. On the copy without the age rule it measures 23.
 
 Mutants
 -------
