@@ -136,7 +136,8 @@ Every block passes at both corners. The register file's worst path at the slow c
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
-- The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due. The grant order is not proved free of starvation.
+- The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due.
+- The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
 - `rgv_top.v` (734 lines) is mostly instance connections and has not been split.
 - The register file meets setup at the slow corner in its own layout by only 6.6 ps (`make pnr-summary`), on port-to-port paths into the grant. Layout runs of the same logic vary by about 20 ps, so a re-run can miss. The block budget cannot see the cross-unit paths that `make synth` reports, so every block passes at block level while the whole design misses.
 - A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
