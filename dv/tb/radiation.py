@@ -22,7 +22,6 @@ CAUSE_CONTROL = 25
 SB_COPIES = 3
 ENTRY_BITS = 9
 ENTRY_PARITY = 8  # after four 2-bit pending-write counts
-ENTRY_TAG_SHIFT = 4
 
 RESTORE_LIMIT = 64           # cycles allowed for the undo-log restore after a trap response
 

@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_PARITY,
-                          ENTRY_TAG_SHIFT, ENTRY_VALID, SB_COPIES, RadiationHarness, deposit_now,
+                          SB_COPIES, RadiationHarness, deposit_now,
                           register_contents, sweep_ops)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, alu, csr_write, memory_op, mul, set_vtype, vlmax
@@ -347,8 +347,8 @@ async def flush_two_in_one_unit(dut, case):
 # SCOREBOARD UPSETS
 
 class ScoreboardDeposit:
-    """Deposits into the scoreboard copies by field. The layout of an entry, a ready bit per EG below
-    the writer tag, then the valid and parity bits, is known here only, so that a change of layout
+    """Deposits into the scoreboard copies by field. The layout of an entry, a 2-bit pending-write
+    count per EG from EG 0 up, then the parity bit, is known here only, so that a change of layout
     is followed in one place."""
 
     def __init__(self, harness):
@@ -357,11 +357,13 @@ class ScoreboardDeposit:
 
     @staticmethod
     def bit(field, index=0):
-        return {"ready": index, "tag": ENTRY_TAG_SHIFT + index, "valid": ENTRY_VALID,
-                "parity": ENTRY_PARITY}[field]
+        return {"low": 2 * index, "high": 2 * index + 1, "parity": ENTRY_PARITY}[field]
 
     def value(self, reg, field, index=0):
         return (self.radiation.voted_entry(reg) >> self.bit(field, index)) & 1
+
+    def count(self, reg, eg):
+        return (self.radiation.voted_entry(reg) >> (2 * eg)) & 3
 
     def flip(self, reg, field, index, copies):
         """Flips the field in the given copies in this cycle. Two or more copies are a deliberate
@@ -381,7 +383,7 @@ class ScoreboardDeposit:
 
 
 SB_REG = 13           # holds EGs 20 to 23 of the v8 group, unwritten when EG 10 is written
-SB_SINGLE_FIELDS = (("ready", 0), ("ready", 3), ("tag", 0), ("tag", 2), ("valid", 0), ("parity", 0))
+SB_SINGLE_FIELDS = (("low", 0), ("high", 0), ("low", 3), ("high", 3), ("high", 1), ("parity", 0))
 SB_PAIRS = ((0, 1), (1, 2), (0, 2))
 SB_WRITERS = [alu("vadd", "v", 8, 16, 24), mul("vmul", "v", 8, 24, 16), alu("vadd", "v", 0, 8, 8)]
 
@@ -414,8 +416,8 @@ async def scoreboard_single_copy_two_writers(dut):
 @cocotb.test()
 @cocotb.parametrize(pair=SB_PAIRS)
 async def scoreboard_two_copies_two_writers(dut, pair):
-    """A ready bit of an EG that neither writer has written, flipped in two copies: cause 25 at the
-    older writer, and the restart matches the model."""
+    """The count of an EG that neither writer has written (2) flipped to 0 in two copies, so it looks
+    written by both: cause 25 at the older writer, and the restart matches the model."""
     harness = await new_harness(dut, 80 + 10 * pair[0] + pair[1], radiation=True)
     deposit = ScoreboardDeposit(harness)
     rng = random.Random(f"sb double {harness.seed} {pair}")
@@ -424,11 +426,11 @@ async def scoreboard_two_copies_two_writers(dut, pair):
     seen = []
 
     def action():
-        seen.append(deposit.value(SB_REG, "ready", 0))
-        if seen[-1] != 0:
-            raise MismatchError(f"ready bit of v{SB_REG} EG 0 is already set at the upset")
-        deposit.flip(SB_REG, "ready", 0, list(pair))
-    harness.injector.at(harness.injector.on_write(group_address(8, 10)), action, f"flip v{SB_REG} ready 0")
+        seen.append(deposit.count(SB_REG, 0))
+        if seen[-1] != 2:
+            raise MismatchError(f"pending count of v{SB_REG} EG 0 is {seen[-1]} at the upset, expected 2")
+        deposit.flip(SB_REG, "high", 0, list(pair))
+    harness.injector.at(harness.injector.on_write(group_address(8, 10)), action, f"flip v{SB_REG} count 0")
     harness.traps.clear()
     await harness.run_restartable(SB_WRITERS)
     assert seen, "the upset was never deposited"

@@ -5,7 +5,7 @@ import cocotb
 from model.rvv_model import Response
 from tb.radiation import (CAUSE_VRF, RadiationHarness, deposit_now, register_contents)
 from tb.runner import EXECUTED_GROUPS, Harness, MismatchError, seed_from_environment
-from tb.streams import CSR_VSTART, Op, alu, csr_write, encode_opv, mul, set_vtype
+from tb.streams import CSR_VSTART, Op, alu, csr_write, encode_opv, mul, reduction, set_vtype
 from tb.vrf_access import LANES, VLENB
 
 ISSUE_TO_WRITEBACK_LIMIT = 4
@@ -194,6 +194,7 @@ async def own_destination_no_replay(dut, case):
 # DISPATCH REFUSED BY A HAZARD
 
 HAZARDS = ("war", "waw_other_unit", "busy_unit", "rob_full")
+MUL_LATENCY = 5  # grant to write-back
 
 
 @cocotb.test()
@@ -223,10 +224,13 @@ async def dispatch_refused(dut, hazard):
         await harness.finish()
         return
 
+    # Pairs that keep the whole-instruction hold (microarchitecture, Hazards per element group):
+    # a reader outside the aligned class in another unit, and a second writer in another unit
+    # whose EGs differ from the first's.
     if hazard == "war":
-        older, newer = alu("vadd", "v", 8, 16, 24), alu("vxor", "v", 16, 0, 0)
+        older, newer = reduction("vredsum", 1, 16, 2), alu("vxor", "v", 16, 0, 0)
     elif hazard == "waw_other_unit":
-        older, newer = mul("vmul", "v", 8, 16, 24), alu("vadd", "v", 8, 0, 0)
+        older, newer = reduction("vredsum", 8, 16, 24), alu("vadd", "v", 8, 0, 0)
     else:
         older, newer = mul("vmul", "v", 8, 16, 24), mul("vmul", "v", 0, 16, 24)
     first = harness.issue_op(older)
@@ -236,9 +240,10 @@ async def dispatch_refused(dut, hazard):
     (first_cycle, first_rob), (second_cycle, _) = allocs[0], allocs[1]
     assert second.item.accept_cycle <= first_cycle + 1, "the second instruction did not arrive in time"
     if hazard == "busy_unit":
-        # the unit takes a new instruction only once the last write-back of the previous one is made
+        # the unit takes a new instruction only once the previous one has been granted its last
+        # micro-op, which writes back five cycles after its grant
         last_write = max(trace.writes_to(*group_egs(8, 8), after=first_cycle))
-        assert second_cycle > last_write, \
+        assert second_cycle > last_write - MUL_LATENCY, \
             f"second multiply dispatched in cycle {second_cycle}, the first wrote its last EG in {last_write}"
     else:
         # the in-flight table sees a completion one cycle later
