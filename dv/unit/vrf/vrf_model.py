@@ -99,6 +99,9 @@ def encode_eg(value):
     return [encode(data) for data in lanes_of(value)]
 
 
+GRANT_AGE = 8  # refused ready cycles before a unit is urgent
+
+
 class VrfModel:
     def __init__(self):
         self.words = [[0] * LANES for _ in range(NEG)]  # raw stored words, check bits included
@@ -115,6 +118,9 @@ class VrfModel:
         self.log_reserved = 0  # writes for instructions other than the oldest, counted last cycle
         self.log_refused = 0  # micro-ops that fitted but found no log credit
         self.order = list(range(NUNIT))  # grant order, highest first
+        self.age = [0] * NUNIT  # ready cycles without a grant
+        self.urgent = []  # urgent units, in the order they became urgent
+        self.ready = [False] * NUNIT  # ranked micro-op ready in this cycle
 
     # CONTENTS
     @property
@@ -221,8 +227,12 @@ class VrfModel:
                 if req.rd_chk[slot] and not (pend <= own
                                              or (pend == own + 1 and self._made_due(cycle, addr))):
                     ok = False
-            key = (0 if chain else 1, self.order.index(unit))
+            if unit in self.urgent:
+                key = (-1, self.urgent.index(unit))
+            else:
+                key = (0 if chain else 1, self.order.index(unit))
             usable[unit] = (key, ok, reads)
+            self.ready[unit] = ok and not req.first and not hold
             sources[unit] = src
 
         grants = {}
@@ -253,6 +263,22 @@ class VrfModel:
             grants[unit] = port
             credits -= logged
         return grants, sources
+
+    def age_step(self, reqs, grants):
+        """Ages and the urgent order after this cycle's grants (microarchitecture, Grant order):
+        a ranked micro-op refused in 8 ready cycles becomes urgent until it is granted or dropped,
+        behind the units urgent before it, and units that become urgent together keep the grant
+        order among themselves."""
+        restart = [unit in grants or not reqs[unit].valid or reqs[unit].first for unit in range(NUNIT)]
+        stay = [u for u in self.urgent if not restart[u]]
+        new = [u for u in range(NUNIT) if u not in self.urgent and not restart[u] and self.ready[u]
+               and self.age[u] == GRANT_AGE - 1]
+        for unit in range(NUNIT):
+            if restart[unit]:
+                self.age[unit] = 0
+            elif self.ready[unit] and unit not in self.urgent:
+                self.age[unit] += 1
+        self.urgent = stay + sorted(new, key=self.order.index)
 
     def place(self, ds_valid, ds_prod):
         """Grant order at dispatch: directly above the highest-placed producer, or at the bottom."""
@@ -299,6 +325,7 @@ class VrfModel:
         hold = (inp.trap_hold or inp.flush or squash or (scrub_active and not scrub_done)
                 or out.clear)
         grants, sources = self.arbitrate(t, inp, hold)
+        self.age_step(inp.reqs, grants)
         out.grants = grants
         out.sources = sources
         out.gnt = sum(1 << u for u in grants)
