@@ -492,7 +492,9 @@ module rgv_top_chk (
   // CONSUMER AFTER PRODUCER
   // A micro-op granted in cycle t reads its operands in RD at t+1, from the
   // array, from a chain register loaded by a write at t, or by the early
-  // chain from the write at t+1 itself, which then counts as made for it.
+  // chain from the write at t+1 itself, which then counts as made for it. A
+  // suppressed write counts too: its uncorrectable old word kills every
+  // micro-op in EX in the next cycle, the early reader's included.
   // Every operand read is checked against the EGs that older in-flight
   // writers still owe, so an unchecked read of the instruction's own
   // destination group is held to the same rule.
@@ -529,7 +531,7 @@ module rgv_top_chk (
           for (int writer = 0; writer < ROB_DEPTH; writer++) begin
             automatic logic landing = 1'b0;
             for (int port = 0; port < NWR; port++) begin
-              if (write_counts[port] && int'(wp_rob[port*ROB_W+:ROB_W]) == writer
+              if (wp_valid[port] && int'(wp_rob[port*ROB_W+:ROB_W]) == writer
                   && int'(wp_addr[port*EGA_W+:EGA_W]) == eg)
                 landing = 1'b1;
             end
