@@ -456,7 +456,7 @@ Scoreboard and chaining
 
 For each EG the scoreboard holds ``sb_pend``, the number of in-flight writers that have not yet written it (0, 1 or 2, two bits), with one parity bit over the four counts of a register (nine bits per register, as before). There are three copies, each in its own module instance. Each cycle every copy is written with the bitwise majority of the three copies, with that cycle's updates applied and parity recomputed, so a single upset is outvoted on the read and repaired at the next edge.
 
-- Dispatch of a writer adds 1 to every EG it will write (``sb_inc``: the EGs that hold a body element, from vstart to vl-1, and for ``vslideup`` from the larger of vstart and the offset, since the unit writes nothing below the offset).
+- Dispatch of a writer adds 1 to every EG it will write (``sb_inc``: the EGs that hold a body element, from vstart to vl-1, and for ``vslideup`` from the larger of vstart and its offset, because the elements below the offset are not written).
 - Every write reported on ``wp_valid`` subtracts 1 from its EG. This includes a write suppressed for an uncorrectable old word and a due write dropped after one, because grants stop at the next cycle until the flush.
 - A dispatch and a write-back of the same EG in one cycle apply both. Two instruction writes of one EG never fall in one cycle (the write gate), and a scrub write is not reported.
 - Completion changes nothing. Flush returns every count to 0, and so does reset.
