@@ -127,7 +127,7 @@ Nine rows change a reset value or a default that is written before it is read. E
 Memory ordering and the write tail
 ----------------------------------
 
-The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the access plans of the instructions in flight, which it builds from the interface specification. Besides the shape, strobes and data of each beat, it checks the ordering rules. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block, and a load reads nothing until every older store has sent each of its writes once. After an error response a store sends nothing until the writes on the bus are answered, and a store whose error arrives after its last write resolves its failed beats in the order they were sent, sending nothing else again. A read stays on AR, unchanged, until it is accepted.
+The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the access plans of the instructions in flight, which it builds from the interface specification. Besides the shape, strobes and data of each beat, it checks the ordering rules. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block, and a load reads nothing until every older store has sent each of its writes once. After an error response a store sends nothing until the writes on the bus are answered, and a store whose error arrives after its last write resolves its failed beats in the order they were sent, sending nothing else again. A read stays on AR, unchanged, until it is accepted. A strided access with rs2 = x0 is held to one transaction per active element like any other stride, because the interface specification (Memory accesses) makes that choice where RVV 1.0 allows fewer.
 
 ``dv/tests/test_top_tail.py`` (``make test-top-tail``) drives a store followed by a load to the same, an adjacent and a disjoint block, a store followed by a store, and a store followed by an indexed load whose index reads chain, with write responses 16 to 24 cycles late. It puts SLVERR on the last, the middle and two writes of a unit-stride store at aligned and unaligned bases, on a strided and an indexed element, and on the younger load itself. It deposits a double-bit upset while a store's responses are due, resets the block with eight writes outstanding, and runs a load-compute-store loop on overlapping and disjoint buffers under random latency and backpressure. It also measures the overlap (``tail_overlap_figures``) and checks that a load's first read comes before the older store's last write response when responses take 16 cycles.
 
@@ -160,7 +160,7 @@ Each seed draws its own traffic:
 
 The dependency-dense seeds (``dense_regression``) add runs of a few instructions on two or three register groups from a small set: in-place updates, accumulators, a source overwritten by its consumer, a reader between two writers of its source, three writers of one group, and widening and narrowing neighbours.
 
-Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes on a quiet machine, and the eight dependency-dense seeds add under a minute. ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_DENSE_SEEDS``, ``REGRESS_DENSE_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed sets, the stream length and the stimulus kinds. Dense seed 106 is a listed known failure: a zero-stride masked store whose write is answered with an error sends a write again after every write was sent, which the AXI monitor refuses.
+Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes on a quiet machine, and the eight dependency-dense seeds add under a minute. ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_DENSE_SEEDS``, ``REGRESS_DENSE_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed sets, the stream length and the stimulus kinds. Dense seed 106 holds a masked store with a zero stride (rs2 = x0) whose writes fail after every write was sent.
 
 Coverage
 --------

@@ -88,7 +88,6 @@ class Plan:
     width: int
     elements: list
     body: tuple                    # unit-stride: bytes of the elements vstart..vl-1
-    stride_x0: bool = False        # strided with rs2 = x0: fewer accesses are allowed
 
     def beat_elements(self, beat):
         return [e for e in self.elements if beat in e.beats]
@@ -121,8 +120,7 @@ def access_plan(model, insn, rs1, rs2, text=""):
         # a register group past v31 is illegal and the model answers it as such
         return None
     body = (rs1 + model.vstart * width, rs1 + max(model.vl, model.vstart) * width)
-    return Plan(text or f"insn {insn:#010x}", store, decoded.name, width, elements, body,
-                stride_x0=decoded.name == "strided" and decoded.rs2 == 0)
+    return Plan(text or f"insn {insn:#010x}", store, decoded.name, width, elements, body)
 
 
 # TRANSACTIONS AND INSTRUCTIONS IN FLIGHT
@@ -200,8 +198,6 @@ class Record:
         plan = self.plan
         if plan.mode == "unit":
             return all(beat in self.beats_issued for element in plan.elements for beat in element.beats)
-        if plan.stride_x0:
-            return not plan.elements or any(e.accessed for e in plan.elements)
         return all(e.accessed for e in plan.elements)
 
 
@@ -564,7 +560,8 @@ class AxiMonitor:
                           if not e.retried and any(beat in record.error_beats for beat in e.beats)]
             if not candidates:
                 return "an element transaction of a unit-stride access without an error on its beat"
-        elif not plan.stride_x0:
+        else:
+            # one transaction per active element, also where a zero stride puts them at one address
             candidates = [e for e in candidates if not e.accessed]
         if not candidates:
             return "no active element left at this address"
@@ -739,17 +736,13 @@ class AxiMonitor:
             return
         limit = response.vstart if response.trap else None
         done = [e for e in plan.elements if limit is None or e.index < limit]
-        if plan.stride_x0:
-            if done and not any(e.ok for e in done):
-                self.fail(cycle, f"{record.name()} answered without accessing memory")
-        else:
-            for element in done:
-                if not element.ok:
-                    self.fail(cycle, f"{record.name()} answered "
-                                     f"{'with trap at vstart ' + str(limit) if limit is not None else 'without trap'}"
-                                     f", but element {element.index} at {element.address:#010x} was "
-                                     f"{'not' if not element.accessed else 'not successfully'} "
-                                     f"{'written' if plan.store else 'read'}")
+        for element in done:
+            if not element.ok:
+                self.fail(cycle, f"{record.name()} answered "
+                                 f"{'with trap at vstart ' + str(limit) if limit is not None else 'without trap'}"
+                                 f", but element {element.index} at {element.address:#010x} was "
+                                 f"{'not' if not element.accessed else 'not successfully'} "
+                                 f"{'written' if plan.store else 'read'}")
         if not response.trap:
             return
         faulting = [e for e in plan.elements if e.index == response.vstart]

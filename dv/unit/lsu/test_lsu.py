@@ -1640,6 +1640,45 @@ async def test_tail_element_errors(dut):
 
 
 @cocotb.test()
+async def test_zero_stride_store_error(dut):
+    """A masked store with a zero stride (rs2 = x0) whose writes all fail: one write per active
+    element to the one address, answered once every write has been sent or while the store is
+    still sending. The first active element faults and nothing is sent again."""
+    errors = []
+    bench = Bench(dut, 31, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.trap_flush = True
+    active = [2, 5, 6, 9, 11, 12, 17]
+    for held in (True, True, False, False):
+        init, mem = random_state(rng)
+        set_mask(init, 20, active)
+        store = Access(True, MOP_STRIDED, 2, 2, 0, 20, 8, 0x4300, stride=0, masked=True)
+        load = Access(False, MOP_UNIT, 2, 2, 0, 8, 16, 0x4800)
+        store.head_delay = load.head_delay = 0
+        errors[:] = [(0x4301, 0x4302)]
+        if held:
+            await run_with_gate(bench, [store, load], store, init, mem, delay=rng.randint(5, 30),
+                                spacing=rng.choice((0, 3)))
+        else:
+            await bench.run([store, load], init=init, mem_init=mem)
+        writes = [w for w in bench.writes if w.owner is store]
+        if held and len(writes) != len(active):
+            bench.error(f"{len(writes)} writes for {len(active)} active elements: {store}")
+            log_writes(bench, writes)
+        if any(w.addr != 0x4300 or w.size != 2 for w in writes):
+            bench.error(f"a write outside the element at 0x4300: {store}")
+            log_writes(bench, writes)
+        fault = check_resolution(bench, store, early_error_allowed=not held)
+        if held and fault != active[0]:
+            bench.error(f"resolved to element {fault}, expected {active[0]}: {store}")
+        if store.cpl is None or store.cpl[1] != 1 or store.cpl[4] != active[0]:
+            bench.error(f"completion {store.cpl}, expected a fault at element {active[0]}: {store}")
+    errors[:] = []
+    bench.finish()
+
+
+@cocotb.test()
 async def test_tail_handoff_race(dut):
     """An error response on an earlier write lands around the cycle in which the store's last
     write is accepted, so the store either resolves the error itself or hands it to the write
