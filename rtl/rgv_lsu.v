@@ -189,11 +189,7 @@ module rgv_lsu (
   wire [RGV_REG_W-1:0] vd;
   wire [RGV_REG_W-1:0] vs2;
   wire [RGV_XLEN-1:0] base;
-  wire [RGV_XLEN-1:0] stride;
   wire [RGV_EEW_W-1:0] deew;
-  wire [RGV_EEW_W-1:0] ieew;
-  wire [RGV_VL_W-1:0] vl;
-  wire [RGV_VSTART_W-1:0] vstart;
   wire [RGV_ROB_W-1:0] rob;
   wire [RGV_CHK_W-1:0] chk;
   wire [RGV_NUNIT-1:0] prod;
@@ -205,6 +201,31 @@ module rgv_lsu (
   wire [PTR_W-1:0] index_end;
 
   // CONTROL
+  wire [RGV_MOP_W-1:0] ag_mop;
+  wire ag_masked;
+  wire [RGV_XLEN-1:0] ag_base;
+  wire [RGV_XLEN-1:0] ag_stride;
+  wire [RGV_EEW_W-1:0] ag_eew;
+  wire [RGV_EEW_W-1:0] ag_ieew;
+  wire [RGV_VL_W-1:0] ag_vl;
+  wire [RGV_VSTART_W-1:0] ag_vstart;
+  wire ag_young;
+  wire launch;
+  wire [RGV_XLEN-1:0] launch_beat;
+  wire [JW_W-1:0] launch_jw;
+  wire bank;
+  wire take_bank;
+  wire [PTR_W-1:0] young_floor;
+  wire young_drop;
+  wire ld_stale;
+  wire young_err;
+  wire promote_early;
+  wire last_grant;
+  wire old_held;
+  wire old_done;
+  wire [PTR_W-1:0] old_free;
+  wire old_cpl;
+  wire load_old;
   wire ag_start;
   wire ag_stop;
   wire ag_run;
@@ -261,15 +282,18 @@ module rgv_lsu (
   rgv_lsu_agen u_agen (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .mop_i        (mop),
-      .masked_i     (masked),
-      .eew_i        (deew),
-      .ieew_i       (ieew),
-      .base_i       (base),
-      .stride_i     (stride),
-      .vstart_i     (vstart),
-      .vl_i         (vl),
+      .mop_i        (ag_mop),
+      .masked_i     (ag_masked),
+      .eew_i        (ag_eew),
+      .ieew_i       (ag_ieew),
+      .base_i       (ag_base),
+      .stride_i     (ag_stride),
+      .vstart_i     (ag_vstart),
+      .vl_i         (ag_vl),
       .start_i      (ag_start),
+      .launch_i     (launch),
+      .launch_beat_i(launch_beat),
+      .launch_jw_i  (launch_jw),
       .stop_i       (ag_stop),
       .run_i        (ag_run),
       .take_i       (ag_take),
@@ -278,7 +302,7 @@ module rgv_lsu (
       .retry_jw_i   (retry_jw),
       .skip_i       (skip_beats),
       .mask_i       (mask_q),
-      .mask_avail_i (mk_done_q),
+      .mask_avail_i (ag_young ? 3'd0 : mk_done_q),
       .index_i      (index_q),
       .index_avail_i(ix_done_q),
       .data_avail_i (data_avail),
@@ -328,18 +352,24 @@ module rgv_lsu (
   rgv_lsu_ld u_ld (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .take_i        (ag_take && !store),
+      .take_i        (ag_take && (ag_young || !store)),
       .addr_i        (ag_addr),
       .size_i        (ag_size),
       .jw_i          (ag_jw),
       .lanes_i       (ag_lanes),
       .elem_i        (ag_elem),
       .single_i      (ag_single),
+      .take_bank_i   (take_bank),
       .free_o        (ld_free),
       .flush_i       (flush_i),
       .keep_i        (ld_keep),
       .drain_i       (ld_drain),
       .wfree_i       (w_free_q),
+      .bank_i        (bank),
+      .young_floor_i (young_floor),
+      .young_drop_i  (young_drop),
+      .stale_o       (ld_stale),
+      .young_err_o   (young_err),
       .block_valid_i (block_valid),
       .block_addr_i  (block_addr),
       .rsp_valid_o   (ld_rsp_valid),
@@ -353,6 +383,7 @@ module rgv_lsu (
       .oldest_eg_o   (ld_oldest_eg),
       .empty_o       (ld_empty),
       .buf_slot_i    (ld_slot),
+      .buf_bank_i    (bank ^ load_old),
       .buf_data_o    (ld_data),
       .m_axi_arid    (m_axi_arid),
       .m_axi_araddr  (m_axi_araddr),
@@ -396,7 +427,7 @@ module rgv_lsu (
   rgv_lsu_st u_st (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .take_i        (ag_take && store),
+      .take_i        (ag_take && store && !ag_young),
       .addr_i        (ag_addr),
       .size_i        (ag_size),
       .jw_i          (ag_jw),
@@ -527,11 +558,7 @@ module rgv_lsu (
       .vd_o             (vd),
       .vs2_o            (vs2),
       .base_o           (base),
-      .stride_o         (stride),
       .deew_o           (deew),
-      .ieew_o           (ieew),
-      .vl_o             (vl),
-      .vstart_o         (vstart),
       .rob_o            (rob),
       .chk_o            (chk),
       .prod_o           (prod),
@@ -550,6 +577,18 @@ module rgv_lsu (
       .ag_done_i        (ag_done),
       .ag_retrying_i    (ag_retrying),
       .ag_sending_i     (ag_sending),
+      .ag_mop_o         (ag_mop),
+      .ag_masked_o      (ag_masked),
+      .ag_base_o        (ag_base),
+      .ag_stride_o      (ag_stride),
+      .ag_eew_o         (ag_eew),
+      .ag_ieew_o        (ag_ieew),
+      .ag_vl_o          (ag_vl),
+      .ag_vstart_o      (ag_vstart),
+      .ag_young_o       (ag_young),
+      .launch_o         (launch),
+      .launch_beat_o    (launch_beat),
+      .launch_jw_o      (launch_jw),
       .ag_start_o       (ag_start),
       .ag_stop_o        (ag_stop),
       .ag_run_o         (ag_run),
@@ -566,6 +605,18 @@ module rgv_lsu (
       .st_err_seen_i    (st_err_seen),
       .ld_oldest_valid_i(ld_oldest_valid),
       .ld_oldest_eg_i   (ld_oldest_eg),
+      .ld_stale_i       (ld_stale),
+      .young_err_i      (young_err),
+      .last_grant_i     (last_grant),
+      .old_held_i       (old_held),
+      .old_done_i       (old_done),
+      .old_free_i       (old_free),
+      .old_cpl_o        (old_cpl),
+      .promote_o        (promote_early),
+      .bank_o           (bank),
+      .take_bank_o      (take_bank),
+      .young_floor_o    (young_floor),
+      .young_drop_o     (young_drop),
       .st_head_valid_i  (main_head_valid),
       .st_head_elem_i   (st_head_elem),
       .st_empty_i       (main_empty),
@@ -717,6 +768,13 @@ module rgv_lsu (
       .quiet_o      (seq_quiet),
       .pipe_busy_o  (seq_pipe_busy),
       .data_quiet_o (data_quiet),
-      .write_lost_o (w_lost)
+      .write_lost_o (w_lost),
+      .promote_i    (promote_early),
+      .last_grant_o (last_grant),
+      .old_held_o   (old_held),
+      .old_done_o   (old_done),
+      .old_free_o   (old_free),
+      .old_cpl_i    (old_cpl),
+      .load_old_o   (load_old)
   );
 endmodule

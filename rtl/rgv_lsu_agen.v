@@ -11,6 +11,9 @@ module rgv_lsu_agen (
     vstart_i,
     vl_i,
     start_i,
+    launch_i,
+    launch_beat_i,
+    launch_jw_i,
     stop_i,
     run_i,
     take_i,
@@ -74,6 +77,9 @@ module rgv_lsu_agen (
 
   // control
   input wire start_i;
+  input wire launch_i;  // a younger unit-stride load starts at this beat
+  input wire [31:0] launch_beat_i;
+  input wire [JW_W-1:0] launch_jw_i;
   input wire stop_i;
   input wire run_i;
   input wire take_i;
@@ -367,6 +373,14 @@ module rgv_lsu_agen (
       retry_q <= 1'b0;
       bmode_q <= 1'b0;
       skip_q  <= {SKIP_W{1'b0}};
+    end else if (launch_i) begin
+      // the fields of the launched load reach the inputs in the next cycle
+      state_q <= A_UNIT;
+      retry_q <= 1'b0;
+      bmode_q <= 1'b0;
+      skip_q  <= {SKIP_W{1'b0}};
+      beat_q  <= launch_beat_i;
+      ujw_q   <= launch_jw_i;
     end else if (retry_i) begin
       state_q <= A_ELEM;
       retry_q <= 1'b1;

@@ -29,11 +29,7 @@ module rgv_lsu_ctl (
     vd_o,
     vs2_o,
     base_o,
-    stride_o,
     deew_o,
-    ieew_o,
-    vl_o,
-    vstart_o,
     rob_o,
     chk_o,
     prod_o,
@@ -52,6 +48,18 @@ module rgv_lsu_ctl (
     ag_done_i,
     ag_retrying_i,
     ag_sending_i,
+    ag_mop_o,
+    ag_masked_o,
+    ag_base_o,
+    ag_stride_o,
+    ag_eew_o,
+    ag_ieew_o,
+    ag_vl_o,
+    ag_vstart_o,
+    ag_young_o,
+    launch_o,
+    launch_beat_o,
+    launch_jw_o,
     ag_start_o,
     ag_stop_o,
     ag_run_o,
@@ -68,6 +76,18 @@ module rgv_lsu_ctl (
     st_err_seen_i,
     ld_oldest_valid_i,
     ld_oldest_eg_i,
+    ld_stale_i,
+    young_err_i,
+    last_grant_i,
+    old_held_i,
+    old_done_i,
+    old_free_i,
+    old_cpl_o,
+    promote_o,
+    bank_o,
+    take_bank_o,
+    young_floor_o,
+    young_drop_o,
     st_head_valid_i,
     st_head_elem_i,
     st_empty_i,
@@ -165,11 +185,7 @@ module rgv_lsu_ctl (
   output wire [RGV_REG_W-1:0] vd_o;
   output wire [RGV_REG_W-1:0] vs2_o;
   output wire [RGV_XLEN-1:0] base_o;
-  output wire [RGV_XLEN-1:0] stride_o;
   output wire [RGV_EEW_W-1:0] deew_o;
-  output wire [RGV_EEW_W-1:0] ieew_o;
-  output wire [RGV_VL_W-1:0] vl_o;
-  output wire [RGV_VSTART_W-1:0] vstart_o;
   output wire [RGV_ROB_W-1:0] rob_o;
   output wire [RGV_CHK_W-1:0] chk_o;
   output wire [RGV_NUNIT-1:0] prod_o;
@@ -190,6 +206,18 @@ module rgv_lsu_ctl (
   input wire ag_done_i;
   input wire ag_retrying_i;
   input wire ag_sending_i;
+  output wire [RGV_MOP_W-1:0] ag_mop_o;
+  output wire ag_masked_o;
+  output wire [RGV_XLEN-1:0] ag_base_o;
+  output wire [RGV_XLEN-1:0] ag_stride_o;
+  output wire [RGV_EEW_W-1:0] ag_eew_o;
+  output wire [RGV_EEW_W-1:0] ag_ieew_o;
+  output wire [RGV_VL_W-1:0] ag_vl_o;
+  output wire [RGV_VSTART_W-1:0] ag_vstart_o;
+  output wire ag_young_o;  // the generator forms the younger load's reads
+  output wire launch_o;
+  output wire [RGV_XLEN-1:0] launch_beat_o;
+  output wire [JW_W-1:0] launch_jw_o;
   output wire ag_start_o;
   output wire ag_stop_o;
   output wire ag_run_o;
@@ -208,6 +236,18 @@ module rgv_lsu_ctl (
   input wire st_err_seen_i;
   input wire ld_oldest_valid_i;
   input wire [PEG_W-1:0] ld_oldest_eg_i;
+  input wire ld_stale_i;  // answers of a dropped younger load are still due
+  input wire young_err_i;  // an error answer of the younger load waits in the response stage
+  input wire last_grant_i;  // the main context's last write micro-op is granted
+  input wire old_held_i;  // an older load's last writes are still in the sequencer
+  input wire old_done_i;
+  input wire [PTR_W-1:0] old_free_i;
+  output wire old_cpl_o;
+  output wire promote_o;
+  output wire bank_o;
+  output wire take_bank_o;
+  output wire [PTR_W-1:0] young_floor_o;
+  output wire young_drop_o;
   input wire st_head_valid_i;
   input wire [EL_W-1:0] st_head_elem_i;
   input wire st_empty_i;
@@ -261,17 +301,58 @@ module rgv_lsu_ctl (
   output wire [RGV_ROB_W-1:0] stop_rob_o;
   output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
+  // YOUNGER LOAD
+  // A unit-stride load taken behind a load waits here until the older one completes. Its
+  // reads go ahead on the address generator, and it requests no micro-op before then.
+  reg y_valid_q;
+  reg y_restart_q;  // the older load met an error answer, so the younger reads again
+  reg y_masked_q;
+  reg [RGV_REG_W-1:0] y_vd_q;
+  reg [RGV_REG_W-1:0] y_vs2_q;
+  reg [31:0] y_base_q;
+  reg [31:0] y_stride_q;
+  reg [1:0] y_sew_q;
+  reg [1:0] y_eew_q;
+  reg [9:0] y_vl_q;
+  reg [8:0] y_vstart_q;
+  reg [RGV_ROB_W-1:0] y_rob_q;
+  reg [3:0] y_chk_q;
+  reg [RGV_NUNIT-1:0] y_prod_q;
+  wire promote;
+  wire main_hold = cpl_hold_i || old_held_i;  // an older completion goes first
+
   // DISPATCH DECODE
-  wire ds_store = (ds_op_i == RGV_LSU_STORE);
-  wire ds_indexed = (ds_mop_i == RGV_MOP_INDEXED);
-  wire [1:0] ds_deew = ds_indexed ? ds_sew_i : ds_eew_i;
+  wire in_store = !promote && (ds_op_i == RGV_LSU_STORE);
+  wire [1:0] in_mop = promote ? RGV_MOP_UNIT : ds_mop_i;
+  wire in_masked = promote ? y_masked_q : ds_masked_i;
+  wire [RGV_REG_W-1:0] in_vd = promote ? y_vd_q : ds_vd_i;
+  wire [RGV_REG_W-1:0] in_vs2 = promote ? y_vs2_q : ds_vs2_i;
+  wire [31:0] in_base = promote ? y_base_q : ds_scalar_i;
+  wire [31:0] in_stride = promote ? y_stride_q : ds_rs2_i;
+  wire [1:0] in_sew = promote ? y_sew_q : ds_sew_i;
+  wire [1:0] in_eew = promote ? y_eew_q : ds_eew_i;
+  wire [9:0] in_vl = promote ? y_vl_q : ds_vl_i;
+  wire [8:0] in_vstart = promote ? y_vstart_q : ds_vstart_i;
+  wire [RGV_ROB_W-1:0] in_rob = promote ? y_rob_q : ds_rob_i;
+  wire [3:0] in_chk = promote ? y_chk_q : ds_chk_i;
+  wire [RGV_NUNIT-1:0] in_prod = promote ? y_prod_q : ds_prod_i;
+
+  wire in_indexed = (in_mop == RGV_MOP_INDEXED);
+  wire [1:0] in_deew = in_indexed ? in_sew : in_eew;
+  wire in_empty = (in_vl == 10'd0) || ({1'b0, in_vstart} >= in_vl);
+  wire [JW_W-1:0] in_jstart = {3'd0, in_vstart} << in_deew;
+  wire [JW_W-1:0] in_jend = {2'd0, in_vl} << in_deew;
+  wire [JW_W-1:0] in_jlast = in_jend - 12'd1;
+  wire [JW_W-1:0] in_istart = {3'd0, in_vstart} << in_eew;
+  wire [JW_W-1:0] in_ilast = ({2'd0, in_vl} << in_eew) - 12'd1;
+  wire [EL_W-1:0] in_vl_last = in_vl - 10'd1;
+
+  // first beat of a younger load, formed from the dispatch bus
+  wire ds_unit_load = (ds_op_i == RGV_LSU_LOAD) && (ds_mop_i == RGV_MOP_UNIT);
   wire ds_empty = (ds_vl_i == 10'd0) || ({1'b0, ds_vstart_i} >= ds_vl_i);
-  wire [JW_W-1:0] ds_jstart = {3'd0, ds_vstart_i} << ds_deew;
-  wire [JW_W-1:0] ds_jend = {2'd0, ds_vl_i} << ds_deew;
-  wire [JW_W-1:0] ds_jlast = ds_jend - 12'd1;
-  wire [JW_W-1:0] ds_istart = {3'd0, ds_vstart_i} << ds_eew_i;
-  wire [JW_W-1:0] ds_ilast = ({2'd0, ds_vl_i} << ds_eew_i) - 12'd1;
-  wire [EL_W-1:0] ds_vl_last = ds_vl_i - 10'd1;
+  wire [JW_W-1:0] ds_jstart = {3'd0, ds_vstart_i} << ds_eew_i;
+  wire [31:0] ds_first = ds_scalar_i + {20'd0, ds_jstart};
+  wire [JW_W-1:0] ds_first_jw = ds_jstart - {8'd0, ds_first[3:0]};
 
   // INSTRUCTION
   reg [2:0] state_q;
@@ -308,19 +389,39 @@ module rgv_lsu_ctl (
   reg trap_q;
   reg [31:0] tval_q;
 
-  wire busy = (state_q != S_IDLE);
+  wire main_busy = (state_q != S_IDLE);
+  wire busy = main_busy || y_valid_q;
   wire ds_take = ds_valid_i && !ex_busy_o;
-  wire working = busy && (state_q != S_CPL);
+  wire working = main_busy && (state_q != S_CPL);
   wire indexed_q = (mop_q == RGV_MOP_INDEXED);
   wire unit_q = (mop_q == RGV_MOP_UNIT);
+
+  // OVERLAP
+  // The next unit-stride load is taken once every read of a load has been formed and that
+  // load is not resolving a fault. The address generator then forms the younger's reads.
+  reg agen_young_q;
+  reg bank_q;  // load buffer bank of the main context
+  wire overlap_ok = (state_q == S_RUN) && !store_q && !y_valid_q && !agen_young_q && ag_done_i &&
+                    !old_held_i;
+  wire take_young = ds_valid_i && overlap_ok && ds_unit_load;
+  wire take_main = ds_take && !take_young;
+  wire load_main = take_main || promote;
+  wire launch = take_young && !ds_empty;
+
+  wire run_like = (state_q == S_RUN) || (state_q == S_MISWAIT);
+  wire take_err = run_like && rsp_err_i;
+  wire young_drop = take_err && y_valid_q;
 
   wire oldest = (rob_q == rob_head_i);
   // Nothing is taken in the flush cycle, because the channel would hold it as a live
   // transaction of the next instruction.
-  wire                ag_run = (state_q == S_RUN) && !flush_i &&
+  wire                run_main = !agen_young_q && (state_q == S_RUN) && !flush_i &&
                                (store_q ? (oldest && !st_err_now_i && !st_err_seen_i) : !st_owed_i);
+  wire run_young = agen_young_q && !flush_i && !st_owed_i && !young_err_i && !young_drop;
+  wire ag_run = run_main || run_young;
   wire store_offer;
-  wire ag_take = ag_run && ag_valid_i && (store_q ? (st_free_i && !store_offer) : ld_free_i);
+  wire ag_take = ag_run && ag_valid_i &&
+                 ((store_q && !agen_young_q) ? (st_free_i && !store_offer) : ld_free_i);
   wire ag_stop;
   reg rewind_due_q;  // store data reads restart at the failed beat once quiet
   wire [PTR_W-1:0] data_avail = !store_q ? 6'd32 : rewind_due_q ? 6'd0 : st_done_i;
@@ -333,7 +434,7 @@ module rgv_lsu_ctl (
     case (state_q)
       S_FAULT: done_eg = 8'd32;
       S_DRAIN, S_RETRY: done_eg = fault_jw_q[JW_W-1:4];
-      default: done_eg = ld_oldest_valid_i ? ld_oldest_eg_i : ag_pos_eg_i;
+      default: done_eg = ld_oldest_valid_i ? ld_oldest_eg_i : agen_young_q ? 8'd32 : ag_pos_eg_i;
     endcase
   end
 
@@ -345,17 +446,16 @@ module rgv_lsu_ctl (
 
   // A store that faults completes with its data reads still held for a stopped grant, and
   // the unit takes no new instruction until they are gone.
-  assign ex_busy_o = busy || seq_pipe_busy_i;
+  // A load after a load is the only pair the unit overlaps.
+  assign ex_busy_o = (busy || seq_pipe_busy_i) && !(overlap_ok && ds_unit_load);
 
   // FAULT RESOLUTION
-  wire run_like = (state_q == S_RUN) || (state_q == S_MISWAIT);
-  wire take_err = run_like && rsp_err_i;
   wire retry_go = (state_q == S_RETRY);
   wire rewind_go = rewind_due_q && data_quiet_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rewind_due_q <= 1'b0;
-    else if (flush_i || ds_take || rewind_go) rewind_due_q <= 1'b0;
+    else if (flush_i || load_main || rewind_go) rewind_due_q <= 1'b0;
     else if (retry_go && store_q) rewind_due_q <= 1'b1;
   end
 
@@ -369,7 +469,8 @@ module rgv_lsu_ctl (
   // The write pointer moves back one cycle after a suppressed write-back, so the
   // suppression itself also holds the load open.
   wire load_done = (w_free_i >= wend_q) && !w_lost_i;
-  wire finished = ag_done_i && path_empty_i && seq_quiet_i && (store_q || load_done);
+  wire formed = ag_done_i || agen_young_q;
+  wire finished = formed && path_empty_i && seq_quiet_i && (store_q || load_done);
   // A store with every write sent moves to the write tail in a cycle with no error response,
   // so that each response has exactly one owner. An OKAY answered in this cycle stays with
   // the main context, which needs nothing from it.
@@ -377,7 +478,7 @@ module rgv_lsu_ctl (
                  st_idle_i && st_queued_i && !st_err_now_i && !st_err_seen_i && !tail_busy_i && !flush_i;
   // The generator leaves its done state with the hand-off, so that the next instruction
   // does not see the end position before its own start.
-  assign ag_stop = flush_i || (state_q == S_CPL) || handoff;
+  assign ag_stop = flush_i || ((state_q == S_CPL) && !agen_young_q) || handoff || young_drop;
 
   // Every beat answered OKAY while draining (and, for a load, whose data was kept) is marked
   // for the rest of the access, so none is sent again however far the next failed beat lies
@@ -386,7 +487,7 @@ module rgv_lsu_ctl (
   wire ok_mark = (state_q == S_DRAIN) && rsp_valid_i && !rsp_err_i && !rsp_single_i && rsp_kept_i;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) beat_ok_q <= {BEATS{1'b0}};
-    else if (ds_take) beat_ok_q <= {BEATS{1'b0}};
+    else if (load_main) beat_ok_q <= {BEATS{1'b0}};
     else if (ok_mark) beat_ok_q[ok_beat] <= 1'b1;
   end
 
@@ -430,30 +531,31 @@ module rgv_lsu_ctl (
     end else if (flush_i) begin
       state_q <= S_IDLE;
       start_q <= 1'b0;
-    end else if (ds_take) begin
-      state_q <= ds_empty ? S_CPL : S_RUN;
-      start_q <= !ds_empty;
-      store_q <= ds_store;
-      mop_q <= ds_mop_i;
-      masked_q <= ds_masked_i;
-      vd_q <= ds_vd_i;
-      vs2_q <= ds_vs2_i;
-      base_q <= ds_scalar_i;
-      stride_q <= ds_rs2_i;
-      deew_q <= ds_deew;
-      ieew_q <= ds_eew_i;
-      vl_q <= ds_vl_i;
-      vstart_q <= ds_vstart_i;
-      rob_q <= ds_rob_i;
-      chk_q <= ds_chk_i;
-      prod_q <= ds_prod_i;
-      jstart_q <= ds_jstart;
-      jlim_q <= ds_jend;
-      first_eg_q <= ds_jstart[9:4];
-      wend_q <= ds_jlast[9:4] + 6'd1;
-      dend_q <= ds_jlast[9:4] + 6'd1;
-      mk_end_q <= {1'b0, ds_vl_last[8:7]} + 3'd1;
-      ix_end_q <= ds_ilast[9:4] + 6'd1;
+    end else if (load_main) begin
+      state_q <= in_empty ? S_CPL : S_RUN;
+      // a younger load already reads on the generator unless it must read again
+      start_q <= !in_empty && (!promote || y_restart_q);
+      store_q <= in_store;
+      mop_q <= in_mop;
+      masked_q <= in_masked;
+      vd_q <= in_vd;
+      vs2_q <= in_vs2;
+      base_q <= in_base;
+      stride_q <= in_stride;
+      deew_q <= in_deew;
+      ieew_q <= in_eew;
+      vl_q <= in_vl;
+      vstart_q <= in_vstart;
+      rob_q <= in_rob;
+      chk_q <= in_chk;
+      prod_q <= in_prod;
+      jstart_q <= in_jstart;
+      jlim_q <= in_jend;
+      first_eg_q <= in_jstart[9:4];
+      wend_q <= in_jlast[9:4] + 6'd1;
+      dend_q <= in_jlast[9:4] + 6'd1;
+      mk_end_q <= {1'b0, in_vl_last[8:7]} + 3'd1;
+      ix_end_q <= in_ilast[9:4] + 6'd1;
       trap_q <= 1'b0;
     end else begin
       start_q <= 1'b0;
@@ -467,7 +569,7 @@ module rgv_lsu_ctl (
             fault_jw_q <= rsp_jw_i;
             fault_elem_q <= rsp_elem_i;
             fault_single_q <= rsp_single_i;
-          end else if ((state_q == S_RUN) && ag_mis_i) begin
+          end else if ((state_q == S_RUN) && ag_mis_i && !agen_young_q) begin
             state_q <= S_MISWAIT;
             fault_mis_q <= 1'b1;
             fault_addr_q <= ag_addr_i;
@@ -487,7 +589,8 @@ module rgv_lsu_ctl (
           end
         end
         S_DRAIN: begin
-          if (path_empty_i) begin
+          // retries go out only behind the answers of a dropped younger load
+          if (path_empty_i && !ld_stale_i) begin
             state_q <= fault_single_q ? S_FAULT : S_RETRY;
             if (fault_single_q) begin
               jlim_q <= fault_j;
@@ -508,12 +611,147 @@ module rgv_lsu_ctl (
         end
         // the write tail's completion goes first
         S_CPL: begin
-          if (!cpl_hold_i) state_q <= S_IDLE;
+          if (!main_hold) state_q <= S_IDLE;
         end
         default: ;
       endcase
     end
   end
+
+  // YOUNGER CONTEXT
+  // The younger moves up as the older completes. One that must read again also waits until
+  // the answers of its dropped reads have gone, so that none is taken as its own.
+  // The younger normally moves up in the cycle the older is granted its last write micro-op,
+  // and the older then completes from the sequencer's record of its last writes. After a fault
+  // of the older it waits for the older's completion.
+  wire promote_early = y_valid_q && !y_restart_q && (state_q == S_RUN) && !store_q && formed &&
+                       last_grant_i && !old_held_i && !flush_i;
+  wire promote_late = y_valid_q && !flush_i && (!main_busy || ((state_q == S_CPL) && !main_hold)) &&
+                      !(y_restart_q && ld_stale_i);
+  assign promote = promote_early || promote_late;
+
+  // the older load's stop point and completion
+  reg [RGV_ROB_W-1:0] ot_rob_q;
+  reg [8:0] ot_vstart_q;
+  reg [1:0] ot_deew_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ot_rob_q <= {RGV_ROB_W{1'b0}};
+      ot_vstart_q <= 9'd0;
+      ot_deew_q <= RGV_SEW_8;
+    end else if (promote_early) begin
+      ot_rob_q <= rob_q;
+      ot_vstart_q <= vstart_q;
+      ot_deew_q <= deew_q;
+    end
+  end
+  wire old_cpl = old_done_i && !cpl_hold_i;
+  wire [JW_W-1:0] ot_free_j = {2'd0, old_free_i, 4'd0};
+  wire [JW_W-1:0] ot_free_elem = ot_free_j >> ot_deew_q;
+  wire [EL_W-1:0] ot_stop = (ot_free_elem[EL_W-1:0] < {1'b0, ot_vstart_q}) ? {1'b0, ot_vstart_q}
+                                                                           : ot_free_elem[EL_W-1:0];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_valid_q <= 1'b0;
+      y_restart_q <= 1'b0;
+      y_masked_q <= 1'b0;
+      y_vd_q <= {RGV_REG_W{1'b0}};
+      y_vs2_q <= {RGV_REG_W{1'b0}};
+      y_base_q <= 32'd0;
+      y_stride_q <= 32'd0;
+      y_sew_q <= RGV_SEW_8;
+      y_eew_q <= RGV_SEW_8;
+      y_vl_q <= 10'd0;
+      y_vstart_q <= 9'd0;
+      y_rob_q <= {RGV_ROB_W{1'b0}};
+      y_chk_q <= 4'd0;
+      y_prod_q <= {RGV_NUNIT{1'b0}};
+    end else if (flush_i || promote) begin
+      y_valid_q   <= 1'b0;
+      y_restart_q <= 1'b0;
+    end else if (take_young) begin
+      y_valid_q <= 1'b1;
+      y_restart_q <= 1'b0;
+      y_masked_q <= ds_masked_i;
+      y_vd_q <= ds_vd_i;
+      y_vs2_q <= ds_vs2_i;
+      y_base_q <= ds_scalar_i;
+      y_stride_q <= ds_rs2_i;
+      y_sew_q <= ds_sew_i;
+      y_eew_q <= ds_eew_i;
+      y_vl_q <= ds_vl_i;
+      y_vstart_q <= ds_vstart_i;
+      y_rob_q <= ds_rob_i;
+      y_chk_q <= ds_chk_i;
+      y_prod_q <= ds_prod_i;
+    end else if (young_drop) begin
+      y_restart_q <= 1'b1;
+    end
+  end
+
+  // GENERATOR FIELDS
+  // The generator takes its fields from registers of its own, loaded with those of the
+  // instruction whose reads it forms, so no select sits in front of it.
+  reg [1:0] ag_mop_q;
+  reg ag_masked_q;
+  reg [31:0] ag_base_q;
+  reg [31:0] ag_stride_q;
+  reg [1:0] ag_eew_q;
+  reg [1:0] ag_ieew_q;
+  reg [9:0] ag_vl_q;
+  reg [8:0] ag_vstart_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agen_young_q <= 1'b0;
+      bank_q <= 1'b0;
+      ag_mop_q <= RGV_MOP_UNIT;
+      ag_masked_q <= 1'b0;
+      ag_base_q <= 32'd0;
+      ag_stride_q <= 32'd0;
+      ag_eew_q <= RGV_SEW_8;
+      ag_ieew_q <= RGV_SEW_8;
+      ag_vl_q <= 10'd0;
+      ag_vstart_q <= 9'd0;
+    end else begin
+      if (flush_i || promote || young_drop) agen_young_q <= 1'b0;
+      else if (launch) agen_young_q <= 1'b1;
+      if (promote && !flush_i) bank_q <= !bank_q;
+
+      if (flush_i) begin
+        // the next instruction loads them
+      end else if (load_main) begin
+        ag_mop_q <= in_mop;
+        ag_masked_q <= in_masked;
+        ag_base_q <= in_base;
+        ag_stride_q <= in_stride;
+        ag_eew_q <= in_deew;
+        ag_ieew_q <= in_eew;
+        ag_vl_q <= in_vl;
+        ag_vstart_q <= in_vstart;
+      end else if (launch) begin
+        ag_mop_q <= RGV_MOP_UNIT;
+        ag_masked_q <= ds_masked_i;
+        ag_base_q <= ds_scalar_i;
+        ag_stride_q <= ds_rs2_i;
+        ag_eew_q <= ds_eew_i;
+        ag_ieew_q <= ds_eew_i;
+        ag_vl_q <= ds_vl_i;
+        ag_vstart_q <= ds_vstart_i;
+      end else if (young_drop) begin
+        ag_mop_q <= mop_q;
+        ag_masked_q <= masked_q;
+        ag_base_q <= base_q;
+        ag_stride_q <= stride_q;
+        ag_eew_q <= deew_q;
+        ag_ieew_q <= ieew_q;
+        ag_vl_q <= vl_q;
+        ag_vstart_q <= vstart_q;
+      end
+    end
+  end
+
+  wire [JW_W-1:0] y_jstart = {3'd0, y_vstart_q} << y_eew_q;
 
   // COMPLETION
   reg [4:0] cause;
@@ -528,12 +766,13 @@ module rgv_lsu_ctl (
     endcase
   end
 
-  assign cpl_valid_o = (state_q == S_CPL) && !cpl_hold_i;
-  assign cpl_rob_o = rob_q;
-  assign cpl_trap_o = trap_q;
-  assign cpl_data_o = trap_q ? tval_q : 32'd0;
-  assign cpl_cause_o = trap_q ? cause : 5'd0;
-  assign cpl_vstart_o = trap_q ? fault_elem_q[8:0] : 9'd0;
+  // the older load completes without a fault
+  assign cpl_valid_o = old_cpl || ((state_q == S_CPL) && !main_hold);
+  assign cpl_rob_o = old_held_i ? ot_rob_q : rob_q;
+  assign cpl_trap_o = !old_held_i && trap_q;
+  assign cpl_data_o = cpl_trap_o ? tval_q : 32'd0;
+  assign cpl_cause_o = cpl_trap_o ? cause : 5'd0;
+  assign cpl_vstart_o = cpl_trap_o ? fault_elem_q[8:0] : 9'd0;
 
   // STOP POINT
   wire [JW_W-1:0] wfree_j = {2'd0, w_free_i, 4'd0};
@@ -546,7 +785,9 @@ module rgv_lsu_ctl (
     else if (st_head_valid_i) store_stop = st_head_elem_i;
     else store_stop = ag_elem_i;
   end
-  assign stop_vstart_o = store_q ? store_stop[8:0] : load_stop[8:0];
+  // the older load's stop point while it has writes left
+  wire old_stop = old_held_i && !old_done_i;
+  assign stop_vstart_o = old_stop ? ot_stop[8:0] : store_q ? store_stop[8:0] : load_stop[8:0];
   // A store's stop point is final only once nothing it sent is unanswered and no access
   // fault is being resolved, so an earlier access fault wins over a register-file error.
   // A store with every write sent and answered has finished its writes and is not stopped.
@@ -557,39 +798,43 @@ module rgv_lsu_ctl (
   reg  offer_q;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) offer_q <= 1'b0;
-    else if (flush_i || ds_take) offer_q <= 1'b0;
+    else if (flush_i || load_main) offer_q <= 1'b0;
     else offer_q <= store_quiet && ag_sending_i && !offer_q;
   end
 
   assign store_offer  = store_quiet && (offer_q || !ag_sending_i);
-  assign stop_valid_o = working && (!store_q || store_offer);
-  assign stop_rob_o   = rob_q;
+  assign stop_valid_o = old_stop || (working && (!store_q || store_offer));
+  assign stop_rob_o   = old_stop ? ot_rob_q : rob_q;
 
   // Byte offsets stay below 512 and groups below 32, so the
   // remaining bits of these values are never needed.
   wire unused_bits = &{
     1'b0,
-    ds_jlast[JW_W-1:10],
-    ds_jlast[3:0],
-    ds_istart[JW_W-1:10],
-    ds_istart[3:0],
-    ds_ilast[JW_W-1:10],
-    ds_ilast[3:0],
-    ds_vl_last[EL_W-1],
-    ds_vl_last[6:0],
+    in_jlast[JW_W-1:10],
+    in_jlast[3:0],
+    in_istart[JW_W-1:10],
+    in_istart[3:0],
+    in_ilast[JW_W-1:10],
+    in_ilast[3:0],
+    in_vl_last[EL_W-1],
+    in_vl_last[6:0],
+    y_jstart[JW_W-1:10],
+    y_jstart[3:0],
     fault_jlast[JW_W-1:10],
     skip_beats[BEATS-1],
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],
     load_stop[EL_W-1],
+    ot_free_elem[JW_W-1:EL_W],
+    ot_stop[EL_W-1],
     store_stop[EL_W-1]
   };
 
   // OUTPUTS
-  assign start_o = ds_take;
-  assign start_eg_o = ds_jstart[9:4];
-  assign start_mask_o = {1'b0, ds_vstart_i[8:7]};
-  assign start_index_o = ds_istart[9:4];
+  assign start_o = load_main;
+  assign start_eg_o = in_jstart[9:4];
+  assign start_mask_o = {1'b0, in_vstart[8:7]};
+  assign start_index_o = in_istart[9:4];
   assign store_o = store_q;
   assign mop_o = mop_q;
   assign masked_o = masked_q;
@@ -597,11 +842,7 @@ module rgv_lsu_ctl (
   assign vd_o = vd_q;
   assign vs2_o = vs2_q;
   assign base_o = base_q;
-  assign stride_o = stride_q;
   assign deew_o = deew_q;
-  assign ieew_o = ieew_q;
-  assign vl_o = vl_q;
-  assign vstart_o = vstart_q;
   assign rob_o = rob_q;
   assign chk_o = chk_q;
   assign prod_o = prod_q;
@@ -611,6 +852,24 @@ module rgv_lsu_ctl (
   assign dend_o = dend_q;
   assign mask_end_o = mk_end_q;
   assign index_end_o = ix_end_q;
+  assign ag_mop_o = ag_mop_q;
+  assign ag_masked_o = ag_masked_q;
+  assign ag_base_o = ag_base_q;
+  assign ag_stride_o = ag_stride_q;
+  assign ag_eew_o = ag_eew_q;
+  assign ag_ieew_o = ag_ieew_q;
+  assign ag_vl_o = ag_vl_q;
+  assign ag_vstart_o = ag_vstart_q;
+  assign ag_young_o = agen_young_q;
+  assign launch_o = launch;
+  assign launch_beat_o = {ds_first[31:4], 4'd0};
+  assign launch_jw_o = ds_first_jw;
+  assign bank_o = bank_q;
+  assign take_bank_o = bank_q ^ agen_young_q;
+  assign young_floor_o = y_jstart[9:4];
+  assign young_drop_o = young_drop;
+  assign old_cpl_o = old_cpl;
+  assign promote_o = promote_early;
   assign ag_start_o = start_q;
   assign ag_stop_o = ag_stop;
   assign ag_run_o = ag_run;

@@ -58,7 +58,14 @@ module rgv_lsu_seq (
     quiet_o,
     pipe_busy_o,
     data_quiet_o,
-    write_lost_o
+    write_lost_o,
+    promote_i,
+    last_grant_o,
+    old_held_o,
+    old_done_o,
+    old_free_o,
+    old_cpl_i,
+    load_old_o
 );
 
   `include "rgv_defines.vh"
@@ -155,6 +162,15 @@ module rgv_lsu_seq (
   output wire pipe_busy_o;  // a held request or a micro-op in RD or EX
   output wire data_quiet_o;  // no store data micro-op requested or in RD or EX
 
+  // older load handing over to a younger one
+  input wire promote_i;  // the granted micro-op is the older load's last write, and it leaves
+  output wire last_grant_o;
+  output wire old_held_o;
+  output wire old_done_o;  // every write of the older load has passed write-back
+  output wire [PTR_W-1:0] old_free_o;
+  input wire old_cpl_i;
+  output wire load_old_o;  // the write micro-op in EX reads the older load's buffer bank
+
   // no micro-op reads vs1, and store data goes straight to the store buffer
   wire unused_inputs = &{
     1'b0,
@@ -177,43 +193,64 @@ module rgv_lsu_seq (
   reg [MASK_W-1:0] mask_q;
   reg [MASK_W-1:0] index_q;
 
+  // OLDER LOAD
+  // Once an older load has been granted its last write micro-op, the younger load takes the
+  // sources. The older's micro-ops still in RD, EX or write-back keep its own pointers, and one
+  // that is lost is granted again before the younger requests anything.
+  reg ot_valid_q;
+  reg ot_frozen_q;
+  reg [PTR_W-1:0] ot_issue_q;
+  reg [PTR_W-1:0] ot_free_q;
+  reg [PTR_W-1:0] ot_end_q;
+  reg [RGV_REG_W-1:0] ot_vd_q;
+  reg [RGV_ROB_W-1:0] ot_rob_q;
+  reg [RGV_NUNIT-1:0] ot_prod_q;
+  reg [JW_W-1:0] ot_jstart_q;
+  reg [JW_W-1:0] ot_jlim_q;
+  reg [RGV_EEW_W-1:0] ot_eew_q;
+  reg ot_masked_q;
+  wire ot_want = ot_valid_q && !ot_frozen_q && (ot_issue_q < ot_end_q);
+
   // MICRO-OP SOURCES
   reg frozen_q;  // a write-back was suppressed: the stop point stays there until the flush
-  wire want_write = working_i && !store_i && !frozen_q && (w_issue_q < wend_i) && ($signed(
+  wire want_write = working_i && !store_i && !frozen_q && !ot_want && (w_issue_q < wend_i) && ($signed(
       {2'b00, w_issue_q}
   ) < $signed(
       done_eg_i
   )) && (w_issue_q < w_free_q + LDBUF_EGS);
-  wire want_mask = fetching_i && masked_i && (mk_issue_q < mask_end_i);
-  wire want_index = fetching_i && indexed_i && (ix_issue_q < index_end_i) &&
+  wire want_mask = fetching_i && masked_i && !ot_want && (mk_issue_q < mask_end_i);
+  wire want_index = fetching_i && indexed_i && !ot_want && (ix_issue_q < index_end_i) &&
                     ({1'b0, ix_issue_q} < {1'b0, pos_index_i} + IXBUF_EGS);
   wire want_data = fetching_i && store_i && !data_block_i && (st_issue_q < dend_i) &&
                    (st_issue_q < data_floor_i + STBUF_EGS);
 
   // A refused request is held with its kind, so the arbiter sees a stable micro-op.
   reg hold_q;
+  reg hold_old_q;
   reg [1:0] hold_kind_q;
   reg [1:0] kind;
+  wire req_old = hold_q ? hold_old_q : ot_want;
   always @* begin
     if (hold_q) kind = hold_kind_q;
-    else if (want_write) kind = K_WRITE;
+    else if (ot_want || want_write) kind = K_WRITE;
     else if (want_mask) kind = K_MASK;
     else if (want_index) kind = K_INDEX;
     else kind = K_DATA;
   end
-  wire                 req = hold_q || want_write || want_mask || want_index || want_data;
+  wire req = hold_q || ot_want || want_write || want_mask || want_index || want_data;
 
   // REQUEST
   wire [RGV_EGA_W-1:0] vd_base = {vd_i, 2'b00};
-  wire [RGV_EGA_W-1:0] write_addr = vd_base + {2'b00, w_issue_q[4:0]};
+  wire [RGV_EGA_W-1:0] write_addr = req_old ? ({ot_vd_q, 2'b00} + {2'b00, ot_issue_q[4:0]}) :
+                                                 (vd_base + {2'b00, w_issue_q[4:0]});
   wire [RGV_EGA_W-1:0] mask_addr = {5'd0, mk_issue_q[1:0]};
   wire [RGV_EGA_W-1:0] index_addr = {vs2_i, 2'b00} + {2'b00, ix_issue_q[4:0]};
   wire [RGV_EGA_W-1:0] data_addr = vd_base + {2'b00, st_issue_q[4:0]};
 
-  reg  [          2:0] req_rd_en;
-  reg  [          2:0] req_rd_chk;
-  reg  [RGV_EGA_W-1:0] req_addr0;
-  reg  [RGV_EGA_W-1:0] req_addr2;
+  reg [2:0] req_rd_en;
+  reg [2:0] req_rd_chk;
+  reg [RGV_EGA_W-1:0] req_addr0;
+  reg [RGV_EGA_W-1:0] req_addr2;
   always @* begin
     req_rd_en  = 3'b000;
     req_rd_chk = 3'b000;
@@ -245,11 +282,13 @@ module rgv_lsu_seq (
   assign gr_rd_chk_o = req ? req_rd_chk : 3'b000;
   assign gr_wr_en_o = req && (kind == K_WRITE);
   assign gr_wr_addr_o = (kind == K_WRITE) ? write_addr : {RGV_EGA_W{1'b0}};
-  assign gr_rob_o = rob_i;
-  assign gr_prod_o = prod_i;
+  assign gr_rob_o = req_old ? ot_rob_q : rob_i;
+  assign gr_prod_o = req_old ? ot_prod_q : prod_i;
 
   // READ AND EXECUTE STAGES
   reg          rd_valid_q;
+  reg          rd_old_q;
+  reg          ex_old_q;
   reg  [  1:0] rd_kind_q;
   reg  [  4:0] rd_ptr_q;
   reg          ex_valid_q;
@@ -266,11 +305,13 @@ module rgv_lsu_seq (
   wire         go_mask = ex_go && (ex_kind_q == K_MASK);
   wire         go_index = ex_go && (ex_kind_q == K_INDEX);
   wire         go_data = ex_go && (ex_kind_q == K_DATA);
+  wire         go_old = go_write && ex_old_q;
+  wire         go_cur = go_write && !ex_old_q;
 
   reg  [  4:0] grant_ptr;
   always @* begin
     case (kind)
-      K_WRITE: grant_ptr = w_issue_q[4:0];
+      K_WRITE: grant_ptr = req_old ? ot_issue_q[4:0] : w_issue_q[4:0];
       K_MASK:  grant_ptr = {3'd0, mk_issue_q[1:0]};
       K_INDEX: grant_ptr = ix_issue_q[4:0];
       default: grant_ptr = st_issue_q[4:0];
@@ -278,30 +319,37 @@ module rgv_lsu_seq (
   end
 
   // write-back byte mask of a load group: active elements below the limit
-  wire        [   JW_W-1:0] rd_j0 = {3'd0, rd_ptr_q, 4'd0};
-  wire signed [   JW_W-1:0] rd_d0 = $signed(jstart_i) - $signed(rd_j0);
-  wire signed [   JW_W-1:0] rd_d1 = $signed(jlim_i) - $signed(rd_j0);
-  wire        [   JW_W-1:0] rd_e0 = rd_j0 >> eew_i;
-  wire        [MASK_W+15:0] mask_pad = {16'd0, mask_q};
-  wire        [MASK_W+15:0] mask_sh = mask_pad >> {rd_e0[8:2], 2'b00};
-  wire        [       15:0] rd_slice = mask_sh[15:0];
-  reg         [      127:0] rd_bmask;
-  reg         [        3:0] rd_rel;
-  integer                   b;
+  wire        [     JW_W-1:0] rd_jstart = rd_old_q ? ot_jstart_q : jstart_i;
+  wire        [     JW_W-1:0] rd_jlim = rd_old_q ? ot_jlim_q : jlim_i;
+  wire        [RGV_EEW_W-1:0] rd_eew = rd_old_q ? ot_eew_q : eew_i;
+  wire                        rd_masked = rd_old_q ? ot_masked_q : masked_i;
+  wire        [     JW_W-1:0] rd_j0 = {3'd0, rd_ptr_q, 4'd0};
+  wire signed [     JW_W-1:0] rd_d0 = $signed(rd_jstart) - $signed(rd_j0);
+  wire signed [     JW_W-1:0] rd_d1 = $signed(rd_jlim) - $signed(rd_j0);
+  wire        [     JW_W-1:0] rd_e0 = rd_j0 >> rd_eew;
+  wire        [  MASK_W+15:0] mask_pad = {16'd0, mask_q};
+  wire        [  MASK_W+15:0] mask_sh = mask_pad >> {rd_e0[8:2], 2'b00};
+  wire        [         15:0] rd_slice = mask_sh[15:0];
+  reg         [        127:0] rd_bmask;
+  reg         [          3:0] rd_rel;
+  integer                     b;
   always @* begin
     rd_rel = 4'd0;
     for (b = 0; b < RGV_EG_BYTES; b = b + 1) begin
-      rd_rel = b[3:0] >> eew_i;
+      rd_rel = b[3:0] >> rd_eew;
       rd_bmask[b*8+:8] = {8{($signed(b[JW_W-1:0]) >= rd_d0) && ($signed(b[JW_W-1:0]) < rd_d1) &&
-                            (!masked_i || rd_slice[rd_rel])}};
+                            (!rd_masked || rd_slice[rd_rel])}};
     end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
+      hold_old_q <= 1'b0;
       hold_kind_q <= K_WRITE;
       rd_valid_q <= 1'b0;
+      rd_old_q <= 1'b0;
+      ex_old_q <= 1'b0;
       rd_kind_q <= K_WRITE;
       rd_ptr_q <= 5'd0;
       ex_valid_q <= 1'b0;
@@ -310,36 +358,89 @@ module rgv_lsu_seq (
       ex_bmask_q <= 128'd0;
     end else begin
       hold_q <= req && !gr_gnt_i && !loss && !flush_i;
+      hold_old_q <= req_old;
       hold_kind_q <= kind;
       rd_valid_q <= grant;
+      // every micro-op in flight at the hand-over is the older load's
       if (grant) begin
         rd_kind_q <= kind;
         rd_ptr_q  <= grant_ptr;
+        rd_old_q  <= req_old || promote_i;
       end
       ex_valid_q <= rd_valid_q && !loss && !flush_i;
       if (rd_valid_q) begin
         ex_kind_q  <= rd_kind_q;
         ex_ptr_q   <= rd_ptr_q;
         ex_bmask_q <= rd_bmask;
+        ex_old_q   <= rd_old_q || promote_i;
       end
     end
   end
 
   // WRITE-BACK STAGE
   // A suppressed write-back counts as unwritten, so the load's stop point goes back to it.
-  reg          wb_valid_q;
-  reg  [  4:0] wb_ptr_q;
-  wire         wb_killed = wb_valid_q && rp_wbkill_i && !frozen_q;
+  reg        wb_valid_q;
+  reg        wb_old_q;
+  reg  [4:0] wb_ptr_q;
+  wire       wb_killed = wb_valid_q && !wb_old_q && rp_wbkill_i && !frozen_q;
+  wire       wb_old_killed = wb_valid_q && wb_old_q && rp_wbkill_i;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
+      wb_old_q   <= 1'b0;
       wb_ptr_q   <= 5'd0;
       frozen_q   <= 1'b0;
     end else begin
       wb_valid_q <= go_write;
-      if (go_write) wb_ptr_q <= ex_ptr_q;
+      if (go_write) begin
+        wb_ptr_q <= ex_ptr_q;
+        wb_old_q <= ex_old_q || promote_i;
+      end
       if (flush_i || start_i) frozen_q <= 1'b0;
       else if (wb_killed) frozen_q <= 1'b1;
+    end
+  end
+
+  // older load pointers
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ot_valid_q  <= 1'b0;
+      ot_frozen_q <= 1'b0;
+      ot_issue_q  <= {PTR_W{1'b0}};
+      ot_free_q   <= {PTR_W{1'b0}};
+      ot_end_q    <= {PTR_W{1'b0}};
+      ot_vd_q     <= {RGV_REG_W{1'b0}};
+      ot_rob_q    <= {RGV_ROB_W{1'b0}};
+      ot_prod_q   <= {RGV_NUNIT{1'b0}};
+      ot_jstart_q <= {JW_W{1'b0}};
+      ot_jlim_q   <= {JW_W{1'b0}};
+      ot_eew_q    <= {RGV_EEW_W{1'b0}};
+      ot_masked_q <= 1'b0;
+    end else if (flush_i) begin
+      ot_valid_q <= 1'b0;
+    end else if (promote_i) begin
+      ot_valid_q  <= 1'b1;
+      ot_frozen_q <= wb_killed;
+      ot_issue_q  <= wend_i;
+      ot_free_q   <= wb_killed ? {1'b0, wb_ptr_q} : (w_free_q + {5'd0, go_cur && !frozen_q});
+      ot_end_q    <= wend_i;
+      ot_vd_q     <= vd_i;
+      ot_rob_q    <= rob_i;
+      ot_prod_q   <= prod_i;
+      ot_jstart_q <= jstart_i;
+      ot_jlim_q   <= jlim_i;
+      ot_eew_q    <= eew_i;
+      ot_masked_q <= masked_i;
+    end else if (ot_valid_q) begin
+      if (old_cpl_i) ot_valid_q <= 1'b0;
+      if (wb_old_killed) begin
+        ot_frozen_q <= 1'b1;
+        ot_free_q   <= {1'b0, wb_ptr_q};
+      end else if (go_old && !ot_frozen_q) begin
+        ot_free_q <= ot_free_q + 6'd1;
+      end
+      if (loss) ot_issue_q <= ot_free_q + {5'd0, go_old};
+      else if (grant && req_old) ot_issue_q <= ot_issue_q + 6'd1;
     end
   end
 
@@ -368,18 +469,18 @@ module rgv_lsu_seq (
       st_done_q  <= start_eg_i;
     end else begin
       if (wb_killed) w_free_q <= {1'b0, wb_ptr_q};
-      else if (go_write && !frozen_q) w_free_q <= w_free_q + 6'd1;
+      else if (go_cur && !frozen_q) w_free_q <= w_free_q + 6'd1;
       if (go_mask) mk_done_q <= mk_done_q + 3'd1;
       if (go_index) ix_done_q <= ix_done_q + 6'd1;
       if (go_data) st_done_q <= st_done_q + 6'd1;
       if (loss) begin
-        w_issue_q  <= w_free_q + {5'd0, go_write};
+        w_issue_q  <= w_free_q + {5'd0, go_cur};
         mk_issue_q <= mk_done_q + {2'd0, go_mask};
         ix_issue_q <= ix_done_q + {5'd0, go_index};
         st_issue_q <= st_done_q + {5'd0, go_data};
       end else if (grant) begin
         case (kind)
-          K_WRITE: w_issue_q <= w_issue_q + 6'd1;
+          K_WRITE: if (!req_old) w_issue_q <= w_issue_q + 6'd1;
           K_MASK:  mk_issue_q <= mk_issue_q + 3'd1;
           K_INDEX: ix_issue_q <= ix_issue_q + 6'd1;
           default: st_issue_q <= st_issue_q + 6'd1;
@@ -428,6 +529,11 @@ module rgv_lsu_seq (
   assign write_lost_o = wb_killed;
   assign quiet_o = !req && !rd_valid_q && !ex_valid_q;
   assign pipe_busy_o = hold_q || rd_valid_q || ex_valid_q;
+  assign last_grant_o = grant && (kind == K_WRITE) && !req_old && (w_issue_q + 6'd1 == wend_i);
+  assign old_held_o = ot_valid_q;
+  assign old_done_o = ot_valid_q && !ot_frozen_q && (ot_free_q == ot_end_q) && !(wb_valid_q && wb_old_q);
+  assign old_free_o = ot_free_q;
+  assign load_old_o = ex_old_q;
   assign data_quiet_o = !(rd_valid_q && (rd_kind_q == K_DATA)) &&
                         !(ex_valid_q && (ex_kind_q == K_DATA)) && !(hold_q && (hold_kind_q == K_DATA));
 
