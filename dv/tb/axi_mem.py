@@ -160,6 +160,7 @@ class Record:
         self.transactions = []
         self.beats_issued = set()
         self.error_beats = set()
+        self.reread = False                # an older load's error answer dropped this load's reads
         self.finished = False
         self.unacked = Counter()
         if plan.store:
@@ -316,6 +317,11 @@ class AxiMonitor:
         txn = self.reads.popleft()
         resp = self._field("m_axi_rresp")
         self._complete(txn, resp)
+        if resp and txn.record is not None:
+            # a younger load held beside the failing one reads again from its start
+            for record in self.records:
+                if record.seq > txn.record.seq and not record.plan.store and not record.finished:
+                    record.reread = True
         if self.trace is not None:
             self.trace.append((cycle, "r", txn))
 
@@ -622,7 +628,7 @@ class AxiMonitor:
         elif txn.address in record.beats_issued:
             # a load reads a beat again only after an error on it, or when it was on the bus after
             # a failed beat and its data was not kept
-            if not any(beat <= txn.address for beat in record.error_beats):
+            if not record.reread and not any(beat <= txn.address for beat in record.error_beats):
                 return "beat already issued"
         elements = plan.beat_elements(txn.address)
         low, high = plan.body

@@ -198,6 +198,7 @@ class Bench:
         self.hooks = []                # called once a cycle, before the flush and the grant
         self.wbkill_addr = None        # the register file suppresses the write-back of this EG
         self.wbkill_cycle = None
+        self.grant_gate = None         # refuses grants to requests it returns False for
         self.clear_axi()
 
     def clear_axi(self):
@@ -277,9 +278,11 @@ class Bench:
         dut.ds_mop_i.value = rng.getrandbits(2)
         dut.ds_eew_i.value = rng.getrandbits(2)
 
-    def dispatch(self, acc):
+    def dispatch(self, acc, valid=1):
+        """Drives the dispatch bus with an access. Like the dispatch-stage register, the bus carries
+        the next access while it waits, because the unit's busy flag looks at its kind."""
         dut = self.dut
-        dut.ds_valid_i.value = 1
+        dut.ds_valid_i.value = valid
         dut.ds_op_i.value = OP_STORE if acc.store else OP_LOAD
         dut.ds_masked_i.value = int(acc.masked)
         dut.ds_vd_i.value = acc.vd
@@ -447,7 +450,16 @@ class Bench:
         return self.writes[index]
 
     def reader(self):
+        """The load a read belongs to: the oldest unit-stride load whose beats hold the address, else
+        the youngest load, since two loads are held only as an older load behind a younger
+        unit-stride one."""
         loads = [acc for acc in self.inflight if not acc.store and acc.cpl_cycle is None]
+        addr = int(self.dut.m_axi_araddr.value)
+        for acc in loads:
+            if acc.mop == MOP_UNIT:
+                low = (acc.base + (acc.vstart << acc.data_eew)) & ~0xF
+                if low <= addr < acc.base + (acc.vl << acc.data_eew):
+                    return acc
         return loads[-1] if loads else None
 
     def check_first_read(self, c, addr):
@@ -548,7 +560,8 @@ class Bench:
                 acc = None
             if acc is None:
                 self.error(f"cycle {c}: request with ROB {rob} and no instruction")
-            elif not replay and not self.hold_grants and rng.random() < self.gnt_prob:
+            elif (not replay and not self.hold_grants and rng.random() < self.gnt_prob
+                  and (self.grant_gate is None or self.grant_gate(rd_en, addr, int(dut.gr_wr_en_o.value)))):
                 gnt = 1
                 grant = Grant(c, acc, [(rd_en >> s) & 1 for s in range(3)],
                               [(addr >> (7 * s)) & 0x7F for s in range(3)],
@@ -569,6 +582,8 @@ class Bench:
             self.inflight.append(acc)
             self.by_rob[acc.rob] = acc
             self.dispatch(acc)
+        elif queue and self.may_dispatch(queue[0]) and not self.hold_dispatch:
+            self.dispatch(queue[0], valid=0)
         else:
             dut.ds_valid_i.value = 0
             self.idle_bus()
@@ -2088,3 +2103,298 @@ def check_stopped_store(bench, acc, stop, before):
             bench.error(f"byte {a:#x} is {mem[a]:#x}, allowed {sorted(allowed.get(a, {before[a]}))} after "
                         f"a trap at element {stop}: {acc}")
             break
+
+
+# LOADS BACK TO BACK
+
+def read_span(acc):
+    """Aligned 16-byte blocks a unit-stride load reads, as an address range."""
+    low = (acc.base + (acc.vstart << acc.data_eew)) & ~0xF
+    return low, acc.base + (acc.vl << acc.data_eew)
+
+
+def reads_of(bench, acc):
+    low, high = read_span(acc)
+    return [cycle for cycle, addr, _ in bench.ar_log if low <= addr < high]
+
+
+async def step_until(bench, queue, done, limit=2000):
+    """Runs cycles until done() holds; a test setup error if it never does."""
+    for _ in range(limit):
+        if done():
+            return True
+        bench.step(queue)
+        await FallingEdge(bench.dut.clk_i)
+        bench.cycle += 1
+    bench.error(f"test setup: condition not reached in {limit} cycles")
+    return False
+
+
+class Overlap:
+    """Records the first dispatch of the younger load and whether the older was still held."""
+
+    def __init__(self, bench, older, younger):
+        self.older = older
+        self.younger = younger
+        self.taken = None
+        self.held = False
+        bench.hooks.append(self.tick)
+
+    def tick(self, c, queue):
+        if self.taken is None and self.younger.dispatch_cycle is not None:
+            self.taken = self.younger.dispatch_cycle
+            self.held = self.older.dispatch_cycle is not None and self.older.cpl_cycle is None
+
+
+def hold_answers_until_taken(bench, younger):
+    """Holds read answers until the younger load has been taken, so that answers of both loads,
+    errors included, arrive while both are held."""
+    def tick(c, queue):
+        if younger.dispatch_cycle is None:
+            bench.mem_ram.held.add("r")
+        else:
+            bench.mem_ram.held.discard("r")
+    bench.hooks.append(tick)
+    return tick
+
+
+@cocotb.test()
+async def test_load_overlap(dut):
+    """Two unit-stride loads back to back at LMUL 8, 4 and 1, aligned and not: the younger is taken
+    while the older is held, its first read goes out at most two cycles after the older's last
+    read, the completions come in order and both loads are exact. The cases run again with
+    replays that kill and squash micro-ops of either load around the hand-over."""
+    bench = Bench(dut, 40)
+    await bench.start()
+    bench.dispatch_prob = 1.0
+    shapes = ((3, 0x4000, 0x5000), (3, 0x4003, 0x5009), (2, 0x4202, 0x4600), (0, 0x4100, 0x4800))
+    for replay, lmul, first_base, second_base in [(0.0,) + s for s in shapes] + [(0.2,) + s for s in shapes]:
+        bench.replay_prob = replay
+        bench.gnt_prob = 0.8 if replay else 1.0
+        vl = vlmax(2, lmul)
+        first = Access(False, MOP_UNIT, 2, 2, lmul, vl, 8, first_base)
+        second = Access(False, MOP_UNIT, 2, 2, lmul, vl, 16, second_base)
+        first.head_delay = second.head_delay = 0
+        watch = Overlap(bench, first, second)
+        bench.ar_log = []
+        await run_program(bench, [first, second])
+        bench.hooks.remove(watch.tick)
+        if not watch.held:
+            bench.error(f"the younger load was not taken while the older was held: {second}")
+        older, younger = reads_of(bench, first), reads_of(bench, second)
+        if not older or not younger:
+            bench.error(f"test setup: no reads seen for one of the loads: {first}, {second}")
+            continue
+        gap = younger[0] - older[-1]
+        if gap > 2 and not replay:
+            bench.error(f"the younger's first read went out {gap} cycles after the older's last: {second}")
+        dut._log.info(f"LMUL {1 << lmul}, replay rate {replay}: older reads in cycles {older[0]}..{older[-1]}, younger from "
+                      f"{younger[0]}, taken in {watch.taken}, completions {first.cpl_cycle} and "
+                      f"{second.cpl_cycle}")
+    bench.replay_prob = 0.0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_load_then_masked_load(dut):
+    """vle32.v v8, then vmsne.vi v0, v8, 0 in another unit, then vle32.v v16, v0.t: the masked load is
+    taken behind the first one, and its mask read waits for the compare, which needs every write
+    of the first load. The first load's writes are still granted, so nothing hangs, and the
+    masked load uses the compare's mask."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.dispatch_prob = 1.0
+    for lmul in (0, 1, 3):
+        vl = vlmax(2, lmul)
+        first = Access(False, MOP_UNIT, 2, 2, lmul, vl, 8, 0x4000)
+        second = Access(False, MOP_UNIT, 2, 2, lmul, vl, 16, 0x5000, masked=True)
+        first.head_delay = second.head_delay = 0
+        init, mem = random_state(rng)
+        for i in range(vl):
+            if rng.random() < 0.5:
+                mem[0x4000 + 4 * i:0x4000 + 4 * i + 4] = bytes(4)
+        state = {"compare": None, "refused": 0}
+
+        def gate(rd_en, addr, wr_en):
+            if (rd_en & 1 and (addr & 0x7F) < EGS_PER_REG and second.dispatch_cycle is not None
+                    and int(dut.gr_rob_o.value) == second.rob and state["compare"] is None):
+                state["refused"] += 1
+                return False
+            return True
+
+        def compare(c, queue):
+            # the compare writes v0 three cycles after the first load has completed
+            if state["compare"] is None and first.cpl_cycle is not None and c >= first.cpl_cycle + 3:
+                state["compare"] = c
+                for eg in range(EGS_PER_REG):
+                    bits = bench.vrf[eg]
+                    for k in range(EG_BITS):
+                        i = eg * EG_BITS + k
+                        if i < vl:
+                            nonzero = elem(bench.vrf, 8, i, 4) != 0
+                            bits = (bits & ~(1 << k)) | (int(nonzero) << k)
+                    bench.vrf[eg] = bits
+                    if second.vrf_before is not None:
+                        second.vrf_before[eg] = bits
+
+        watch = Overlap(bench, first, second)
+        bench.grant_gate = gate
+        bench.hooks.append(compare)
+        await bench.run([first, second], init=init, mem_init=mem)
+        bench.hooks.remove(compare)
+        bench.hooks.remove(watch.tick)
+        bench.grant_gate = None
+        if not watch.held:
+            bench.error(f"the masked load was not taken while the first load was held: {second}")
+        if state["compare"] is None or not state["refused"]:
+            bench.error(f"test setup: the mask read never waited for the compare: {state}")
+        dut._log.info(f"LMUL {1 << lmul}: masked load taken in {watch.taken}, first load completed in "
+                      f"{first.cpl_cycle}, compare in {state['compare']}, {state['refused']} mask "
+                      f"grants refused, masked load completed in {second.cpl_cycle}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_load_overlap_older_error(dut):
+    """SLVERR on a read of the older load while the younger is held: on an active element, so the
+    older traps and the younger is discarded and sent again, and on bytes of no active element, so
+    the older completes and the younger reads again from its start. Both are exact."""
+    errors = []
+    bench = Bench(dut, 42, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.trap_flush = True
+    bench.dispatch_prob = 1.0
+    for name, active, error, want_trap in (("active element", None, (0x4044, 0x4045), True),
+                                           ("inactive bytes", [i for i in range(24) if i != 17],
+                                            (0x4044, 0x4045), False),
+                                           ("unaligned, active", None, (0x4051, 0x4052), True)):
+        init, mem = random_state(rng)
+        base = 0x4003 if "unaligned" in name else 0x4000
+        masked = active is not None
+        if masked:
+            set_mask(init, 24, active)
+        first = Access(False, MOP_UNIT, 2, 2, 1, 24, 8, base, masked=masked)
+        second = Access(False, MOP_UNIT, 2, 2, 1, 24, 16, 0x5000)
+        first.head_delay = second.head_delay = 0
+        errors[:] = [error]
+        watch = Overlap(bench, first, second)
+        hold = hold_answers_until_taken(bench, second)
+        await bench.run([first, second], init=init, mem_init=mem)
+        bench.hooks.remove(hold)
+        bench.hooks.remove(watch.tick)
+        bench.mem_ram.held.discard("r")
+        if not watch.held:
+            bench.error(f"{name}: the younger load was not taken while the older was held")
+        trapped = bool(first.cpl and first.cpl[1])
+        if trapped != want_trap:
+            bench.error(f"{name}: older completion {first.cpl}, a trap expected: {want_trap}")
+        dut._log.info(f"{name}: younger taken in {watch.taken}, older completion {first.cpl} in "
+                      f"{first.cpl_cycle}, younger completion {second.cpl} in {second.cpl_cycle}")
+    errors[:] = []
+    bench.finish()
+
+
+@cocotb.test()
+async def test_load_overlap_younger_error(dut):
+    """SLVERR on a read of the younger load while the older is held: the older completes first and
+    exact, and the younger then resolves its error and traps at the faulting element."""
+    errors = []
+    bench = Bench(dut, 43, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.trap_flush = True
+    bench.dispatch_prob = 1.0
+    for younger_base, error in ((0x5000, (0x5008, 0x5009)), (0x5000, (0x5034, 0x5035)),
+                                (0x5006, (0x5020, 0x5021))):
+        init, mem = random_state(rng)
+        first = Access(False, MOP_UNIT, 2, 2, 1, 24, 8, 0x4000)
+        second = Access(False, MOP_UNIT, 2, 2, 1, 24, 16, younger_base)
+        first.head_delay = second.head_delay = 0
+        errors[:] = [error]
+        watch = Overlap(bench, first, second)
+        hold = hold_answers_until_taken(bench, second)
+        await bench.run([first, second], init=init, mem_init=mem)
+        bench.hooks.remove(hold)
+        bench.hooks.remove(watch.tick)
+        bench.mem_ram.held.discard("r")
+        if not watch.held:
+            bench.error(f"the younger load was not taken while the older was held: {second}")
+        if not first.cpl or first.cpl[1]:
+            bench.error(f"older completion {first.cpl}, expected no trap: {first}")
+        if not second.cpl or not second.cpl[1]:
+            bench.error(f"younger completion {second.cpl}, expected a trap: {second}")
+        dut._log.info(f"younger at {younger_base:#x} with an error at {error[0]:#x}: taken in {watch.taken}, "
+                      f"completions {first.cpl} in {first.cpl_cycle} and {second.cpl} in {second.cpl_cycle}")
+    errors[:] = []
+    bench.finish()
+
+
+async def two_loads_held(bench, first, second):
+    """Dispatches two loads with their answers held until both are in the unit. Returns the queue."""
+    init, mem = random_state(bench.rng)
+    bench.vrf = init
+    bench.mem_ram.ram.write(0, bytes(mem))
+    bench.prepare(first, 0, head_delay=0)
+    bench.prepare(second, 1, head_delay=0)
+    queue = [first, second]
+    hold = hold_answers_until_taken(bench, second)
+    await step_until(bench, queue, lambda: second.dispatch_cycle is not None)
+    bench.hooks.remove(hold)
+    bench.mem_ram.held.discard("r")
+    # the older's answers arrive, and the younger's reads are still on the bus
+    answered = bench.r_count
+    await step_until(bench, queue, lambda: bench.r_count >= answered + 5 or first.cpl_cycle is not None)
+    if first.cpl_cycle is not None or second.cpl_cycle is not None:
+        bench.error(f"test setup: a load completed before the flush or reset: {first}, {second}")
+    return queue
+
+
+@cocotb.test()
+async def test_load_overlap_flush(dut):
+    """A flush with two loads held and reads of both outstanding: both are dropped with their
+    answers, and the next accesses are exact."""
+    bench = Bench(dut, 44)
+    await bench.start()
+    rng = bench.rng
+    bench.dispatch_prob = 1.0
+    for round_ in range(4):
+        first = Access(False, MOP_UNIT, 2, 2, 1, 24, 8, 0x4000 + 0x40 * round_ + round_)
+        second = Access(False, MOP_UNIT, 2, 2, 1, 32, 16, 0x5000 + 0x20 * round_, masked=round_ % 2 == 1)
+        await two_loads_held(bench, first, second)
+        bench.flush_now = True
+        bench.step([])
+        await FallingEdge(dut.clk_i)
+        bench.cycle += 1
+        if not (first.flushed and second.flushed):
+            bench.error(f"round {round_}: the flush did not discard both loads")
+        program = [Access(False, MOP_UNIT, 2, 2, 1, 32, 24, 0x6000 + 0x10 * round_),
+                   Access(True, MOP_UNIT, 2, 2, 1, 32, 4, 0x7000 + 0x8 * round_),
+                   Access(False, MOP_STRIDED, 2, 2, 1, 16, 8, 0x6800, stride=12)]
+        await bench.run(program, init=bench.vrf)
+        if bench.rd_out or bench.wr_out:
+            bench.error(f"round {round_}: {bench.rd_out} reads and {bench.wr_out} writes outstanding")
+        rng.random()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_load_overlap_reset(dut):
+    """Reset with two loads held and reads of both outstanding: nothing is offered during reset,
+    and the next accesses are exact."""
+    bench = Bench(dut, 45)
+    await bench.start()
+    bench.dispatch_prob = 1.0
+    for round_ in range(3):
+        first = Access(False, MOP_UNIT, 2, 2, 1, 24, 8, 0x4000 + round_)
+        second = Access(False, MOP_UNIT, 2, 2, 1, 32, 16, 0x5800)
+        await two_loads_held(bench, first, second)
+        if bench.rd_out == 0:
+            bench.error(f"round {round_}: no read outstanding at reset")
+        await bench.reset(cycles=4)
+        program = [Access(False, MOP_UNIT, 2, 2, 1, 32, 24, 0x6000 + 0x10 * round_),
+                   Access(False, MOP_UNIT, 2, 2, 1, 32, 4, 0x6400)]
+        await run_program(bench, program)
+    bench.finish()
