@@ -31,6 +31,10 @@ module rgv_lsu_chk (
     input logic         tail_busy,
     input logic         tail_keep,
     input logic         tail_cpl_valid,
+    input logic         ag_young,
+    input logic         young_err,
+    input logic         promote_early,
+    input logic         old_held,
     input logic [  7:0] block_valid,
     input logic [223:0] block_addr,
     input logic [ 31:0] m_axi_awaddr,
@@ -425,6 +429,36 @@ module rgv_lsu_chk (
     failures++;
   end
 
+  // LOADS BACK TO BACK
+  a_young_behind_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ag_young |-> !store)
+  else begin
+    $error("the address generator forms a younger load's reads behind a store");
+    failures++;
+  end
+
+  a_young_error_holds_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) young_err |-> !m_axi_rready)
+  else begin
+    $error("an answer was taken behind the younger load's held error");
+    failures++;
+  end
+
+  // The older load's completion comes before the younger's.
+  logic [2:0] old_rob_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) old_rob_q <= '0;
+    else if (promote_early) old_rob_q <= gr_rob_o;
+  end
+
+  a_older_completes_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      old_held && cpl_valid_o && !tail_cpl_valid |-> cpl_rob_o == old_rob_q)
+  else begin
+    $error("a completion overtook the older load whose last writes are in flight");
+    failures++;
+  end
+
   a_write_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gr_req_o && gr_wr_en_o |-> gr_rd_en_o == 3'b000)
   else begin
@@ -462,6 +496,10 @@ bind rgv_lsu rgv_lsu_chk u_lsu_chk (
     .tail_busy    (tail_busy),
     .tail_keep    (tail_keep),
     .tail_cpl_valid(tail_cpl_valid),
+    .ag_young     (ag_young),
+    .young_err    (young_err),
+    .promote_early(promote_early),
+    .old_held     (old_held),
     .block_valid  (block_valid),
     .block_addr   (block_addr),
     .m_axi_awaddr (m_axi_awaddr),
