@@ -76,9 +76,10 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Store with a double-bit data error, last write response to trap response | at most 8 cycles | 4 cycles (6 with SLVERR on an earlier beat) | `make test-top-radiation` |
 | Double-bit upset while a store's write responses are due, the later of detection and the store's last write response to the trap response | at most 8 cycles | 4 cycles | `make test-top-tail` |
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
+| Four unit-stride loads back to back at LMUL 8, RAM answering 7 cycles after the request, read beats per cycle | at least 0.95 | 0.985 | `make test-top-memory` |
 | Unit-stride, strided and indexed transfers within one instruction, RAM answering 7 cycles after the request | one per cycle | 1.000 | `make test-top-memory` |
-| Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.757 loads, 0.865 stores | `make test-top-memory` |
-| Unit-stride pairs at a fixed answer delay, beats per cycle: store then load, store then store, load then load | (no target) | 0.776, 0.776, 0.677 | `make test-top-tail` |
+| Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.962 loads, 0.865 stores | `make test-top-memory` |
+| Unit-stride pairs at a fixed answer delay, beats per cycle: store then load, store then store, load then load | (no target) | 0.776, 0.776, 0.934 | `make test-top-tail` |
 | Store's last W handshake to the next load's first AR, answers at a fixed delay | (no target) | 7 cycles | `make test-top-tail` |
 | Next load's first AR against the store's last B, write responses 16 cycles late | before the last B | 11 cycles before | `make test-top-tail` |
 | vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
@@ -131,7 +132,7 @@ Every block passes at both corners. The register file's worst path at the slow c
 ## Known issues
 
 - Timing is not met at 400 MHz after two attempts (see Synthesis). The whole-design figure of `make synth` on this RTL is -416 ps, on the load-store unit's request, whose fields are still built combinationally, into the arbiter's read selects and through the grant into the reduction unit. The dispatch port path (predecode and legality behind the 750 ps input delay), the ALU and multiply datapaths and the ROB tail into the grant also miss, and each stage moves by up to 290 ps between runs.
-- Two loads in a row still lose cycles at the boundary (0.757 beats per cycle across instructions in `make test-top-memory`, 0.677 for load-load pairs in `make test-top-tail`), because a load holds the load-store unit until its last write-back. The write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
+- Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
