@@ -131,7 +131,7 @@ The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the acce
 
 ``dv/tests/test_top_tail.py`` (``make test-top-tail``) drives a store followed by a load to the same, an adjacent and a disjoint block, a store followed by a store, and a store followed by an indexed load whose index reads chain, with write responses 16 to 24 cycles late. It puts SLVERR on the last, the middle and two writes of a unit-stride store at aligned and unaligned bases, on a strided and an indexed element, and on the younger load itself. It deposits a double-bit upset while a store's responses are due, resets the block with eight writes outstanding, and runs a load-compute-store loop on overlapping and disjoint buffers under random latency and backpressure. It also measures the overlap (``tail_overlap_figures``) and checks that a load's first read comes before the older store's last write response when responses take 16 cycles.
 
-The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, drives ``rob_head`` from an in-order commit and checks each access when it commits, so a store may complete after a younger access. Its tail tests cover the same block cases, write errors in the tail, an error response in the cycle of the last write's data (the hand-off race), completions of the tail and the main context in one cycle, a trap at a younger load, reset with the tail busy, and a flush after a store's stop point.
+The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, drives ``rob_head`` from an in-order commit and checks each access when it commits, so a store may complete after a younger access. Its tail tests cover the same block cases, write errors in the tail, an error response in the cycle of the last write's data (the hand-off race), completions of the tail and the main context in one cycle, a trap at a younger load, reset with the tail busy, and a flush after a store's stop point. Its back-to-back tests run two unit-stride loads at LMUL 8, 4 and 1 (also with replays around the hand-over), a masked load whose v0 read waits for a compare of the first load's data, an error on the older and on the younger load, and a flush and a reset with two loads held. A zero-stride masked store whose writes all fail is checked to send one write per active element and nothing again. The bench keeps the next access on the dispatch bus while it waits, because the unit's busy flag looks at its kind.
 
 Dependency chains
 -----------------
@@ -211,7 +211,7 @@ Coverage
 Known failures
 --------------
 
-A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. On this RTL it holds the four gap targets beside ``dependent_add_gap`` and the back-to-back load rate, which need WAR and WAW resolved per EG and units that take their next instruction once the previous one has been granted its last micro-op, and one dependency-dense regression seed (see Random regression). The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
+A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. On this RTL it holds the four gap targets beside ``dependent_add_gap``, which need WAR and WAW resolved per EG and units that take their next instruction once the previous one has been granted its last micro-op. The back-to-back load rate and dependency-dense seed 106 came off the list with the load overlap and the AXI monitor's zero-stride rule. The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
 
 Netlists and layout
 -------------------
