@@ -221,7 +221,7 @@ Netlists and layout
 Not run
 -------
 
-- Nothing of the chaining and back-to-back design has been run yet. The new targets, ``a_write_order``, the unbounded read-rule and write-order proofs, the dense regression draw and the new cover groups are the plan for its RTL.
+- Of the chaining and back-to-back design only the load overlap in the load-store unit has been built and run. The other new targets, ``a_write_order``, the unbounded read-rule and write-order proofs, the dense regression draw and the new cover groups are the plan for its RTL.
 
 - ``make pnr`` as one command end to end, recovery and removal timing of the reset, a layout of the top level, and KLayout DRC or LVS.
 - The chained replay cases on the netlist, because their trigger reads a net that synthesis does not keep.
