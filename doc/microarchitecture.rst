@@ -526,7 +526,7 @@ Loads
 - A unit-stride load after a load overlaps. The unit takes it once the address generator has formed the last read of the older load and that load is not resolving a fault (in S_RUN). The younger is a unit-stride load, masked or not. A store, a strided or an indexed access after a load, and anything after a store until the hand-off to the write tail, keep ``ex_busy`` high. The unit therefore also looks at ``ds_op`` and ``ds_mop``, which come from the dispatch-stage register, when it forms ``ex_busy``, so the flag is not a pure register output in this unit. A third load is not taken while the older load's last writes are still in the sequencer, so at most two loads are held.
 - The younger load waits in a context of its own (``y_*`` registers in ``rgv_lsu_ctl``). Its first beat is formed from the dispatch bus in the dispatch cycle and loaded straight into the address generator, which takes its fields from registers of its own (``ag_*``), loaded with those of the load whose reads it forms. Its first read is then offered two cycles after the older load's last read, within the 8 reads outstanding. Back-to-back unit-stride loads at LMUL 8 with answers 7 cycles after the request reach 0.985 beats per cycle (``back_to_back_loads`` in ``make test-top-memory``, target 0.95).
 - Each read tracking-queue entry carries the load buffer bank of its load, and the in-order answers are taken into that bank. The load buffer has two banks of 8 EGs, and the main context's bank changes when the younger moves up. A beat that starts on an EG boundary needs one free EG of its bank, and any other beat needs two.
-- The younger load requests no micro-op (mask-buffer load or write) until the older load has been granted its last write micro-op, so a younger micro-op that waits for a producer can never hold the request register against the older load's writes (``vle32.v v8``, ``vmsne.vi v0, v8, 0``, ``vle32.v v16, v0.t`` would otherwise hang). In the cycle of that grant the younger moves into the main context and takes the sequencer. The older's write micro-ops still in RD, EX and write-back keep a context bit, with the older's group pointers, byte-mask fields and buffer bank (``ot_*`` in ``rgv_lsu_seq``). One that is killed or squashed is granted again before the younger requests anything, and the younger rewinds to its first micro-op as usual. The older completes from that record once its last write has passed write-back, ahead of the younger, and offers its stop point while it has writes left. A write-back of the older suppressed for an uncorrectable old word keeps it from completing, and the trap flushes both.
+- The younger load requests no micro-op (mask-buffer load or write) until the older load has been granted its last write micro-op, so a younger micro-op that waits for a producer can never hold the request register against the older load's writes (``vle32.v v8``, ``vmsne.vi v0, v8, 0``, ``vle32.v v16, v0.t`` would otherwise hang). In the cycle after that grant the younger moves into the main context and takes the sequencer. The grant is registered first, so it does not reach the context registers. The older's write micro-ops still in RD, EX and write-back keep a context bit, with the older's group pointers, byte-mask fields and buffer bank (``ot_*`` in ``rgv_lsu_seq``). One that is killed or squashed is granted again before the younger requests anything, and the younger rewinds to its first micro-op as usual. The older completes from that record once its last write has passed write-back, ahead of the younger, and offers its stop point while it has writes left. A write-back of the older suppressed for an uncorrectable old word keeps it from completing, and the trap flushes both.
 - A load after a load into the same registers is a same-unit WAW pair: it is per-EG when the two write the same EGs and waits at dispatch otherwise, as the table under Hazards per element group says, and its writes follow the older load's in order.
 - An error response on a read of the older load makes it drain as a single load does. The younger's reads are then dropped: those on the bus are answered and discarded in order, and one not yet offered is withdrawn. The older sends its retries only once every dropped read has been answered, so that no answer of a dropped read is taken as its own. The younger restarts at its first read after the older completes and the dropped answers have gone.
 - An error answer on a read of the younger load stays in the response stage, and the unit takes no further answer, until the older load has completed. The younger then sees the error as its own and resolves it as a single load does. The older's answers all come before the younger's, so the older never waits for it.

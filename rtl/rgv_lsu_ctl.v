@@ -624,8 +624,14 @@ module rgv_lsu_ctl (
   // The younger normally moves up in the cycle the older is granted its last write micro-op,
   // and the older then completes from the sequencer's record of its last writes. After a fault
   // of the older it waits for the older's completion.
+  // The hand-over follows the grant by a cycle, so the grant does not reach the context registers.
+  reg last_granted_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_granted_q <= 1'b0;
+    else last_granted_q <= last_grant_i && !flush_i;
+  end
   wire promote_early = y_valid_q && !y_restart_q && (state_q == S_RUN) && !store_q && formed &&
-                       last_grant_i && !old_held_i && !flush_i;
+                       last_granted_q && !old_held_i && !flush_i;
   wire promote_late = y_valid_q && !flush_i && (!main_busy || ((state_q == S_CPL) && !main_hold)) &&
                       !(y_restart_q && ld_stale_i);
   assign promote = promote_early || promote_late;

@@ -163,7 +163,7 @@ module rgv_lsu_seq (
   output wire data_quiet_o;  // no store data micro-op requested or in RD or EX
 
   // older load handing over to a younger one
-  input wire promote_i;  // the granted micro-op is the older load's last write, and it leaves
+  input wire promote_i;  // the older load, granted its last write in the previous cycle, leaves
   output wire last_grant_o;
   output wire old_held_o;
   output wire old_done_o;  // every write of the older load has passed write-back
@@ -421,7 +421,7 @@ module rgv_lsu_seq (
     end else if (promote_i) begin
       ot_valid_q  <= 1'b1;
       ot_frozen_q <= wb_killed;
-      ot_issue_q  <= wend_i;
+      ot_issue_q  <= loss ? (w_free_q + {5'd0, go_cur}) : wend_i;
       ot_free_q   <= wb_killed ? {1'b0, wb_ptr_q} : (w_free_q + {5'd0, go_cur && !frozen_q});
       ot_end_q    <= wend_i;
       ot_vd_q     <= vd_i;
