@@ -445,8 +445,8 @@ module rgv_lsu_ctl (
   wire resolving = draining || (state_q == S_MISWAIT) || (state_q == S_FAULT) || ag_retrying_i;
 
   // A store that faults completes with its data reads still held for a stopped grant, and
-  // the unit takes no new instruction until they are gone.
-  // A load after a load is the only pair the unit overlaps.
+  // the unit takes no new instruction until they are gone. A unit-stride load behind a load is
+  // the only instruction it takes while it holds one.
   assign ex_busy_o = (busy || seq_pipe_busy_i) && !(overlap_ok && ds_unit_load);
 
   // FAULT RESOLUTION
@@ -619,12 +619,12 @@ module rgv_lsu_ctl (
   end
 
   // YOUNGER CONTEXT
-  // The younger moves up as the older completes. One that must read again also waits until
-  // the answers of its dropped reads have gone, so that none is taken as its own.
-  // The younger normally moves up in the cycle the older is granted its last write micro-op,
-  // and the older then completes from the sequencer's record of its last writes. After a fault
-  // of the older it waits for the older's completion.
-  // The hand-over follows the grant by a cycle, so the grant does not reach the context registers.
+  // The younger normally moves up in the cycle after the older has been granted its last write
+  // micro-op, and the older then completes from the sequencer's record of its last writes. The
+  // grant is registered first, so it does not reach the context registers. After a fault of
+  // the older the younger waits for the older's completion, and one that must read again also
+  // waits until the answers of its dropped reads have gone, so that none is taken as its own.
+
   reg last_granted_q;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) last_granted_q <= 1'b0;
