@@ -148,11 +148,11 @@ Nine rows change a reset value or a default that is written before it is read. E
 Memory ordering and the write tail
 ----------------------------------
 
-The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the access plans of the instructions in flight, which it builds from the interface specification. Besides the shape, strobes and data of each beat, it checks the ordering rules. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block, and a load reads nothing until every older store has sent each of its writes once. After an error response a store sends nothing until the writes on the bus are answered, and a store whose error arrives after its last write resolves its failed beats in the order they were sent, sending nothing else again. A read stays on AR, unchanged, until it is accepted.
+The AXI monitor (``dv/tb/axi_mem.py``) checks every transaction against the access plans of the instructions in flight, which it builds from the interface specification. Besides the shape, strobes and data of each beat, it checks the ordering rules. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block, and a load reads nothing until every older store has sent each of its writes once. After an error response a store sends nothing until the writes on the bus are answered, and a store whose error arrives after its last write resolves its failed beats in the order they were sent, sending nothing else again. A read stays on AR, unchanged, until it is accepted. A strided access with rs2 = x0 is held to one transaction per active element like any other stride, because the interface specification (Memory accesses) makes that choice where RVV 1.0 allows fewer.
 
 ``dv/tests/test_top_tail.py`` (``make test-top-tail``) drives a store followed by a load to the same, an adjacent and a disjoint block, a store followed by a store, and a store followed by an indexed load whose index reads chain, with write responses 16 to 24 cycles late. It puts SLVERR on the last, the middle and two writes of a unit-stride store at aligned and unaligned bases, on a strided and an indexed element, and on the younger load itself. It deposits a double-bit upset while a store's responses are due, resets the block with eight writes outstanding, and runs a load-compute-store loop on overlapping and disjoint buffers under random latency and backpressure. It also measures the overlap (``tail_overlap_figures``) and checks that a load's first read comes before the older store's last write response when responses take 16 cycles.
 
-The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, drives ``rob_head`` from an in-order commit and checks each access when it commits, so a store may complete after a younger access. Its tail tests cover the same block cases, write errors in the tail, an error response in the cycle of the last write's data (the hand-off race), completions of the tail and the main context in one cycle, a trap at a younger load, reset with the tail busy, and a flush after a store's stop point.
+The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, drives ``rob_head`` from an in-order commit and checks each access when it commits, so a store may complete after a younger access. Its tail tests cover the same block cases, write errors in the tail, an error response in the cycle of the last write's data (the hand-off race), completions of the tail and the main context in one cycle, a trap at a younger load, reset with the tail busy, and a flush after a store's stop point. Its back-to-back tests run two unit-stride loads at LMUL 8, 4 and 1 (also with replays around the hand-over), a masked load whose v0 read waits for a compare of the first load's data, an error on the older and on the younger load, and a flush and a reset with two loads held. A zero-stride masked store whose writes all fail is checked to send one write per active element and nothing again. The bench keeps the next access on the dispatch bus while it waits, because the unit's busy flag looks at its kind.
 
 Dependency chains
 -----------------
@@ -181,7 +181,7 @@ Each seed draws its own traffic:
 
 The dependency-dense seeds (``dense_regression``) add runs of a few instructions on two or three register groups from a small set: in-place updates, accumulators, a source overwritten by its consumer, a reader between two writers of its source, three writers of one group, and widening and narrowing neighbours.
 
-Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes on a quiet machine, and the eight dependency-dense seeds add under a minute. ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_DENSE_SEEDS``, ``REGRESS_DENSE_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed sets, the stream length and the stimulus kinds. Dense seed 106 is a listed known failure: a zero-stride masked store whose write is answered with an error sends a write again after every write was sent, which the AXI monitor refuses.
+Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes on a quiet machine, and the eight dependency-dense seeds add under a minute. ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_DENSE_SEEDS``, ``REGRESS_DENSE_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed sets, the stream length and the stimulus kinds. Dense seed 106 holds a masked store with a zero stride (rs2 = x0) whose writes fail after every write was sent.
 
 Coverage
 --------
@@ -232,7 +232,7 @@ Coverage
 Known failures
 --------------
 
-A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. On this RTL it holds the four gap targets beside ``dependent_add_gap`` and the back-to-back load rate, which need WAR and WAW resolved per EG and units that take their next instruction once the previous one has been granted its last micro-op, and one dependency-dense regression seed (see Random regression). The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
+A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. On this RTL it holds the four gap targets beside ``dependent_add_gap``, which need WAR and WAW resolved per EG and units that take their next instruction once the previous one has been granted its last micro-op. The back-to-back load rate and dependency-dense seed 106 came off the list with the load overlap and the AXI monitor's zero-stride rule. The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
 
 Netlists and layout
 -------------------
