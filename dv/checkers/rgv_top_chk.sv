@@ -602,13 +602,17 @@ module rgv_top_chk (
   else $error("cycle %0d: a_no_early_read failed, the case is printed above", $sampled(cycle));
 
   // the grant's ROB index names one of the two instructions the unit took
-  // last, the older one after a rewind into it
+  // last: the older one after a rewind into it, or a load whose writes are
+  // still granted when the load-store unit has taken the next load, also in
+  // the cycle it takes it
   logic [NU-1:0] grant_rob_ok;
   always_comb begin
     for (int unit = 0; unit < NU; unit++) begin
       grant_rob_ok[unit] = !gr_gnt[unit] || gr_rob[unit*ROB_W+:ROB_W] == unit_rob_now[unit]
           || (!ds_valid[unit] && gr_rob[unit*ROB_W+:ROB_W] == unit_prev_q[unit]
-              && in_flight_q[unit_prev_q[unit]]);
+              && in_flight_q[unit_prev_q[unit]])
+          || (ds_valid[unit] && gr_rob[unit*ROB_W+:ROB_W] == unit_rob_q[unit]
+              && in_flight_q[unit_rob_q[unit]]);
     end
   end
 
