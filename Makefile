@@ -181,6 +181,12 @@ formal-faults:
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_COUNT ?= 60
+
+# adds MUTANT_COUNT rows drawn on MUTANT_SEED, which goes into dv/mutants/draws.tsv with them
+mutants-draw:
+	test -n "$(MUTANT_SEED)" || { echo "set MUTANT_SEED"; exit 1; }
+	$(PYTHON) dv/mutants/draw.py --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) --seed $(MUTANT_SEED)
 
 # the equivalence proofs of the rows marked equivalent
 mutants-equiv:
