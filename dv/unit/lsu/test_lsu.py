@@ -604,7 +604,9 @@ class Bench:
 
     def check_stop_point(self, c):
         """A store offers no stop point while a write of it is unanswered, and the write tail
-        never offers one."""
+        never offers one. The stop point of a store is its first element not yet written: it lies
+        between vstart and vl, and every active element below it has had its first byte written
+        by a write of the store answered OKAY."""
         dut = self.dut
         if not int(dut.stop_valid_o.value):
             return
@@ -615,6 +617,21 @@ class Bench:
                 (w.b_cycle is None or w.b_cycle >= c)]
         if owed:
             self.error(f"cycle {c}: stop point offered with {len(owed)} writes unanswered: {acc}")
+        stop = int(dut.stop_vstart_o.value)
+        if not acc.vstart <= stop <= acc.vl:
+            self.error(f"cycle {c}: stop point {stop} outside vstart {acc.vstart} to vl {acc.vl}: {acc}")
+            return
+        written = set()
+        for w in self.writes[:self.aw_count]:
+            if w.owner is acc and w.resp == 0 and w.b_cycle is not None and w.b_cycle < c:
+                written.update(w.strobed())
+        for i in active_elements(acc, acc.vrf_before):
+            if i >= stop:
+                break
+            if element_address(acc, acc.vrf_before, i) % MEM_SIZE not in written:
+                self.error(f"cycle {c}: stop point {stop} offered above element {i}, which is not "
+                           f"written: {acc}")
+                break
 
     def commit(self, c):
         """The oldest completed instruction commits, one per cycle, after its head delay. rob_head
@@ -1971,3 +1988,100 @@ def check_stopped_store(bench, acc, stop, before):
             bench.error(f"byte {a:#x} is {mem[a]:#x}, allowed {sorted(allowed.get(a, {before[a]}))} after "
                         f"a trap at element {stop}: {acc}")
             break
+
+
+@cocotb.test()
+async def test_stop_point_behind_tail(dut):
+    """A store behind an older store whose writes wait in the write tail offers its own first
+    unwritten element as its stop point, which the stop-point check compares in every cycle."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    for vstart in (0, 2, 9):
+        init, mem = random_state(rng)
+        older = Access(True, MOP_UNIT, 2, 2, 1, 28, 8, 0x4000)
+        younger = Access(True, MOP_UNIT, 2, 2, 0, 16, 16, 0x6000, vstart=vstart)
+        older.head_delay = younger.head_delay = 0
+        offers = []
+
+        def watch(c, queue):
+            in_tail = older.cpl_cycle is None and older.first_pass and older.aw_sent >= older.first_pass
+            if (in_tail and younger.dispatch_cycle is not None and int(dut.stop_valid_o.value)
+                    and int(dut.stop_rob_o.value) == younger.rob):
+                offers.append(c)
+
+        bench.hooks.append(watch)
+        await run_with_gate(bench, [older, younger], older, init, mem, delay=20, spacing=4)
+        bench.hooks.remove(watch)
+        if not offers:
+            bench.error(f"test setup: no stop point offered by {younger} while {older} was in the tail")
+        if bench.failures:
+            break
+    bench.finish()
+
+
+@cocotb.test()
+async def test_second_failed_beat_far(dut):
+    """A unit-stride store whose first beat fails with the seven beats after it answered OKAY while
+    draining, and whose beat 8, 9 or 11 beats later fails too once the first is retried clean. The
+    OKAY marks of the first error are about beats the second one does not reach, so every later
+    beat is still written."""
+    errors = []
+    bench = Bench(dut, 32, errors)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 1.0
+    bench.mem_ram.whole_beat = True
+    base = 0x4000
+    vl = 64
+    for distance in (8, 9, 11):
+        second = base + 16 * distance
+        # the failing byte of each beat belongs to a masked-off element, so the retries are clean
+        errors[:] = [(base, base + 1), (second, second + 1)]
+        init, mem = random_state(rng)
+        set_mask(init, vl, [i for i in range(vl) if i not in (0, 4 * distance)])
+        store = Access(True, MOP_UNIT, 2, 2, 2, vl, 8, base, masked=True)
+        store.head_delay = 0
+        state = {"released": False}
+
+        def shape(c, queue):
+            held = bench.mem_ram.held
+            mine = [w for w in bench.writes[:bench.aw_count] if w.owner is store]
+            if not state["released"]:
+                # the first error comes back only once eight writes are on the bus
+                sent = sum(1 for w in mine if w.w_cycle is not None)
+                started = store.dispatch_cycle
+                if sent >= 8 or (started is not None and c > started + 200):
+                    state["released"] = True
+                    held.discard("b")
+                else:
+                    held.add("b")
+            # no new write goes out while the second failed beat is unanswered
+            far = [w for w in mine if w.addr == second and w.size == 4]
+            if far and far[0].b_cycle is None:
+                held.add("aw")
+            else:
+                held.discard("aw")
+
+        bench.hooks.append(shape)
+        await bench.run([store], init=init, mem_init=mem)
+        bench.hooks.remove(shape)
+        bench.mem_ram.held.discard("b")
+        bench.mem_ram.held.discard("aw")
+
+        writes = [w for w in bench.writes if w.owner is store]
+        first_retry = next((w.b_cycle for w in writes if w.size < 4), None)
+        near = [w for w in writes if w.size == 4 and base < w.addr < base + 128]
+        far = [w for w in writes if w.size == 4 and w.addr == second]
+        if (store.expect is None or store.expect.trap or not writes or not writes[0].resp
+                or first_retry is None or len(near) != 7
+                or any(w.resp or w.b_cycle > first_retry for w in near) or not far or not far[0].resp):
+            log_writes(bench, writes)
+            bench.error(f"test setup: distance {distance}: not two clean failed beats with the seven "
+                        f"beats after the first answered OKAY before its retry: {store}")
+        if bench.failures:
+            break
+    errors[:] = []
+    bench.mem_ram.whole_beat = False
+    bench.finish()
