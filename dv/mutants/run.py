@@ -5,48 +5,79 @@ build error counts as an error, never as a kill.
 """
 import argparse
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
+
+MAX_WAIVED = 2
+
+
+def find_line(row, lines):
+    """Index of the row's line: its recorded number, or else the one line that reads as drawn."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0]
+    where = "is gone" if not matches else f"is found {len(matches)} times"
+    raise RuntimeError(f"{row['id']}: the drawn line of {pathlib.Path(row['file']).name} {where}")
 
 
 def apply(row, rtl_copy):
     path = rtl_copy / pathlib.Path(row["file"]).name
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        raise RuntimeError(f"{row['id']}: line {row['line']} of {path.name} no longer reads as drawn")
+    index = find_line(row, lines)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return index + 1
 
 
-def run_one(row, build):
-    """Returns (verdict, message) for one mutant."""
-    work = pathlib.Path(build) / row["id"]
+def run_one(row, build, test, timeout):
+    """Returns (verdict, message) for one mutant against one test target, and prints it."""
+    started = time.monotonic()
+    verdict, message = run_target(row, build, test, timeout)
+    print(f"{verdict} {message} [{time.monotonic() - started:.0f} s]", flush=True)
+    return verdict, message
+
+
+def run_target(row, build, test, timeout):
+    work = pathlib.Path(build) / row["id"] / test
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
     shutil.copytree("rtl", rtl_copy)
     try:
-        apply(row, rtl_copy)
+        line = apply(row, rtl_copy)
     except RuntimeError as err:
         return "ERROR", str(err)
+    moved = "" if str(line) == row["line"] else f" (its line is now {line})"
     log = work / "run.log"
     with log.open("w") as out:
-        result = subprocess.run(
-            ["make", "--no-print-directory", row["test"], f"RTL_DIR={rtl_copy.resolve()}",
+        process = subprocess.Popen(
+            ["make", "--no-print-directory", test, f"RTL_DIR={rtl_copy.resolve()}",
              f"BUILD={(work / 'build').resolve()}"],
-            stdout=out, stderr=subprocess.STDOUT, check=False,
+            stdout=out, stderr=subprocess.STDOUT, start_new_session=True,
         )
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # the whole group, so that no simulator outlives its row
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "ERROR", f"{row['id']} ran past {timeout} s under {test}, see {log}"
     text = log.read_text()
     # a build error or a crash leaves no results file; that is never a kill
     if "no readable results" in text:
-        return "ERROR", f"{row['id']} did not build or start, see {log}"
-    if result.returncode != 0:
-        return "KILLED", f"{row['id']} by {row['test']}"
-    return "SURVIVED", f"{row['id']} {row['file']}:{row['line']} {row['operator']}"
+        return "ERROR", f"{row['id']} did not build or start under {test}, see {log}"
+    if returncode != 0:
+        return "KILLED", f"{row['id']} by {test}{moved}"
+    return "SURVIVED", f"{row['id']} {row['file']}:{line} {row['operator']} under {test}"
 
 
 def run_proof(row, build):
@@ -62,27 +93,49 @@ def run_proof(row, build):
     return "UNPROVED", f"{row['id']}: {(result.stdout + result.stderr).strip()}"
 
 
+def select(rows, wanted):
+    """Rows named by id or by a range such as M31-M90; all rows when none is named."""
+    if not wanted:
+        return list(rows)
+    names = set()
+    for item in wanted:
+        first, _, last = item.partition("-")
+        low, high = int(first[1:]), int((last or first)[1:])
+        names.update(f"M{number:02d}" for number in range(low, high + 1))
+    return [row for row in rows if row["id"] in names]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--rows", nargs="*", help="ids to run; default all rows with a test")
+    parser.add_argument("--jobs", "-j", type=int, default=4)
+    parser.add_argument("--rows", nargs="*", help="ids or ranges (M31-M90) to run; default every row")
+    parser.add_argument("--test", help="run this target instead of each row's test, and only report")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per row; running past it is an error")
     args = parser.parse_args()
 
     with open(args.table) as handle:
         rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
-    chosen = [r for r in rows if r["test"] and (not args.rows or r["id"] in args.rows)]
+    chosen = [r for r in select(rows, args.rows) if r["test"]]
     if not chosen:
         print("no mutant rows to run")
         return 1
 
+    if args.test:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = list(pool.map(lambda row: run_one(row, args.build, args.test, args.timeout), chosen))
+        return 1 if any(verdict == "ERROR" for verdict, _ in results) else 0
+
     def judge(row):
-        if row.get("status") == "equivalent":
-            return run_proof(row, args.build)
         if row.get("status") == "waived":
-            return "WAIVED", f"{row['id']}: {waivers.get(row['id'], 'no reason given')}"
-        return run_one(row, args.build)
+            verdict, message = "WAIVED", f"{row['id']}: {waivers.get(row['id'], 'no reason given')}"
+        elif row.get("status") == "equivalent":
+            verdict, message = run_proof(row, args.build)
+        else:
+            return run_one(row, args.build, row["test"], args.timeout)
+        print(f"{verdict} {message}", flush=True)
+        return verdict, message
 
     waivers = {}
     waiver_file = pathlib.Path(__file__).parent / "waivers.tsv"
@@ -92,8 +145,10 @@ def main():
                 mutant, reason = line.split("\t", 1)
                 waivers[mutant] = reason
 
+    started = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(judge, chosen))
+    elapsed = time.monotonic() - started
     # A row whose status is "open" is a known survivor, listed in the README's known
     # issues, and a "killed" row must stay killed. Either one changing fails the run so
     # that the table is kept true; a "new" row fails unless it is killed. An
@@ -103,7 +158,6 @@ def main():
     stale = []
     for row, (verdict, message) in zip(chosen, results):
         counts[verdict] += 1
-        print(f"{verdict} {message}")
         expected = expected_verdict.get(row.get("status"), "KILLED")
         if verdict == "WAIVED" and row["id"] not in waivers:
             verdict = "ERROR"
@@ -111,9 +165,10 @@ def main():
             stale.append(f"{row['id']} is {verdict.lower()}, the table expects {expected.lower()}")
     print(f"mutants: {counts['KILLED']} killed, {counts['PROVED']} proved equivalent, "
           f"{counts['WAIVED']} waived, {counts['SURVIVED']} survived, "
-          f"{counts['UNPROVED'] + counts['ERROR']} errors")
-    if len(waivers) > 2:
-        stale.append(f"{len(waivers)} rows waived, at most two may be")
+          f"{counts['UNPROVED'] + counts['ERROR']} errors, {len(chosen)} rows in {elapsed:.0f} s "
+          f"on {args.jobs} jobs")
+    if len(waivers) > MAX_WAIVED:
+        stale.append(f"{len(waivers)} rows waived, at most {MAX_WAIVED} may be")
     for line in stale:
         print(f"MISMATCH {line}")
     return 1 if stale else 0
