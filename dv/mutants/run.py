@@ -1,12 +1,16 @@
 """Applies each mutant of the table to a copy of the RTL and runs its test.
 
-A mutant is killed when its test fails on a run that built and started. A
-build error counts as an error, never as a kill.
+A row's test is a make target, or a target and one test case of it
+(test-unit-lsu:test_faults). A mutant is killed when that test fails on a run
+that built and started, with a failed case, the named one when there is one.
+A build error, a run past the time limit and a failed run without a failed
+case are errors, never kills.
 """
 import argparse
 import csv
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -48,7 +52,13 @@ def run_one(row, build, test, timeout):
 
 
 def run_target(row, build, test, timeout):
-    work = pathlib.Path(build) / row["id"] / test
+    # a test may name one case of its module (target:case), which is then the only one run
+    target, _, case = test.partition(":")
+    env = dict(os.environ)
+    env.pop("COCOTB_TEST_FILTER", None)
+    if case:
+        env["COCOTB_TEST_FILTER"] = rf"(^|\.){re.escape(case)}$"
+    work = pathlib.Path(build) / row["id"] / target
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
     shutil.copytree("rtl", rtl_copy)
@@ -60,9 +70,9 @@ def run_target(row, build, test, timeout):
     log = work / "run.log"
     with log.open("w") as out:
         process = subprocess.Popen(
-            ["make", "--no-print-directory", test, f"RTL_DIR={rtl_copy.resolve()}",
+            ["make", "--no-print-directory", target, f"RTL_DIR={rtl_copy.resolve()}",
              f"BUILD={(work / 'build').resolve()}"],
-            stdout=out, stderr=subprocess.STDOUT, start_new_session=True,
+            stdout=out, stderr=subprocess.STDOUT, start_new_session=True, env=env,
         )
         try:
             returncode = process.wait(timeout=timeout)
@@ -75,6 +85,12 @@ def run_target(row, build, test, timeout):
     # a build error or a crash leaves no results file; that is never a kill
     if "no readable results" in text:
         return "ERROR", f"{row['id']} did not build or start under {test}, see {log}"
+    # a kill needs a failed test, and the named case when there is one
+    failed = re.findall(r"^FAIL (\S+)", text, re.M)
+    if returncode != 0 and case and not any(name.split(".")[-1] == case for name in failed):
+        return "ERROR", f"{row['id']}: {case} did not fail under {target}, see {log}"
+    if returncode != 0 and not failed:
+        return "ERROR", f"{row['id']} failed under {test} with no failed test, see {log}"
     if returncode != 0:
         return "KILLED", f"{row['id']} by {test}{moved}"
     return "SURVIVED", f"{row['id']} {row['file']}:{line} {row['operator']} under {test}"
