@@ -99,9 +99,71 @@ The read-rule harness drives dispatch as the rules allow (one instruction per cy
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults on lines drawn once with shuf across the units, 15 in control logic and 15 in datapath files, each with the fault taken from a fixed list of operators (``dv/mutants/draw.py``). ``make mutants`` applies each one to a copy of the RTL and runs the unit test named in its row. A fault that does not build is an error, never a kill. Later draws only add rows, and a row whose line moves is pointed at the same line in its new place.
+``dv/mutants/mutants.tsv`` holds 90 deliberate test bugs. Each row is a one-line fault with its old and new text and the test that must catch it, and ``make mutants`` applies every row to a copy of the RTL, never to the design, and runs that test. The test is a make target and the one test case of it that kills the row (``test-unit-lsu:test_faults``), and only that case runs. The row is killed when that case fails, and the bench's cycle watchdog counts as a failure. A fault that does not build, a failed run without a failed case, and a run past the runner's time limit of 30 minutes are errors and never kills. A row whose line has moved is applied to the one line of its file that still reads as drawn, and a row whose line is gone or no longer builds is the only kind that may leave the table. Later draws only add rows.
 
-Nine rows change a reset value or a default that is written before it is read. Each is proved equal to the original module at every output from reset with ABC's dprove on a miter (``make mutants-equiv``, ``dv/mutants/equiv``), and the runner checks such a row by running its proof. Registers without reset start equal in both copies. One proof (M05) assumes that dispatch never sends to a unit that reports ``ex_busy_o``. No row is waived.
+We drew the table twice, and ``dv/mutants/draws.tsv`` records both draws:
+
+- M01 to M30 were drawn with shuf, 15 in control and 15 in datapath files, with each line's fault the first operator of the list that applied. The seed of that draw was not recorded.
+- M31 to M90 were drawn by ``make mutants-draw`` on a recorded seed (the commit of the drawer), 30 in control and 30 in datapath files.
+
+The drawer (``dv/mutants/draw.py``) reads the unit, the kind of logic and the unit test of every RTL file from ``dv/mutants/units.tsv``. The top level holds only instances and is not drawn. Each pool is shared out over the units in proportion to their logic lines, with at least one row for every unit in a pool it has lines in. Lines are then drawn per unit with shuf, whose random source repeats a digest of the seed and the pool's name. A line is a candidate when it holds an operator that changes behaviour. Reset branches, constant defaults at the head of a combinational block, loop headers, lint sinks and declarations without a value are left out, and so are operators between two elaboration constants (parameters, literals, loop indices). Each drawn line then gets one operator, drawn among those that apply to it, and one of that operator's places on the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operators
+     - Fault
+   * - and-to-or, or-to-and, eq-to-ne, ne-to-eq, lt-to-ge, ge-to-lt
+     - condition or comparison swapped
+   * - compare-off-by-one
+     - ``<`` and ``<=``, or ``>`` and ``>=``, exchanged
+   * - plus-to-minus, minus-to-plus
+     - arithmetic swapped
+   * - bitand-to-bitor, bitor-to-bitand, xor-to-xnor, drop-invert, drop-not
+     - bitwise operator swapped, inversion dropped
+   * - one-to-zero, zero-to-one
+     - a one-bit constant flipped
+   * - mux-invert
+     - the select of a ``?:`` inverted
+   * - state-target
+     - a state assigned to a state register replaced by the next state of its list
+   * - drop-handshake
+     - a valid, ready, busy, full, free or similar term dropped from an ``&&`` chain
+
+Each row is run against its unit test first. A row that survives it is run against the top-level tests that reach the unit, and the test that kills it goes into the row. A row that survives both gets a new test written from the specification, a proof of equivalence, or a waiver with its reason in ``dv/mutants/waivers.tsv``. At most two rows may be waived, and the runner fails when more are.
+
+Equivalent rows are proved equal to the original module at every output from reset with ABC's dprove on a miter (``make mutants-equiv``, ``dv/mutants/equiv``), and the runner checks such a row by running its proof. Registers without reset start equal in both copies. One proof (M05) assumes that dispatch never sends to a unit that reports ``ex_busy_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+   * - M01 to M30
+     - 21
+     - 9 (M01, M02, M03, M05, M07, M19, M23, M29, M30)
+     - none
+   * - M31 to M90
+     - 57
+     - 1 (M87)
+     - 2 (M50, M80)
+
+``make mutants`` took 630 s with three jobs on a shared eight-core machine, most of it in the ten equivalence proofs. The 78 killing cases took 753 s together, the longest 189 s (M43). Before the rows named their case, whole unit targets ran for each row, and a run on the same machine had finished 51 of the 90 rows after 31 minutes, because a fault that hangs a unit costs one watchdog per test case. We have not run the whole CI with this table.
+
+Nine of the first 30 rows change a reset value or a default that is written before it is read, which is why the second draw leaves those lines out. In the second draw 55 rows were killed by their unit tests. We gave M46 and M47 unit tests straight away, because a unit case costs seconds where a top-level module costs minutes in every run, and did not run the top-level tests against them. The five survivors were settled as follows:
+
+- M46 drops the clearing of a store's OKAY marks when its second failed beat lies eight or more beats past the first, so beats the second error never reached were skipped. ``test_lsu.test_second_failed_beat_far`` kills it.
+- M47 lets a store that waits behind the write tail offer an element of the older store as its stop point. The load-store bench now checks that every offered store stop point lies between vstart and vl with every active element below it written. That check kills the row in ``test_lsu.test_every_mode``, and ``test_lsu.test_stop_point_behind_tail`` sets up the case on purpose.
+- M87 pads the reduction unit's mask window with ones, in bits that only elements above the element group's count can select. It is proved equivalent on ``rgv_rdp``.
+
+The other two are waived, on reasoning and not on a proof, because their miters on the whole unit did not finish within 600 s:
+
+- M50 changes the multiply pipeline's token for an instruction without body elements so that it fires only while the pipeline is busy. The unit reports ``ex_busy_o`` until its pipeline is empty, and dispatch never sends to a busy unit, so the token's term is never reached.
+- M80 raises the index-read bound of an access with 8-bit indices in the three cycles between dispatch and the address generator's first element. At most three index reads can be granted in that time, against a bound of four in the original, so no schedule reaches the difference.
+
+Before the waivers, ``make test-top-random`` and ``make test-top-regress`` ran against both rows, ``make test-top-mulrdp`` against M50, and ``make test-top-memory`` and ``make test-top-tail`` against M80. None of them killed either row. The other top-level modules were not run against them.
 
 Memory ordering and the write tail
 ----------------------------------

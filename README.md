@@ -57,7 +57,7 @@ make -j"$(nproc)" lint test elab formal mutants coverage
 - `make test`: builds the test programs, checks the reference model against the reference simulator, runs every unit and top-level cocotb test on the simulator with the checkers bound, and runs the smoke and review tests again on Verilator. Tests listed in `dv/tests/known_failures.txt` are reported without failing the run; the list is empty now.
 - `make elab`: the synthesis tool's design rules on the elaborated design (no latch, combinational loop, undriven or multiply driven net).
 - `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the read rule, scoreboard upsets, commit order). `make formal-faults` shows each proof failing on a deliberate test bug.
-- `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone).
+- `make mutants`: the 90 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against the unit test case named in its row, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone). `make mutants-draw MUTANT_SEED=...` adds rows drawn on a recorded seed.
 - `make coverage`: every top-level test module on Verilator with line, branch and cover-group counters, with a floor of 90% for line and branch coverage and every cover point hit or listed.
 - Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths, the three scoreboard copies), `make pnr` with `make pnr-summary` and `make pnr-equiv` (layout of each unit and the equivalence of each routed netlist), `make gate-test` and `make gate-reset` (the full-size netlist in the simulator).
 
@@ -84,7 +84,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
 | Line and branch coverage of `rtl/` | 90% each | 99.2% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
-| Mutants killed or proved equivalent | 30 of 30, at most two waived | 21 killed, 9 proved equivalent, none waived | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 78 of 90 killed, 10 proved equivalent, 2 waived (M50, M80) | `make mutants` |
 
 ### Synthesis
 
@@ -143,5 +143,6 @@ Every block passes at both corners. The register file's worst path at the slow c
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
 - The undo-log restore check allows one bit per word to differ, because upsets are deposited at any cycle, so a restore that is off by exactly a deposited bit would pass.
 - The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
+- Mutants M50 (multiply pipeline token) and M80 (index-read bound of the load-store unit) are waived on reasoning, because their equivalence proofs on the whole unit did not finish within 600 s. The reasons are in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded.
 - The equivalence of the routed netlists is proved with registers not paired one to one, and the chained replay cases cannot run on the gate-level netlist, because their trigger reads a net that synthesis does not keep.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
