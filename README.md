@@ -57,7 +57,7 @@ make -j"$(nproc)" lint test elab formal mutants coverage
 - `make test`: builds the test programs, checks the reference model against the reference simulator, runs every unit and top-level cocotb test on the simulator with the checkers bound, and runs the smoke and review tests again on Verilator. Tests listed in `dv/tests/known_failures.txt` are reported without failing the run; the list is empty now.
 - `make elab`: the synthesis tool's design rules on the elaborated design (no latch, combinational loop, undriven or multiply driven net).
 - `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the read rule, scoreboard upsets, commit order). `make formal-faults` shows each proof failing on a deliberate test bug.
-- `make mutants`: the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone).
+- `make mutants`: the 90 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against the unit test case named in its row, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone). `make mutants-draw MUTANT_SEED=...` adds rows drawn on a recorded seed.
 - `make coverage`: every top-level test module on Verilator with line, branch and cover-group counters, with a floor of 90% for line and branch coverage and every cover point hit or listed.
 - Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths before repair, the three scoreboard copies), `make pnr-top` with `make pnr-top-summary` and `make pnr-top-equiv` (layout of the whole design in one piece and the equivalence of its routed netlist), `make gate-test` and `make gate-reset` (a full-size netlist in the simulator, that of `make synth` unless `GATE_NETLIST` names another).
 
@@ -85,7 +85,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
 | Line and branch coverage of `rtl/` | 90% each | 99.2% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
-| Mutants killed or proved equivalent | 30 of 30, at most two waived | 21 killed, 9 proved equivalent, none waived | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 78 of 90 killed, 10 proved equivalent, 2 waived (M50, M80) | `make mutants` |
 
 ### Synthesis
 
@@ -180,4 +180,5 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - The equivalence of the routed netlists is proved with registers not paired one to one.
 - The load-store unit's `ex_busy` looks at `ds_op` and `ds_mop` of the dispatch-stage register, so that it is low only for a unit-stride load behind a load. The path from that register through the unit into the dispatch decision has been checked only by synthesis of the unit alone, not by `make synth`. The unit has no `ex_idle` output yet.
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
+- Mutants M50 (multiply pipeline token) and M80 (index-read bound of the load-store unit) are waived on reasoning, because their equivalence proofs on the whole unit did not finish within 600 s. The reasons are in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
