@@ -2,12 +2,15 @@ import random
 
 import cocotb
 
+from model.rvv_model import Response
 from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_PARITY,
-                          SB_COPIES, RadiationHarness, deposit_now,
+                          SB_COPIES, Radiation, RadiationHarness, deposit_now,
                           register_contents, sweep_ops)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, alu, csr_write, memory_op, mul, set_vtype, vlmax
-from tb.vrf_access import EG_BYTES, EGS_PER_REG, LANES
+from tb.vrf_access import EG_BYTES, EGS_PER_REG, LANES, REGS
+from test_top_targets import (DEPENDENT_ADD_GAP_LIMIT, ISSUE_TO_WRITEBACK_LIMIT, InstructionWrites,
+                              report, watch_writes)
 
 WINDOW = 0x0030_0000
 WINDOW_BYTES = 0x1_0000
@@ -439,3 +442,320 @@ async def scoreboard_two_copies_two_writers(dut, pair):
     assert record.response.cause == CAUSE_CONTROL, f"trap cause {record.response.cause}, expected 25"
     assert record.index == 0, f"trap at {record.text}, expected at the older writer"
     await harness.finish_radiation()
+
+
+# GENERATION-TABLE UPSETS
+
+class Dispatches:
+    """ROB index of every dispatch, in order, from the dispatch bus."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.robs = []
+        self.cycles = []
+
+    def __call__(self, cycle):
+        if int(self.dut.ds_valid.value):
+            self.robs.append(int(self.dut.ds_rob.value))
+            self.cycles.append(cycle)
+
+
+class GenerationTable:
+    """Deposits into the generation table and its parity bits. The field of (ROB index, register)
+    is taken at bits 2 * (32 * rob + reg) and its parity bit at 32 * rob + reg, and check_layout
+    holds that against the values the dispatches must have left before anything is flipped."""
+
+    def __init__(self, dut):
+        hazard = dut.u_issue.u_hazard
+        self.fields = hazard.own_q
+        self.parities = hazard.own_par_q
+
+    def own(self, rob, reg):
+        return (int(self.fields.value) >> (2 * (REGS * rob + reg))) & 3
+
+    def parity(self, rob, reg):
+        return (int(self.parities.value) >> (REGS * rob + reg)) & 1
+
+    def check_layout(self, older, younger):
+        """The pair at LMUL 8 writes v8 to v15: the younger holds 1 there, the older 2, and the
+        younger 0 for v16. Fields 01 and 10 have the same parity, and 00 the other."""
+        problems = []
+        for reg in range(8, 16):
+            if self.own(younger, reg) != 1 or self.own(older, reg) != 2:
+                problems.append(f"v{reg}: own {self.own(older, reg)} for ROB {older} and "
+                                f"{self.own(younger, reg)} for ROB {younger}, expected 2 and 1")
+        if self.own(younger, 16) != 0:
+            problems.append(f"v16: own {self.own(younger, 16)} for ROB {younger}, expected 0")
+        if self.parity(younger, 8) == self.parity(younger, 16):
+            problems.append("the parity bits of fields 01 and 00 are equal")
+        if self.parity(older, 8) != self.parity(younger, 8):
+            problems.append("the parity bits of fields 10 and 01 differ")
+        if problems:
+            raise MismatchError("generation table before the upset: " + "; ".join(problems))
+
+    def flip(self, rob, reg, kind):
+        if kind == "parity":
+            position = REGS * rob + reg
+            self.parities.value = int(self.parities.value) ^ (1 << position)
+        else:
+            position = 2 * (REGS * rob + reg) + (1 if kind == "high" else 0)
+            self.fields.value = int(self.fields.value) ^ (1 << position)
+
+
+class RobWrites:
+    """(cycle, ROB index, EG address) of every write-port report."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.writes = []
+        self.ports = len(dut.wp_valid.value)
+
+    def __call__(self, cycle):
+        valid = int(self.dut.wp_valid.value)
+        addresses, robs = int(self.dut.wp_addr.value), int(self.dut.wp_rob.value)
+        for port in range(self.ports):
+            if (valid >> port) & 1:
+                self.writes.append((cycle, (robs >> (3 * port)) & 7, (addresses >> (7 * port)) & 0x7F))
+
+
+class FaultAfterFlush:
+    """Fails when an instruction is accepted after a flush while iss_fault has stayed high since,
+    because the flush empties the generation table and a fault left standing traps that instruction.
+    The check waits for the acceptance so that the precise state at the trap is judged first."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.flush = None
+
+    def __call__(self, cycle):
+        dut = self.dut
+        if int(dut.flush.value):
+            self.flush = cycle
+        elif not int(dut.iss_fault.value):
+            self.flush = None
+        elif self.flush is not None and int(dut.issue_valid_i.value) and int(dut.issue_ready_o.value):
+            raise MismatchError(f"cycle {cycle}: an instruction is accepted with iss_fault high since the "
+                                f"flush in cycle {self.flush}")
+
+
+GENERATION_PAIR = [alu("vadd", "v", 8, 8, 16), alu("vadd", "v", 8, 8, 24)]
+# high: own 1 to 3, which lets the younger read v8 early; low: own 1 to 0, which holds it
+GENERATION_FLIPS = ("high", "low", "parity")
+GENERATION_MOMENTS = ("younger_wrote", "younger_dispatched")
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=GENERATION_FLIPS)
+async def generation_table_upset(dut, kind):
+    """One bit of the younger in-place add's v8 field, or its parity bit, flipped while the pair is in
+    flight: cause 25 at the older add with vstart at its first unwritten element, nothing younger
+    visible at the trap, and the restart matches the model."""
+    harness = await new_harness(dut, 90 + GENERATION_FLIPS.index(kind), radiation=True)
+    harness.allowed_causes = (CAUSE_CONTROL,)
+    table = GenerationTable(dut)
+    for moment in GENERATION_MOMENTS:
+        rng = random.Random(f"generation {kind} {moment} {harness.seed}")
+        await harness.restart_from(register_contents(rng))
+        await harness.run_restartable([set_vtype(32, 8)])
+        dispatches, writes, cleared = Dispatches(dut), RobWrites(dut), FaultAfterFlush(dut)
+        harness.env.edge_hooks += [dispatches, writes, cleared]
+        younger_wrote = WriterCount(dut, 8, 8, 2)
+        seen = []
+
+        def trigger(moment=moment, younger_wrote=younger_wrote, dispatches=dispatches):
+            wrote = younger_wrote()
+            return wrote if moment == "younger_wrote" else len(dispatches.robs) >= 2
+
+        def action(dispatches=dispatches):
+            older, younger = dispatches.robs[:2]
+            table.check_layout(older, younger)
+            # a field of 3 can pass a read of v8 before the older add's write, as a two-copy
+            # scoreboard upset can, so the block checker is told of it
+            if kind == "high":
+                dut.u_top_chk.sb_double_upset.value = 1
+            table.flip(younger, 8, kind)
+            seen.append((harness.env.cycle, older, younger))
+        harness.injector.at(trigger, action, f"flip {kind} of the younger add's v8 field")
+        harness.traps.clear()
+        await harness.run_restartable(GENERATION_PAIR)
+        for hook in (dispatches, writes, cleared):
+            harness.env.edge_hooks.remove(hook)
+        what = f"{kind} flip at the {moment.replace('_', ' ')}"
+        if not seen:
+            raise MismatchError(f"{what}: never deposited")
+        cycle, older, younger = seen[0]
+        if len(harness.traps) != 1:
+            raise MismatchError(f"{what} in cycle {cycle}: {len(harness.traps)} traps for one upset")
+        record = harness.traps[0]
+        if record.response.cause != CAUSE_CONTROL or record.index != 0:
+            raise MismatchError(f"{what} in cycle {cycle}: trap {record.response} at {record.text}, "
+                                f"expected cause {CAUSE_CONTROL} at {GENERATION_PAIR[0].text}")
+        written = sorted({address - group_address(8, 0) for at, rob, address in writes.writes
+                          if rob == older and at < record.response.cycle})
+        if written != list(range(len(written))):
+            raise MismatchError(f"{what}: the older add wrote EGs {written} before the trap")
+        want = first_element(len(written), 32)
+        if record.response.vstart != want:
+            raise MismatchError(f"{what} in cycle {cycle}: vstart {record.response.vstart}, the older add "
+                                f"had written EGs 0 to {len(written) - 1}, so expected {want}")
+        harness.log.info(f"{what} in cycle {cycle} (ROBs {older}, {younger}): trap {record.response}")
+        await harness.finish_radiation()
+
+
+# A LOAD FAULT AHEAD OF WRITERS OF ITS DESTINATION
+
+class CountWatch:
+    """The largest voted pending-write count of every cycle, from the scoreboard copies."""
+
+    def __init__(self, dut, env, vrf):
+        self.radiation = Radiation(dut, env, vrf)
+        self.highest = 0
+        self.full = []
+
+    def __call__(self, cycle):
+        values = self.radiation.copies()
+        for reg in range(REGS):
+            a, b, c = (Radiation.entry(v, reg) for v in values)
+            entry = (a & b) | (a & c) | (b & c)
+            for eg in range(EGS_PER_REG):
+                count = (entry >> (2 * eg)) & 3
+                self.highest = max(self.highest, count)
+                if count == 3:
+                    self.full.append((cycle, reg, eg))
+
+
+class RisingWatch:
+    """Cycles in which a one-bit signal is high."""
+
+    def __init__(self, signal):
+        self.signal = signal
+        self.cycles = []
+
+    def __call__(self, cycle):
+        if int(self.signal.value):
+            self.cycles.append(cycle)
+
+
+FAULT_WRITERS = {
+    "in_place": [alu("vadd", "v", 8, 8, 16), alu("vadd", "v", 8, 8, 24)],
+    "renamed": [alu("vadd", "v", 8, 16, 24), alu("vsub", "v", 8, 24, 16)],
+}
+LOAD_CAUSE = 5
+
+
+@cocotb.test()
+@cocotb.parametrize(case=tuple(FAULT_WRITERS))
+async def load_fault_then_writers(dut, case):
+    """vle32.v v8 at LMUL 8 with an error on one element, then two writers of v8 at once: both are
+    accepted before the load completes, dispatch stops behind the faulted load, the trap is at the
+    load with the element's cause and vstart, nothing younger is visible, no count reaches 3, and
+    after the restart everything matches the model."""
+    harness = await new_harness(dut, 95 + len(case))
+    harness.axi.set_traffic(6, 0.2)
+    rng = random.Random(f"load fault {case} {harness.seed}")
+    if not hasattr(dut, "cmt_fault_held"):
+        raise MismatchError("cmt_fault_held is not in the design, so the dispatch stop cannot be seen")
+    writers = FAULT_WRITERS[case]
+    base = WINDOW + 0x800
+    load = memory_op(False, "unit", 32, 8, base)
+    for number in range(3):
+        await harness.run_ops([set_vtype(32, 8)])
+        await harness.drain()
+        faulting = rng.randrange(4, vlmax(32, 8) - 4)
+        harness.model.fault_addresses.add(base + 4 * faulting + rng.randrange(4))
+        counts = CountWatch(dut, harness.env, harness.vrf)
+        dispatches, held = Dispatches(dut), RisingWatch(dut.cmt_fault_held)
+        harness.env.edge_hooks += [counts, dispatches, held]
+
+        pending = harness.issue_op(load)
+        assert pending.expected.trap and pending.expected.cause == LOAD_CAUSE \
+            and pending.expected.vstart == faulting, f"the model answers {pending.expected}"
+        younger = [harness.issue_unmodelled(op.insn, op.rs1, op.rs2, op.text + " (younger than the trap)",
+                                            Response()) for op in writers]
+        await pending.done.wait()
+        harness.env.withdraw()
+        await harness.drain()
+        trap = pending.seen.cycle
+        what = f"case {number}, error at element {faulting}"
+        harness.check_vrf(f"the trap of {what}")
+        harness.axi.check(f"the trap of {what}")
+        await harness.check_csrs()
+        for hook in (counts, dispatches, held):
+            harness.env.edge_hooks.remove(hook)
+
+        second = younger[1].item.accept_cycle
+        assert 0 <= second < trap, f"{what}: the second writer was not accepted before the trap in cycle {trap}"
+        assert held.cycles and held.cycles[0] < trap, f"{what}: cmt_fault_held never rose before the trap"
+        assert second < held.cycles[0], \
+            f"{what}: the second writer was accepted in cycle {second}, after the fault was held"
+        # both writers wait at dispatch until the load completes, because a load and an
+        # arithmetic writer of one group are no per-EG pair; from the faulted completion on,
+        # dispatch must stay stopped
+        before = [cycle for cycle in dispatches.cycles if cycle < trap]
+        assert len(before) == 1, (f"{what}: {len(before)} dispatches before the trap in cycle {trap} "
+                                  f"(cycles {before}), expected the load's alone")
+        assert not counts.full, f"{what}: pending-write counts of 3 (cycle, register, EG): {counts.full[:4]}"
+        harness.log.info(f"{what}: second writer accepted in cycle {second}, fault held from "
+                         f"{held.cycles[0]}, trap in {trap}, highest count {counts.highest}")
+
+        harness.model.fault_addresses.clear()
+        await harness.run_ops([load] + writers)
+        await harness.drain()
+        harness.check_vrf(f"the restart of {what}")
+    await harness.finish()
+
+
+# TIMING OF THE CHAINING FIXES
+
+async def idle_harness(dut):
+    harness = Harness(dut, seed=seed_from_environment(), resp_ready_rate=1.0)
+    await harness.start()
+    await harness.run_ops([set_vtype(32, 8)])
+    await harness.drain()
+    return harness
+
+
+@cocotb.test()
+async def dependent_add_gap_in_place_with_third(dut):
+    """The in-place pair, then vadd.vv v0, v16, v24, which enters the older add's unit before the
+    older add completes: the pair's completions stay within the dependent-add gap."""
+    harness = await idle_harness(dut)
+    harness.env.resp_ready_hold = 1
+    watch = InstructionWrites(dut)
+    harness.env.edge_hooks.append(watch)
+    ops = [alu("vadd", "v", 8, 8, 16), alu("vadd", "v", 8, 8, 24), alu("vadd", "v", 0, 16, 24)]
+    pendings = [harness.issue_op(op) for op in ops]
+    await harness.drain()
+    harness.env.edge_hooks.remove(watch)
+    dut._log.info(f"responses in cycles {[p.seen.cycle for p in pendings]}, dispatches (cycle, unit, ROB) "
+                  f"{watch.dispatched}")
+    assert len(watch.dispatched) == 3, f"{len(watch.dispatched)} dispatches seen"
+    (_, older_unit, _), _, (third_cycle, third_unit, _) = watch.dispatched
+    assert third_unit == older_unit, f"the third add went to unit {third_unit}, the older add ran in {older_unit}"
+    assert third_cycle < pendings[0].seen.cycle, \
+        f"the third add dispatched in cycle {third_cycle}, after the older add's response"
+    report("dependent_add_gap_in_place_with_third", pendings[1].seen.cycle - pendings[0].seen.cycle,
+           DEPENDENT_ADD_GAP_LIMIT)
+    await harness.finish()
+
+
+@cocotb.test()
+async def issue_to_writeback_behind_reader(dut):
+    """vadd.vv v16, v8, v24, then vadd.vv v8, v0, v24 accepted in the next cycle with the queue empty:
+    the writer's first write-back keeps the issue-to-write-back figure. The registers are those of
+    the review case moved to LMUL 8 groups."""
+    harness = await idle_harness(dut)
+    writes = []
+    harness.env.edge_hooks.append(watch_writes(dut, writes))
+    reader = harness.issue_op(alu("vadd", "v", 16, 8, 24))
+    writer = harness.issue_op(alu("vadd", "v", 8, 0, 24))
+    await harness.drain()
+    accept = writer.item.accept_cycle
+    assert accept == reader.item.accept_cycle + 1, \
+        f"the writer was accepted in cycle {accept}, the reader in {reader.item.accept_cycle}"
+    target = [cycle for cycle, _, address in writes if address == group_address(8, 0) and cycle >= accept]
+    assert target, f"no write of v8 EG 0 after cycle {accept}: {writes}"
+    dut._log.info(f"reader accepted in cycle {reader.item.accept_cycle}, writer in {accept}; writes "
+                  f"(cycle, port, EG address): {writes}")
+    report("issue_to_writeback_behind_reader", target[0] - accept, ISSUE_TO_WRITEBACK_LIMIT)
+    await harness.finish()
