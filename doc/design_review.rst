@@ -191,27 +191,27 @@ Write-after-read and write-after-write hazards were made per element group, the 
    * - ``vadd.vv v16, v8, v9`` in ALU 0 completes in the cycle in which ``vmul.vv v8, v1, v2`` dispatches. The in-flight table still showed the add, so the multiply took a WAR record that no later completion would clear, and every write of it waited.
      - hang
      - A completion of the recorded instruction in the dispatch cycle clears the record as the unit takes it.
-     - ``test_top_chain`` WAR cases, the no-progress watchdog of every top-level test
+     - ``test_top_chain.reader_between_writers`` and the reader cases of ``test_top_chain.slow_older``, under the cycle watchdog of every top-level test. Neither arranges the completion in the dispatch cycle on purpose
    * - ``vmacc.vv v8, v1, v2`` then ``vmacc.vv v8, v3, v4`` (LMUL 1, the registers force it): the second could read the accumulator only from the chain register after the first's write, two cycles after the first's last write-back against a target of one.
      - missed target
      - An early chain: a read may be granted when the one older writer's write to its EG is reserved for the next cycle, and takes that write's word in RD. A suppressed write traps and kills the reader in EX. The guard vote allows for it (``rd_early``).
-     - ``test_top_targets.macc_back_to_back``
+     - ``test_top_targets.vmacc_pair_gap``
    * - ``vle32.v v8``, ``vmsne.vi v0, v8, 0``, ``vle32.v v16, (a1), v0.t``: the younger load's mask-buffer load held the request register while it waited for the compare, which waited for the older load's writes, which needed the request register.
      - hang
      - The younger load requests no micro-op until the older load has been granted its last write micro-op.
-     - load overlap tests in ``test_top_memory`` once the overlap is built
+     - ``dv/unit/lsu`` ``test_load_then_masked_load``. No top-level test runs this sequence
    * - The load-store unit's ``ex_busy`` followed the arithmetic units' rule, so the next load waited for the older load's write micro-ops and back-to-back loads reached about 0.76 beats per cycle. The text also allowed and forbade a load after a load into the same registers.
      - missed target, unclear rule
      - The load-store unit has its own ``ex_busy`` rule (the next load is taken once the last read address is formed), and a load after a load into the same registers follows the WAW table.
-     - ``test_top_memory.load_back_to_back_rate``
+     - ``test_top_memory.back_to_back_loads``
    * - An upset in the generation table (``own`` of the younger in-place add flipped from 1 to 3) let the add read v8 before the older add wrote it, and the guard vote used the same wrong value. A flip to 0 held it forever.
      - wrong data, hang
      - A parity bit per generation-table field, checked every cycle, raises the cause 25 trap through the scoreboard-fault path, which kills the micro-op before its write lands. Upsets in the WAR records and the in-flight table are listed as a known weakness.
-     - ``test_top_chain`` generation-table upset case
+     - ``test_top_chain.generation_table_upset`` (a field bit each way and the parity bit). It fails and is a known failure, because the fault stays high after the flush
    * - A load completes with a fault, two further writers of its destination dispatch behind it, and a count reaches 3, which the scoreboard checker takes for an upset.
      - broken invariant
      - Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``).
-     - ``test_top_chain`` load fault followed by writers of its destination
+     - ``test_top_chain.load_fault_then_writers``
    * - A load, then two in-place adds at LMUL 8, both younger than the load: both are logged and need up to 64 undo-log credits, so they stall until the load commits.
      - lost throughput
      - None. The log keeps 32 entries, because 32 more cost about 20,000 flops. Listed as a known issue.
@@ -219,15 +219,15 @@ Write-after-read and write-after-write hazards were made per element group, the 
    * - Two writers' log entries interleave. A trap at the older writer after it became the oldest could restore its freed entries that lie above the younger's.
      - wrong data (text)
      - The restore skips freed entries wherever they stand, which the log already does. The text now says so.
-     - ``test_top_chain`` double-bit trap at the older writer after the younger has written
+     - ``test_top_chain.double_upset_traps_older_writer``
    * - A third instruction enters ALU 0 after the older add's last grant. The published ROB index changed, so the younger add's record stopped passing until the older completed, and the in-place pair ended exactly at the 5-cycle limit.
      - lost throughput
      - Each unit also publishes its older context's ROB index once that context has been granted all its micro-ops, and a record passes on it.
-     - ``test_top_chain`` in-place pair followed by an independent add
+     - ``test_top_chain.dependent_add_gap_in_place_with_third``
    * - ``vadd.vv v16, v8, v9`` then ``vadd.vv v8, v1, v2`` with the queue empty: the WAR record held the second's first micro-op in its dispatch cycle, 5 cycles from issue to write-back against 4.
      - missed target
      - ``ds_first_hold`` is set only for a record that does not already pass for the first micro-op's EG.
-     - ``test_top_chain`` issue-to-write-back of a writer behind a reader
+     - ``test_top_chain.issue_to_writeback_behind_reader``. It fails and is a known failure (13 cycles in ``make test-top-chain``), because the writer's first micro-op does not fit in the read ports the reader leaves
 
 Found in verification
 ---------------------
