@@ -206,8 +206,8 @@ Write-after-read and write-after-write hazards were made per element group, the 
      - ``test_top_memory.back_to_back_loads``
    * - An upset in the generation table (``own`` of the younger in-place add flipped from 1 to 3) let the add read v8 before the older add wrote it, and the guard vote used the same wrong value. A flip to 0 held it forever.
      - wrong data, hang
-     - A parity bit per generation-table field, checked every cycle, raises the cause 25 trap through the scoreboard-fault path, which kills the micro-op before its write lands. Upsets in the WAR records and the in-flight table are listed as a known weakness.
-     - ``test_top_chain.generation_table_upset`` (a field bit each way and the parity bit). It fails and is a known failure, because the fault stays high after the flush
+     - A parity bit per generation-table field, checked every cycle, raises the cause 25 trap through the scoreboard-fault path, which kills the micro-op before its write lands. The flush clears the table, so the upset field does not raise the fault again (the first build kept it, and every later instruction trapped). Upsets in the WAR records and the in-flight table are listed as a known weakness.
+     - ``test_top_chain.generation_table_upset`` (a field bit each way and the parity bit)
    * - A load completes with a fault, two further writers of its destination dispatch behind it, and a count reaches 3, which the scoreboard checker takes for an upset.
      - broken invariant
      - Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``).
@@ -226,8 +226,8 @@ Write-after-read and write-after-write hazards were made per element group, the 
      - ``test_top_chain.dependent_add_gap_in_place_with_third``
    * - ``vadd.vv v16, v8, v9`` then ``vadd.vv v8, v1, v2`` with the queue empty: the WAR record held the second's first micro-op in its dispatch cycle, 5 cycles from issue to write-back against 4.
      - missed target
-     - ``ds_first_hold`` is set only for a record that does not already pass for the first micro-op's EG.
-     - ``test_top_chain.issue_to_writeback_behind_reader``. It fails and is a known failure (13 cycles in ``make test-top-chain``), because the writer's first micro-op does not fit in the read ports the reader leaves
+     - ``ds_first_hold`` is set only for a record that does not already pass for the first micro-op's EG. With a second ``.vv`` writer the first micro-op still waits, for read ports: the reader takes two of the three in every cycle, so the writer's first micro-op is granted only after the reader's last (7 cycles at LMUL 1, 13 at LMUL 8). The 4-cycle figure of the requirements is measured with the block idle, and holds for a writer that reads one group.
+     - ``test_top_chain.issue_to_writeback_behind_reader`` (a ``vadd.vi`` writer behind a ``vadd.vv`` reader at LMUL 8)
 
 Found in verification
 ---------------------

@@ -316,8 +316,13 @@ module rgv_issue_hazard (
     end
   end
 
+  // A flush frees every entry. It also clears the table, so a field upset that
+  // raised the fault does not raise it again after the trap.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      own_q <= {DEPTH * NREG * OWN_W{1'b0}};
+      own_par_q <= {DEPTH * NREG{1'b0}};
+    end else if (flush_i) begin
       own_q <= {DEPTH * NREG * OWN_W{1'b0}};
       own_par_q <= {DEPTH * NREG{1'b0}};
     end else if (issue_i) begin

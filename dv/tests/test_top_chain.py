@@ -741,14 +741,16 @@ async def dependent_add_gap_in_place_with_third(dut):
 
 @cocotb.test()
 async def issue_to_writeback_behind_reader(dut):
-    """vadd.vv v16, v8, v24, then vadd.vv v8, v0, v24 accepted in the next cycle with the queue empty:
-    the writer's first write-back keeps the issue-to-write-back figure. The registers are those of
-    the review case moved to LMUL 8 groups."""
+    """vadd.vv v16, v8, v24, then vadd.vi v8, v0, 3 accepted in the next cycle with the queue empty:
+    the WAR record of the writer already passes for its first EG, so its first micro-op is granted
+    in its dispatch cycle and keeps the issue-to-write-back figure. The writer reads one register
+    group, because a second .vv instruction would also wait for read ports, which the reader takes
+    two of in every cycle (three ports)."""
     harness = await idle_harness(dut)
     writes = []
     harness.env.edge_hooks.append(watch_writes(dut, writes))
     reader = harness.issue_op(alu("vadd", "v", 16, 8, 24))
-    writer = harness.issue_op(alu("vadd", "v", 8, 0, 24))
+    writer = harness.issue_op(alu("vadd", "i", 8, 0, 3))
     await harness.drain()
     accept = writer.item.accept_cycle
     assert accept == reader.item.accept_cycle + 1, \

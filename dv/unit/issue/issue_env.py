@@ -462,6 +462,7 @@ class IssueEnv:
             self.unit_jobs = [deque() for _ in range(NU)]
             self.unit_busy = [0] * NU
             self.fly.clear()
+            self.own = [[0] * 32 for _ in range(ROB_DEPTH)]
             self.staged = None
             state = self.ref.state
             state.vill, state.vtype, state.vl = d["cmt_state"]

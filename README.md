@@ -171,8 +171,6 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
 - Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
-- A parity failure in the generation table raises the cause 25 trap at the right instruction with the precise state, but `iss_fault` stays high after the trap's flush, so every later instruction traps again (`test_top_chain.generation_table_upset`, listed in `dv/tests/known_failures.txt`).
-- A writer accepted in the cycle after a reader of its destination, both vadd.vv at LMUL 8 with every source in the array, takes 13 cycles from issue to its first write-back against 4. The reader takes two of the three read ports in every cycle, so the writer's first micro-op waits for the age rule. With a vadd.vx writer, which reads one group, a single run outside the suite measured 4 cycles (`test_top_chain.issue_to_writeback_behind_reader`, listed in `dv/tests/known_failures.txt`).
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due.
 - The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
 - `rgv_top.v` (734 lines) is mostly instance connections and has not been split.
