@@ -340,6 +340,8 @@ module rgv_issue_hazard (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= 1'b0;
+    end else if (flush_i) begin
+      fault_q <= 1'b0;
     end else begin
       fault_q <= own_err != {DEPTH * NREG{1'b0}};
     end
