@@ -337,13 +337,21 @@ module rgv_issue_hazard (
     end
   end
 
+  // The upset field stays wrong until the flush clears the table, so the fault is
+  // reported once: a second report after the trap would be held and taken at the
+  // handler's first instruction.
+  reg fault_seen_q;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= 1'b0;
+      fault_seen_q <= 1'b0;
     end else if (flush_i) begin
       fault_q <= 1'b0;
+      fault_seen_q <= 1'b0;
     end else begin
-      fault_q <= own_err != {DEPTH * NREG{1'b0}};
+      fault_q <= (own_err != {DEPTH * NREG{1'b0}}) && !fault_seen_q;
+      fault_seen_q <= fault_seen_q || fault_q;
     end
   end
 

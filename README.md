@@ -30,7 +30,9 @@ Version 1.0. Every feature of the specification is built and tested at the top l
 
 - RVV 1.0 Zve32x subset: integer and fixed-point arithmetic with vxrm and vxsat, compares into masks, widening and narrowing forms, multiply and multiply-accumulate, reductions, slides, moves to and from scalars, unit-stride, strided and indexed loads and stores, vset and the vector CSRs. The list is in the interface specification.
 - Two ALUs, a three-stage multiply pipe, a reduction and permute unit and a load-store unit, each moving one 128-bit element group per cycle.
-- Element-group chaining: a consumer starts element group n the cycle after its producer writes it.
+- Element-group chaining through every dependency: a consumer starts element group n the cycle after its producer writes it, and write-after-read and write-after-write pairs of single-width element-wise instructions are resolved per element group too, with pending-write counts in the scoreboard and a generation table. The pairs that keep a whole-instruction hold are listed in the microarchitecture document.
+- Back-to-back instructions: the two ALUs and the multiply unit take their next instruction once the previous one has been granted its last micro-op (two contexts each), and the load-store unit starts a unit-stride load while the previous load's data is still returning.
+- A bounded grant wait: a ready micro-op is refused in at most 12 of the cycles in which it is ready, by an age rule in the grant order, proved without a depth bound.
 - A decoded dispatch stage: the first micro-op of an ALU or multiply instruction is staged in its unit a cycle ahead, and the register-file arbiter grants from registered state with a registered grant order.
 - Register file in flip-flops with 7 check bits per 32-bit word. A single-bit error in an operand is corrected and replayed. An uncorrectable word or a scoreboard entry lost in two copies raises a precise trap, and younger work is undone from an undo log.
 - AXI4 manager with 8 reads and 8 writes outstanding and element-precise access faults, with the element retries of a faulting beat served from the write tracking queue.
@@ -69,7 +71,10 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | --- | --- | --- | --- |
 | Issue to first write-back, ALU, queue empty | 4 cycles | 4 cycles | `make test-top-targets` |
 | Issue to first write-back, multiply, queue empty | 6 cycles | 6 cycles | `make test-top-targets` |
-| Second of two dependent vadd.vv (SEW 32, LMUL 8) completes after the first | at most 5 cycles | 3 cycles | `make test-top-targets` |
+| Second of two dependent vadd.vv (SEW 32, LMUL 8) completes after the first: renamed, in place (`vadd.vv v8, v8, v16` then `vadd.vv v8, v8, v24`), consumer overwriting the producer's source (`vadd.vv v8, v0, v16` then `vadd.vv v0, v8, v24`) | at most 5 cycles | 2, 2, 2 cycles | `make test-top-targets` |
+| Two vmacc.vv into one accumulator (LMUL 1), and two independent vmul.vv (LMUL 1): the second's first write-back after the first's last | 1 cycle | 1, 1 cycle | `make test-top-targets` |
+| In-place pair with a third add entering the older add's ALU (no separate target) | at most 5 cycles | 5 cycles | `make test-top-chain` |
+| Longest wait of a ready micro-op for its grant, refused ready cycles, against a steady stream from the other units | at most 12 | 8 | `make test-top-grant` |
 | vset then vadd with the queue empty, issue to first write-back (no separate target) | 4 cycles | 4 cycles | `make test-top-dispatch` |
 | Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 5 (chained pair) | `make test-top-radiation` |
 | Double-bit upset, detection to trap response, worst over the seeds | at most 8 cycles | 4 cycles | `make test-top-radiation` |
@@ -170,15 +175,19 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
-- Two dependent vadd.vv at LMUL 8 meet the 5-cycle target only when the consumer's destination group is disjoint from the producer's sources, because the WAR rule holds a consumer that writes a producer's source.
+- Per-EG write-after-read and write-after-write cover single-width element-wise ALU and multiply pairs with equal EMUL (and equal EG sets for two writers). Every other pair waits at dispatch for the older instruction to complete, as the microarchitecture lists. A second writer in the same unit whose EGs differ from the first's (`vmul.vv v8` at vl 16, then `vmacc.vv v8` at vl 8) now waits at dispatch, where it used to follow in the unit.
+- A `.vv` writer accepted right behind a `.vv` reader of its destination waits for read ports, because the reader takes two of the three in every cycle: 7 cycles from issue to write-back at LMUL 1 and 13 at LMUL 8, against the 4 of an idle block (`test_top_chain.issue_to_writeback_behind_reader` measures the one-group case, 4 cycles).
+- The undo log keeps 32 entries. Two LMUL 8 writers that are both younger than the oldest instruction (a load, then two in-place adds) need up to 64 credits, so they stall until the load commits.
+- An instruction's pending-write counts must match the EGs it writes, or its readers wait until the next flush. Every unit writes exactly its increment set in every test; `vslideup` was the one exception found and is fixed (its set starts at the larger of vstart and the offset).
+- The generation table carries a parity bit per field and traps on an upset (cause 25). The WAR records in the units and the in-flight table in the issue unit carry no check: an upset there can let a write go early or hold an instruction until the next flush.
 - The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due.
 - The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
-- `rgv_top.v` (734 lines) is mostly instance connections and has not been split.
-- A write-back suppressed for an uncorrectable old word still sets its scoreboard ready bit, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
+- `rgv_top.v` (801 lines) is mostly instance connections and has not been split. `rgv_alu.v` (906 lines), `rgv_lsu_ctl.v` (901), `rgv_mul.v` (800), `rgv_lsu.v` (788), `rgv_issue.v` (766) and `rgv_vrf.v` (729) grew past the 600-line guideline with the two contexts, the load overlap and the per-EG rules, and have not been split yet. The two-context checker `rgv_ctx_chk` sits in the same file as `rgv_unit_chk`.
+- A write-back suppressed for an uncorrectable old word still lowers its pending-write count, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
 - The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
 - The equivalence of the routed netlists is proved with registers not paired one to one.
-- The load-store unit's `ex_busy` looks at `ds_op` and `ds_mop` of the dispatch-stage register, so that it is low only for a unit-stride load behind a load. The path from that register through the unit into the dispatch decision has been checked only by synthesis of the unit alone, not by `make synth`. The unit has no `ex_idle` output yet.
+- The load-store unit's `ex_busy` looks at `ds_op` and `ds_mop` of the dispatch-stage register, so that it is low only for a unit-stride load behind a load. The load-store and reduction units drive `ex_idle` as the inverse of `ex_busy`, which only the ALU choice reads.
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
 - Mutants M50 (multiply pipeline token) and M80 (index-read bound of the load-store unit) are waived on reasoning, because their equivalence proofs on the whole unit did not finish within 600 s. The reasons are in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
