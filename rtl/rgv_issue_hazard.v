@@ -350,7 +350,7 @@ module rgv_issue_hazard (
       fault_q <= 1'b0;
       fault_seen_q <= 1'b0;
     end else begin
-      fault_q <= (own_err != {DEPTH * NREG{1'b0}}) && !fault_seen_q;
+      fault_q <= (own_err != {DEPTH * NREG{1'b0}}) && !fault_seen_q && !fault_q;
       fault_seen_q <= fault_seen_q || fault_q;
     end
   end
