@@ -395,9 +395,10 @@ Grant
 
 A micro-op is granted when all its reads are ready, its write passes the write gate and ``gr_wr_ok``, the array reads fit in the read ports left over by higher-priority micro-ops, a write port is free at its write cycle, and, for a write of an instruction other than the oldest, an undo-log credit is left. Priority, in order:
 
-1. a micro-op that reads a chain register, since the chain register holds that value for one cycle only;
-2. otherwise the registered grant order of the units;
-3. a request with ``gr_first`` set comes last, below every other request, and is granted only in the cycle its unit receives ``ds_valid``.
+1. a micro-op of an urgent unit, in the order the units became urgent (see Grant order);
+2. then a micro-op that reads a chain register, since the chain register holds that value for one cycle only;
+3. otherwise the registered grant order of the units;
+4. a request with ``gr_first`` set comes last, below every other request, and is granted only in the cycle its unit receives ``ds_valid``.
 
 Grant order
 ~~~~~~~~~~~
@@ -435,7 +436,7 @@ When the grant is held (replay, scrub, trap), the first request is not granted a
 Dispatch and grant timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, ``sb_pend`` of each read and of the write, the ``iss_own`` row and register selects, ``due_made``), the chain test against the reservations falling due, ``gr_wr_ok``, the service order from the chain bits and the registered order, the grant decision, and the read selects. The 2-bit compares of ``sb_pend`` with ``own`` and ``own + 1`` are small, and each slot's result still enters the grant at the final AND. Nothing is precomputed a cycle ahead any more: ``due_made`` is the registered ``due_bad`` and the due entry's valid bit, and the other inputs are registers. If synthesis shows the 128:1 select of 2-bit counts and the 8:1 row select too slow, the per-unit ``iss_own`` row can be registered at the cycle the unit's ``gr_rob`` changes (dispatch and rewind), one cycle ahead, and the first micro-op uses 0 anyway. ``ds_valid`` enters only in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
+The dispatch cycle carries, from registers: the hazard checks and producer units against the in-flight table, the ROB and unit-busy checks, the unit choice, and ``ds_valid``. The grant cycle carries, from registers: the slot lookups (reservations, ``sb_pend`` of each read and of the write, the ``iss_own`` row and register selects, ``due_made``), the chain test against the reservations falling due, ``gr_wr_ok``, the service order from the urgent order, the chain bits and the registered order, the grant decision, and the read selects. The 2-bit compares of ``sb_pend`` with ``own`` and ``own + 1`` are small, and each slot's result still enters the grant at the final AND. Nothing is precomputed a cycle ahead any more: ``due_made`` is the registered ``due_bad`` and the due entry's valid bit, and the other inputs are registers. If synthesis shows the 128:1 select of 2-bit counts and the 8:1 row select too slow, the per-unit ``iss_own`` row can be registered at the cycle the unit's ``gr_rob`` changes (dispatch and rewind), one cycle ahead, and the first micro-op uses 0 anyway. ``ds_valid`` enters only in the grant of the dispatching unit and in the read selects of its ports. The decode of an instruction that finds the queue empty runs in cycle 0 behind the issue port's input delay.
 
 The request fields reach ``gr_gnt`` in the same cycle, so the grant decision avoids a ripple through the five units in priority order. We form it in ``rgv_vrf_grant`` from sets of units:
 
