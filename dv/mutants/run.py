@@ -96,12 +96,17 @@ def run_target(row, build, test, timeout):
     return "SURVIVED", f"{row['id']} {row['file']}:{line} {row['operator']} under {test}"
 
 
+# seconds per step of an equivalence proof; the larger units take several minutes when
+# the machine runs the other checks beside them
+PROOF_TIMEOUT = 1500
+
+
 def run_proof(row, build):
     """Returns (verdict, message) for a row proved equivalent: its proof must pass."""
     work = pathlib.Path(build) / "equiv"
     result = subprocess.run(
         [sys.executable, str(pathlib.Path(__file__).parent / "equiv" / "equiv.py"),
-         "--build", str(work), row["id"]],
+         "--build", str(work), "--timeout", str(PROOF_TIMEOUT), row["id"]],
         capture_output=True, text=True, check=False,
     )
     if result.returncode == 0:

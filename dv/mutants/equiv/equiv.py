@@ -111,7 +111,9 @@ def prove(proof, row, rtl, build, timeout):
                                     cwd=work, capture_output=True, text=True, timeout=timeout,
                                     check=False)
             output += result.stdout + result.stderr
-            if "Networks are equivalent" in output:
+            # without latches ABC checks the miter combinationally, and an unsatisfiable
+            # miter output is equivalence
+            if "Networks are equivalent" in output or re.search(r"Running CEC\.\s+UNSATISFIABLE", output):
                 verdict = "PASS"
             elif re.search(r"not equivalent", output, re.I):
                 verdict = "FAIL"
