@@ -147,6 +147,7 @@ We drew the table twice, and ``dv/mutants/draws.tsv`` records both draws:
 
 - M01 to M30 were drawn with shuf, 15 in control and 15 in datapath files, with each line's fault the first operator of the list that applied. The seed of that draw was not recorded.
 - M31 to M90 were drawn by ``make mutants-draw`` on a recorded seed (the commit of the drawer), 30 in control and 30 in datapath files.
+- M91 to M96 were drawn the same way on the RTL of the per-EG hazard change, 3 in control and 3 in datapath files. They take the place of six rows of the second draw whose lines that change and the load-store fixes removed (M45, M46 and M75 in the load-store unit, M50, M51 and M52 in the multiply pipeline), which left the table by the rule above.
 
 The drawer (``dv/mutants/draw.py``) reads the unit, the kind of logic and the unit test of every RTL file from ``dv/mutants/units.tsv``. The top level holds only instances and is not drawn. Each pool is shared out over the units in proportion to their logic lines, with at least one row for every unit in a pool it has lines in. Lines are then drawn per unit with shuf, whose random source repeats a digest of the seed and the pool's name. A line is a candidate when it holds an operator that changes behaviour. Reset branches, constant defaults at the head of a combinational block, loop headers, lint sinks and declarations without a value are left out, and so are operators between two elaboration constants (parameters, literals, loop indices). Each drawn line then gets one operator, drawn among those that apply to it, and one of that operator's places on the line.
 
@@ -187,12 +188,16 @@ Equivalent rows are proved equal to the original module at every output from res
      - 21
      - 9 (M01, M02, M03, M05, M07, M19, M23, M29, M30)
      - none
-   * - M31 to M90
-     - 57
+   * - M31 to M90 (54 rows left)
+     - 52
      - 1 (M87)
-     - 2 (M50, M80)
+     - 1 (M80)
+   * - M91 to M96
+     - 5
+     - 1 (M93)
+     - none
 
-``make mutants`` took 630 s with three jobs on a shared eight-core machine, most of it in the ten equivalence proofs. The 78 killing cases took 753 s together, the longest 189 s (M43). Before the rows named their case, whole unit targets ran for each row, and a run on the same machine had finished 51 of the 90 rows after 31 minutes, because a fault that hangs a unit costs one watchdog per test case. We have not run the whole CI with this table.
+On the RTL of the per-EG hazard change every row was run again with ``make mutants`` on eight jobs (1057 s on a loaded machine), and every killed row was killed again by its case. The proofs of M02 on the multiply unit (13 minutes) and M07 on the commit unit (8 minutes) grew with those units and passed when run alone, so a proof step now has 25 minutes. M93 adds two to the count of writes to an EG per port, which a 2-bit sum with two ports wraps back, and its miter on ``rgv_sb_copy`` is combinational and unsatisfiable. Before that change, ``make mutants`` took 630 s with three jobs on a shared eight-core machine, most of it in the ten equivalence proofs. The 78 killing cases took 753 s together, the longest 189 s (M43). Before the rows named their case, whole unit targets ran for each row, and a run on the same machine had finished 51 of the 90 rows after 31 minutes, because a fault that hangs a unit costs one watchdog per test case. We have not run the whole CI with this table.
 
 Nine of the first 30 rows change a reset value or a default that is written before it is read, which is why the second draw leaves those lines out. In the second draw 55 rows were killed by their unit tests. We gave M46 and M47 unit tests straight away, because a unit case costs seconds where a top-level module costs minutes in every run, and did not run the top-level tests against them. The five survivors were settled as follows:
 
@@ -200,9 +205,8 @@ Nine of the first 30 rows change a reset value or a default that is written befo
 - M47 lets a store that waits behind the write tail offer an element of the older store as its stop point. The load-store bench now checks that every offered store stop point lies between vstart and vl with every active element below it written. That check kills the row in ``test_lsu.test_every_mode``, and ``test_lsu.test_stop_point_behind_tail`` sets up the case on purpose.
 - M87 pads the reduction unit's mask window with ones, in bits that only elements above the element group's count can select. It is proved equivalent on ``rgv_rdp``.
 
-The other two are waived, on reasoning and not on a proof, because their miters on the whole unit did not finish within 600 s:
+M50 was waived on reasoning and has since left the table with its line. M80 is waived, on reasoning and not on a proof, because its miter on the whole unit did not finish within 600 s:
 
-- M50 changes the multiply pipeline's token for an instruction without body elements so that it fires only while the pipeline is busy. The unit reports ``ex_busy_o`` until its pipeline is empty, and dispatch never sends to a busy unit, so the token's term is never reached.
 - M80 raises the index-read bound of an access with 8-bit indices in the three cycles between dispatch and the address generator's first element. At most three index reads can be granted in that time, against a bound of four in the original, so no schedule reaches the difference.
 
 Before the waivers, ``make test-top-random`` and ``make test-top-regress`` ran against both rows, ``make test-top-mulrdp`` against M50, and ``make test-top-memory`` and ``make test-top-tail`` against M80. None of them killed either row. The other top-level modules were not run against them.

@@ -90,7 +90,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
 | Line and branch coverage of `rtl/` | 90% each | 99.2% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 78 of 90 killed, 10 proved equivalent, 2 waived (M50, M80) | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 78 of 90 killed, 11 proved equivalent, 1 waived (M80) | `make mutants` |
 
 ### Synthesis
 
@@ -189,5 +189,5 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - The equivalence of the routed netlists is proved with registers not paired one to one.
 - The load-store unit's `ex_busy` looks at `ds_op` and `ds_mop` of the dispatch-stage register, so that it is low only for a unit-stride load behind a load. The load-store and reduction units drive `ex_idle` as the inverse of `ex_busy`, which only the ALU choice reads.
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
-- Mutants M50 (multiply pipeline token) and M80 (index-read bound of the load-store unit) are waived on reasoning, because their equivalence proofs on the whole unit did not finish within 600 s. The reasons are in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded.
+- Mutant M80 (index-read bound of the load-store unit) is waived on reasoning, because its equivalence proof on the whole unit did not finish within 600 s. The reason is in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded, and six rows of the second draw left the table when the chaining and load-store changes removed their lines; six rows drawn on the new RTL took their place.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
