@@ -621,7 +621,13 @@ class Bench:
         """A store offers no stop point while a write of it is unanswered, and the write tail
         never offers one. The stop point of a store is its first element not yet written: it lies
         between vstart and vl, and every active element below it has had its first byte written
-        by a write of the store answered OKAY."""
+        by a write of the store answered OKAY.
+
+        Element and write addresses are compared as the bus carries them, in the full 32-bit
+        space. The bench RAM wraps at 64 KiB, but an index group can hold an older load's data or
+        indices drawn for another access at a narrower width, so an indexed element can lie above
+        the RAM. Reducing only the element's address to the RAM size made such an element look
+        unwritten although its own write had been answered OKAY."""
         dut = self.dut
         if not int(dut.stop_valid_o.value):
             return
@@ -643,7 +649,7 @@ class Bench:
         for i in active_elements(acc, acc.vrf_before):
             if i >= stop:
                 break
-            if element_address(acc, acc.vrf_before, i) % MEM_SIZE not in written:
+            if element_address(acc, acc.vrf_before, i) not in written:
                 self.error(f"cycle {c}: stop point {stop} offered above element {i}, which is not "
                            f"written: {acc}")
                 break
@@ -2300,6 +2306,43 @@ async def test_stop_point_behind_tail(dut):
             bench.error(f"test setup: no stop point offered by {younger} while {older} was in the tail")
         if bench.failures:
             break
+    bench.finish()
+
+
+@cocotb.test()
+async def test_stop_point_high_addresses(dut):
+    """Masked indexed stores whose elements lie above the 64 KiB of the bench RAM. Data reads are
+    granted rarely, so the store waits with every write answered and offers stop points between
+    its writes, and the stop-point check compares elements at such addresses with their writes."""
+    bench = Bench(dut, 57)
+    await bench.start()
+    rng = bench.rng
+    bench.gnt_prob = 0.15
+    high = []
+
+    def watch(c, queue):
+        if not int(dut.stop_valid_o.value):
+            return
+        acc = bench.by_rob.get(int(dut.stop_rob_o.value))
+        if acc is None or not acc.store or acc.cpl_cycle is not None or acc.vrf_before is None:
+            return
+        stop = int(dut.stop_vstart_o.value)
+        if any(element_address(acc, acc.vrf_before, i) >= MEM_SIZE
+               for i in active_elements(acc, acc.vrf_before) if i < stop):
+            high.append(c)
+
+    bench.hooks.append(watch)
+    for eew, sew, lmul in ((1, 0, 0), (1, 1, 1), (2, 2, 0)):
+        init, mem = random_state(rng)
+        store = random_access(rng, True, MOP_INDEXED, eew, sew, lmul, masked=True,
+                              base=0x4fe6 & ~((1 << sew) - 1))
+        index_values(rng, store, init, limit=0x10000)
+        await bench.run([store], init=init, mem_init=mem)
+        if bench.failures:
+            break
+    bench.hooks.remove(watch)
+    if not high and not bench.failures:
+        bench.error("test setup: no stop point offered above an element past the bench RAM")
     bench.finish()
 
 
