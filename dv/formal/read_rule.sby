@@ -3,18 +3,20 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 7
+prove: mode prove
 cover: mode cover
-cover: depth 10
+cover: depth 12
 
 [engines]
-prove: smtbmc bitwuzla
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I . rgv_sb.v rgv_sb_copy.v rgv_vrf_resv.v rgv_vrf_grant.v rgv_vrf_arb.v rgv_read_rule_fv.sv --top rgv_read_rule_fv
-prep -flatten -top rgv_read_rule_fv
+read_slang -I . rgv_sb.v rgv_sb_copy.v rgv_vrf_resv.v rgv_vrf_grant.v rgv_vrf_arb.v rgv_chain_fv.sv --top rgv_chain_fv -G ORDER=0
+prep -flatten -top rgv_chain_fv
+prove: techmap
+prove: opt -fast
+prove: setundef -zero
 
 [files]
 ../../rtl/rgv_sb.v
@@ -23,4 +25,4 @@ prep -flatten -top rgv_read_rule_fv
 ../../rtl/rgv_vrf_grant.v
 ../../rtl/rgv_vrf_resv.v
 ../../rtl/rgv_defines.vh
-rgv_read_rule_fv.sv
+rgv_chain_fv.sv

@@ -1,48 +1,54 @@
-// Formal harness: no checked source read reaches the read stage before every older in-flight writer of its EG has written it.
-module rgv_read_rule_fv #(
+// Formal harness: the read rule and the write order per EG, around the scoreboard and the arbiter, with replays and traps.
+module rgv_chain_fv #(
     parameter int NREG  = 8,
     parameter int EGS   = 2,
-    parameter int NUNIT = 5
+    parameter int ORDER = 0   // 0: the read rule, 1: the write order
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // dispatch of one instruction
-    input logic                 ds_valid_i,
-    input logic [          2:0] ds_unit_i,
-    input logic [          2:0] ds_rob_i,
-    input logic [     NREG-1:0] ds_dst_i,    // destination group
-    input logic [     NREG-1:0] ds_src_i,    // source groups read with a check
-    input logic [NREG*EGS-1:0] ds_clr_i,    // EGs it will write
+    input logic                ds_valid_i,
+    input logic [         2:0] ds_unit_i,
+    input logic [    NREG-1:0] ds_dst_i,   // registers written
+    input logic [    NREG-1:0] ds_src_i,   // registers read with a check
+    input logic [NREG*EGS-1:0] ds_clr_i,   // EGs it will write
+    input logic [NREG*EGS-1:0] ds_rds_i,   // EGs it must read
 
     // units
-    input logic [      NUNIT-1:0] done_i,      // the unit has issued its last micro-op
-    input logic [      NUNIT-1:0] req_valid_i,
-    input logic [      NUNIT-1:0] req_first_i,
-    input logic [    NUNIT*3-1:0] req_rd_en_i,
-    input logic [  NUNIT*3*4-1:0] req_rd_addr_i,
-    input logic [    NUNIT*3-1:0] req_rd_chk_i,
-    input logic [      NUNIT-1:0] req_wr_en_i,
-    input logic [    NUNIT*4-1:0] req_wr_addr_i,
-    input logic [NUNIT*NUNIT-1:0] req_prod_i,
-    input logic [      NUNIT-1:0] cpl_valid_i,
-    input logic [    NUNIT*3-1:0] cpl_rob_i,
+    input logic [    4:0] fin_i,  // the sequenced instruction has been granted its last micro-op
+    input logic [    4:0] req_valid_i,
+    input logic [    4:0] req_first_i,
+    input logic [   14:0] req_rd_en_i,
+    input logic [   59:0] req_rd_addr_i,
+    input logic [   14:0] req_rd_chk_i,
+    input logic [    4:0] req_wr_en_i,
+    input logic [   19:0] req_wr_addr_i,
+    input logic [    4:0] req_wr_ok_i,
+    input logic [   24:0] req_prod_i,
+    input logic [    4:0] cpl_valid_i,  // the unit completes its older instruction
+    input logic           cpl_fault_i,  // a load-store completion carries a memory fault
 
-    // register file and commit
-    input logic [NUNIT-1:0] kill_i,
-    input logic             hold_i,
-    input logic             clear_busy_i,
-    input logic [      2:0] rob_head_i,
-    input logic [      5:0] ul_used_i
+    // replay, errors and trap
+    input logic [4:0] replay_i,    // units whose micro-op in EX read a correctable word
+    input logic       error_i,     // an uncorrectable operand word, or a control-state fault
+    input logic [1:0] due_bad_i,   // the due write's old word is uncorrectable
+    input logic [1:0] suppress_i,  // the port suppresses the bad write, whose mask is partial
+    input logic       hold_i,      // scrub write pending
+    input logic       flush_i,
+    input logic       commit_i,
+    input logic       clear_busy_i,
+    input logic [5:0] ul_used_i
 );
 
   localparam int NEG = NREG * EGS;
   localparam int EGA_W = 4;
+  localparam int NUNIT = 5;
+  localparam int NAL = 3;  // units 0 to 2 run the aligned class
   localparam int NRD = 3;
   localparam int NWR = 2;
   localparam int NROB = 8;
   localparam int DEPTH = 5;
-
   localparam int NSRC = NRD + 2 * NWR;
 
   // SCOREBOARD AND ARBITER
@@ -50,19 +56,21 @@ module rgv_read_rule_fv #(
   logic [NROB*NREG*2-1:0] iss_own;
   logic [NUNIT-1:0] ds_prod;
   logic [NUNIT-1:0] gnt;
-  logic [NRD-1:0] rd_valid;
-  logic [NRD*EGA_W-1:0] rd_addr;
   logic [NUNIT*NRD-1:0] rd_chk;
+  logic [NUNIT*NRD-1:0] rd_early;
   logic [NUNIT*NRD*NSRC-1:0] opd_src;
   logic [NWR-1:0] due_valid;
+  logic [NWR*3-1:0] due_unit;
   logic [NWR*EGA_W-1:0] due_addr;
   logic [NWR*3-1:0] due_rob;
   logic [NUNIT*3-1:0] req_rob;
-  wire squash = |kill_i;
-  logic [NUNIT-1:0] unit_busy_q;
-  logic [NUNIT*3-1:0] unit_rob_q;
-  logic [NUNIT-1:0] unit_busy;
   logic [NUNIT-1:0] ds_here;
+  logic [NUNIT-1:0] kill;
+  logic squash;
+  logic gnt_hold;
+  logic [NUNIT-1:0] drain_q;
+  logic [2:0] tail;
+  logic [2:0] head_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rgv_sb #(
@@ -71,7 +79,7 @@ module rgv_read_rule_fv #(
   ) u_sb (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .flush_i   (1'b0),
+      .flush_i   (flush_i),
       .ds_valid_i(ds_valid_i),
       .ds_inc_i  (ds_clr_i),
       .wb_valid_i(due_valid),
@@ -81,15 +89,15 @@ module rgv_read_rule_fv #(
   );
 
   rgv_vrf_arb #(
-      .NUNIT    (NUNIT),
-      .NRD      (NRD),
-      .NWR      (NWR),
-      .NEG      (NEG),
-      .EGA_W    (EGA_W),
-      .EGS      (EGS),
-      .ROB_W    (3),
-      .UNIT_W   (3),
-      .DEPTH    (DEPTH)
+      .NUNIT (NUNIT),
+      .NRD   (NRD),
+      .NWR   (NWR),
+      .NEG   (NEG),
+      .EGA_W (EGA_W),
+      .EGS   (EGS),
+      .ROB_W (3),
+      .UNIT_W(3),
+      .DEPTH (DEPTH)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -101,60 +109,211 @@ module rgv_read_rule_fv #(
       .req_wr_addr_i(req_wr_addr_i),
       .req_rob_i    (req_rob),
       .req_first_i  (req_first_i),
-      .req_wr_ok_i  ({NUNIT{1'b1}}),
+      .req_wr_ok_i  (req_wr_ok_i),
       .req_prod_i   (req_prod_i),
       .ds_valid_i   (ds_here),
       .ds_prod_i    (ds_prod),
       .gnt_o        (gnt),
-      .gnt_hold_i   (hold_i || squash),
+      .gnt_hold_i   (gnt_hold),
       .clear_busy_i (clear_busy_i),
-      .rob_head_i   (rob_head_i),
+      .rob_head_i   (head_q),
       .sb_pend_i    (sb_pend),
       .iss_own_i    (iss_own),
       .ul_used_i    (ul_used_i),
-      .kill_i       (kill_i),
-      .drain_i      ({NUNIT{1'b0}}),
+      .kill_i       (kill),
+      .drain_i      (drain_q),
       .squash_i     (squash),
-      .flush_i      (1'b0),
+      .flush_i      (flush_i),
       .busy_o       (),
-      .rd_valid_o   (rd_valid),
+      .rd_valid_o   (),
       .rd_sel_o     (),
-      .rd_addr_o    (rd_addr),
+      .rd_addr_o    (),
       .rd_chk_o     (rd_chk),
       .rd_own_o     (),
-      .rd_early_o   (),
+      .rd_early_o   (rd_early),
       .opd_src_o    (opd_src),
       .due_valid_o  (due_valid),
-      .due_unit_o   (),
+      .due_unit_o   (due_unit),
       .due_addr_o   (due_addr),
       .due_rob_o    (due_rob),
+      .due_bad_i    (due_bad_i),
       .next_valid_o (),
       .next_addr_o  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // UNIT STATE
-  // A unit holds one instruction while it issues micro-ops. An idle unit may
-  // present the staged first micro-op of the instruction in the dispatch
-  // stage, whose ROB index is the ROB tail, ds_rob.
+  // ERRORS AND TRAP
+  // A suppressed write or an uncorrectable operand is detected in cycle t.
+  // In t+1 every unit's micro-ops in RD and EX are killed, and grants stop
+  // until the flush. The register file drops every later write of a unit
+  // whose write was suppressed or dropped, and cancels its reservations.
+  logic [NWR-1:0] wp_fail;
+  logic [NWR-1:0] wp_drop;
+  logic [NWR-1:0] wp_made;
+  logic [NUNIT-1:0] wbkill;
+  logic fatal_q;
+  logic error_q;
+  logic [NUNIT-1:0] replay_q;
+
+  always_comb begin
+    wbkill = '0;
+    for (int p = 0; p < NWR; p++) begin
+      wp_drop[p] = due_valid[p] && drain_q[due_unit[p*3+:3]];
+      wp_fail[p] = due_valid[p] && suppress_i[p] && !wp_drop[p];
+      wp_made[p] = due_valid[p] && !wp_fail[p] && !wp_drop[p];
+      if (wp_fail[p] || wp_drop[p]) wbkill[due_unit[p*3+:3]] = 1'b1;
+    end
+    kill = fatal_q ? {NUNIT{1'b1}} : replay_q;
+    squash = fatal_q || (|replay_q);
+    gnt_hold = fatal_q || error_q || flush_i || squash || hold_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+      error_q <= 1'b0;
+      replay_q <= '0;
+      drain_q <= '0;
+    end else begin
+      fatal_q <= error_i || (|wp_fail);
+      error_q <= (error_q || fatal_q) && !flush_i;
+      replay_q <= replay_i;
+      drain_q <= wbkill & {NUNIT{!flush_i}};
+    end
+  end
+
+  // GRANT HISTORY
+  // A kill takes back the unit's micro-op granted two cycles ago, a squash
+  // every micro-op granted in the last cycle.
+  logic [NUNIT-1:0] gnt_q1;
+  logic [NUNIT-1:0] gnt_q2;
+  logic [NUNIT-1:0] gnt_wr_q1;
+  logic [NUNIT-1:0] gnt_wr_q2;
+  logic [NUNIT*NRD-1:0] gnt_rd_q1;
+  logic [NUNIT*NRD-1:0] gnt_rd_q2;
+  logic [NUNIT*NRD*EGA_W-1:0] gnt_rd_addr_q1;
+  logic [NUNIT*NRD*EGA_W-1:0] gnt_rd_addr_q2;
+  logic [NUNIT*EGA_W-1:0] gnt_addr_q1;
+  logic [NUNIT*EGA_W-1:0] gnt_addr_q2;
+  logic [NUNIT*3-1:0] gnt_rob_q1;
+  logic [NUNIT*3-1:0] gnt_rob_q2;
+  logic [NUNIT-1:0] lost_now;  // the unit's micro-op granted in the last cycle is taken back now
+  logic [NUNIT-1:0] lost_old;  // the one granted two cycles ago
 
   always_comb begin
     for (int u = 0; u < NUNIT; u++) begin
-      ds_here[u] = ds_valid_i && ds_unit_i == 3'(u);
-      unit_busy[u] = unit_busy_q[u] || ds_here[u];
-      req_rob[u*3+:3] = (req_first_i[u] || ds_here[u]) ? ds_rob_i : unit_rob_q[u*3+:3];
+      lost_now[u] = gnt_q1[u] && squash;
+      lost_old[u] = gnt_q2[u] && kill[u];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_q1 <= '0;
+      gnt_q2 <= '0;
+      gnt_wr_q1 <= '0;
+      gnt_wr_q2 <= '0;
+      gnt_rd_q1 <= '0;
+      gnt_rd_q2 <= '0;
+      gnt_rd_addr_q1 <= '0;
+      gnt_rd_addr_q2 <= '0;
+      gnt_addr_q1 <= '0;
+      gnt_addr_q2 <= '0;
+      gnt_rob_q1 <= '0;
+      gnt_rob_q2 <= '0;
+    end else begin
+      gnt_q1 <= gnt;
+      gnt_q2 <= gnt_q1 & ~lost_now & {NUNIT{!flush_i}};
+      gnt_wr_q1 <= gnt & req_wr_en_i;
+      gnt_wr_q2 <= gnt_wr_q1 & ~lost_now & {NUNIT{!flush_i}};
+      for (int u = 0; u < NUNIT; u++) begin
+        gnt_rd_q1[u*NRD+:NRD] <= req_rd_en_i[u*NRD+:NRD] & {NRD{gnt[u]}};
+        gnt_rd_q2[u*NRD+:NRD] <= gnt_rd_q1[u*NRD+:NRD] & {NRD{!lost_now[u] && !flush_i}};
+      end
+      gnt_rd_addr_q1 <= req_rd_addr_i;
+      gnt_rd_addr_q2 <= gnt_rd_addr_q1;
+      gnt_addr_q1 <= req_wr_addr_i;
+      gnt_addr_q2 <= gnt_addr_q1;
+      gnt_rob_q1 <= req_rob;
+      gnt_rob_q2 <= gnt_rob_q1;
+    end
+  end
+
+  // REORDER BUFFER
+  // Entries are allocated at the tail and commit in order once completed.
+  logic [3:0] count_q;
+  logic [NROB-1:0] live_q;  // dispatched and not completed
+  logic commit;
+
+  assign tail = head_q + count_q[2:0];
+  assign commit = commit_i && count_q != 4'd0 && !live_q[head_q];
+
+  function automatic logic [2:0] age(input logic [2:0] rob, input logic [2:0] head);
+    return rob - head;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else if (flush_i) begin
+      head_q  <= tail;
+      count_q <= '0;
+    end else begin
+      head_q  <= head_q + {2'b00, commit};
+      count_q <= count_q + {3'b000, ds_valid_i} - {3'b000, commit};
     end
   end
 
   // IN-FLIGHT INSTRUCTIONS BY ROB INDEX
-  // need: EGs still to be granted a write. owed: EGs not yet written.
-  logic [NROB-1:0] live_q;
-  logic [NROB*3-1:0] live_unit_q;
-  logic [NROB*NREG-1:0] live_dst_q;
-  logic [NROB*NREG-1:0] live_src_q;
+  // need: EGs still to be granted a write. owed: EGs not yet written by a
+  // made write. reach: EGs reached by a reported write, suppressed and
+  // dropped ones included. rneed: EGs still to be read. rread: EGs read by a
+  // micro-op that stands (granted in an earlier cycle and not taken back).
+  logic [NROB*3-1:0] unit_q;
+  logic [NROB*NREG-1:0] dst_q;
+  logic [NROB*NREG-1:0] src_q;
+  logic [NROB*NEG-1:0] clr_q;
+  logic [NROB*NEG-1:0] rds_q;
   logic [NROB*NEG-1:0] need_q;
   logic [NROB*NEG-1:0] owed_q;
-  logic [NROB*NEG-1:0] clr_q;  // EGs each instruction was dispatched to write
+  logic [NROB*NEG-1:0] reach_q;
+  logic [NROB*NEG-1:0] rread_q;
+  logic [NROB-1:0] fin_q;  // every micro-op granted
+  logic fault_held_q;
+
+  // UNIT CONTEXTS
+  // A unit holds at most two instructions in program order, the older in
+  // context a. It sequences the older one until it has been granted its last
+  // micro-op, then the younger.
+  logic [NUNIT*2-1:0] held_q;  // number held
+  logic [NUNIT*3-1:0] rob_a_q;
+  logic [NUNIT*3-1:0] rob_b_q;
+  logic [NUNIT-1:0] seq_valid;
+  logic [NUNIT*3-1:0] seq_rob;
+  logic [NUNIT-1:0] can_take;
+  logic [NUNIT*3-1:0] cpl_rob;
+
+  always_comb begin
+    for (int u = 0; u < NUNIT; u++) begin
+      ds_here[u] = ds_valid_i && ds_unit_i == 3'(u);
+      cpl_rob[u*3+:3] = rob_a_q[u*3+:3];
+      seq_valid[u] = 1'b0;
+      seq_rob[u*3+:3] = rob_a_q[u*3+:3];
+      if (held_q[u*2+:2] != 2'd0 && !fin_q[rob_a_q[u*3+:3]]) seq_valid[u] = 1'b1;
+      else if (held_q[u*2+:2] == 2'd2 && !fin_q[rob_b_q[u*3+:3]]) begin
+        seq_valid[u] = 1'b1;
+        seq_rob[u*3+:3] = rob_b_q[u*3+:3];
+      end
+      // the reduction and permute unit and the load-store unit take their
+      // next instruction once the previous one has written back
+      if (held_q[u*2+:2] == 2'd0) can_take[u] = 1'b1;
+      else if (held_q[u*2+:2] == 2'd1 && fin_q[rob_a_q[u*3+:3]])
+        can_take[u] = u < NAL || owed_q[32'(rob_a_q[u*3+:3])*NEG+:NEG] == '0;
+      else can_take[u] = 1'b0;
+      req_rob[u*3+:3] = req_first_i[u] ? tail : seq_rob[u*3+:3];
+    end
+  end
 
   // GENERATION TABLE
   // own[e][r]: in-flight writers of register r that are e itself or younger.
@@ -166,7 +325,7 @@ module rgv_read_rule_fv #(
     if (ds_valid_i) begin
       for (int k = 0; k < NROB; k++) begin
         for (int r = 0; r < NREG; r++) begin
-          if (3'(k) == ds_rob_i) own_d[(k*NREG+r)*2+:2] = {1'b0, ds_dst_i[r]};
+          if (3'(k) == tail) own_d[(k*NREG+r)*2+:2] = {1'b0, ds_dst_i[r]};
           else if (ds_dst_i[r] && own_q[(k*NREG+r)*2+:2] != 2'd3)
             own_d[(k*NREG+r)*2+:2] = own_q[(k*NREG+r)*2+:2] + 2'd1;
         end
@@ -176,258 +335,384 @@ module rgv_read_rule_fv #(
 
   assign iss_own = own_q;
 
-  // GRANT HISTORY
-  // A kill takes back the unit's write granted two cycles ago, a squash
-  // every write granted in the last cycle.
-  logic [NUNIT-1:0] gnt_wr_q1;
-  logic [NUNIT-1:0] gnt_wr_q2;
-  logic [NUNIT-1:0] gnt_q1;
-  logic [NUNIT-1:0] gnt_q2;
-  logic [NUNIT*4-1:0] gnt_addr_q1;
-  logic [NUNIT*4-1:0] gnt_addr_q2;
-  logic [NUNIT*3-1:0] gnt_rob_q1;
-  logic [NUNIT*3-1:0] gnt_rob_q2;
-
-  // NEXT STATE OF THE WRITE OBLIGATIONS
-  // The dispatch goes first, so that a first micro-op granted in the dispatch
-  // cycle takes its EG off the new instruction's obligations.
+  // NEXT STATE OF THE RECORDS
+  // The dispatch goes first, so that a first micro-op granted in its
+  // dispatch cycle takes its EGs off the new instruction's obligations.
   logic [NROB*NEG-1:0] need_d;
   logic [NROB*NEG-1:0] owed_d;
+  logic [NROB*NEG-1:0] reach_d;
+  logic [NROB*NEG-1:0] rread_d;
+  logic [NROB-1:0] fin_d;
   logic [NROB-1:0] cpl_here;
 
   always_comb begin
-    need_d = need_q;
-    owed_d = owed_q;
+    need_d  = need_q;
+    owed_d  = owed_q;
+    reach_d = reach_q;
+    rread_d = rread_q;
+    fin_d   = fin_q;
     if (ds_valid_i) begin
-      need_d[32'(ds_rob_i)*NEG+:NEG] = ds_clr_i;
-      owed_d[32'(ds_rob_i)*NEG+:NEG] = ds_clr_i;
+      need_d[32'(tail)*NEG+:NEG]  = ds_clr_i;
+      owed_d[32'(tail)*NEG+:NEG]  = ds_clr_i;
+      reach_d[32'(tail)*NEG+:NEG] = '0;
+      rread_d[32'(tail)*NEG+:NEG] = '0;
+      fin_d[tail] = 1'b0;
+    end
+    for (int u = 0; u < NUNIT; u++) begin
+      if (fin_i[u] && seq_valid[u]) fin_d[seq_rob[u*3+:3]] = 1'b1;
     end
     for (int u = 0; u < NUNIT; u++) begin
       if (gnt[u] && req_wr_en_i[u])
         need_d[32'(req_rob[u*3+:3])*NEG+32'(req_wr_addr_i[u*4+:4])] = 1'b0;
-      if (kill_i[u] && gnt_wr_q2[u])
-        need_d[32'(gnt_rob_q2[u*3+:3])*NEG+32'(gnt_addr_q2[u*4+:4])] = 1'b1;
-      if (squash && gnt_wr_q1[u])
-        need_d[32'(gnt_rob_q1[u*3+:3])*NEG+32'(gnt_addr_q1[u*4+:4])] = 1'b1;
+      for (int s = 0; s < NRD; s++) begin
+        if (gnt[u] && req_rd_en_i[u*NRD+s])
+          rread_d[32'(req_rob[u*3+:3])*NEG+32'(req_rd_addr_i[(u*NRD+s)*4+:4])] = 1'b1;
+      end
+    end
+    for (int u = 0; u < NUNIT; u++) begin
+      if (lost_old[u]) begin
+        fin_d[gnt_rob_q2[u*3+:3]] = 1'b0;
+        if (gnt_wr_q2[u]) need_d[32'(gnt_rob_q2[u*3+:3])*NEG+32'(gnt_addr_q2[u*4+:4])] = 1'b1;
+        for (int s = 0; s < NRD; s++) begin
+          if (gnt_rd_q2[u*NRD+s])
+            rread_d[32'(gnt_rob_q2[u*3+:3])*NEG+32'(gnt_rd_addr_q2[(u*NRD+s)*4+:4])] = 1'b0;
+        end
+      end
+      if (lost_now[u]) begin
+        fin_d[gnt_rob_q1[u*3+:3]] = 1'b0;
+        if (gnt_wr_q1[u]) need_d[32'(gnt_rob_q1[u*3+:3])*NEG+32'(gnt_addr_q1[u*4+:4])] = 1'b1;
+        for (int s = 0; s < NRD; s++) begin
+          if (gnt_rd_q1[u*NRD+s])
+            rread_d[32'(gnt_rob_q1[u*3+:3])*NEG+32'(gnt_rd_addr_q1[(u*NRD+s)*4+:4])] = 1'b0;
+        end
+      end
     end
     for (int p = 0; p < NWR; p++) begin
-      if (due_valid[p]) owed_d[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b0;
+      if (due_valid[p]) reach_d[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b1;
+      if (wp_made[p]) owed_d[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b0;
     end
     for (int k = 0; k < NROB; k++) begin
       cpl_here[k] = 1'b0;
       for (int u = 0; u < NUNIT; u++) begin
-        if (cpl_valid_i[u] && cpl_rob_i[u*3+:3] == 3'(k)) cpl_here[k] = 1'b1;
+        if (cpl_valid_i[u] && cpl_rob[u*3+:3] == 3'(k)) cpl_here[k] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unit_busy_q <= '0;
-      unit_rob_q <= '0;
       live_q <= '0;
-      live_unit_q <= '0;
-      live_dst_q <= '0;
-      live_src_q <= '0;
+      unit_q <= '0;
+      dst_q <= '0;
+      src_q <= '0;
       clr_q <= '0;
+      rds_q <= '0;
       own_q <= '0;
       need_q <= '0;
       owed_q <= '0;
-      gnt_wr_q1 <= '0;
-      gnt_wr_q2 <= '0;
-      gnt_q1 <= '0;
-      gnt_q2 <= '0;
-      gnt_addr_q1 <= '0;
-      gnt_addr_q2 <= '0;
-      gnt_rob_q1 <= '0;
-      gnt_rob_q2 <= '0;
+      reach_q <= '0;
+      rread_q <= '0;
+      fin_q <= '0;
+      held_q <= '0;
+      rob_a_q <= '0;
+      rob_b_q <= '0;
+      fault_held_q <= 1'b0;
+    end else if (flush_i) begin
+      live_q <= '0;
+      own_q <= '0;
+      need_q <= '0;
+      owed_q <= '0;
+      reach_q <= '0;
+      rread_q <= '0;
+      fin_q <= '0;
+      held_q <= '0;
+      fault_held_q <= 1'b0;
     end else begin
       for (int u = 0; u < NUNIT; u++) begin
+        if (cpl_valid_i[u]) begin
+          rob_a_q[u*3+:3] <= rob_b_q[u*3+:3];
+          held_q[u*2+:2] <= held_q[u*2+:2] - 2'd1;
+        end
         if (ds_here[u]) begin
-          unit_busy_q[u] <= 1'b1;
-          unit_rob_q[u*3+:3] <= ds_rob_i;
-        end else if (done_i[u]) begin
-          unit_busy_q[u] <= 1'b0;
+          if (held_q[u*2+:2] == 2'd0 || (held_q[u*2+:2] == 2'd1 && cpl_valid_i[u]))
+            rob_a_q[u*3+:3] <= tail;
+          else rob_b_q[u*3+:3] <= tail;
+          held_q[u*2+:2] <= held_q[u*2+:2] + 2'd1 - {1'b0, cpl_valid_i[u]};
         end
       end
       for (int k = 0; k < NROB; k++) begin
         if (cpl_here[k]) live_q[k] <= 1'b0;
       end
+      if (cpl_valid_i[4] && cpl_fault_i) fault_held_q <= 1'b1;
       if (ds_valid_i) begin
-        live_q[ds_rob_i] <= 1'b1;
-        live_unit_q[32'(ds_rob_i)*3+:3] <= ds_unit_i;
-        live_dst_q[32'(ds_rob_i)*NREG+:NREG] <= ds_dst_i;
-        live_src_q[32'(ds_rob_i)*NREG+:NREG] <= ds_src_i;
-        clr_q[32'(ds_rob_i)*NEG+:NEG] <= ds_clr_i;
+        live_q[tail] <= 1'b1;
+        unit_q[32'(tail)*3+:3] <= ds_unit_i;
+        dst_q[32'(tail)*NREG+:NREG] <= ds_dst_i;
+        src_q[32'(tail)*NREG+:NREG] <= ds_src_i;
+        clr_q[32'(tail)*NEG+:NEG] <= ds_clr_i;
+        rds_q[32'(tail)*NEG+:NEG] <= ds_rds_i;
       end
+      own_q <= own_d;
       need_q <= need_d;
       owed_q <= owed_d;
-      own_q <= own_d;
-      gnt_q1 <= gnt;
-      gnt_q2 <= gnt_q1 & ~{NUNIT{squash}};
-      gnt_wr_q1 <= gnt & req_wr_en_i;
-      gnt_wr_q2 <= gnt_wr_q1 & ~{NUNIT{squash}};
-      gnt_addr_q1 <= req_wr_addr_i;
-      gnt_addr_q2 <= gnt_addr_q1;
-      gnt_rob_q1 <= req_rob;
-      gnt_rob_q2 <= gnt_rob_q1;
+      reach_q <= reach_d;
+      rread_q <= rread_d;
+      fin_q <= fin_d;
     end
   end
 
-  // DISPATCH AND UNIT PROTOCOL
-  // One dispatch per cycle, to an idle unit, under the WAR and WAW rules.
-  // ds_prod names the units of the in-flight writers of a source, without
-  // the receiving unit. A unit reads with a check only its instruction's
-  // source groups, its own destination included, writes only EGs it still
-  // has to write, and is done only once all its writes are granted and its
-  // last micro-op has left EX. A first request comes only from an idle unit.
-  // An instruction completes once all its writes have landed.
+  // ENVIRONMENT
+  // Each assumption stands for a rule of the design outside the scoreboard
+  // and the arbiter. Their reasons are listed in the verification plan.
   logic started_q;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   initial started_q = 1'b0;
 
-  logic [2:0] tail_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) tail_q <= '0;
-    else if (ds_valid_i) tail_q <= tail_q + 3'd1;
-  end
-
-  logic [NUNIT*NREG-1:0] unit_src;
-  logic [NREG-1:0] live_srcs;
-  logic [NREG-1:0] other_dsts;
   logic [NEG-1:0] dst_egs;
+  logic [NEG-1:0] src_egs;
+  logic [NROB*NEG-1:0] in_flight;  // writes granted and not yet reported
+  logic [NEG-1:0] unit_read_egs;
   int same_writers;
-  logic same_shape;
+  logic [NROB-1:0] older_than_e;
+  logic [2:0] req_e;
 
   always_comb begin
     assume (started_q || !rst_ni);
-    live_srcs = '0;
-    other_dsts = '0;
+    in_flight = owed_q & ~need_q & ~reach_q;
+    for (int x = 0; x < NEG; x++) begin
+      dst_egs[x] = ds_dst_i[x/EGS];
+      src_egs[x] = ds_src_i[x/EGS];
+    end
+
+    // Dispatch: one instruction per cycle, into a free ROB entry, to a unit
+    // that can take it, and not under a flush, a trap hold or a held fault.
     ds_prod = '0;
     same_writers = 0;
-    same_shape = 1'b1;
-    for (int k = 0; k < NROB; k++) begin
-      if (live_q[k]) begin
-        live_srcs = live_srcs | live_src_q[k*NREG+:NREG];
-        if (live_unit_q[k*3+:3] != ds_unit_i) other_dsts = other_dsts | live_dst_q[k*NREG+:NREG];
-        else if ((live_dst_q[k*NREG+:NREG] & ds_dst_i) != '0) begin
-          same_writers = same_writers + 1;
-          if (live_dst_q[k*NREG+:NREG] != ds_dst_i || clr_q[k*NEG+:NEG] != ds_clr_i)
-            same_shape = 1'b0;
-        end
-        if ((live_dst_q[k*NREG+:NREG] & ds_src_i) != '0) ds_prod[live_unit_q[k*3+:3]] = 1'b1;
-      end
-    end
-    if (ds_valid_i) ds_prod[ds_unit_i] = 1'b0;
-    for (int x = 0; x < NEG; x++) dst_egs[x] = ds_dst_i[x/EGS];
-    for (int u = 0; u < NUNIT; u++) begin
-      unit_src[u*NREG+:NREG] = req_first_i[u] ? ds_src_i : live_src_q[32'(unit_rob_q[u*3+:3])*NREG+:NREG];
-    end
-
     if (ds_valid_i) begin
       assume (ds_unit_i < 3'(NUNIT));
-      assume (!unit_busy_q[ds_unit_i]);
-      assume (!live_q[ds_rob_i]);
-      // the ROB allocates at its tail
-      assume (ds_rob_i == tail_q);
-      assume ((ds_dst_i & live_srcs) == '0);
-      assume ((ds_dst_i & other_dsts) == '0);
-      // a second writer in the same unit writes the same EGs of the same group
-      assume (same_writers <= 1 && same_shape);
+      assume (can_take[ds_unit_i]);
+      assume (count_q != 4'(NROB));
+      assume (!flush_i && !fatal_q && !error_q && !fault_held_q);
       assume ((ds_clr_i & ~dst_egs) == '0);
+      assume ((ds_rds_i & ~src_egs) == '0);
+      for (int k = 0; k < NROB; k++) begin
+        if (live_q[k]) begin
+          // WAR: a reader in another unit is per-EG only when both are aligned
+          if ((src_q[k*NREG+:NREG] & ds_dst_i) != '0 && unit_q[k*3+:3] != ds_unit_i)
+            assume (unit_q[k*3+:3] < 3'(NAL) && ds_unit_i < 3'(NAL));
+          // WAW: the same group and EGs, the only writer in flight, and both
+          // aligned or in one unit
+          if ((dst_q[k*NREG+:NREG] & ds_dst_i) != '0) begin
+            same_writers = same_writers + 1;
+            assume (dst_q[k*NREG+:NREG] == ds_dst_i && clr_q[k*NEG+:NEG] == ds_clr_i);
+            assume (unit_q[k*3+:3] == ds_unit_i
+                    || (unit_q[k*3+:3] < 3'(NAL) && ds_unit_i < 3'(NAL)));
+          end
+          if ((dst_q[k*NREG+:NREG] & ds_src_i) != '0) ds_prod[unit_q[k*3+:3]] = 1'b1;
+        end
+      end
+      assume (same_writers <= 1);
+      ds_prod[ds_unit_i] = 1'b0;
     end
 
     for (int u = 0; u < NUNIT; u++) begin
-      if (req_first_i[u]) assume (!unit_busy_q[u]);
-      if (req_valid_i[u] && !req_first_i[u]) assume (unit_busy_q[u]);
-      if (req_valid_i[u] && (unit_busy_q[u] || ds_here[u])) begin
+      // A first request comes from a unit that can take an instruction, for
+      // the instruction in the dispatch stage. Any other request is for the
+      // sequenced instruction.
+      if (req_valid_i[u] && req_first_i[u]) assume (can_take[u]);
+      if (req_valid_i[u] && !req_first_i[u]) assume (seq_valid[u]);
+      req_e = req_rob[u*3+:3];
+      for (int k = 0; k < NROB; k++) begin
+        older_than_e[k] = req_first_i[u] ? live_q[k]
+                                         : live_q[k] && age(3'(k), head_q) < age(req_e, head_q);
+      end
+      if (req_valid_i[u] && (seq_valid[u] || ds_here[u])) begin
+        unit_read_egs = req_first_i[u] ? ds_rds_i : rds_q[32'(req_e)*NEG+:NEG];
         for (int s = 0; s < NRD; s++) begin
-          if (req_rd_en_i[u*NRD+s] && req_rd_chk_i[u*NRD+s])
-            assume (unit_src[u*NREG+32'(req_rd_addr_i[(u*NRD+s)*4+:4])/EGS]);
+          // reads of the EGs it must read, each EG of an aligned instruction
+          // read by one standing micro-op
+          if (req_rd_en_i[u*NRD+s]) assume (unit_read_egs[req_rd_addr_i[(u*NRD+s)*4+:4]]);
+          if (req_rd_en_i[u*NRD+s] && u < NAL && !req_first_i[u])
+            assume (!rread_q[32'(req_e)*NEG+32'(req_rd_addr_i[(u*NRD+s)*4+:4])]);
         end
+        // writes only of EGs still to be granted, each once
         if (req_wr_en_i[u])
           assume (req_first_i[u] ? ds_clr_i[req_wr_addr_i[u*4+:4]]
-                                 : need_q[32'(req_rob[u*3+:3])*NEG+32'(req_wr_addr_i[u*4+:4])]);
+                                 : need_q[32'(req_e)*NEG+32'(req_wr_addr_i[u*4+:4])]);
+        // the WAR records pass a write of x once every older reader of x in
+        // another unit has read it in an earlier cycle
+        if (req_wr_en_i[u] && req_wr_ok_i[u]) begin
+          for (int k = 0; k < NROB; k++) begin
+            if (older_than_e[k] && unit_q[k*3+:3] != 3'(u))
+              assume (!rds_q[k*NEG+32'(req_wr_addr_i[u*4+:4])]
+                      || rread_q[k*NEG+32'(req_wr_addr_i[u*4+:4])]);
+          end
+        end
       end
-      if (done_i[u]) begin
-        assume (unit_busy_q[u] && !ds_here[u] && !gnt_q1[u] && !gnt_q2[u] && !gnt[u]);
-        assume (need_q[32'(unit_rob_q[u*3+:3])*NEG+:NEG] == '0);
+      // the last micro-op is granted once every read and write is
+      if (fin_i[u] && seq_valid[u]) begin
+        assume (need_d[32'(seq_rob[u*3+:3])*NEG+:NEG] == '0);
+        assume ((rds_q[32'(seq_rob[u*3+:3])*NEG+:NEG] & ~rread_d[32'(seq_rob[u*3+:3])*NEG+:NEG]) == '0);
       end
-      if (kill_i[u]) assume (gnt_q2[u]);
+      // a completion of the older instruction once it has written every EG,
+      // with nothing of it left in RD or EX, or with a memory fault
       if (cpl_valid_i[u]) begin
-        assume (live_q[cpl_rob_i[u*3+:3]] && live_unit_q[32'(cpl_rob_i[u*3+:3])*3+:3] == 3'(u));
-        assume (!(unit_busy[u] && req_rob[u*3+:3] == cpl_rob_i[u*3+:3]));
-        assume (owed_d[32'(cpl_rob_i[u*3+:3])*NEG+:NEG] == '0);
+        assume (held_q[u*2+:2] != 2'd0 && fin_q[cpl_rob[u*3+:3]]);
+        assume (!(gnt[u] && req_rob[u*3+:3] == cpl_rob[u*3+:3]));
+        assume (!(gnt_q1[u] && gnt_rob_q1[u*3+:3] == cpl_rob[u*3+:3]));
+        assume (!(gnt_q2[u] && gnt_rob_q2[u*3+:3] == cpl_rob[u*3+:3]));
+        if (u == 4 && cpl_fault_i)
+          assume (in_flight[32'(cpl_rob[u*3+:3])*NEG+:NEG] == '0);
+        else assume (owed_q[32'(cpl_rob[u*3+:3])*NEG+:NEG] == '0);
+        for (int p = 0; p < NWR; p++) begin
+          assume (!(due_valid[p] && due_rob[p*3+:3] == cpl_rob[u*3+:3] && due_unit[p*3+:3] == 3'(u)));
+        end
+        assume (!flush_i);
       end
+      // a replay kills the micro-op granted two cycles ago
+      if (replay_i[u]) assume (gnt_q1[u] && !lost_now[u] && !flush_i);
+    end
+    for (int p = 0; p < NWR; p++) begin
+      if (suppress_i[p]) assume (due_bad_i[p]);
     end
   end
 
   // CHECKED READS OF THE MICRO-OPS GRANTED IN THE LAST CYCLE
   logic [NUNIT*NRD-1:0] read_chk_q;
+  logic [NUNIT*NRD-1:0] read_any_q;
   logic [NUNIT*NRD*4-1:0] read_addr_q;
   logic [NUNIT*3-1:0] read_rob_q;
+  logic [2:0] read_head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_chk_q <= '0;
+      read_chk_q  <= '0;
+      read_any_q  <= '0;
       read_addr_q <= '0;
-      read_rob_q <= '0;
+      read_rob_q  <= '0;
     end else begin
       for (int u = 0; u < NUNIT; u++) begin
         read_chk_q[u*NRD+:NRD] <= req_rd_en_i[u*NRD+:NRD] & req_rd_chk_i[u*NRD+:NRD] & {NRD{gnt[u]}};
+        read_any_q[u*NRD+:NRD] <= req_rd_en_i[u*NRD+:NRD] & {NRD{gnt[u]}};
       end
       read_addr_q <= req_rd_addr_i;
-      read_rob_q <= req_rob;
+      read_rob_q  <= req_rob;
     end
   end
 
-  // EGS STILL OWED BY AN IN-FLIGHT WRITER OTHER THAN EACH READER
-  // A reader's own writes to an EG it also reads are not judged here. The
-  // dispatch assumptions keep every other live writer of a register older
-  // than its live readers. An early-chain read takes the write that lands in
-  // its read cycle, so that write counts as made for it.
-  logic [NUNIT*NEG-1:0] owed_other;
-  logic [NUNIT*NEG-1:0] owed_after;
-  logic [NROB*NEG-1:0] owed_left;
+  // READ RULE
+  // In RD, a checked read of EG x, from an array port or a chain register,
+  // finds no older in-flight writer whose write of x is still to be made.
+  // An early-chain read takes the write that lands in its read cycle, so a
+  // made write at x counts for it. If that write is suppressed instead, the
+  // reader's micro-op must be killed in EX in the next cycle.
+  logic [NUNIT*NRD-1:0] read_late;
+  logic [NUNIT*NRD-1:0] read_lost;
+  logic [NUNIT*NRD-1:0] early_unmade;
+  logic [NUNIT*NRD-1:0] early_unmade_q;
+  logic [NEG-1:0] landing;
+  logic [NEG-1:0] landing_made;
+  logic [2:0] reader;
+  logic [3:0] eg;
+
   always_comb begin
-    owed_left = owed_q;
+    landing = '0;
+    landing_made = '0;
     for (int p = 0; p < NWR; p++) begin
-      if (due_valid[p]) owed_left[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b0;
+      if (due_valid[p]) landing[due_addr[p*4+:4]] = 1'b1;
+      if (wp_made[p]) landing_made[due_addr[p*4+:4]] = 1'b1;
     end
-    owed_other = '0;
-    owed_after = '0;
+    read_late = '0;
+    early_unmade = '0;
     for (int u = 0; u < NUNIT; u++) begin
-      for (int k = 0; k < NROB; k++) begin
-        if (read_rob_q[u*3+:3] != 3'(k)) begin
-          owed_other[u*NEG+:NEG] = owed_other[u*NEG+:NEG] | owed_q[k*NEG+:NEG];
-          owed_after[u*NEG+:NEG] = owed_after[u*NEG+:NEG] | owed_left[k*NEG+:NEG];
+      reader = read_rob_q[u*3+:3];
+      for (int s = 0; s < NRD; s++) begin
+        eg = read_addr_q[(u*NRD+s)*4+:4];
+        if (read_chk_q[u*NRD+s]) begin
+          for (int k = 0; k < NROB; k++) begin
+            if (live_q[k] && age(3'(k), head_q) < age(reader, head_q) && owed_q[k*NEG+32'(eg)]) begin
+              if (!(|opd_src[(u*NRD+s)*NSRC+NRD+NWR+:NWR]) || !landing[eg]) read_late[u*NRD+s] = 1'b1;
+              else if (!landing_made[eg]) early_unmade[u*NRD+s] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) early_unmade_q <= '0;
+    else early_unmade_q <= early_unmade & {NUNIT * NRD{!squash && !flush_i}};
+  end
+
+  // WRITE ORDER
+  // A reported write of EG x by instruction y finds every older in-flight
+  // writer of x having reached it, no younger one having reached it, and
+  // every older in-flight reader that must read x having read it in a
+  // micro-op that stands. A read in RD finds no younger writer having
+  // reached its EG.
+  logic [NWR-1:0] write_early;
+  logic [NWR-1:0] write_late;
+  logic [NWR-1:0] write_before_read;
+  logic [NUNIT*NRD-1:0] read_after_write;
+  logic [2:0] writer;
+
+  always_comb begin
+    write_early = '0;
+    write_late = '0;
+    write_before_read = '0;
+    for (int p = 0; p < NWR; p++) begin
+      writer = due_rob[p*3+:3];
+      eg = due_addr[p*4+:4];
+      if (due_valid[p] && live_q[writer]) begin
+        for (int k = 0; k < NROB; k++) begin
+          if (3'(k) != writer && live_q[k]) begin
+            if (age(3'(k), head_q) < age(writer, head_q)) begin
+              if (clr_q[k*NEG+32'(eg)] && !reach_q[k*NEG+32'(eg)]) write_early[p] = 1'b1;
+              if (rds_q[k*NEG+32'(eg)] && !rread_q[k*NEG+32'(eg)]) write_before_read[p] = 1'b1;
+            end else if (reach_q[k*NEG+32'(eg)]) write_late[p] = 1'b1;
+          end
+        end
+      end
+    end
+    read_after_write = '0;
+    for (int u = 0; u < NUNIT; u++) begin
+      reader = read_rob_q[u*3+:3];
+      for (int s = 0; s < NRD; s++) begin
+        eg = read_addr_q[(u*NRD+s)*4+:4];
+        if (read_any_q[u*NRD+s] && live_q[reader]) begin
+          for (int k = 0; k < NROB; k++) begin
+            if (3'(k) != reader && live_q[k] && age(3'(k), head_q) > age(reader, head_q)
+                && reach_q[k*NEG+32'(eg)])
+              read_after_write[u*NRD+s] = 1'b1;
+          end
         end
       end
     end
   end
 
   // PROPERTIES
-  // In the read stage, a checked read of EG x, from an array port or from a
-  // chain register, finds no other in-flight writer that has not yet written
-  // x. A checked read on an array port is one that was granted. A first
-  // micro-op is granted only with its unit's dispatch.
+  // Reads squashed in RD are repeated after the rewind, and a flush
+  // discards every micro-op, so neither is judged.
   always_comb begin
     if (rst_ni && started_q) begin
-      for (int u = 0; u < NUNIT; u++) begin
-        if (gnt[u] && req_first_i[u]) assert (ds_here[u]);
-      end
-    end
-    if (rst_ni && started_q && !squash) begin
-      for (int s = 0; s < NUNIT * NRD; s++) begin
-        if (rd_chk[s]) assert (read_chk_q[s]);
-      end
-      for (int u = 0; u < NUNIT; u++) begin
-        for (int s = 0; s < NRD; s++) begin
-          if (read_chk_q[u*NRD+s]) begin
-            if (|opd_src[(u*NRD+s)*NSRC+NRD+NWR+:NWR])
-              assert (!owed_after[u*NEG+32'(read_addr_q[(u*NRD+s)*4+:4])]);
-            else assert (!owed_other[u*NEG+32'(read_addr_q[(u*NRD+s)*4+:4])]);
-          end
+      if (ORDER == 0) begin
+        for (int u = 0; u < NUNIT; u++) begin
+          if (gnt[u] && req_first_i[u]) assert (ds_here[u]);
+        end
+        for (int s = 0; s < NUNIT * NRD; s++) begin
+          if (rd_chk[s]) assert (read_chk_q[s]);
+          if (!squash && !flush_i) assert (!read_late[s]);
+          if (early_unmade_q[s]) assert (kill[s/NRD] || flush_i);
+        end
+      end else begin
+        for (int p = 0; p < NWR; p++) begin
+          assert (!write_early[p]);
+          assert (!write_late[p]);
+          assert (!write_before_read[p]);
+        end
+        for (int s = 0; s < NUNIT * NRD; s++) begin
+          if (!squash && !flush_i) assert (!read_after_write[s]);
         end
       end
     end
@@ -436,20 +721,21 @@ module rgv_read_rule_fv #(
   // REACHABILITY
   always_comb begin
     if (rst_ni && started_q) begin
-      cover (read_chk_q[0] && read_chk_q[4] && read_addr_q[0+:4] == read_addr_q[16+:4]);
-      cover (rd_valid[0] && rd_chk[0] && live_q[3] && live_q[5] && !clear_busy_i);
       // an early-chain read
       cover (read_chk_q[0] && |opd_src[NRD+NWR+:NWR]);
-      // two writers of one register in flight
-      cover (sb_pend[1:0] == 2'd2);
-      // a checked read of the reader's own destination, which it still owes
-      cover (read_chk_q[0] && owed_q[32'(read_rob_q[0+:3])*NEG+32'(read_addr_q[0+:4])]);
-      // a first micro-op granted in its dispatch cycle
-      cover (gnt[1] && req_first_i[1] && req_rd_en_i[3] && req_rd_chk_i[3]);
-      // a consumer reads an EG that its producer, still in flight, has written
-      for (int k = 0; k < NROB; k++) begin
-        cover (read_chk_q[0] && live_q[k] && clr_q[k*NEG+32'(read_addr_q[0+:4])]);
-      end
+      // two writers of one register in flight, in two ALUs
+      cover (sb_pend[1:0] == 2'd2 && live_q[0] && live_q[1] && unit_q[2:0] == 3'd0 && unit_q[5:3] == 3'd1);
+      // a write granted past a per-EG WAR record of another unit
+      cover (gnt[1] && req_wr_en_i[1] && live_q[0] && unit_q[2:0] == 3'd0
+             && rds_q[32'(req_wr_addr_i[4+:4])] && req_rob[3+:3] == 3'd1);
+      // a unit holding two instructions, the younger granted
+      cover (held_q[1:0] == 2'd2 && gnt[0] && !req_first_i[0]);
+      // a kill of a micro-op in EX with a write in flight
+      cover (kill[2] && gnt_wr_q2[2] && !fatal_q);
+      // a suppressed write, then the trap
+      cover (fatal_q && drain_q != '0);
+      // a checked read of an EG that an older writer has written, in flight
+      cover (read_chk_q[0] && live_q[0] && clr_q[32'(read_addr_q[0+:4])] && read_rob_q[2:0] == 3'd1);
     end
   end
 
