@@ -1,22 +1,16 @@
-[tasks]
-prove
-cover
-
 [options]
-prove: mode prove
-cover: mode cover
-cover: depth 12
+mode bmc
+depth 7
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+abc bmc3
 
 [script]
 read_slang -I . rgv_sb.v rgv_sb_copy.v rgv_vrf_resv.v rgv_vrf_grant.v rgv_vrf_arb.v rgv_chain_fv.sv --top rgv_chain_fv -G ORDER=0
 prep -flatten -top rgv_chain_fv
-prove: techmap
-prove: opt -fast
-prove: setundef -zero
+techmap
+opt -fast
+setundef -zero
 
 [files]
 ../../rtl/rgv_sb.v

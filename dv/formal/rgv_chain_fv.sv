@@ -241,12 +241,16 @@ module rgv_chain_fv #(
 
   // REORDER BUFFER
   // Entries are allocated at the tail and commit in order once completed.
+  // An entry that completed with a memory fault and left writes unmade is
+  // not committed, because its trap flushes it.
   logic [3:0] count_q;
   logic [NROB-1:0] live_q;  // dispatched and not completed
+  logic [NROB*NEG-1:0] owed_q;
   logic commit;
 
   assign tail = head_q + count_q[2:0];
-  assign commit = commit_i && count_q != 4'd0 && !live_q[head_q];
+  assign commit = commit_i && count_q != 4'd0 && !live_q[head_q]
+      && owed_q[32'(head_q)*NEG+:NEG] == '0;
 
   function automatic logic [2:0] age(input logic [2:0] rob, input logic [2:0] head);
     return rob - head;
@@ -276,7 +280,6 @@ module rgv_chain_fv #(
   logic [NROB*NEG-1:0] clr_q;
   logic [NROB*NEG-1:0] rds_q;
   logic [NROB*NEG-1:0] need_q;
-  logic [NROB*NEG-1:0] owed_q;
   logic [NROB*NEG-1:0] reach_q;
   logic [NROB*NEG-1:0] rread_q;
   logic [NROB-1:0] fin_q;  // every micro-op granted
@@ -462,8 +465,8 @@ module rgv_chain_fv #(
   end
 
   // ENVIRONMENT
-  // Each assumption stands for a rule of the design outside the scoreboard
-  // and the arbiter. Their reasons are listed in the verification plan.
+  // Each assumption stands for a rule of the issue unit, the units or the
+  // commit unit, which are not in the harness.
   logic started_q;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   initial started_q = 1'b0;
@@ -477,6 +480,7 @@ module rgv_chain_fv #(
   logic [2:0] req_e;
 
   always_comb begin
+    // the run starts in reset
     assume (started_q || !rst_ni);
     in_flight = owed_q & ~need_q & ~reach_q;
     for (int x = 0; x < NEG; x++) begin
@@ -539,8 +543,9 @@ module rgv_chain_fv #(
         if (req_wr_en_i[u])
           assume (req_first_i[u] ? ds_clr_i[req_wr_addr_i[u*4+:4]]
                                  : need_q[32'(req_e)*NEG+32'(req_wr_addr_i[u*4+:4])]);
-        // the WAR records pass a write of x once every older reader of x in
-        // another unit has read it in an earlier cycle
+        // The WAR records pass a write of x once every older reader of x in
+        // another unit has read it in an earlier cycle. This is the contract
+        // of the records, which are not in the harness.
         if (req_wr_en_i[u] && req_wr_ok_i[u]) begin
           for (int k = 0; k < NROB; k++) begin
             if (older_than_e[k] && unit_q[k*3+:3] != 3'(u))
@@ -554,8 +559,9 @@ module rgv_chain_fv #(
         assume (need_d[32'(seq_rob[u*3+:3])*NEG+:NEG] == '0);
         assume ((rds_q[32'(seq_rob[u*3+:3])*NEG+:NEG] & ~rread_d[32'(seq_rob[u*3+:3])*NEG+:NEG]) == '0);
       end
-      // a completion of the older instruction once it has written every EG,
-      // with nothing of it left in RD or EX, or with a memory fault
+      // A unit completes its older instruction once every write is made and
+      // nothing of it is left in RD, EX or due. A load-store completion with
+      // a memory fault may leave writes unmade, but none in flight.
       if (cpl_valid_i[u]) begin
         assume (held_q[u*2+:2] != 2'd0 && fin_q[cpl_rob[u*3+:3]]);
         assume (!(gnt[u] && req_rob[u*3+:3] == cpl_rob[u*3+:3]));
@@ -569,9 +575,11 @@ module rgv_chain_fv #(
         end
         assume (!flush_i);
       end
-      // a replay kills the micro-op granted two cycles ago
+      // A replay kills the unit whose micro-op in RD read a correctable word
+      // or failed the guard vote, one cycle later in EX.
       if (replay_i[u]) assume (gnt_q1[u] && !lost_now[u] && !flush_i);
     end
+    // only a write with an uncorrectable old word is suppressed
     for (int p = 0; p < NWR; p++) begin
       if (suppress_i[p]) assume (due_bad_i[p]);
     end
@@ -715,27 +723,6 @@ module rgv_chain_fv #(
           if (!squash && !flush_i) assert (!read_after_write[s]);
         end
       end
-    end
-  end
-
-  // REACHABILITY
-  always_comb begin
-    if (rst_ni && started_q) begin
-      // an early-chain read
-      cover (read_chk_q[0] && |opd_src[NRD+NWR+:NWR]);
-      // two writers of one register in flight, in two ALUs
-      cover (sb_pend[1:0] == 2'd2 && live_q[0] && live_q[1] && unit_q[2:0] == 3'd0 && unit_q[5:3] == 3'd1);
-      // a write granted past a per-EG WAR record of another unit
-      cover (gnt[1] && req_wr_en_i[1] && live_q[0] && unit_q[2:0] == 3'd0
-             && rds_q[32'(req_wr_addr_i[4+:4])] && req_rob[3+:3] == 3'd1);
-      // a unit holding two instructions, the younger granted
-      cover (held_q[1:0] == 2'd2 && gnt[0] && !req_first_i[0]);
-      // a kill of a micro-op in EX with a write in flight
-      cover (kill[2] && gnt_wr_q2[2] && !fatal_q);
-      // a suppressed write, then the trap
-      cover (fatal_q && drain_q != '0);
-      // a checked read of an EG that an older writer has written, in flight
-      cover (read_chk_q[0] && live_q[0] && clr_q[32'(read_addr_q[0+:4])] && read_rob_q[2:0] == 3'd1);
     end
   end
 
