@@ -2,7 +2,7 @@
 module rgv_chain_fv #(
     parameter int NREG  = 8,
     parameter int EGS   = 2,
-    parameter int ORDER = 0   // 0: the read rule, 1: the write order
+    parameter int CHECK = 0   // 0: the read rule, 1: the write order, 2: the grant side of the read rule
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -704,14 +704,14 @@ module rgv_chain_fv #(
   // discards every micro-op, so neither is judged.
   always_comb begin
     if (rst_ni && started_q) begin
-      if (ORDER == 0) begin
+      if (CHECK != 1) begin
         for (int u = 0; u < NUNIT; u++) begin
           if (gnt[u] && req_first_i[u]) assert (ds_here[u]);
         end
         for (int s = 0; s < NUNIT * NRD; s++) begin
           if (rd_chk[s]) assert (read_chk_q[s]);
-          if (!squash && !flush_i) assert (!read_late[s]);
           if (early_unmade_q[s]) assert (kill[s/NRD] || flush_i);
+          if (CHECK == 0 && !squash && !flush_i) assert (!read_late[s]);
         end
       end else begin
         for (int p = 0; p < NWR; p++) begin

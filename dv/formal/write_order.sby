@@ -1,4 +1,5 @@
 [options]
+aigsmt none
 mode bmc
 depth 7
 
@@ -6,7 +7,7 @@ depth 7
 abc bmc3
 
 [script]
-read_slang -I . rgv_sb.v rgv_sb_copy.v rgv_vrf_resv.v rgv_vrf_grant.v rgv_vrf_arb.v rgv_chain_fv.sv --top rgv_chain_fv -G ORDER=1
+read_slang -I . rgv_sb.v rgv_sb_copy.v rgv_vrf_resv.v rgv_vrf_grant.v rgv_vrf_arb.v rgv_chain_fv.sv --top rgv_chain_fv -G CHECK=1
 prep -flatten -top rgv_chain_fv
 techmap
 opt -fast
