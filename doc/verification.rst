@@ -97,7 +97,7 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``dv/formal``, about 8 minutes on three cores, most of it the read rule. Each task has a time limit of 20 minutes. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
+``make formal`` runs the SymbiYosys proofs and bounded checks in ``dv/formal``. Each task has a time limit of 20 minutes. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -108,12 +108,15 @@ Proofs
    * - what enters the dispatch stage, from the queue or from the port past an empty queue, is exactly what was accepted, in order, with every predecoded field, across flush
      - unbounded (k-induction)
      - ``rgv_iq_chk``
-   * - a checked read, from an array port or a chain register, finds no older in-flight writer still owing its EG, and a first micro-op is granted only with its dispatch (scoreboard at 8 registers of 2 EGs with the register-file arbiter, the generation table and two contexts per unit)
-     - unbounded (k-induction or PDR), trap path included
-     - ``rgv_read_chk``
-   * - a granted write of EG x finds no older in-flight writer still owing x and no older in-flight reader still to read x (same configuration)
-     - unbounded (k-induction or PDR), trap path included
-     - ``rgv_write_order_chk``
+   * - a first micro-op is granted only with its dispatch, the guard vote is given only checked reads that were granted, and an early-chain read of a write that the port then suppresses is killed in EX (scoreboard at 8 registers of 2 EGs with the register-file arbiter, replays and the trap path)
+     - unbounded (PDR)
+     - ``a_first_with_dispatch``, ``a_early_suppressed_killed`` and the granted-read part of ``a_read_after_write`` in ``rgv_read_chk``
+   * - the read rule: a checked read, from an array port, a chain register or the early chain, finds no older in-flight writer whose write of its EG is still to be made (same configuration)
+     - bounded, 7 time steps from reset (a miss, not a proof)
+     - ``a_read_after_write`` in ``rgv_read_chk``
+   * - the write order: a reported write of EG x finds every older in-flight writer of x having reached it and no younger one, and every older in-flight reader that must read x having read it in a micro-op that stands, and a read in RD finds no younger writer having reached its EG (same configuration)
+     - bounded, 7 time steps from reset (a miss, not a proof)
+     - ``a_war_order``, ``a_waw_order`` in ``rgv_order_chk``
    * - a single scoreboard upset is outvoted against an unupset reference, and the copies agree again one cycle later
      - unbounded (k-induction)
      - ``a_outvoted``, ``a_repaired`` in ``rgv_sb_chk``
@@ -124,7 +127,37 @@ Proofs
      - unbounded
      - ``a_resp_in_order``, ``a_resp_none_lost`` in ``rgv_cmt_chk``
 
-The read-rule and write-order harnesses drive dispatch as the rules allow (one instruction per cycle to a unit that can take it, the per-EG and whole-instruction pairs of the microarchitecture's table, the WAR records and ``ds_prod`` from the in-flight table). They abstract the units to sequencers of two contexts that emit aligned and other micro-op streams and publish their positions, and they include the trap path: kills, squashes, ``rp_wbkill``, the latched error, ``trap_hold`` and the flush, with an error free to occur in any cycle. Both proofs need invariants that relate ``sb_pend``, ``iss_own`` and the harness's own record of what each instruction still owes, stated as helper assertions for the induction. A run that only reaches a bound, or times out, is reported as a miss with its depth, never as a proof. ``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. The three bugs listed for ``a_write_order`` are added there for the write-order proof. We do not prove freedom from starvation in the grant order, nor the load-store unit's overlap of two loads, which the harnesses leave out.
+``read_grant.sby``, ``read_rule.sby`` and ``write_order.sby`` run one harness, ``rgv_chain_fv``, around the scoreboard and the register-file arbiter at 8 registers of 2 EGs, with five units and an 8-entry ROB. The harness keeps its own record per ROB entry of the EGs each instruction must write and read, which writes it has been granted, reached and made, and which of its reads stand. It holds the generation table as the microarchitecture defines it, and the trap path: replays that kill one unit and squash RD, an uncorrectable word in any cycle, suppressed and dropped writes with the drain of the unit's reservations, the latched error and ``trap_hold``, a flush in any cycle, and a load-store completion with a memory fault. Each unit holds up to two instructions and sequences the older until it has been granted its last micro-op. Its requests are otherwise free within the rules below, so the harness covers every order of micro-ops that those rules allow, not only the units' own sequences.
+
+The read rule and the write order are not proven without a bound. Run by hand outside the make targets on a loaded machine, ABC's PDR on the read-rule harness decided 35 of its 50 assertion outputs within 20 minutes and then stayed at frame 5 without deciding the other 15, which are the read rule itself. On the write order it reached frame 5 in 12 minutes and decided none of its 21 outputs. The decided outputs are the grant side, which ``read_grant.sby`` now proves on its own. We did not write the helper invariants that k-induction needs (``sb_pend`` against the unreached writes of the record, ``iss_own`` against the allocation order, and the arbiter's reservations against the granted writes), so no induction step was attempted. ``make formal`` therefore runs the read rule and the write order as bounded checks of 7 time steps (reset and 6 cycles) with ABC's ``bmc3``, and both are misses against this plan. Neither found a counterexample within that bound. The former read-rule harness had cover points. We dropped them, because the SMT engine did not finish the fourth step of a bounded run of this harness in ten minutes, so reachability rests on the deliberate test bugs, each of which fails at step 5 or earlier.
+
+The harness assumes the rules below, which belong to the issue unit, the units and the commit unit. Each stands for a rule of the design, and the list also names what the model leaves out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - Dispatch sends at most one instruction per cycle into a free ROB entry at the tail, to a unit whose ``ex_busy`` is low, and never under a flush, a latched error or a held memory fault.
+     - Dispatch under Micro-op requests and grants, and the held fault under Scoreboard and chaining.
+   * - A unit can take an instruction when it holds none, or holds one that has been granted its last micro-op (units 3 and 4 also need its writes made).
+     - Back-to-back instructions. The load-store unit's overlap of two loads is left out.
+   * - An instruction writes only EGs of its destination group and reads only EGs of its source groups that it must read.
+     - Its ``sb_inc`` set and its operands.
+   * - An older reader in another unit of the new destination is allowed only when both are in units 0 to 2, and a second writer only with the same group and EGs, as the only writer in flight, in the same unit or both in units 0 to 2.
+     - The table under Hazards per element group. Units 0 to 2 stand for the aligned class and units 3 and 4 for every other instruction, so a widening or narrowing ALU instruction is represented only by units 3 and 4.
+   * - A unit in units 0 to 2 reads each EG of an instruction in one micro-op that stands. Units 3 and 4 may read an EG again.
+     - Aligned micro-op k reads EG k, and a rewind repeats only micro-ops that were taken back.
+   * - A write is requested only for an EG still to be granted.
+     - The write-once rule.
+   * - ``gr_wr_ok`` passes a write of x only when every older in-flight reader of x in another unit has a read of x, granted in an earlier cycle, that still stands.
+     - The contract of the WAR records (The WAR gate). ``rgv_war`` itself is not in the harness, so the records and the published positions are not proven here.
+   * - An instruction is granted its last micro-op only after every read and write it owes, and completes only from its unit's older context, with nothing in RD, EX or due, and with every write made (a load-store completion with a memory fault may leave writes unmade, with none in flight).
+     - Completion rules of the units.
+   * - A replay kills a unit only when its micro-op granted two cycles before still stands, and a write is suppressed only when its old word is uncorrectable.
+     - Replay of a single-bit error and Uncorrectable error and memory fault.
+
+The generation table is modelled in the harness rather than taken from ``rgv_issue_hazard``, and scoreboard and ``iss_own`` upsets, scrub writes (other than their grant hold), the write tail and the store that completes with a read still requested are left out. ``make formal-faults`` applies each deliberate test bug of ``dv/formal/faults.tsv`` to a copy of the RTL, and each proof must fail on its own. For the chaining harness these are a first micro-op granted without its dispatch (grant side), a scoreboard that does not count a dispatch, an early chain without the count test and reservations that a flush does not cancel (read rule), and a write gate one count too lenient and reservations that a squash does not cancel (write order). We do not prove freedom from starvation in the grant order.
 
 Mutants
 -------
