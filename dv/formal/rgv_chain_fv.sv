@@ -57,7 +57,6 @@ module rgv_chain_fv #(
   logic [NUNIT-1:0] ds_prod;
   logic [NUNIT-1:0] gnt;
   logic [NUNIT*NRD-1:0] rd_chk;
-  logic [NUNIT*NRD-1:0] rd_early;
   logic [NUNIT*NRD*NSRC-1:0] opd_src;
   logic [NWR-1:0] due_valid;
   logic [NWR*3-1:0] due_unit;
@@ -130,7 +129,7 @@ module rgv_chain_fv #(
       .rd_addr_o    (),
       .rd_chk_o     (rd_chk),
       .rd_own_o     (),
-      .rd_early_o   (rd_early),
+      .rd_early_o   (),
       .opd_src_o    (opd_src),
       .due_valid_o  (due_valid),
       .due_unit_o   (due_unit),
@@ -590,7 +589,6 @@ module rgv_chain_fv #(
   logic [NUNIT*NRD-1:0] read_any_q;
   logic [NUNIT*NRD*4-1:0] read_addr_q;
   logic [NUNIT*3-1:0] read_rob_q;
-  logic [2:0] read_head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
