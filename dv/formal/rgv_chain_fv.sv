@@ -613,11 +613,10 @@ module rgv_chain_fv #(
   // made write at x counts for it. If that write is suppressed instead, the
   // reader's micro-op must be killed in EX in the next cycle.
   logic [NUNIT*NRD-1:0] read_late;
-  logic [NUNIT*NRD-1:0] read_lost;
   logic [NUNIT*NRD-1:0] early_unmade;
   logic [NUNIT*NRD-1:0] early_unmade_q;
-  logic [NEG-1:0] landing;
-  logic [NEG-1:0] landing_made;
+  logic [NROB*NEG-1:0] landing;  // the entry's write of the EG is reported in this cycle
+  logic [NROB*NEG-1:0] landing_made;
   logic [2:0] reader;
   logic [3:0] eg;
 
@@ -625,8 +624,8 @@ module rgv_chain_fv #(
     landing = '0;
     landing_made = '0;
     for (int p = 0; p < NWR; p++) begin
-      if (due_valid[p]) landing[due_addr[p*4+:4]] = 1'b1;
-      if (wp_made[p]) landing_made[due_addr[p*4+:4]] = 1'b1;
+      if (due_valid[p]) landing[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b1;
+      if (wp_made[p]) landing_made[32'(due_rob[p*3+:3])*NEG+32'(due_addr[p*4+:4])] = 1'b1;
     end
     read_late = '0;
     early_unmade = '0;
@@ -637,8 +636,9 @@ module rgv_chain_fv #(
         if (read_chk_q[u*NRD+s]) begin
           for (int k = 0; k < NROB; k++) begin
             if (live_q[k] && age(3'(k), head_q) < age(reader, head_q) && owed_q[k*NEG+32'(eg)]) begin
-              if (!(|opd_src[(u*NRD+s)*NSRC+NRD+NWR+:NWR]) || !landing[eg]) read_late[u*NRD+s] = 1'b1;
-              else if (!landing_made[eg]) early_unmade[u*NRD+s] = 1'b1;
+              if (!(|opd_src[(u*NRD+s)*NSRC+NRD+NWR+:NWR]) || !landing[k*NEG+32'(eg)])
+                read_late[u*NRD+s] = 1'b1;
+              else if (!landing_made[k*NEG+32'(eg)]) early_unmade[u*NRD+s] = 1'b1;
             end
           end
         end
