@@ -27,7 +27,11 @@ module rgv_read_chk #(
     input logic [      NU*NRD-1:0] req_rd_en,
     input logic [NU*NRD*EGA_W-1:0] req_rd_addr,
     input logic [      NU*NRD-1:0] req_rd_chk,
-    input logic [    NU*ROB_W-1:0] req_rob
+    input logic [    NU*ROB_W-1:0] req_rob,
+    input logic [          NU-1:0] req_first,
+    input logic [          NU-1:0] ds_unit_valid,
+    input logic [          NU-1:0] kill,
+    input logic [         NWR-1:0] wp_fail
 );
 
   localparam int ROB_DEPTH = 1 << ROB_W;
@@ -70,7 +74,7 @@ module rgv_read_chk #(
   logic [NU*ROB_W-1:0] granted_rob_q;
   logic [NEG-1:0] owed_older[NU];
   logic [NEG-1:0] owed_after[NU];
-  logic [NEG-1:0] landing;
+  logic [NEG-1:0] landing[ROB_DEPTH];  // EGs each ROB entry's writes reach in this cycle
   logic early_chain;
   logic stray_array;
 
@@ -96,9 +100,9 @@ module rgv_read_chk #(
   always_comb begin
     early_chain = 1'b0;
     stray_array = 1'b0;
-    landing = '0;
+    for (int k = 0; k < ROB_DEPTH; k++) landing[k] = '0;
     for (int p = 0; p < NWR; p++) begin
-      if (wp_valid[p]) landing[wp_addr[p*EGA_W+:EGA_W]] = 1'b1;
+      if (wp_valid[p]) landing[wp_rob[p*ROB_W+:ROB_W]][wp_addr[p*EGA_W+:EGA_W]] = 1'b1;
     end
     for (int u = 0; u < NU; u++) begin
       owed_older[u] = '0;
@@ -106,7 +110,7 @@ module rgv_read_chk #(
       for (int k = 0; k < ROB_DEPTH; k++) begin
         if (age(ROB_W'(k), rob_head) < age(granted_rob_q[u*ROB_W+:ROB_W], rob_head)) begin
           owed_older[u] = owed_older[u] | owed_q[k];
-          owed_after[u] = owed_after[u] | (owed_q[k] & ~landing);
+          owed_after[u] = owed_after[u] | (owed_q[k] & ~landing[k]);
         end
       end
       for (int s = 0; s < NRD; s++) begin
@@ -124,6 +128,21 @@ module rgv_read_chk #(
 
   // Reads squashed in the read stage are repeated after the rewind, so they
   // are not judged.
+  // A first micro-op is granted only in the cycle its unit receives the
+  // instruction.
+  a_first_with_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt & req_first & ~ds_unit_valid) == '0)
+  else $error("first micro-op granted without its dispatch");
+
+  // An early-chain read in RD takes the word of a write landing in the same
+  // cycle. If a port suppresses its write then, the reader is killed in EX.
+  for (genvar slot = 0; slot < NU * NRD; slot++) begin : g_early
+    a_early_suppressed_killed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_early[slot] && |wp_fail && !squash && !flush |=> kill[slot/NRD] || flush)
+    else $error("early-chain read of a suppressed write was not killed");
+  end
+
   a_read_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni || upsets) !squash && !flush |-> !early_chain && !stray_array)
   else $error("checked read of an element group that another in-flight writer has not yet written, or an ungranted one");
@@ -150,5 +169,9 @@ bind rgv_top rgv_read_chk u_read_chk (
     .req_rd_en  (gr_rd_en),
     .req_rd_addr(gr_rd_addr),
     .req_rd_chk (gr_rd_chk),
-    .req_rob    (gr_rob)
+    .req_rob    (gr_rob),
+    .req_first  (gr_first),
+    .ds_unit_valid(ds_valid),
+    .kill       (rp_kill),
+    .wp_fail    (u_vrf.wp_fail)
 );
