@@ -129,7 +129,7 @@ Proofs
 
 ``read_grant.sby``, ``read_rule.sby`` and ``write_order.sby`` run one harness, ``rgv_chain_fv``, around the scoreboard and the register-file arbiter at 8 registers of 2 EGs, with five units and an 8-entry ROB. The harness keeps its own record per ROB entry of the EGs each instruction must write and read, which writes it has been granted, reached and made, and which of its reads stand. It holds the generation table as the microarchitecture defines it, and the trap path: replays that kill one unit and squash RD, an uncorrectable word in any cycle, suppressed and dropped writes with the drain of the unit's reservations, the latched error and ``trap_hold``, a flush in any cycle, and a load-store completion with a memory fault. Each unit holds up to two instructions and sequences the older until it has been granted its last micro-op. Its requests are otherwise free within the rules below, so the harness covers every order of micro-ops that those rules allow, not only the units' own sequences.
 
-The read rule and the write order are not proven without a bound. Run by hand outside the make targets on a loaded machine, ABC's PDR on the read-rule harness decided 35 of its 50 assertion outputs in the first 7 minutes and none of the other 15, which are the read rule itself, in the 13 minutes after, reaching frame 5. The 35 match the outputs of the grant side, which ``read_grant.sby`` now proves on its own. On the write order PDR reached frame 5 in 12 minutes and decided none of its 21 outputs. These runs used an earlier state of the harness, whose early-chain excuse covered every older writer of the EG rather than the one whose write lands in the read cycle. The deliberate test bug of the early chain showed this, because the earlier state let it through. We did not write the helper invariants that k-induction needs (``sb_pend`` against the unreached writes of the record, ``iss_own`` against the allocation order, and the arbiter's reservations against the granted writes), so no induction step was attempted. ``make formal`` therefore runs the read rule and the write order as bounded checks of 7 time steps (reset and 6 cycles) with ABC's ``bmc3``, and both are misses against this plan. Neither found a counterexample within that bound. The former read-rule harness had cover points. We dropped them, because the SMT engine did not finish the fourth step of a bounded run of this harness in nine minutes, so reachability rests on the deliberate test bugs, each of which fails at step 5 or earlier.
+The read rule and the write order are not proven without a bound. Run by hand outside the make targets on a loaded machine, ABC's PDR on the read-rule harness decided 35 of its 50 assertion outputs in the first 7 minutes and none of the other 15, which are the read rule itself, in the 13 minutes after, reaching frame 5. The 35 match the outputs of the grant side, which ``read_grant.sby`` now proves on its own. On the write order PDR reached frame 5 in 12 minutes and decided none of its 21 outputs. These runs used an earlier state of the harness, whose early-chain excuse covered every older writer of the EG rather than the one whose write lands in the read cycle. The deliberate test bug of the early chain showed this, because the earlier state let it through. We did not write the helper invariants that k-induction needs (``sb_pend`` against the unreached writes of the record, ``iss_own`` against the allocation order, and the arbiter's reservations against the granted writes), so no induction step was attempted. ``make formal`` therefore runs the read rule and the write order as bounded checks of 7 time steps (reset and 6 cycles) with ABC's ``bmc3``, and both are misses against this plan. Neither found a counterexample within that bound. A longer bounded run of the read rule, by hand, finished the seventh step after 11 minutes and had not finished the eighth 20 minutes later. The former read-rule harness had cover points. We dropped them, because the SMT engine did not finish the fourth step of a bounded run of this harness in nine minutes, so reachability rests on the deliberate test bugs, each of which fails at step 5 or earlier.
 
 The harness assumes the rules below, which belong to the issue unit, the units and the commit unit. Each stands for a rule of the design, and the list also names what the model leaves out.
 
