@@ -56,9 +56,9 @@ make -j"$(nproc)" lint test elab formal mutants coverage
 ```
 
 - `make lint`: Verilator (`-Wall`) and slang on the design, with and without the bound checkers.
-- `make test`: builds the test programs, checks the reference model against the reference simulator, runs every unit and top-level cocotb test on the simulator with the checkers bound, and runs the smoke and review tests again on Verilator. Tests listed in `dv/tests/known_failures.txt` are reported without failing the run; it holds the chaining tests named under Known issues.
+- `make test`: builds the test programs, checks the reference model against the reference simulator, runs every unit and top-level cocotb test on the simulator with the checkers bound, and runs the smoke and review tests again on Verilator. Tests listed in `dv/tests/known_failures.txt` are reported without failing the run; the list is empty now.
 - `make elab`: the synthesis tool's design rules on the elaborated design (no latch, combinational loop, undriven or multiply driven net).
-- `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the read rule, scoreboard upsets, commit order). `make formal-faults` shows each proof failing on a deliberate test bug.
+- `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the grant side of the read rule, scoreboard upsets, commit order, the grant-wait bound) and the bounded checks of the read rule and the write order. `make formal-faults` shows each proof and check failing on a deliberate test bug.
 - `make mutants`: the 90 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against the unit test case named in its row, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone). `make mutants-draw MUTANT_SEED=...` adds rows drawn on a recorded seed.
 - `make coverage`: every top-level test module on Verilator with line, branch and cover-group counters, with a floor of 90% for line and branch coverage and every cover point hit or listed.
 - Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths before repair, the three scoreboard copies), `make pnr-top` with `make pnr-top-summary` and `make pnr-top-equiv` (layout of the whole design in one piece and the equivalence of its routed netlist), `make gate-test` and `make gate-reset` (a full-size netlist in the simulator, that of `make synth` unless `GATE_NETLIST` names another).
@@ -180,12 +180,12 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - The undo log keeps 32 entries. Two LMUL 8 writers that are both younger than the oldest instruction (a load, then two in-place adds) need up to 64 credits, so they stall until the load commits.
 - An instruction's pending-write counts must match the EGs it writes, or its readers wait until the next flush. Every unit writes exactly its increment set in every test; `vslideup` was the one exception found and is fixed (its set starts at the larger of vstart and the offset).
 - The generation table carries a parity bit per field and traps on an upset (cause 25). The WAR records in the units and the in-flight table in the issue unit carry no check: an upset there can let a write go early or hold an instruction until the next flush.
-- The read-rule proof is bounded at 7 cycles and does not reach a multiply write retagged just before it falls due.
+- The read rule and the write order are checked only to 7 time steps from reset on the 8-register, 2-group configuration, with the trap path; they are not proved without a bound (the unbounded runs did not finish, see the verification plan). The grant side of the read rule is proved without a bound. The formal harness leaves out the WAR records and published positions (their contract is assumed), the load-store unit's overlap and write tail, and upsets.
 - The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
 - `rgv_top.v` (801 lines) is mostly instance connections and has not been split. `rgv_alu.v` (906 lines), `rgv_lsu_ctl.v` (901), `rgv_mul.v` (800), `rgv_lsu.v` (788), `rgv_issue.v` (766) and `rgv_vrf.v` (729) grew past the 600-line guideline with the two contexts, the load overlap and the per-EG rules, and have not been split yet. The two-context checker `rgv_ctx_chk` sits in the same file as `rgv_unit_chk`.
 - A write-back suppressed for an uncorrectable old word still lowers its pending-write count, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
-- The read-rule proof leaves out the trap path, and the equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
+- The equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
 - The equivalence of the routed netlists is proved with registers not paired one to one.
 - The load-store unit's `ex_busy` looks at `ds_op` and `ds_mop` of the dispatch-stage register, so that it is low only for a unit-stride load behind a load. The load-store and reduction units drive `ex_idle` as the inverse of `ex_busy`, which only the ALU choice reads.
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
