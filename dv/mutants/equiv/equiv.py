@@ -107,7 +107,9 @@ def prove(proof, row, rtl, build, timeout):
         if build_run.returncode != 0:
             verdict = "ERROR"
         else:
-            result = subprocess.run(["yosys-abc", "-c", "read_aiger equiv.aig; fold; strash; dprove"],
+            # The reachability stage keeps its own wall-clock limit (60 s by default), which a
+            # loaded machine can reach on the larger units; the step limit above still bounds it.
+            result = subprocess.run(["yosys-abc", "-c", "read_aiger equiv.aig; fold; strash; dprove -T 900"],
                                     cwd=work, capture_output=True, text=True, timeout=timeout,
                                     check=False)
             output += result.stdout + result.stderr

@@ -119,54 +119,37 @@ Before the dispatch and grant restructure the worst slack was -946 ps, on the de
 
 ### Layout
 
-`make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold (50 ps at inputs, -50 ps at outputs). The port delays count from a virtual clock that follows our own clock tree, because the scalar core's registers hang on the same clock. The reset is the only exception, and its reason is given in the constraints. `make pnr-top-summary` reads the sign-off reports and fails on a missing report or section, an unparsed line, an unrouted net, a router DRC violation, or a negative setup or hold slack at either corner.
+`make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold. The figures below were measured on this RTL with `make pnr-top-synth`, `make pnr-top-layout` and `make pnr-top-summary`, run one after another (`make pnr-top` runs the same steps). Cells and area leave out fill and tap cells.
 
 | Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `make pnr-top` | 309,819 | 43,203 | 54.2% | 147.4 ps | 33.1 ps | 819.4 ps | 17.8 ps | 0 | 0 | `u_lsu.u_ld.ar_rec_q[15]` to `m_axi_arvalid` | pass |
+| `make pnr-top` | 339,373 | 46,658 | 54.5% | 158.2 ps | 45.9 ps | 821.9 ps | 17.5 ps | 0 | 0 | `issue_insn_i[28]` to `u_issue.ds_clr_first_q[1]` | pass |
 
-The figures were measured with `make pnr-top-synth`, `make pnr-top-layout` and `make pnr-top-summary`, run one after another. The final report step was run a second time on the same routed design, after a fix to its stage report, and `make pnr-top` has not yet been run as one command. Cells and area leave out fill and tap cells. Synthesis gives 270,108 cells (45,641 flops), and repair and the clock tree add the rest. On 4 threads of a shared machine the synthesis took 4 minutes in 1.7 GB and the layout 39 minutes in 4.9 GB at its peak (detailed route).
+Synthesis gave 292,797 cells and 48,834 flops, and repair and the clock tree add the rest. The layout took 17 minutes on 4 threads of a shared machine. A layout of the same design one commit earlier, which differed only in the generation table's flush, gave 88.7 ps of setup slack at WC on another dispatch-stage path, so runs of nearly the same RTL spread by about 70 ps. The worst path at WC runs from the issue port through the decode of the scoreboard's increment range (the vslideup offset compare) into the dispatch stage.
 
-The ten worst setup endpoints at the slow corner are all on port paths or inside one unit. The paths that cross two units (the grant) come further down the list.
-
-| Slack | Start | End |
-| --- | --- | --- |
-| 147.4 ps | load-store read channel (`u_lsu.u_ld.ar_rec_q[15]`) | `m_axi_arvalid` |
-| 171.5 ps | `issue_insn_i[30]` | multiply staged request (`u_mul.u_stage.stg_scalar_rep_q[27]`) |
-| 172.0 ps | `issue_insn_i[30]` | multiply staged request (`u_mul.u_stage.stg_scalar_rep_q[11]`) |
-| 177.8 ps | `issue_insn_i[14]` | dispatch stage (`u_issue.ds_illegal_q`) |
-| 178.0 ps | load-store read channel (`u_lsu.u_ld.rd_ptr_q[2]`) | `m_axi_rready` |
-| 196.4 ps | `issue_insn_i[26]` | ALU 1 staged request (`g_alu[1].u_alu.u_stage.stg_write_q`) |
-| 196.5 ps | `issue_insn_i[26]` | ALU 0 staged request (`g_alu[0].u_alu.u_stage.stg_write_q`) |
-| 202.1 ps | ALU 0 datapath (`g_alu[0].u_alu.u_pipe.u_dp.inv_x_q`) | ALU 0 result (`g_alu[0].u_alu.u_pipe.wb_data_q[62]`) |
-| 206.5 ps | `issue_insn_i[26]` | ALU 0 staged request (`g_alu[0].u_alu.u_stage.stg_end_q[7]`) |
-| 208.2 ps | `issue_insn_i[26]` | ALU 1 staged request (`g_alu[1].u_alu.u_stage.stg_end_q[7]`) |
-
-The layout also reports the worst setup path at the slow corner into each stage group of the synthesis table (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 242 ps to spare.
+The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 188 ps to spare.
 
 | Stage (endpoint registers) | Setup WC | Path |
 | --- | --- | --- |
-| dispatch (DS) | 177.8 ps | `issue_insn_i` into the dispatch stage |
-| grant (GR) | 242.5 ps | load-store unit (`u_lsu.u_ctl.deew_q`) into the arbiter's reservation log |
-| grant from arbiter state | 351.8 ps | |
-| grant from scoreboard | 391.5 ps | |
-| grant from ROB | 377.6 ps | |
-| grant to units | 367.0 ps | |
-| read stage (RD) | 762.3 ps | |
-| ALU execute (EX) | 196.4 ps | `issue_insn_i` into the ALU's staged request |
-| ALU result (EX to WB) | 202.1 ps | ALU datapath |
-| multiply (EX1 to EX3) | 171.5 ps | `issue_insn_i` into the multiply unit's staged request |
-| multiply datapath | 225.6 ps | multiply EX1 to EX2 |
-| reduction and permute | 278.9 ps | multiply unit's busy flag into the reduction unit's read request |
-| load-store | 227.7 ps | load-store controls into the address generator's product |
-| write-back (WB) | 425.7 ps | |
-| write ports | 237.3 ps | arbiter reservations into the write port's old word |
-| scoreboard | 449.8 ps | |
-| commit | 612.4 ps | |
+| dispatch (DS) | 158.2 ps | `issue_insn_i` into the dispatch stage's increment range |
+| grant (GR) | 188.1 ps | load-store read pointer into the arbiter's read selects |
+| grant from arbiter state | 233.6 ps | reservations into the read selects |
+| grant from scoreboard | 306.0 ps | a scoreboard copy into the read selects |
+| grant from ROB | 269.6 ps | ROB tail into the read selects |
+| grant to units | 260.4 ps | reservations into the reduction unit's request |
+| read stage (RD) | 630.5 ps | |
+| ALU execute and result | 177.6 ps | operand register into the ALU result |
+| multiply | 175.1 ps | multiply EX1 to EX2 |
+| reduction and permute | 210.2 ps | load-store read pointer into the reduction unit's request |
+| load-store | 186.3 ps | load-store controls into the address generator's product |
+| write-back (WB) | 253.4 ps | |
+| write ports | 231.3 ps | reservations into the write port's old word |
+| scoreboard | 474.8 ps | |
+| commit | 550.0 ps | |
 
-The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under an hour.
+The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). It took 24 minutes in 9.5 GB. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On this layout `make gate-reset` passes (3 minutes, 5.6 GB) and so does `make gate-test` (the smoke test and the first single-upset replay case, 10 minutes, 6.2 GB). The chained-pair and accumulate-chain replay cases were added to `make gate-test` after that run, and pass on the full-size netlist of `make synth` at the same cost as on the RTL.
+EQUIV_AND_GATE_PLACEHOLDER
 
 ## Known issues
 
