@@ -76,7 +76,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | In-place pair with a third add entering the older add's ALU (no separate target) | at most 5 cycles | 5 cycles | `make test-top-chain` |
 | Longest wait of a ready micro-op for its grant, refused ready cycles, against a steady stream from the other units | at most 12 | 8 | `make test-top-grant` |
 | vset then vadd with the queue empty, issue to first write-back (no separate target) | 4 cycles | 4 cycles | `make test-top-dispatch` |
-| Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 5 (chained pair) | `make test-top-radiation` |
+| Single-bit upset in a source operand, extra cycles, worst over the seeds | at most 14 | 3 (one instruction), 4 (chained pair) | `make test-top-radiation` |
 | Double-bit upset, detection to trap response, worst over the seeds | at most 8 cycles | 4 cycles | `make test-top-radiation` |
 | Store with a double-bit data error, last write response to trap response | at most 8 cycles | 4 cycles (6 with SLVERR on an earlier beat) | `make test-top-radiation` |
 | Double-bit upset while a store's write responses are due, the later of detection and the store's last write response to the trap response | at most 8 cycles | 4 cycles | `make test-top-tail` |
@@ -94,28 +94,26 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL its worst slack is -416 ps (267,663 cells, 45,641 flops), on the load-store request into the grant. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (289,972 cells, 48,836 flops) its worst slack is -569 ps, on the load-store address generator's state into the arbiter's read selects. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
-| dispatch (DS) | -364 ps | issue port through predecode and legality into the dispatch stage |
-| grant (GR) | -416 ps | load-store request fields, built from its sequencer, into the arbiter's read selects |
-| grant from arbiter state | +114 ps | |
-| grant from scoreboard | -0.3 ps | scoreboard copies into the read selects |
+| dispatch (DS) | -104 ps | issue port into the dispatch stage's legality |
+| grant (GR) | -569 ps | load-store address generator state into the arbiter's read selects |
+| grant from arbiter state | -229 ps | reservations into the read selects |
+| grant from scoreboard | +44 ps | scoreboard copies into the read selects |
 | grant from ROB | -161 ps | ROB tail into the read selects |
-| grant to units | +243 ps | |
-| ALU execute (EX) | -322 ps | issue port into the ALU's staged first micro-op |
-| ALU result (EX to WB) | -294 ps | ALU datapath |
-| multiply datapath (EX1 to EX3) | -279 ps | multiply EX1 to EX2 |
-| reduction and permute | -321 ps | load-store request into the reduction unit's request registers through the grant |
-| load-store | -121 ps | load-store controls into the address generator's start product |
-| read stage (RD) | +1477 ps | |
-| write-back (WB) | +492 ps | |
-| write ports | +398 ps | |
-| scoreboard | +233 ps | |
-| commit | +167 ps | |
-
-Before the dispatch and grant restructure the worst slack was -946 ps, on the decode, dispatch and first-grant cycle. The restructure (decoded dispatch stage, staged first micro-ops, request fields from registers in the ALU and multiply units, registered grant order, ready lookups from registered state) was the first attempt at the clock, and a second round on the ALU and multiply datapaths was the second. Their last whole-design figures were -492 ps and, at best, -388 ps. The register-file grant was since rebuilt for its block layout, and the load-store unit gained the write tail. Results move by 100 to 300 ps between runs of similar RTL: four recent runs on RTL that differed only in the write tail's fault-address register, one hand-off term and the tracking queue's clear gave -399 ps, -453 ps, -434 ps and -416 ps (this RTL), and single stages moved by up to 290 ps between them.
+| grant to units | -120 ps | reservations into the reduction unit's request |
+| read stage (RD) | +677 ps | |
+| ALU execute (EX) | -498 ps | ALU pipeline state into the request of the next micro-op |
+| ALU result (EX to WB) | -455 ps | ALU datapath |
+| multiply (EX1 to EX3) | -458 ps | multiply EX1 to EX2 |
+| reduction and permute | -449 ps | load-store address generator state into the reduction unit's request through the grant |
+| load-store | -333 ps | address generator state into the outstanding-read count |
+| write-back (WB) | +69 ps | |
+| write ports | +262 ps | |
+| scoreboard | -136 ps | dispatch-stage increment range into the scoreboard copies |
+| commit | +106 ps | |
 
 ### Layout
 
@@ -149,11 +147,11 @@ The layout also reports the worst setup path at the slow corner into each stage 
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-EQUIV_AND_GATE_PLACEHOLDER
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On this layout it took 18 minutes. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On this layout `make gate-reset` passes (control outputs known from X through reset) and so does `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case).
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, still misses the clock by up to 416 ps (see Synthesis), on the load-store request into the grant, the dispatch port path, the ALU and multiply datapaths and the ROB tail into the grant. The routed whole design meets it at both corners (`make pnr-top`, 147.4 ps of setup slack at WC), but from one layout run only, so the spread between runs of the same RTL is not known.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 569 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 158.2 ps of setup slack at WC), from two layout runs of nearly the same RTL (88.7 ps and 158.2 ps), so the spread between runs is known only from those two.
 - The reset is a false path in the top-level constraints, so recovery and removal at the registers are not timed in layout. The release must come from a synchronizer on the same clock in the integration.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
