@@ -175,7 +175,7 @@ $(filter $(COV_DIR)/data/unit_%,$(COV_DATA)): $(COV_DIR)/data/unit_%.dat:
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
 
 formal:
-	$(PYTHON) dv/formal/prove.py $(FORMAL_PROOFS) --rtl $(RTL_DIR) --build $(BUILD)/formal --jobs 3 --timeout 1200
+	$(PYTHON) dv/formal/prove.py $(FORMAL_PROOFS) --rtl $(RTL_DIR) --build $(BUILD)/formal --jobs 3 --timeout 2400
 
 # each proof must fail on its own planted fault, outside CI
 formal-faults:

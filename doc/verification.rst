@@ -100,7 +100,7 @@ Each target is measured by a test and printed as ``TARGET name=value limit=L``. 
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys proofs and bounded checks in ``dv/formal``, about 11 minutes on three cores of a loaded machine, most of it the read rule, and the grant bound adds about 4 minutes on one core. Each task has a time limit of 20 minutes. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
+``make formal`` runs the SymbiYosys proofs and bounded checks in ``dv/formal``, about 11 minutes on three cores of a loaded machine, most of it the read rule, and the grant bound adds about 4 minutes on one core. Each task has a time limit of 40 minutes, because the read rule took 19 minutes when the whole CI ran beside it. Each harness is a formal-only wrapper, and an undecided or timed-out task fails the target. Every proven property also runs as a concurrent assertion in every simulation.
 
 .. list-table::
    :header-rows: 1
