@@ -88,7 +88,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Store's last W handshake to the next load's first AR, answers at a fixed delay | (no target) | 7 cycles | `make test-top-tail` |
 | Next load's first AR against the store's last B, write responses 16 cycles late | before the last B | 11 cycles before | `make test-top-tail` |
 | vadd.vv into a dependent vse32.v, the add's first write-back to the store's first W (no target) | | 35 cycles | `make test-top-memory` |
-| Line and branch coverage of `rtl/` | 90% each | 99.2% of lines, 99.5% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 98.9% of lines, 99.2% of branches | `make coverage` |
 | Cover points of the test plan hit | all, or listed with a reason | 91 of 91 | `make coverage` |
 | Mutants killed or proved equivalent | every row, at most two waived | 78 of 90 killed, 11 proved equivalent, 1 waived (M80) | `make mutants` |
 
