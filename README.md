@@ -49,7 +49,7 @@ Version 1.0. Every feature of the specification is built and tested at the top l
 
 ## Running the checks
 
-`.ci/run` installs the Debian and Python packages it needs and runs the test command:
+`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 25 minutes on an eight-core machine from a fresh clone with an empty HOME:
 
 ```
 make -j"$(nproc)" lint test elab formal mutants coverage
