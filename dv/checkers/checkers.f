@@ -1,3 +1,4 @@
+rgv_chk_pkg.sv
 rgv_issue_chk.sv
 rgv_stage_chk.sv
 rgv_iq_chk.sv

@@ -46,6 +46,12 @@ module rgv_order_chk (
 
   `include "rgv_defines.vh"
 
+  import rgv_chk_pkg::dest_kind;
+  import rgv_chk_pkg::dest_width;
+  import rgv_chk_pkg::element_egs;
+  import rgv_chk_pkg::first_element;
+  import rgv_chk_pkg::written_egs;
+
   localparam int NU = RGV_NUNIT;
   localparam int NRD = RGV_NRD;
   localparam int NWR = RGV_NWR;
@@ -60,62 +66,15 @@ module rgv_order_chk (
     else cycle <= cycle + 1;
   end
 
-  // ELEMENT GROUPS OF AN OPERAND
-  // EGs of a group at register base that hold an element in [first, last)
-  function automatic logic [NEG-1:0] element_egs(input int base, input int width, input int first,
-                                                 input int last);
-    element_egs = '0;
-    if (first < last) begin
-      for (int eg = (first * width) / RGV_EG_W; eg <= ((last - 1) * width) / RGV_EG_W; eg++) begin
-        element_egs[(RGV_EGS*base+eg)%NEG] = 1'b1;
-      end
-    end
-  endfunction
-
   // WRITES OF A DISPATCHED INSTRUCTION
-  // Every EG of the destination group that holds a body element, element 0
-  // alone for a reduction and vmv.s.x, from the larger of vstart and the
-  // offset for vslideup.
+  // The EGs the block checker expects the instruction to write.
   function automatic logic [NEG-1:0] write_set(input int unit, input logic [5:0] op,
                                                input logic [4:0] vd, input logic [31:0] scalar,
                                                input logic [1:0] sew, input int vl,
-                                               input int vstart, input logic [1:0] mop,
+                                               input logic [8:0] vstart, input logic [1:0] mop,
                                                input logic [1:0] eew);
-    int single_width;
-    int width;
-    int first;
-    single_width = 8 << sew;
-    width = single_width;
-    first = vstart;
-    write_set = '0;
-    case (unit)
-      RGV_UNIT_ALU0, RGV_UNIT_ALU1: begin
-        if (op >= RGV_ALU_WADDU && op <= RGV_ALU_WSUB) width = 2 * single_width;
-        else if (op >= RGV_ALU_MSEQ && op <= RGV_ALU_MSGT) width = 1;
-        write_set = element_egs(int'(vd), width, first, vl);
-      end
-      RGV_UNIT_MUL: begin
-        if (op >= RGV_MUL_WMUL && op <= RGV_MUL_WMULSU) width = 2 * single_width;
-        write_set = element_egs(int'(vd), width, first, vl);
-      end
-      RGV_UNIT_RDP: begin
-        if (op == RGV_RDP_SLIDEUP || op == RGV_RDP_SLIDEDOWN) begin
-          if (op == RGV_RDP_SLIDEUP && scalar > 32'(vstart)) begin
-            first = (scalar > 32'(RGV_VLEN)) ? RGV_VLEN : int'(scalar);
-          end
-          write_set = element_egs(int'(vd), width, first, vl);
-        end else if (op != RGV_RDP_MVXS) begin
-          if (op == RGV_RDP_WREDSUMU || op == RGV_RDP_WREDSUM) width = 2 * single_width;
-          write_set = element_egs(int'(vd), width, 0, int'(first < vl));
-        end
-      end
-      default: begin
-        if (op == RGV_LSU_LOAD) begin
-          if (mop != RGV_MOP_INDEXED) width = 8 << eew;
-          write_set = element_egs(int'(vd), width, first, vl);
-        end
-      end
-    endcase
+    write_set = written_egs(dest_kind(unit, op), int'(vd), dest_width(unit, op, sew, mop, eew),
+                            first_element(unit, op, vstart, scalar), vl);
   endfunction
 
   // READS OF A DISPATCHED INSTRUCTION
@@ -352,7 +311,7 @@ module rgv_order_chk (
           reads_q[ds_rob] <= read_set(unit, ds_op, ds_opnd, ds_masked, ds_wide_vs2, ds_vd, ds_vs1,
                                       ds_vs2, ds_sew, int'(ds_vl), int'(ds_vstart), ds_mop, ds_eew);
           writes_q[ds_rob] <= write_set(unit, ds_op, ds_vd, ds_scalar, ds_sew, int'(ds_vl),
-                                        int'(ds_vstart), ds_mop, ds_eew);
+                                        ds_vstart, ds_mop, ds_eew);
           read_q[ds_rob]      <= '0;
           reached_q[ds_rob]   <= '0;
         end

@@ -56,6 +56,15 @@ module rgv_top_chk (
 
   `include "rgv_defines.vh"
 
+  import rgv_chk_pkg::dest_kind_e;
+  import rgv_chk_pkg::DEST_NONE;
+  import rgv_chk_pkg::DEST_BODY;
+  import rgv_chk_pkg::DEST_ELEM0;
+  import rgv_chk_pkg::dest_kind;
+  import rgv_chk_pkg::dest_width;
+  import rgv_chk_pkg::first_element;
+  import rgv_chk_pkg::written_egs;
+
   localparam int NU = RGV_NUNIT;
   localparam int NRD = RGV_NRD;
   localparam int NWR = RGV_NWR;
@@ -65,12 +74,6 @@ module rgv_top_chk (
   localparam int ROB_DEPTH = RGV_ROB_DEPTH;
   localparam int RAW_EG_W = RGV_RAW_EG_W;
   localparam int ORDER_DEPTH = 16;  // allocated entries awaiting their response
-
-  typedef enum logic [1:0] {
-    DEST_NONE,
-    DEST_BODY,
-    DEST_ELEM0
-  } dest_kind_e;
 
   // A deposit of the same bit into two scoreboard copies can make the vote
   // report a ready bit that no write set. The radiation test sets this flag
@@ -108,75 +111,6 @@ module rgv_top_chk (
   a_issue_ready_in_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vrf_clear_busy |-> !issue_ready_o)
   else $error("issue_ready_o high during the register-file clear");
-
-  // DESTINATION OF A DISPATCHED INSTRUCTION
-  // Every EG of the destination group that holds a body element is written
-  // once. Element 0 is the only body element of a reduction and of vmv.s.x.
-  function automatic dest_kind_e dest_kind(input int unit, input logic [5:0] op);
-    case (unit)
-      RGV_UNIT_ALU0, RGV_UNIT_ALU1, RGV_UNIT_MUL: dest_kind = DEST_BODY;
-      RGV_UNIT_RDP: begin
-        if (op == RGV_RDP_SLIDEUP || op == RGV_RDP_SLIDEDOWN) dest_kind = DEST_BODY;
-        else if (op == RGV_RDP_MVXS) dest_kind = DEST_NONE;
-        else dest_kind = DEST_ELEM0;
-      end
-      default: dest_kind = (op == RGV_LSU_LOAD) ? DEST_BODY : DEST_NONE;
-    endcase
-  endfunction
-
-  // First element written. vslideup leaves the elements below its offset
-  // unchanged, as it does those below vstart.
-  function automatic int first_element(input int unit, input logic [5:0] op,
-                                       input logic [8:0] vstart, input logic [31:0] scalar);
-    first_element = int'(vstart);
-    if (unit == RGV_UNIT_RDP && op == RGV_RDP_SLIDEUP && scalar > 32'(vstart)) begin
-      first_element = (scalar > 32'(RGV_VLEN)) ? RGV_VLEN : int'(scalar);
-    end
-  endfunction
-
-  // bits per destination element, 1 for a mask
-  function automatic int dest_width(input int unit, input logic [5:0] op, input logic [1:0] sew,
-                                    input logic [1:0] mop, input logic [1:0] eew);
-    int single_width;
-    single_width = 8 << sew;
-    dest_width   = single_width;
-    case (unit)
-      RGV_UNIT_ALU0, RGV_UNIT_ALU1: begin
-        if (op >= RGV_ALU_WADDU && op <= RGV_ALU_WSUB) dest_width = 2 * single_width;
-        else if (op >= RGV_ALU_MSEQ && op <= RGV_ALU_MSGT) dest_width = 1;
-      end
-      RGV_UNIT_MUL: begin
-        if (op >= RGV_MUL_WMUL && op <= RGV_MUL_WMULSU) dest_width = 2 * single_width;
-      end
-      RGV_UNIT_RDP: begin
-        if (op == RGV_RDP_WREDSUMU || op == RGV_RDP_WREDSUM) dest_width = 2 * single_width;
-      end
-      default: begin
-        if (mop != RGV_MOP_INDEXED) dest_width = 8 << eew;
-      end
-    endcase
-  endfunction
-
-  // EGs of a group at register base that hold an element in [first, last)
-  function automatic logic [NEG-1:0] element_egs(input int base, input int width, input int first,
-                                                 input int last);
-    element_egs = '0;
-    if (first < last) begin
-      for (int eg = (first * width) / RGV_EG_W; eg <= ((last - 1) * width) / RGV_EG_W; eg++) begin
-        element_egs[(RGV_EGS*base+eg)%NEG] = 1'b1;
-      end
-    end
-  endfunction
-
-  function automatic logic [NEG-1:0] written_egs(input dest_kind_e kind, input int base,
-                                                 input int width, input int first,
-                                                 input int last);
-    case (kind)
-      DEST_BODY: written_egs = element_egs(base, width, first, last);
-      DEST_ELEM0: written_egs = element_egs(base, width, 0, int'(first < last));
-      default: written_egs = '0;
-    endcase
-  endfunction
 
   // PER-INSTRUCTION RECORD
   // Indexed by ROB entry, filled at dispatch and kept until the response is
