@@ -1,4 +1,4 @@
-// In-flight table, per-EG hazard pairs, WAR records, generation table and the unit choice.
+// In-flight table, per-EG hazard pairs, WAR records, generation table with parity, unit choice.
 module rgv_issue_hazard (
     clk_i,
     rst_ni,
@@ -100,16 +100,33 @@ module rgv_issue_hazard (
   wire [RGV_UNIT_W-1:0] target_index;
 
   // LAST INSTRUCTION PER UNIT
+  // A flush clears them with their parity. Every in-flight entry is gone then, and the
+  // next dispatch to a unit writes its index before any record can name it.
   reg [NU*ROB_W-1:0] last_rob_q;
+  reg [NU-1:0] last_par_q;
+  reg [NU-1:0] last_err;
   integer last_unit;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_rob_q <= {NU * ROB_W{1'b0}};
+      last_par_q <= {NU{1'b0}};
+    end else if (flush_i) begin
+      last_rob_q <= {NU * ROB_W{1'b0}};
+      last_par_q <= {NU{1'b0}};
     end else if (issue_i) begin
       for (last_unit = 0; last_unit < NU; last_unit = last_unit + 1) begin
-        if (target_index == last_unit[RGV_UNIT_W-1:0]) last_rob_q[last_unit*ROB_W+:ROB_W] <= rob_tail_i;
+        if (target_index == last_unit[RGV_UNIT_W-1:0]) begin
+          last_rob_q[last_unit*ROB_W+:ROB_W] <= rob_tail_i;
+          last_par_q[last_unit] <= ^rob_tail_i;
+        end
       end
+    end
+  end
+
+  always @* begin
+    for (last_unit = 0; last_unit < NU; last_unit = last_unit + 1) begin
+      last_err[last_unit] = ^{last_par_q[last_unit], last_rob_q[last_unit*ROB_W+:ROB_W]};
     end
   end
 
@@ -123,6 +140,12 @@ module rgv_issue_hazard (
   wire [DEPTH-1:0] waw_hits;  // writers that meet the destination
   wire [NU-1:0] prod_unit_hit[0:DEPTH];
   wire [DEPTH-1:0] rec_hit[0:NA-1];  // per-EG reader, by aligned unit
+  wire [DEPTH-1:0] fly_err;  // entry fails its check
+
+  // Parity of the fields written at dispatch. The unit's own bit follows the unit choice
+  // through a mux of its own, so it adds nothing to the end of that path.
+  wire fly_par = ^{dst_i, src_i, aligned_i, emul_i, mask_i, body_i, first_i, last_i};
+  wire fly_unit_par;
 
   assign war_bad_hit[0] = {NU{1'b0}};
   assign waw_unit_hit[0] = {NU{1'b0}};
@@ -144,6 +167,9 @@ module rgv_issue_hazard (
       reg                   body_q;
       reg  [     EGI_W-1:0] first_q;
       reg  [     EGI_W-1:0] last_q;
+      reg                   valid_chk_q;  // second copy of valid_q
+      reg                   unit_par_q;
+      reg                   par_q;
       wire                  set = issue_i && (rob_tail_i == SLOT_INDEX);
       wire [        NU-1:0] done_hit;
 
@@ -180,6 +206,29 @@ module rgv_issue_hazard (
           valid_q <= 1'b0;
         end
       end
+
+      // CHECK BITS
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_chk_q <= 1'b0;
+          unit_par_q  <= ^UNIT_NONE;
+          par_q       <= ^RGV_LMUL_1;
+        end else if (flush_i) begin
+          valid_chk_q <= 1'b0;
+        end else if (set) begin
+          valid_chk_q <= 1'b1;
+          unit_par_q  <= fly_unit_par;
+          par_q       <= fly_par;
+        end else if (done_hit != {NU{1'b0}}) begin
+          valid_chk_q <= 1'b0;
+        end
+      end
+
+      // Fields are checked only while the entry is valid, so the flush also ends a report
+      // for an upset field. The valid bit is checked against its copy always.
+      assign fly_err[slot] = (valid_q != valid_chk_q) ||
+          (valid_q && (^{unit_par_q, unit_q} || ^{par_q, dst_q, src_q, aligned_q, emul_q, mask_q, body_q,
+                                                   first_q, last_q}));
 
       // pairs against this entry
       wire war_hit = valid_q && ((src_q & dst_i) != {NREG{1'b0}});
@@ -238,6 +287,7 @@ module rgv_issue_hazard (
   wire [NU-1:0] target = alu ? alu_target : (own_ok ? own_unit : {NU{1'b0}});
 
   assign target_index = (alu && alu1_pick) ? UNIT_ALU1 : unit_i;
+  assign fly_unit_par = (alu && alu1_pick) ? ^UNIT_ALU1 : ^unit_i;
 
   // WAR RECORDS
   // The youngest older per-EG reader in each aligned unit: the unit's last
@@ -337,10 +387,14 @@ module rgv_issue_hazard (
     end
   end
 
-  // The upset field stays wrong until the flush clears the table, so the fault is
+  // FAULT
+  // The generation table, the in-flight table and the last-instruction registers report
+  // together. An upset value stays wrong until the flush clears it, so the fault is
   // reported once: a second report after the trap would be held and taken at the
   // handler's first instruction.
   reg fault_seen_q;
+  wire table_err = (own_err != {DEPTH * NREG{1'b0}}) || (fly_err != {DEPTH{1'b0}}) ||
+      (last_err != {NU{1'b0}});
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,7 +404,7 @@ module rgv_issue_hazard (
       fault_q <= 1'b0;
       fault_seen_q <= 1'b0;
     end else begin
-      fault_q <= (own_err != {DEPTH * NREG{1'b0}}) && !fault_seen_q && !fault_q;
+      fault_q <= table_err && !fault_seen_q && !fault_q;
       fault_seen_q <= fault_seen_q || fault_q;
     end
   end
