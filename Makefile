@@ -56,18 +56,19 @@ test-model: cases
 UNITS := issue issue-sweep secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp lsu
 SB_SMALL := -G NREG=8 -G EGS=2
 UNIT_CHK := dv/checkers/rgv_unit_chk.sv
+WAR_CHK := dv/checkers/rgv_war_chk.sv
 
 unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4):$(PYPATH),$(5),$(6))
 
 test-unit: $(addprefix test-unit-,$(UNITS))
 
 test-unit-issue:
-	$(call unit_run,issue,rgv_issue,test_issue,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv,)
+	$(call unit_run,issue,rgv_issue,test_issue,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv dv/checkers/rgv_hazard_chk.sv,)
 test-unit-issue-sweep:
-	$(call unit_run,issue_sweep,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv,)
+	$(call unit_run,issue_sweep,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv dv/checkers/rgv_hazard_chk.sv,)
 # every case of the sweep, outside CI
 test-unit-issue-sweep-full:
-	RGV_SWEEP=full $(call unit_run,issue_sweep_full,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv,)
+	RGV_SWEEP=full $(call unit_run,issue_sweep_full,rgv_issue,test_issue_sweep,issue,$(RTL_DIR)/rgv_issue.f dv/checkers/rgv_issue_chk.sv dv/checkers/rgv_iq_chk.sv dv/checkers/rgv_hazard_chk.sv,)
 test-unit-secded:
 	$(call unit_run,secded,tb_secded,test_secded,vrf,$(RTL_DIR)/rgv_secded.f dv/unit/vrf/tb_secded.v,)
 test-unit-vrf:
@@ -83,9 +84,9 @@ test-unit-sb-small-upset:
 test-unit-cmt:
 	$(call unit_run,cmt,rgv_cmt,test_cmt,cmt,$(RTL_DIR)/rgv_cmt.f dv/checkers/rgv_cmt_chk.sv,)
 test-unit-alu:
-	$(call unit_run,alu,rgv_alu,test_rgv_alu,alu,$(RTL_DIR)/rgv_alu.f $(UNIT_CHK) dv/checkers/rgv_alu_chk.sv,)
+	$(call unit_run,alu,rgv_alu,test_rgv_alu,alu,$(RTL_DIR)/rgv_alu.f $(UNIT_CHK) $(WAR_CHK) dv/checkers/rgv_alu_chk.sv,)
 test-unit-mul:
-	$(call unit_run,mul,rgv_mul,test_rgv_mul,mul,$(RTL_DIR)/rgv_mul.f $(UNIT_CHK) dv/checkers/rgv_mul_chk.sv,)
+	$(call unit_run,mul,rgv_mul,test_rgv_mul,mul,$(RTL_DIR)/rgv_mul.f $(UNIT_CHK) $(WAR_CHK) dv/checkers/rgv_mul_chk.sv,)
 test-unit-rdp:
 	$(call unit_run,rdp,rgv_rdp,test_rdp,rdp,$(RTL_DIR)/rgv_rdp.f $(UNIT_CHK) dv/checkers/rgv_rdp_chk.sv,)
 test-unit-lsu:

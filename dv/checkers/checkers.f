@@ -1,10 +1,12 @@
 rgv_chk_pkg.sv
 rgv_issue_chk.sv
+rgv_hazard_chk.sv
 rgv_stage_chk.sv
 rgv_iq_chk.sv
 rgv_vrf_chk.sv
 rgv_sb_chk.sv
 rgv_unit_chk.sv
+rgv_war_chk.sv
 rgv_alu_chk.sv
 rgv_mul_chk.sv
 rgv_rdp_chk.sv
