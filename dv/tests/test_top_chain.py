@@ -8,7 +8,7 @@ from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BI
                           register_contents, sweep_ops)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, alu, csr_write, memory_op, mul, set_vtype, vlmax
-from tb.vrf_access import EG_BYTES, EGS_PER_REG, LANES, REGS
+from tb.vrf_access import EG_BYTES, EGS_PER_REG, LANES, REGS, VrfAccess
 from test_top_targets import (DEPENDENT_ADD_GAP_LIMIT, ISSUE_TO_WRITEBACK_LIMIT, InstructionWrites,
                               report, watch_writes)
 
@@ -599,6 +599,185 @@ async def generation_table_upset(dut, kind):
             raise MismatchError(f"{what} in cycle {cycle}: vstart {record.response.vstart}, the older add "
                                 f"had written EGs 0 to {len(written) - 1}, so expected {want}")
         harness.log.info(f"{what} in cycle {cycle} (ROBs {older}, {younger}): trap {record.response}")
+        await harness.finish_radiation()
+
+
+# WAR-RECORD AND IN-FLIGHT-TABLE UPSETS
+# Dependency-dense streams at SEW 32 and LMUL 8 on v0, v8, v16 and v24: in-place adds, vmacc
+# chains and sources overwritten by their consumer, mixed over both ALUs and the multiply unit so
+# that writers carry WAR records of readers in other units.
+
+DENSE_POOL = (
+    alu("vadd", "v", 8, 8, 16), alu("vadd", "v", 8, 8, 24), alu("vsub", "v", 8, 8, 0),
+    alu("vadd", "v", 8, 0, 16), alu("vadd", "v", 0, 8, 24), alu("vxor", "v", 16, 8, 0),
+    mul("vmacc", "v", 8, 24, 16), mul("vmacc", "v", 8, 24, 0), mul("vmul", "v", 16, 8, 24),
+    mul("vmacc", "v", 0, 8, 16), alu("vadd", "v", 24, 0, 8), alu("vsub", "v", 16, 16, 8),
+)
+DENSE_LENGTH = 10
+ALIGNED_UNITS = ("alu0", "alu1", "mul")
+RECORD_CONTEXTS = 2
+ROB_BITS = 3
+
+
+def dense_stream(rng):
+    return [set_vtype(32, 8)] + [rng.choice(DENSE_POOL) for _ in range(DENSE_LENGTH)]
+
+
+class WarRecords:
+    """Deposits into one copy of an aligned unit's WAR records. Record (context, unit) has its valid
+    bit at 3 * context + unit and its ROB index at 3 * (3 * context + unit)."""
+
+    def __init__(self, dut, unit):
+        scope = dut.u_mul if unit == "mul" else VrfAccess._child(dut, "g_alu", ALIGNED_UNITS.index(unit)).u_alu
+        self.copies = [VrfAccess._child(scope.u_war, "g_copy", c) for c in range(SB_COPIES)]
+
+    def values(self):
+        return [(int(c.rec_valid_q.value), int(c.rec_rob_q.value)) for c in self.copies]
+
+    def voted(self):
+        (va, ra), (vb, rb), (vc, rc) = self.values()
+        return (va & vb) | (va & vc) | (vb & vc), (ra & rb) | (ra & rc) | (rb & rc)
+
+    def live(self):
+        valid, _ = self.voted()
+        return [k for k in range(RECORD_CONTEXTS * len(ALIGNED_UNITS)) if (valid >> k) & 1]
+
+    def flip(self, copy, record, bit):
+        """bit None flips the valid bit, otherwise that bit of the recorded ROB index."""
+        handle = self.copies[copy]
+        if bit is None:
+            handle.rec_valid_q.value = int(handle.rec_valid_q.value) ^ (1 << record)
+        else:
+            handle.rec_rob_q.value = int(handle.rec_rob_q.value) ^ (1 << (ROB_BITS * record + bit))
+
+    def agree(self):
+        values = self.values()
+        return values[0] == values[1] == values[2]
+
+
+WAR_RECORD_SEEDS = 8
+
+
+@cocotb.test()
+@cocotb.parametrize(unit=ALIGNED_UNITS)
+async def war_record_single_copy(dut, unit):
+    """One bit of one copy of the unit's WAR records flipped at a random cycle of a dependency-dense
+    stream, on a live record when there is one: outvoted with no trap, the copies agree again one
+    cycle later, and every committed value matches the model."""
+    harness = await new_harness(dut, 100 + ALIGNED_UNITS.index(unit), radiation=True)
+    harness.allowed_causes = ()
+    records = WarRecords(dut, unit)
+    live_hits = 0
+    for number in range(WAR_RECORD_SEEDS):
+        rng = random.Random(f"war record {unit} {harness.seed} {number}")
+        await harness.restart_from(register_contents(rng))
+        await harness.run_restartable([set_vtype(32, 8)])
+        start, delay = harness.env.cycle, rng.randrange(4, 80)
+        seen = []
+
+        def trigger(start=start, delay=delay):
+            waited = harness.env.cycle - start
+            return waited >= delay and (records.live() or waited >= delay + 40)
+
+        def action(rng=rng, seen=seen):
+            live = records.live()
+            record = rng.choice(live) if live else rng.randrange(RECORD_CONTEXTS * len(ALIGNED_UNITS))
+            copy, bit = rng.randrange(SB_COPIES), rng.choice([None] + list(range(ROB_BITS)))
+            records.flip(copy, record, bit)
+            seen.append((harness.env.cycle, copy, record, bit, bool(live)))
+
+            def agree():
+                if not records.agree():
+                    raise MismatchError(f"{unit}: WAR record copies still differ one cycle after the flip "
+                                        f"of copy {copy} record {record} in cycle {seen[0][0]}")
+            harness.injector.checks.append(agree)
+        harness.injector.at(trigger, action, f"flip a WAR record copy of {unit}")
+        await harness.run_restartable(dense_stream(rng))
+        if not seen:
+            raise MismatchError(f"{unit} seed {number}: the upset was never deposited")
+        cycle, copy, record, bit, live = seen[0]
+        live_hits += live
+        what = "valid bit" if bit is None else f"ROB bit {bit}"
+        harness.log.info(f"{unit} seed {number}: copy {copy} record {record} {what} flipped in cycle "
+                         f"{cycle}, {'live' if live else 'no live'} record")
+        await harness.env.cycles(2)
+        await harness.finish_radiation()
+    assert live_hits >= WAR_RECORD_SEEDS // 2, \
+        f"only {live_hits} of {WAR_RECORD_SEEDS} flips met a live record, so the streams miss the records"
+
+
+class InFlightTable:
+    """Deposits into the issue unit's in-flight table and last-instruction registers."""
+
+    FIELDS = (("valid_q", 1), ("valid_chk_q", 1), ("unit_q", 3), ("unit_par_q", 1), ("par_q", 1),
+              ("dst_q", 32), ("src_q", 32), ("aligned_q", 1), ("emul_q", 2), ("mask_q", 1),
+              ("body_q", 1), ("first_q", 5), ("last_q", 5))
+
+    def __init__(self, dut):
+        self.hazard = dut.u_issue.u_hazard
+        self.slots = [VrfAccess._child(self.hazard, "g_fly", e) for e in range(8)]
+
+    def valid(self):
+        return [e for e, slot in enumerate(self.slots) if int(slot.valid_q.value)]
+
+    def flip(self, slot, field, bit):
+        handle = getattr(self.slots[slot], field)
+        handle.value = int(handle.value) ^ (1 << bit)
+
+    def flip_last(self, unit, bit):
+        """bit 3 is the unit's parity bit."""
+        if bit == ROB_BITS:
+            self.hazard.last_par_q.value = int(self.hazard.last_par_q.value) ^ (1 << unit)
+        else:
+            self.hazard.last_rob_q.value = int(self.hazard.last_rob_q.value) ^ (1 << (ROB_BITS * unit + bit))
+
+
+IN_FLIGHT_TARGETS = tuple(name for name, _ in InFlightTable.FIELDS) + ("last_rob",)
+IN_FLIGHT_SEEDS = 3
+
+
+@cocotb.test()
+@cocotb.parametrize(field=IN_FLIGHT_TARGETS)
+async def in_flight_upset(dut, field):
+    """One bit of the field in an entry of an in-flight instruction, or of a unit's last-instruction
+    register, flipped at a random cycle of a dependency-dense stream: one cause 25 trap with tval 0,
+    the register file at the trap is that of the older instructions and the trapping one's elements
+    below vstart, and after the handler's restart every committed value matches the model."""
+    harness = await new_harness(dut, 120 + IN_FLIGHT_TARGETS.index(field), radiation=True)
+    harness.allowed_causes = (CAUSE_CONTROL,)
+    table = InFlightTable(dut)
+    widths = dict(InFlightTable.FIELDS)
+    for number in range(IN_FLIGHT_SEEDS):
+        rng = random.Random(f"in flight {field} {harness.seed} {number}")
+        await harness.restart_from(register_contents(rng))
+        await harness.run_restartable([set_vtype(32, 8)])
+        start, delay = harness.env.cycle, rng.randrange(4, 60)
+        seen = []
+
+        # a younger instruction waits to take a fault that its older one no longer can
+        def trigger(start=start, delay=delay):
+            return (harness.env.cycle - start >= delay and table.valid()
+                    and len(harness.expected) >= 2)
+
+        def action(rng=rng, seen=seen):
+            if field == "last_rob":
+                unit, bit = rng.randrange(5), rng.randrange(ROB_BITS + 1)
+                table.flip_last(unit, bit)
+                seen.append((harness.env.cycle, f"last-instruction register of unit {unit} bit {bit}"))
+                return
+            slot, bit = rng.choice(table.valid()), rng.randrange(widths[field])
+            table.flip(slot, field, bit)
+            seen.append((harness.env.cycle, f"{field} bit {bit} of entry {slot}"))
+        harness.injector.at(trigger, action, f"flip {field}")
+        harness.traps.clear()
+        await harness.run_restartable(dense_stream(rng) + [set_vtype(32, 8)])
+        if not seen:
+            raise MismatchError(f"{field} seed {number}: the upset was never deposited")
+        cycle, what = seen[0]
+        if len(harness.traps) != 1:
+            raise MismatchError(f"{what} in cycle {cycle}: {len(harness.traps)} traps for one upset")
+        record = harness.traps[0]
+        harness.log.info(f"{what} in cycle {cycle}: trap {record.response} at {record.text}")
         await harness.finish_radiation()
 
 
