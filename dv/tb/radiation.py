@@ -8,8 +8,8 @@ from model.rvv_model import (ACCUMULATE, COMPARES, NARROWING, REDUCTIONS, WIDE_S
                              decode)
 from tb.runner import Harness, MismatchError
 from tb.streams import CSR_VSTART, Op, csr_write, reduction, set_vtype
-from tb.vrf_access import (EG_BYTES, EGS_PER_REG, LANES, REGS, VLENB, WORD_BYTES, eg_address,
-                           encode, is_codeword)
+from tb.vrf_access import (EG_BYTES, EGS_PER_REG, LANES, REGS, VLENB, WORD_BYTES, VrfAccess,
+                           eg_address, encode, is_codeword)
 
 WORD_BITS = 39
 DATA_BITS = 32
@@ -22,6 +22,10 @@ CAUSE_CONTROL = 25
 SB_COPIES = 3
 ENTRY_BITS = 9
 ENTRY_PARITY = 8  # after four 2-bit pending-write counts
+
+ALIGNED_UNITS = ("alu0", "alu1", "mul")
+RECORD_CONTEXTS = 2          # WAR records: two contexts of three records each
+RECORD_BITS = 3              # ROB index of a record
 
 RESTORE_LIMIT = 64           # cycles allowed for the undo-log restore after a trap response
 
@@ -773,6 +777,73 @@ class RandomCopyFlips:
                 raise MismatchError(f"seed {self.harness.seed}: scoreboard copies still differ on "
                                     f"registers {differing} one cycle after a flip of copy {copy} bit "
                                     f"{bit} of v{reg} in cycle {cycle}")
+        self.harness.injector.checks.append(agree)
+
+
+class WarRecords:
+    """Deposits into one copy of an aligned unit's WAR records. Record (context, unit) has its valid
+    bit at 3 * context + unit and its ROB index at 3 * (3 * context + unit)."""
+
+    def __init__(self, dut, unit):
+        if unit == "mul":
+            scope = dut.u_mul
+        else:
+            scope = VrfAccess._child(dut, "g_alu", ALIGNED_UNITS.index(unit)).u_alu
+        self.copies = [VrfAccess._child(scope.u_war, "g_copy", c) for c in range(SB_COPIES)]
+
+    def values(self):
+        return [(int(c.rec_valid_q.value), int(c.rec_rob_q.value)) for c in self.copies]
+
+    def voted(self):
+        (va, ra), (vb, rb), (vc, rc) = self.values()
+        return (va & vb) | (va & vc) | (vb & vc), (ra & rb) | (ra & rc) | (rb & rc)
+
+    def live(self):
+        valid, _ = self.voted()
+        return [k for k in range(RECORD_CONTEXTS * len(ALIGNED_UNITS)) if (valid >> k) & 1]
+
+    def flip(self, copy, record, bit):
+        """bit None flips the valid bit, otherwise that bit of the recorded ROB index."""
+        handle = self.copies[copy]
+        if bit is None:
+            handle.rec_valid_q.value = int(handle.rec_valid_q.value) ^ (1 << record)
+        else:
+            handle.rec_rob_q.value = int(handle.rec_rob_q.value) ^ (1 << (RECORD_BITS * record + bit))
+
+    def agree(self):
+        values = self.values()
+        return values[0] == values[1] == values[2]
+
+
+class RandomWarFlips:
+    """Flips one bit of one copy of an aligned unit's WAR records at random falling edges and checks
+    the repair one cycle later."""
+
+    def __init__(self, harness, seed, rate=0.1):
+        self.harness = harness
+        self.rng = random.Random(seed)
+        self.rate = rate
+        self.units = [WarRecords(harness.dut, unit) for unit in ALIGNED_UNITS]
+        self.flips = 0
+        self.live = 0
+
+    def __call__(self):
+        if self.rng.random() >= self.rate:
+            return
+        unit = self.rng.randrange(len(ALIGNED_UNITS))
+        records = self.units[unit]
+        record = self.rng.randrange(RECORD_CONTEXTS * len(ALIGNED_UNITS))
+        copy, bit = self.rng.randrange(SB_COPIES), self.rng.choice([None] + list(range(RECORD_BITS)))
+        self.live += record in records.live()
+        records.flip(copy, record, bit)
+        self.flips += 1
+        cycle = self.harness.env.cycle
+
+        def agree():
+            if not records.agree():
+                raise MismatchError(f"seed {self.harness.seed}: WAR record copies of {ALIGNED_UNITS[unit]} "
+                                    f"still differ one cycle after a flip of copy {copy} record {record} "
+                                    f"in cycle {cycle}")
         self.harness.injector.checks.append(agree)
 
 

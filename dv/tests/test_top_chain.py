@@ -3,9 +3,9 @@ import random
 import cocotb
 
 from model.rvv_model import Response
-from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_PARITY,
-                          SB_COPIES, Radiation, RadiationHarness, deposit_now,
-                          register_contents, sweep_ops)
+from tb.radiation import (ALIGNED_UNITS, CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS,
+                          ENTRY_PARITY, RECORD_BITS, RECORD_CONTEXTS, SB_COPIES, Radiation,
+                          RadiationHarness, WarRecords, deposit_now, register_contents, sweep_ops)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, alu, csr_write, memory_op, mul, set_vtype, vlmax
 from tb.vrf_access import EG_BYTES, EGS_PER_REG, LANES, REGS, VrfAccess
@@ -614,45 +614,11 @@ DENSE_POOL = (
     mul("vmacc", "v", 0, 8, 16), alu("vadd", "v", 24, 0, 8), alu("vsub", "v", 16, 16, 8),
 )
 DENSE_LENGTH = 10
-ALIGNED_UNITS = ("alu0", "alu1", "mul")
-RECORD_CONTEXTS = 2
 ROB_BITS = 3
 
 
 def dense_stream(rng):
     return [set_vtype(32, 8)] + [rng.choice(DENSE_POOL) for _ in range(DENSE_LENGTH)]
-
-
-class WarRecords:
-    """Deposits into one copy of an aligned unit's WAR records. Record (context, unit) has its valid
-    bit at 3 * context + unit and its ROB index at 3 * (3 * context + unit)."""
-
-    def __init__(self, dut, unit):
-        scope = dut.u_mul if unit == "mul" else VrfAccess._child(dut, "g_alu", ALIGNED_UNITS.index(unit)).u_alu
-        self.copies = [VrfAccess._child(scope.u_war, "g_copy", c) for c in range(SB_COPIES)]
-
-    def values(self):
-        return [(int(c.rec_valid_q.value), int(c.rec_rob_q.value)) for c in self.copies]
-
-    def voted(self):
-        (va, ra), (vb, rb), (vc, rc) = self.values()
-        return (va & vb) | (va & vc) | (vb & vc), (ra & rb) | (ra & rc) | (rb & rc)
-
-    def live(self):
-        valid, _ = self.voted()
-        return [k for k in range(RECORD_CONTEXTS * len(ALIGNED_UNITS)) if (valid >> k) & 1]
-
-    def flip(self, copy, record, bit):
-        """bit None flips the valid bit, otherwise that bit of the recorded ROB index."""
-        handle = self.copies[copy]
-        if bit is None:
-            handle.rec_valid_q.value = int(handle.rec_valid_q.value) ^ (1 << record)
-        else:
-            handle.rec_rob_q.value = int(handle.rec_rob_q.value) ^ (1 << (ROB_BITS * record + bit))
-
-    def agree(self):
-        values = self.values()
-        return values[0] == values[1] == values[2]
 
 
 WAR_RECORD_SEEDS = 8
@@ -682,7 +648,7 @@ async def war_record_single_copy(dut, unit):
         def action(rng=rng, seen=seen):
             live = records.live()
             record = rng.choice(live) if live else rng.randrange(RECORD_CONTEXTS * len(ALIGNED_UNITS))
-            copy, bit = rng.randrange(SB_COPIES), rng.choice([None] + list(range(ROB_BITS)))
+            copy, bit = rng.randrange(SB_COPIES), rng.choice([None] + list(range(RECORD_BITS)))
             records.flip(copy, record, bit)
             seen.append((harness.env.cycle, copy, record, bit, bool(live)))
 

@@ -11,8 +11,8 @@ from model.rvv_model import (CAUSE_ILLEGAL, CAUSE_LOAD_FAULT, CAUSE_LOAD_MISALIG
                              CAUSE_STORE_MISALIGNED, REDUCTIONS, RvvModel, decode)
 from tb.axi_mem import BEAT_BYTES, access_plan
 from tb.radiation import (CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, Group, RadiationHarness,
-                          RandomCopyFlips, TrapRecord, model_word, operand_groups, restore, sew_lmul,
-                          sweep_ops, tval_word)
+                          RandomCopyFlips, RandomWarFlips, TrapRecord, model_word, operand_groups, restore,
+                          sew_lmul, sweep_ops, tval_word)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import (CSR_VSTART, CSRRWI, Op, StreamGenerator, csr_insn, csr_write, memory_op,
                         set_vtype)
@@ -701,7 +701,9 @@ async def regression(dut, seed, unit_faults=True, split_faults=True, memory_oper
     upsets = OperandUpsets(harness, seed, rate=rng.choice((0.0, 0.01, 0.03)), double_rate=0.2,
                            memory_operands=memory_operands, split_stores=split_stores)
     flips = RandomCopyFlips(harness, seed + 1, rate=rng.choice((0.0, 0.05, 0.2)))
-    harness.injector.sources += [upsets, flips]
+    # drawn on a generator of its own, so that the streams of earlier seeds stay as they were
+    war_flips = RandomWarFlips(harness, seed + 2, rate=0.05)
+    harness.injector.sources += [upsets, flips, war_flips]
     harness.report_on_failure()
     resets = sorted(rng.sample(range(20, 200), rng.choice((0, 1, 1, 2))))
     fault_rate = rng.choice((0.0, 0.1, 0.25))
@@ -723,7 +725,8 @@ async def regression(dut, seed, unit_faults=True, split_faults=True, memory_oper
         raise
     harness.log.info(f"seed {seed}: {harness.issued} instructions, {harness.env.cycle} cycles, "
                      f"{upsets.singles} single and {upsets.doubles} double upsets {upsets.by_role}, "
-                     f"{flips.flips} copy flips, {harness.counts}")
+                     f"{flips.flips} copy flips, {war_flips.flips} WAR record flips ({war_flips.live} on "
+                     f"live records), {harness.counts}")
 
 
 # kinds of stimulus; the default seeds leave out those that meet a known design fault, and
