@@ -209,6 +209,8 @@ synth:
 	grep -A2 "^== stage" $(BUILD)/synth/$(TOP).log
 	@flops=$$(awk '/^module rgv_sb_copy/,/^endmodule/' $(BUILD)/synth/$(TOP).v | grep -cE '^ +DFF'); \
 	echo "scoreboard flops $$flops, expected 864"; test "$$flops" -eq 864
+	@flops=$$(grep -cE '^ +DFF[^ ]* .*u_war\.g_copy\[' $(BUILD)/synth/$(TOP).v); \
+	echo "WAR record flops $$flops, expected 216"; test "$$flops" -eq 216
 
 # LAYOUT
 # The whole design is synthesized with the top-level SDC and laid out flat in one piece, at both

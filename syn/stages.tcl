@@ -25,11 +25,15 @@ if {[info commands stage_report] eq ""} {
 }
 
 stage_report "dispatch (DS)" u_issue.*
+path_report "dispatch from the in-flight table" u_issue.u_hazard.* {u_issue.* u_vrf.u_arb.*}
+stage_report "issue table fault" u_issue.u_hazard.fault_q*
 stage_report "grant (GR)" u_vrf.u_arb.*
 path_report "grant from arbiter state" u_vrf.u_arb.* u_vrf.u_arb.*
 path_report "grant from scoreboard" u_sb.* u_vrf.u_arb.*
 path_report "grant from ROB" u_cmt.* u_vrf.u_arb.*
 path_report "grant to units" u_vrf.u_arb.* {g_alu* u_mul.* u_rdp.* u_lsu.*}
+path_report "grant from WAR records" {g_alu*.u_alu.u_war.* u_mul.u_war.*} u_vrf.u_arb.*
+path_report "WAR records" {g_alu* u_mul.*} {g_alu*.u_alu.u_war.* u_mul.u_war.*}
 stage_report "read stage (RD)" u_vrf.opd_q*
 stage_report "ALU execute (EX)" g_alu*
 stage_report "ALU result (EX to WB)" g_alu*.u_pipe.wb_data_q*
