@@ -699,7 +699,7 @@ class InFlightTable:
 
 
 IN_FLIGHT_TARGETS = tuple(name for name, _ in InFlightTable.FIELDS) + ("last_rob",)
-IN_FLIGHT_SEEDS = 3
+IN_FLIGHT_SEEDS = 4
 
 
 @cocotb.test()
@@ -725,15 +725,20 @@ async def in_flight_upset(dut, field):
             return (harness.env.cycle - start >= delay and table.valid()
                     and len(harness.expected) >= 2)
 
-        def action(rng=rng, seen=seen):
+        def action(rng=rng, seen=seen, number=number):
             if field == "last_rob":
                 unit, bit = rng.randrange(5), rng.randrange(ROB_BITS + 1)
                 table.flip_last(unit, bit)
                 seen.append((harness.env.cycle, f"last-instruction register of unit {unit} bit {bit}"))
                 return
-            slot, bit = rng.choice(table.valid()), rng.randrange(widths[field])
+            # the valid bit and its copy are also flipped in a free entry, every other seed
+            valid = table.valid()
+            free = [e for e in range(len(table.slots)) if e not in valid]
+            pool = free if field in ("valid_q", "valid_chk_q") and number % 2 and free else valid
+            slot, bit = rng.choice(pool), rng.randrange(widths[field])
             table.flip(slot, field, bit)
-            seen.append((harness.env.cycle, f"{field} bit {bit} of entry {slot}"))
+            seen.append((harness.env.cycle, f"{field} bit {bit} of {'valid' if slot in valid else 'free'} "
+                                            f"entry {slot}"))
         harness.injector.at(trigger, action, f"flip {field}")
         harness.traps.clear()
         await harness.run_restartable(dense_stream(rng) + [set_vtype(32, 8)])
