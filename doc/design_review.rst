@@ -206,8 +206,8 @@ Write-after-read and write-after-write hazards were made per element group, the 
      - ``test_top_memory.back_to_back_loads``
    * - An upset in the generation table (``own`` of the younger in-place add flipped from 1 to 3) let the add read v8 before the older add wrote it, and the guard vote used the same wrong value. A flip to 0 held it forever.
      - wrong data, hang
-     - A parity bit per generation-table field, checked every cycle, raises the cause 25 trap through the scoreboard-fault path, which kills the micro-op before its write lands. The flush clears the table, so the upset field does not raise the fault again (the first build kept it, and every later instruction trapped). Upsets in the WAR records and the in-flight table are listed as a known weakness.
-     - ``test_top_chain.generation_table_upset`` (a field bit each way and the parity bit)
+     - A parity bit per generation-table field, checked every cycle, raises the cause 25 trap through the scoreboard-fault path, which kills the micro-op before its write lands. The flush clears the table, so the upset field does not raise the fault again (the first build kept it, and every later instruction trapped). Upsets in the WAR records and the in-flight table were listed as a known weakness at the time. The WAR records are now held in three voted copies, and the in-flight table and the last-instruction registers carry parity that reports through the same fault.
+     - ``test_top_chain.generation_table_upset`` (a field bit each way and the parity bit), and for the later protection ``war_record_single_copy`` and ``in_flight_upset``
    * - A load completes with a fault, two further writers of its destination dispatch behind it, and a count reaches 3, which the scoreboard checker takes for an upset.
      - broken invariant
      - Dispatch stops while the ROB holds an entry that completed with a fault (``cmt_fault_held``).

@@ -308,9 +308,16 @@ After ``rst_ni`` rises, the block clears the register file to zero with valid ch
 Radiation
 ---------
 
-Each 32-bit register-file word is stored with 7 check bits of an extended Hamming code, and the scoreboard is held in three voted copies.
+Each 32-bit register-file word is stored with 7 check bits of an extended Hamming code. The scoreboard and the WAR records of the ALUs and the multiply unit are held in three voted copies, and the issue unit's dependency tables (the generation table, the in-flight table and the last instruction sent to each unit) carry parity.
 
-The code numbers the positions of a Hamming codeword from 1 to 38. Positions 1, 2, 4, 8, 16 and 32 hold check bits c0 to c5, and data bits d0 to d31 fill the other positions in increasing order (d0 at position 3, d1 at 5, d2 at 6, and so on up to d31 at 38). Check bit ci is the XOR of the data bits whose position has bit i set. The stored word holds d31 to d0 in bits 31:0, c5 to c0 in bits 37:32 and, in bit 38, the XOR of all data and check bits, so that the 39 stored bits have even parity. A word of all zeros is a valid codeword. A single-bit error in a word read by an instruction is corrected, the word in the register file is rewritten, and the instruction continues, at a cost of at most 14 cycles. A double-bit error in a word read by an instruction raises cause 24. Two scoreboard copies that fail in the same cycle raise cause 25.
+The code numbers the positions of a Hamming codeword from 1 to 38. Positions 1, 2, 4, 8, 16 and 32 hold check bits c0 to c5, and data bits d0 to d31 fill the other positions in increasing order (d0 at position 3, d1 at 5, d2 at 6, and so on up to d31 at 38). Check bit ci is the XOR of the data bits whose position has bit i set. The stored word holds d31 to d0 in bits 31:0, c5 to c0 in bits 37:32 and, in bit 38, the XOR of all data and check bits, so that the 39 stored bits have even parity. A word of all zeros is a valid codeword. A single-bit error in a word read by an instruction is corrected, the word in the register file is rewritten, and the instruction continues, at a cost of at most 14 cycles. A double-bit error in a word read by an instruction raises cause 24.
+
+Cause 25 is raised in two cases:
+
+- two scoreboard copies fail parity on one register in the same cycle;
+- a single upset in the issue unit's dependency tables, found in the cycle after it lands.
+
+The trap is taken at the oldest instruction that has not finished its writes, with vstart at its first unwritten element, and no younger instruction leaves a visible effect. If no instruction is in flight, it is taken at the next instruction accepted. A single upset in one scoreboard copy or in one copy of a WAR record is outvoted and repaired, and software sees nothing of it.
 
 Test access
 -----------

@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``, with one instance per context in the ALUs and the multiply unit. The WAR records of those three units and the gate they form sit in another shared module, ``rgv_war``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``, with one instance per context in the ALUs and the multiply unit. The WAR records of those three units, in three voted copies, and the gate they form sit in another shared module, ``rgv_war``.
 
 Pipeline
 --------
@@ -136,8 +136,11 @@ The hazard checks compare the registered register sets and shapes of the dispatc
    * - ``fly_first_eg``, ``fly_last_eg``
      - 5, 5
      - first and last destination EG it writes, counted within its destination group (the EGs that hold a body element, vstart to vl-1)
+   * - check bits
+     - 1, 1, 1
+     - a second copy of ``fly_valid``, the parity of ``fly_unit`` and the parity of the other fields (see Dependency state under Radiation handling)
 
-Besides the table, the issue unit keeps ``iss_last_rob`` (3 bits per unit), the ROB index of the last instruction dispatched to each unit, for the WAR records below.
+Besides the table, the issue unit keeps ``iss_last_rob`` (3 bits and a parity bit per unit), the ROB index of the last instruction dispatched to each unit, for the WAR records below.
 
 Hazards per element group
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -316,7 +319,7 @@ The generation table (``iss_own``, 8 entries x 32 registers x 2 bits) sits in ``
 - completion and flush free the entry; its values are not read again;
 - completion of a younger writer does not decrement anything, which is harmless by the argument above.
 
-Each 2-bit field of ``iss_own`` carries a parity bit, written with the field. Every field's parity is checked in every cycle, and any failure is registered as ``iss_fault``, which raises the cause 25 trap through the same path as ``sb_fault``: the error is latched in the next cycle and every unit's micro-ops in RD and EX are killed in the cycle after. A read or write granted on the upset value is therefore killed before its write lands, as under a two-copy scoreboard upset. The WAR records in the units and the in-flight table carry no check, and an upset in them can let a write go early or hold an instruction until the next flush. This is a known weakness, of the same kind as an upset in a unit's sequencer.
+Each 2-bit field of ``iss_own`` carries a parity bit, written with the field. Every field's parity is checked in every cycle, and any failure is registered as ``iss_fault``, which raises the cause 25 trap through the same path as ``sb_fault``: the error is latched in the next cycle and every unit's micro-ops in RD and EX are killed in the cycle after. A read or write granted on the upset value is therefore killed before its write lands, as under a two-copy scoreboard upset. The in-flight table and the WAR records are protected as well (see Dependency state under Radiation handling).
 
 The arbiter takes ``iss_own`` as a flat vector and, per unit, selects the row of ``gr_rob`` (an 8:1 select of 64 bits) and then, per slot and for the write, the register's 2 bits (a 32:1 select). Both selects come from registers and run beside the ``sb_pend`` lookup of the slot. The parity bits stay in the issue unit, which checks every field, so the arbiter takes the counts alone.
 
@@ -590,7 +593,7 @@ Reset abandons outstanding transactions. While ``rst_ni`` is low every AXI valid
 Radiation handling
 ------------------
 
-Upsets are found in three places: the RD stage checks every word it reads from the array, each write port checks the old word it reads one cycle before it writes, and the scoreboard checks the parity of each copy. A single-bit error in an operand is corrected by replay. An uncorrectable word that an instruction needs, and a scoreboard entry that fails in two copies, raise a trap.
+Upsets are found in four places: the RD stage checks every word it reads from the array, each write port checks the old word it reads one cycle before it writes, the scoreboard checks the parity of each copy, and the issue unit checks its dependency tables in every cycle. A single-bit error in an operand is corrected by replay, and a single upset in one scoreboard copy or one copy of a WAR record is outvoted. An uncorrectable word that an instruction needs, a scoreboard entry that fails in two copies and a failed check in the issue unit's tables raise a trap.
 
 Scoreboard copies
 ~~~~~~~~~~~~~~~~~
@@ -598,6 +601,66 @@ Scoreboard copies
 The three copies are registers with the same inputs, clock and reset value, so a synthesis tool that merges equivalent registers would keep one copy and turn the voter into a wire. Every function of the design would be unchanged, and every simulation and equivalence check would still pass. Each copy is therefore a separate module instance whose hierarchy and registers are kept through synthesis and layout, and the synthesized netlist is checked to hold all 864 scoreboard flops (three copies of 32 entries of 9 bits).
 
 A single upset is outvoted on the read in the same cycle and repaired at the next edge, because every copy is rewritten from the vote.
+
+Dependency state
+~~~~~~~~~~~~~~~~
+
+The WAR records and the in-flight table decide when a younger write may land. An upset there could let a write overwrite an EG that an older reader has not yet read, or hold an instruction until the next flush, so both are protected.
+
+- The WAR records of each aligned unit (both contexts, three records each, a valid bit and a 3-bit ROB index per record, 24 bits) are held in three copies inside ``rgv_war``. The gate and the record clear read the bitwise majority of the copies, and every copy is written each cycle from the vote with that cycle's updates, so a single upset is outvoted on the read and repaired at the next edge. The records are few bits, and a vote costs no trap and no restart. The synthesis script keeps equal registers, so the copies are not merged.
+- Each in-flight entry carries a second copy of its valid bit, one parity bit over the unit field and one over the other fields written at dispatch (``dst``, ``src``, ``aligned``, ``emul``, ``mask``, ``body``, ``first_eg``, ``last_eg``). Each ``iss_last_rob`` register carries a parity bit.
+- Every check is evaluated in every cycle, and any failure is ORed with the generation table's and registered as ``iss_fault``, so the trap path is that of the generation table. The fields of an entry are checked only while it is valid, because they are not read otherwise, and the valid bit is checked against its copy always. A flush clears the valid bits and the ``iss_last_rob`` registers with their parity, so an upset value does not report again after its trap. Every in-flight entry is gone after a flush, and the next dispatch to a unit writes its ``iss_last_rob`` before any record can name it.
+
+The report register itself is not checked. An upset there raises a cause 25 trap that no table asked for, which is precise like any other, or hides a later report until the next flush, which takes a second upset to matter.
+
+We kept both off the deep paths. The vote is formed from the copies' registers ahead of the gate's ROB-index compare, and the position compare beside it is unchanged. The parity bits are written from the dispatch-stage registers, except the unit field's bit, which is chosen by the same select as the unit itself. The checks feed only the registered fault. In ``make synth`` the paths from the record copies through the gate into the arbiter's read selects keep 533 ps of slack before repair (619 ps without the vote), and the checks into the fault keep 1597 ps.
+
+An upset that lands in cycle c is reported in c+1, the error is latched in c+2 and every unit's micro-ops in RD and EX are killed then, as for a two-copy scoreboard upset. A dispatch in c that used the upset value can have its first micro-op granted in c and a second in c+1, and both are killed or squashed before their writes land (ALU write-back at grant + 3). Grants stop until the flush, which discards the instruction.
+
+Upsets by state
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - One upset
+     - Test that deposits it
+   * - register file (SECDED per 32-bit word)
+     - a single-bit error is corrected and replayed. A double-bit error in a word that an instruction reads traps (cause 24)
+     - ``test_top_radiation``, ``test_top_chain`` (``single_upset_behind_consumer``, ``double_upset_traps_older_writer``, ``flush_two_in_one_unit``), ``test_top_regress``, ``test_top_tail``
+   * - scoreboard copies
+     - outvoted and repaired. Two copies of one register upset in one cycle trap (cause 25)
+     - ``dv/unit/sb`` (``test_sb_upset``), ``test_top_chain`` (``scoreboard_*``), ``test_top_radiation``, ``test_top_regress``
+   * - generation table
+     - trap (cause 25)
+     - ``test_top_chain.generation_table_upset``
+   * - WAR records
+     - outvoted and repaired
+     - ``test_top_chain.war_record_single_copy``
+   * - in-flight table and ``iss_last_rob``
+     - trap (cause 25)
+     - ``test_top_chain.in_flight_upset``
+   * - ROB
+     - undetected. A response can be lost, sent twice or sent early, or carry the wrong data, cause or vstart
+     - none
+   * - undo log
+     - a logged word is restored raw, and a single-bit error in it is corrected when it is next read. An upset in an entry's address, ROB index or valid bit is undetected and can restore the wrong EG or skip one after a trap
+     - none
+   * - issue queue and dispatch stage
+     - undetected. An instruction word, operand or decoded field can change, which gives a wrong result or a stall until the next flush
+     - none
+   * - pipeline registers (unit sequencers and contexts, request registers, operand and result registers, chain registers, reservations, grant order and ages)
+     - undetected. It can give a wrong result or address, a skipped or repeated micro-op, or a stall until the next flush. An upset in the grant order or the ages changes only the order of grants
+     - none
+   * - load-store tracking queues and buffers
+     - undetected. It can give a wrong address, strobe or data on the bus, or a wrong loaded value
+     - none
+   * - CSRs (``vtype``, ``vl``, ``vstart``, ``vxrm``, ``vxsat``)
+     - undetected. It can give a wrong configuration, rounding mode or saturation flag
+     - none
+
+Every state marked undetected can corrupt data without a trap. Only the register file, the scoreboard and the dependency state are protected, and these rows are listed in the README as known weaknesses.
 
 Replay of a single-bit error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -622,7 +685,7 @@ The cost is 3 to 4 cycles for one instruction, and a chained consumer catches up
 Uncorrectable error and memory fault (trap)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four events raise a trap: an uncorrectable operand word found in RD (cause 24), an uncorrectable old word that a write port needs for its merge (cause 24, the write is suppressed), two scoreboard copies failing parity on one register in one cycle (cause 25), and a memory fault reported by the load-store unit for its instruction (causes 4 to 7). The first three are internal errors, and ``rgv_cmt`` runs the same sequence for each:
+Four events raise a trap: an uncorrectable operand word found in RD (cause 24), an uncorrectable old word that a write port needs for its merge (cause 24, the write is suppressed), two scoreboard copies failing parity on one register in one cycle or a failed check in the issue unit's dependency tables (cause 25), and a memory fault reported by the load-store unit for its instruction (causes 4 to 7). The first three are internal errors, and ``rgv_cmt`` runs the same sequence for each:
 
 1. In the cycle after detection the error is latched with its cause and tval, all grants stop, and every unit's micro-ops in RD and EX are killed. Units rewind as for a replay. Later stages drain within four cycles.
 2. The trap is taken at the oldest uncommitted instruction. Its unit reports the first element it has not written (``stop_vstart``) with ``stop_valid``, and drops ``stop_valid`` once the instruction has finished all its writes. An instruction that has finished all its writes is committed normally, and the trap is taken at the next instruction, because restarting it would apply its effect twice (a reduction into its own source, an in-place add at VLMAX). If no instruction is in flight, the error is held and taken at the next instruction dispatched, with that instruction's vstart.
@@ -697,7 +760,7 @@ The register file generates the kill and squash signals for every internal error
    * - ``iss_fault``
      - 1
      - issue, register file and commit
-     - a parity failure in the generation table, registered. Handled as ``sb_fault`` (cause 25)
+     - a failed check in the generation table, the in-flight table or the last-instruction registers, registered. Handled as ``sb_fault`` (cause 25)
    * - ``cmt_fault_held``
      - 1
      - commit, issue

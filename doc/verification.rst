@@ -47,6 +47,8 @@ The block-level checks in ``rgv_top_chk`` and ``rgv_order_chk`` keep their own r
 - All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off ``a_no_early_read``, ``a_war_order`` and ``a_waw_order``, through ``rgv_top_chk``'s ``sb_double_upset`` flag, until the cause 25 trap.
 - ``rgv_sb_chk`` flags a voted pending-write count of 3, which only an undetected multi-bit upset can give.
 - A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
+- ``rgv_hazard_chk`` recomputes the checks of the generation table, the in-flight table (valid copy, unit parity, field parity, fields counted only while valid) and the last-instruction registers from their stored bits. Without ``+rgv_upsets`` every check must pass in every cycle. A failing check must raise ``iss_fault`` in the next cycle unless it was already reported since the last flush (``a_fault_raised``), ``iss_fault`` must follow a failing check (``a_fault_quiet``), and it is a one-cycle pulse.
+- ``rgv_war_chk`` holds the three copies of each unit's WAR records equal without ``+rgv_upsets``, and equal again at every falling edge with it, one edge after a deposit. The gate's use of the vote is judged by ``a_war_gate`` in ``rgv_ctx_chk``, whose records come from the dispatch bus and which stays on under upsets.
 
 Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``), and an undo log that is never written back or whose write-back flips one bit (``a_trap_restores_younger``), and the issue unit's WAR check and its WAW block each forced off (``a_war_order`` and ``a_waw_order``, in ``make test-top-chain``). With the WAR check off, the first failure came from a pair of ``test_top_chain.allocations`` in which the reference model saw no difference, because the younger write put back the value that the older reader needed.
 
@@ -262,8 +264,13 @@ Dependency chains
 - Two writers of one group in the two ALUs and in an ALU and the multiply unit, with the same vl and with either one shorter, a third writer while two are in flight, a reader between two writers of its source, and an older reader, accumulator or writer that waits for a load while a younger instruction is free to write the same group.
 - A single-bit upset in a source word that the producer has still to read, deposited in the cycle of the consumer's first write to the shared group. A double-bit upset in the older writer's source, deposited once the younger writer of the same group has written or the older one has reached EG 8, must trap at the older writer with vstart at the first element of the bad EG, and after the restart a store of the group and the register file must match the model. On this RTL the younger writer has not started when the upset lands.
 - A trap at the first of two instructions for one unit (ALU or multiply), and single-copy and two-copy scoreboard upsets on a register with two writers in flight. The deposit code knows the entry layout in one helper.
+- Upsets in the dependency state, on dependency-dense streams: ten instructions at SEW 32 and LMUL 8 drawn on fixed seeds from in-place adds, ``vmacc`` chains, sources overwritten by their consumer and readers of v8 in the other units, so that writers carry WAR records of readers in other units. ``war_record_single_copy`` flips one bit (a valid bit or a ROB-index bit, on a live record when one exists at the drawn cycle) of one copy of the records of ALU 0, ALU 1 or the multiply unit, 8 seeds each. No trap is allowed, the copies must agree one cycle later, and every value must match the model at the end. At least half the flips of each unit must meet a live record. ``in_flight_upset`` flips one bit of each field of an in-flight entry (the valid bit, its copy, the unit, both parity bits and every dispatch field) and of a last-instruction register or its parity bit, 4 seeds each, at a drawn cycle while an entry is valid and a younger instruction is outstanding. Every other seed flips the valid bit or its copy in a free entry, where unchecked it could hold a later instruction until the next flush. Exactly one cause 25 trap with tval 0 is allowed, the register file at the trap must be the model's after the older instructions and the trapping one's elements below vstart, and the restart must match the model.
 
-The module runs with ``+rgv_upsets``, which turns off the checks that a deposit into the scoreboard copies breaks on purpose (the array-read part of ``rgv_read_chk`` and the copy checks of ``rgv_sb_chk``), for every case in it.
+Without upsets the change must leave behaviour as it was. Run by hand outside the make targets, the mutant rows' proof method (a miter from reset, ABC's dprove) proved ``rgv_war`` at its default unit equal at its output to the module before the copies were added. The same proof of ``rgv_issue_hazard`` against its earlier form, fault output included, was undecided after 25 minutes, so that module rests on the tests and ``a_tables_consistent``.
+
+Two deliberate test bugs, each on a copy of the RTL, show that these cases can fail. With the WAR records' vote replaced by copy 0, ``war_record_single_copy`` failed for ALU 0 and ALU 1 (``a_war_gate``, then the testbench's cycle watchdog), and passed for the multiply unit, whose copy-0 flips met no record that mattered. With the in-flight table and the last-instruction registers left out of the fault, every case of ``in_flight_upset`` failed, with no trap for its upset and ``a_fault_raised`` in ``rgv_hazard_chk``.
+
+The module runs with ``+rgv_upsets``, which turns off the checks that a deposit breaks on purpose (the array-read part of ``rgv_read_chk``, the copy checks of ``rgv_sb_chk`` and ``rgv_war_chk``, and the stored-state check of ``rgv_hazard_chk``), for every case in it.
 
 Random regression
 -----------------
@@ -276,9 +283,12 @@ Each seed draws its own traffic:
 - AXI latency of up to 30 cycles and pauses on all five channels;
 - access faults on a random element of a load or a store;
 - single-bit and double-bit register-file upsets and single-copy scoreboard flips at random cycles;
+- single-copy flips of the WAR records of the ALUs and the multiply unit, in about one cycle in 20, drawn on a generator of their own so that the streams of existing seeds are unchanged. Records are seldom valid in these streams, and of the flips of the default and dense seeds 27 met a valid record (8 in the default seeds);
 - up to two resets in mid-traffic, after which a vset and a load are offered in the first ready cycle.
 
 The dependency-dense seeds (``dense_regression``) add runs of a few instructions on two or three register groups from a small set: in-place updates, accumulators, a source overwritten by its consumer, a reader between two writers of its source, three writers of one group, and widening and narrowing neighbours.
+
+The regression does not deposit into the in-flight table or the last-instruction registers, because its trap handling takes only the traps that the model predicts and cause 24. Those upsets are covered by ``test_top_chain.in_flight_upset``.
 
 Every response is checked in order against the reference model, and the scalar-core model handles each trap as a handler would. At every trap, and at the end of a run, the register file, memory and CSRs are compared with the model. ``make test-top-regress`` runs the default seeds in about 4 minutes on a quiet machine, and the eight dependency-dense seeds add under a minute. ``REGRESS_SEEDS``, ``REGRESS_FIRST``, ``REGRESS_DENSE_SEEDS``, ``REGRESS_DENSE_FIRST``, ``REGRESS_LENGTH`` and ``REGRESS_ENABLE`` change the seed sets, the stream length and the stimulus kinds. Dense seed 106 holds a masked store with a zero stride (rs2 = x0) whose writes fail after every write was sent.
 
