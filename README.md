@@ -1,6 +1,6 @@
 # Raglan-VPU
 
-Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload processor. It executes a subset of RVV 1.0 Zve32x (SEW 8, 16 and 32, LMUL 1 to 8) at VLEN 512 on a four-lane, 128-bit datapath, next to the scalar core and on its clock. The register file is protected by a SECDED code, the scoreboard is held in three voted copies, and traps are precise to the element.
+Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload processor. It executes a subset of RVV 1.0 Zve32x (SEW 8, 16 and 32, LMUL 1 to 8) at VLEN 512 on a four-lane, 128-bit datapath, next to the scalar core and on its clock. The register file is protected by a SECDED code, the scoreboard and the WAR records are held in three voted copies, the issue unit's dependency tables carry parity, and traps are precise to the element.
 
 Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners (`make pnr-top`), and no data corruption or hang is known. The open points are listed under Known issues.
 
@@ -34,7 +34,7 @@ Version 1.0. Every feature of the specification is built and tested at the top l
 - Back-to-back instructions: the two ALUs and the multiply unit take their next instruction once the previous one has been granted its last micro-op (two contexts each), and the load-store unit starts a unit-stride load while the previous load's data is still returning.
 - A bounded grant wait: a ready micro-op is refused in at most 12 of the cycles in which it is ready, by an age rule in the grant order, proved without a depth bound.
 - A decoded dispatch stage: the first micro-op of an ALU or multiply instruction is staged in its unit a cycle ahead, and the register-file arbiter grants from registered state with a registered grant order.
-- Register file in flip-flops with 7 check bits per 32-bit word. A single-bit error in an operand is corrected and replayed. An uncorrectable word or a scoreboard entry lost in two copies raises a precise trap, and younger work is undone from an undo log.
+- Register file in flip-flops with 7 check bits per 32-bit word. A single-bit error in an operand is corrected and replayed. An uncorrectable word, a scoreboard entry lost in two copies or an upset in the issue unit's generation table, in-flight table or last-instruction registers raises a precise trap, and younger work is undone from an undo log. A single upset in a scoreboard copy or a WAR-record copy is outvoted. The microarchitecture document lists what one upset does in each class of state.
 - AXI4 manager with 8 reads and 8 writes outstanding and element-precise access faults, with the element retries of a faulting beat served from the write tracking queue.
 - A write tail in the load-store unit: a store whose writes have all been sent collects its write responses and resolves their errors on its own, while the next memory instruction starts. A younger load reads any 16-byte block that the store has no unanswered write to.
 
@@ -81,6 +81,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Store with a double-bit data error, last write response to trap response | at most 8 cycles | 4 cycles (6 with SLVERR on an earlier beat) | `make test-top-radiation` |
 | Double-bit upset while a store's write responses are due, the later of detection and the store's last write response to the trap response | at most 8 cycles | 4 cycles | `make test-top-tail` |
 | Scoreboard flops in the synthesized netlist | 864 | 864 | `make synth` |
+| WAR record flops in the synthesized netlist (three copies in each of the two ALUs and the multiply unit) | 216 | 216 | `make synth` |
 | Four unit-stride loads back to back at LMUL 8, RAM answering 7 cycles after the request, read beats per cycle | at least 0.95 | 0.985 | `make test-top-memory` |
 | Unit-stride, strided and indexed transfers within one instruction, RAM answering 7 cycles after the request | one per cycle | 1.000 | `make test-top-memory` |
 | Unit-stride throughput across back-to-back instructions (no separate target) | one beat per cycle | 0.962 loads, 0.865 stores | `make test-top-memory` |
@@ -94,26 +95,31 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (289,972 cells, 48,836 flops) its worst slack is -569 ps, on the load-store address generator's state into the arbiter's read selects. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (291,411 cells, 49,015 flops) its worst slack is -739 ps, on the load-store address generator's state into the arbiter's read selects. The RTL before the WAR-record vote and the in-flight table's parity gave -569 ps with the same script on the same machine (289,972 cells, 48,836 flops). The paths that moved most start at the load-store address generator's state and pass through none of the new logic, and the new paths keep over 500 ps (rows marked new below). Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
-| dispatch (DS) | -104 ps | issue port into the dispatch stage's legality |
-| grant (GR) | -569 ps | load-store address generator state into the arbiter's read selects |
-| grant from arbiter state | -229 ps | reservations into the read selects |
-| grant from scoreboard | +44 ps | scoreboard copies into the read selects |
-| grant from ROB | -161 ps | ROB tail into the read selects |
-| grant to units | -120 ps | reservations into the reduction unit's request |
-| read stage (RD) | +677 ps | |
-| ALU execute (EX) | -498 ps | ALU pipeline state into the request of the next micro-op |
-| ALU result (EX to WB) | -455 ps | ALU datapath |
-| multiply (EX1 to EX3) | -458 ps | multiply EX1 to EX2 |
-| reduction and permute | -449 ps | load-store address generator state into the reduction unit's request through the grant |
-| load-store | -333 ps | address generator state into the outstanding-read count |
-| write-back (WB) | +69 ps | |
-| write ports | +262 ps | |
-| scoreboard | -136 ps | dispatch-stage increment range into the scoreboard copies |
-| commit | +106 ps | |
+| dispatch (DS) | -114 ps | dispatch-stage register sets into the in-flight table's unit field |
+| dispatch from the in-flight table (new) | +47 ps | in-flight table into the arbiter's read selects |
+| issue table fault (new) | +1597 ps | in-flight table into the registered fault |
+| grant (GR) | -739 ps | load-store address generator state into the arbiter's read selects |
+| grant from arbiter state | -133 ps | reservations into the read selects |
+| grant from scoreboard | +143 ps | scoreboard copies into the read selects |
+| grant from ROB | -179 ps | ROB tail into the read selects |
+| grant to units | -59 ps | reservations into an ALU's stop point |
+| grant from WAR records (new) | +533 ps | WAR record copies through the vote and `gr_wr_ok` into the read selects |
+| WAR records (new) | +769 ps | ALU state into the WAR record copies |
+| read stage (RD) | +1051 ps | |
+| ALU execute (EX) | -573 ps | load-store address generator state into the request of the next micro-op, through the grant |
+| ALU result (EX to WB) | -300 ps | ALU datapath |
+| multiply (EX1 to EX3) | -549 ps | load-store address generator state into the multiply request, through the grant |
+| multiply datapath | -335 ps | multiply EX1 to EX2 |
+| reduction and permute | -577 ps | load-store address generator state into the reduction unit's request through the grant |
+| load-store | -518 ps | address generator state into the index reads |
+| write-back (WB) | +355 ps | |
+| write ports | +471 ps | |
+| scoreboard | -4 ps | dispatch-stage register sets into the scoreboard copies |
+| commit | +80 ps | |
 
 ### Layout
 
@@ -151,7 +157,7 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 569 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 158.2 ps of setup slack at WC), from two layout runs of nearly the same RTL (88.7 ps and 158.2 ps), so the spread between runs is known only from those two.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 739 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 158.2 ps of setup slack at WC), from two layout runs of nearly the same RTL (88.7 ps and 158.2 ps), so the spread between runs is known only from those two.
 - The reset is a false path in the top-level constraints, so recovery and removal at the registers are not timed in layout. The release must come from a synchronizer on the same clock in the integration.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
@@ -160,7 +166,8 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - A `.vv` writer accepted right behind a `.vv` reader of its destination waits for read ports, because the reader takes two of the three in every cycle: 7 cycles from issue to write-back at LMUL 1 and 13 at LMUL 8, against the 4 of an idle block (`test_top_chain.issue_to_writeback_behind_reader` measures the one-group case, 4 cycles).
 - The undo log keeps 32 entries. Two LMUL 8 writers that are both younger than the oldest instruction (a load, then two in-place adds) need up to 64 credits, so they stall until the load commits.
 - An instruction's pending-write counts must match the EGs it writes, or its readers wait until the next flush. Every unit writes exactly its increment set in every test; `vslideup` was the one exception found and is fixed (its set starts at the larger of vstart and the offset).
-- The generation table carries a parity bit per field and traps on an upset (cause 25). The WAR records in the units and the in-flight table in the issue unit carry no check: an upset there can let a write go early or hold an instruction until the next flush.
+- Only the register file, the scoreboard and the dependency state (generation table, in-flight table, last-instruction registers, WAR records) are protected. One upset in the ROB, the control fields of the undo log (address, ROB index, valid), the issue queue and dispatch stage, the pipeline registers (unit sequencers and contexts, request, operand, result and chain registers, reservations), the load-store tracking queues and buffers, or the CSRs is undetected and can corrupt data or a response without a trap, or stall the block until the next flush, because none of them carries a check. No test deposits into them. The upset table in the microarchitecture document (Radiation handling) gives the effect of each.
+- The timing of the WAR-record vote and the in-flight table's parity was not measured: `make synth` and `make pnr-top` were not run on this RTL, so the synthesis and layout figures above are those of the RTL before the change.
 - The read rule and the write order are checked only to 7 time steps from reset on the 8-register, 2-group configuration, with the trap path; they are not proved without a bound (the unbounded runs did not finish, see the verification plan). The grant side of the read rule is proved without a bound. The formal harness leaves out the WAR records and published positions (their contract is assumed), the load-store unit's overlap and write tail, and upsets.
 - The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
 - `rgv_top.v` (801 lines) is mostly instance connections and has not been split. `rgv_alu.v` (906 lines), `rgv_lsu_ctl.v` (901), `rgv_mul.v` (800), `rgv_lsu.v` (788), `rgv_issue.v` (766) and `rgv_vrf.v` (729) grew past the 600-line guideline with the two contexts, the load overlap and the per-EG rules, and have not been split yet. The two-context checker `rgv_ctx_chk` sits in the same file as `rgv_unit_chk`.
