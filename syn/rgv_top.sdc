@@ -22,8 +22,22 @@ set_input_delay -min $input_min -clock core_clk $data_inputs
 set_output_delay -max $port_max -clock core_clk [all_outputs]
 set_output_delay -min $output_min -clock core_clk [all_outputs]
 
+# RESET
+# The release of rst_ni comes from the last flop of the integrator's reset synchronizer. That flop
+# hangs on the same tree as our registers, so the port counts from core_clk like the data ports.
+# The delay is its clock to output (DFFASRHQNx1, CLK to QN rising) and the transition its output
+# edge: 132 ps and 101 ps at WC with a 40 ps clock edge and 5.76 fF, 42 ps and 18 ps at BC with a
+# 10 ps edge and 1.44 fF. One pair of bounds serves both corners, which is pessimistic for recovery
+# at BC and for removal at WC.
+set reset_max 132
+set reset_min 42
+set_input_delay -max $reset_max -clock core_clk [get_ports rst_ni]
+set_input_delay -min $reset_min -clock core_clk [get_ports rst_ni]
+set_input_transition -max 101 [get_ports rst_ni]
+set_input_transition -min 18 [get_ports rst_ni]
+
 # EXCEPTIONS
-# The reset is asserted asynchronously and released by the integrator's synchronizer on this
-# clock. Its tree is only built in layout, so only data pins are timed, and recovery and removal
-# at the registers are not checked by these constraints.
+# Synthesis and the layout up to the clock tree time data pins only, because until the layout's
+# repair the reset is one net with about ten thousand loads. The layout lifts this exception once
+# the reset tree and the clock tree are built, and recovery and removal are checked from then on.
 set_false_path -from [get_ports rst_ni]
