@@ -20,6 +20,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# RESET
+# The reset input is a false path in the constraints until the clock tree is built.
+export POST_CTS_TCL = $(PNR_DIR)reset_timing.tcl
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
 export STAGE_REPORT_TCL = $(PNR_DIR)../syn/stages.tcl

@@ -2,10 +2,12 @@
 set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
 set out [open $signoff_file w]
 
+set block [ord::get_db_block]
+
 # ROUTING
 set signal_nets 0
 set unrouted_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
@@ -21,16 +23,105 @@ puts $out "nets $signal_nets"
 puts $out "unrouted $unrouted_nets"
 
 # TIMING BY CORNER
+# Setup and hold cover the data checks only. Recovery and removal are reported on their own below.
+proc async_check {path_end} {
+  return [expr {[$path_end check_role] in {recovery removal}}]
+}
+
+proc worst_data_slack {corner min_max} {
+  set worst ""
+  foreach path_end [find_timing_paths -path_delay $min_max -corner $corner -group_path_count 1 \
+                      -endpoint_path_count 1] {
+    if {[async_check $path_end]} {
+      continue
+    }
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
 foreach corner $::env(CORNERS) {
   puts $out [format "corner %s setup %.1f hold %.1f" $corner \
-    [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+    [worst_data_slack $corner max] [worst_data_slack $corner min]]
+}
+
+# RESET PINS
+# Every asynchronous set or reset pin that is not tied off needs a recovery and a removal check at
+# each corner, and the summary compares the two counts. The tree delay runs from the reset port to
+# the pin, the latest over the recovery paths and the earliest over the removal paths.
+set tied_nets {}
+foreach inst [$block getInsts] {
+  if {[string match TIE* [[$inst getMaster] getName]]} {
+    foreach iterm [$inst getITerms] {
+      if {[$iterm isOutputSignal] && [$iterm getNet] != "NULL"} {
+        dict set tied_nets [[$iterm getNet] getName] 1
+      }
+    }
+  }
+}
+set reset_pins 0
+foreach inst [$block getInsts] {
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getName] ni {RESETN SETN} || [$iterm getNet] == "NULL"} {
+      continue
+    }
+    set net [$iterm getNet]
+    if {![dict exists $tied_nets [$net getName]] && [$net getSigType] ni {POWER GROUND}} {
+      incr reset_pins
+    }
+  }
+}
+puts $out "reset pins $reset_pins"
+
+proc reset_checks {corner min_max count} {
+  set ends 0
+  set worst ""
+  set tree ""
+  foreach path_end [find_timing_paths -path_group asynchronous -path_delay $min_max \
+                      -corner $corner -group_path_count $count -endpoint_path_count 1] {
+    if {![async_check $path_end]} {
+      continue
+    }
+    incr ends
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+    set path [$path_end path]
+    set delay [sta::time_sta_ui [expr {[$path arrival] - [[$path start_path] arrival]}]]
+    if {$tree eq "" || ($min_max eq "max" && $delay > $tree) || ($min_max eq "min" && $delay < $tree)} {
+      set tree $delay
+    }
+  }
+  if {$ends == 0} {
+    return "none"
+  }
+  return [format "%.1f pins %d tree %.1f" $worst $ends $tree]
+}
+
+set path_count [expr {2 * $reset_pins + 1}]
+foreach corner $::env(CORNERS) {
+  puts $out "corner $corner recovery [reset_checks $corner max $path_count]"
+  puts $out "corner $corner removal [reset_checks $corner min $path_count]"
+}
+
+# The worst recovery and removal path of each corner in full, for reading
+set reset_file $::env(REPORTS_DIR)/6_reset.rpt
+file delete $reset_file
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    report_checks -path_group asynchronous -path_delay $min_max -corner $corner \
+      -format full_clock_expanded -fields {slew cap fanout} >> $reset_file
+  }
 }
 
 # CELLS AND AREA
 # Fillers and taps are left out.
 set cells 0
 set area 0.0
-set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -65,6 +156,9 @@ foreach corner $::env(CORNERS) {
   set ends {}
   foreach path_end [find_timing_paths -path_delay max -corner $corner -group_path_count 10 \
                       -endpoint_path_count 1 -sort_by_slack] {
+    if {[async_check $path_end]} {
+      continue
+    }
     lappend ends [list [sta::time_sta_ui [$path_end slack]] [path_start $path_end] \
                     [get_full_name [$path_end pin]]]
   }
@@ -86,11 +180,15 @@ proc worst_stage_path {name args} {
     puts $::stage_out [format "%-28s no timed path" $name]
     return
   }
-  set worst [lindex $path_ends 0]
+  set worst ""
   foreach path_end $path_ends {
-    if {[$path_end slack] < [$worst slack]} {
+    if {![async_check $path_end] && ($worst eq "" || [$path_end slack] < [$worst slack])} {
       set worst $path_end
     }
+  }
+  if {$worst eq ""} {
+    puts $::stage_out [format "%-28s no timed path" $name]
+    return
   }
   puts $::stage_out [format "%-28s %8.1f  %s -> %s" $name [sta::time_sta_ui [$worst slack]] \
                        [path_start $worst] [get_full_name [$worst pin]]]

@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 DRC_DETAIL = ("srcs:", "bbox", "congestion information", "comment:")
 
 
@@ -27,6 +28,14 @@ def read_signoff(path):
             re.compile(r"^corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$"),
             lambda m: {f"setup {m[1]}": float(m[2]), f"hold {m[1]}": float(m[3])},
         ),
+        (re.compile(r"^reset pins (\d+)$"), lambda m: {"reset pins": int(m[1])}),
+        (
+            re.compile(r"^corner (\w+) (recovery|removal) (-?[\d.]+) pins (\d+) tree (-?[\d.]+)$"),
+            lambda m: {f"{m[2]} {m[1]}": float(m[3]), f"{m[2]} pins {m[1]}": int(m[4]),
+                       f"{m[2]} tree {m[1]}": float(m[5])},
+        ),
+        # a corner where the reset pins had no check at all
+        (re.compile(r"^corner (\w+) (recovery|removal) none$"), lambda m: {f"{m[2]} {m[1]}": None}),
     )
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for pattern, take in patterns:
@@ -36,8 +45,8 @@ def read_signoff(path):
                 break
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
-    needed = ["nets", "unrouted", "cells", "area", "core"]
-    needed += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    needed = ["nets", "unrouted", "cells", "area", "core", "reset pins"]
+    needed += [f"{kind} {corner}" for corner in CORNERS for kind in CHECKS]
     missing = [key for key in needed if key not in figures]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
@@ -113,12 +122,24 @@ def block_row(build, block, paths=False):
         faults.append(f"{figures['unrouted']} unrouted")
     if figures["drc"]:
         faults.append(f"{figures['drc']} DRC")
+    if not figures["reset pins"]:
+        faults.append("no reset pins found")
     for corner in CORNERS:
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             slack = figures[f"{kind} {corner}"]
-            if slack < 0:
+            if slack is None:
+                faults.append(f"{kind} {corner} not timed")
+            elif slack < 0:
                 faults.append(f"{kind} {corner} {slack:.1f} ps")
+        for kind in ("recovery", "removal"):
+            timed = figures.get(f"{kind} pins {corner}")
+            if timed is not None and timed != figures["reset pins"]:
+                faults.append(f"{kind} {corner} on {timed} of {figures['reset pins']} reset pins")
     return figures, faults
+
+
+def slack_text(slack):
+    return "none" if slack is None else f"{slack:.1f}"
 
 
 def main():
@@ -131,7 +152,7 @@ def main():
     args = parser.parse_args()
 
     header = ["block", "cells", "area um2", "utilization"]
-    header += [f"{kind} {corner} ps" for corner in CORNERS for kind in ("setup", "hold")]
+    header += [f"{kind} {corner} ps" for corner in CORNERS for kind in CHECKS]
     header += ["nets", "unrouted", "DRC", "run s", "result"]
     print(" | ".join(header))
     failed = 0
@@ -144,11 +165,17 @@ def main():
             continue
         utilization = 100 * figures["area"] / figures["core"]
         row = [block, str(figures["cells"]), f"{figures['area']:.1f}", f"{utilization:.1f}%"]
-        row += [f"{figures[f'{kind} {corner}']:.1f}" for corner in CORNERS for kind in ("setup", "hold")]
+        row += [slack_text(figures[f"{kind} {corner}"]) for corner in CORNERS for kind in CHECKS]
         row += [str(figures[key]) for key in ("nets", "unrouted", "drc", "seconds")]
         row.append("miss: " + ", ".join(faults) if faults else "pass")
         print(" | ".join(row))
         failed += bool(faults)
+        trees = [f"{corner} {figures[f'recovery tree {corner}']:.1f} latest, "
+                 f"{figures[f'removal tree {corner}']:.1f} earliest"
+                 for corner in CORNERS if f"recovery tree {corner}" in figures
+                 and f"removal tree {corner}" in figures]
+        print(f"{block} reset tree from the port, ps, over {figures['reset pins']} reset pins: "
+              + ("; ".join(trees) if trees else "not timed"))
         for corner, paths in figures.get("paths", {}).items():
             print(f"{block} worst setup paths at {corner}: slack ps | start (unit) | end (unit)")
             for slack, start, end in paths:
