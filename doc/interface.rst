@@ -303,6 +303,8 @@ Reset
 
 The block has one reset domain. While ``rst_ni`` is low, ``issue_ready_o``, ``resp_valid_o``, ``busy_o`` and every AXI valid and ready output are low. Reset discards every accepted instruction without a response. Transactions outstanding on the AXI port at reset are abandoned. The memory system must be reset together with the block, because a response that arrives after reset is not expected.
 
+``rst_ni`` may fall at any time, without a clock. Its rise must come from a register clocked by ``clk_i``, the last stage of the integrator's reset synchronizer, with no logic between that register and the port. That register must hang on the same clock tree as the block, with its clock edge no earlier than the earliest and no later than the latest edge at the block's own registers. The block's layout times recovery and removal at its registers for a rise that reaches ``rst_ni`` between 42 ps and 132 ps after that register's clock edge.
+
 After ``rst_ni`` rises, the block clears the register file to zero with valid check bits, which takes 64 cycles. ``issue_ready_o`` stays low until the clear has finished and rises in the following cycle. The CSRs take their reset values. An instruction offered in the first cycle in which ``issue_ready_o`` is high is accepted.
 
 Radiation

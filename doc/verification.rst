@@ -336,7 +336,7 @@ A new test that fails on the design stays in the suite. ``dv/tests/known_failure
 Netlists and layout
 -------------------
 
-``make pnr-top`` lays out the whole design in one piece, and ``make pnr-top-summary`` fails on any unrouted net, router DRC violation or negative setup or hold slack at either corner. ``make pnr-top-equiv`` proves the routed netlist equal to the RTL. These run outside CI. The README gives the figures and the RTL they were measured on.
+``make pnr-top`` lays out the whole design in one piece, and ``make pnr-top-summary`` fails on any unrouted net, router DRC violation or negative setup, hold, recovery or removal slack at either corner. It also fails when recovery or removal is missing at a corner, or is checked on fewer pins than the registers have reset and set pins that are not tied off. ``make pnr-top-equiv`` proves the routed netlist equal to the RTL. These run outside CI. The README gives the figures and the RTL they were measured on.
 
 ``make gate-reset`` and ``make gate-test`` run on a full-size netlist, that of ``make synth`` or the routed one named by ``GATE_NETLIST``, also outside CI. The first checks the control outputs from X through reset. The second runs the smoke test and these radiation cases (``dv/tests/test_gate_radiation.py``), with expected values from the reference model as on the RTL:
 
@@ -349,5 +349,5 @@ The testbench reaches the register-file words through the flip-flops that synthe
 Not run
 -------
 
-- ``make pnr-top`` as one command end to end (its synthesis, layout and summary steps were run one by one), recovery and removal timing of the reset, and KLayout DRC or LVS.
+- KLayout DRC or LVS, and ``make pnr-top-equiv``, ``make gate-reset`` and ``make gate-test`` on the layout with the reset timed (they ran on the previous layout of the same RTL).
 - The other cases that deposit on a write-port report (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``) and the rest of the radiation tests on the netlist. The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.

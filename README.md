@@ -2,7 +2,7 @@
 
 Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload processor. It executes a subset of RVV 1.0 Zve32x (SEW 8, 16 and 32, LMUL 1 to 8) at VLEN 512 on a four-lane, 128-bit datapath, next to the scalar core and on its clock. The register file is protected by a SECDED code, the scoreboard is held in three voted copies, and traps are precise to the element.
 
-Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners (`make pnr-top`), and no data corruption or hang is known. The open points are listed under Known issues.
+Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners, with recovery and removal of the reset checked (`make pnr-top`), and no data corruption or hang is known. The open points are listed under Known issues.
 
 ```
                  issue port (insn, rs1, rs2, tag)                 response port
@@ -94,7 +94,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (289,972 cells, 48,836 flops) its worst slack is -569 ps, on the load-store address generator's state into the arbiter's read selects. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (289,972 cells, 48,836 flops) its worst slack is -569 ps, on the load-store address generator's state into the arbiter's read selects. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart, and -159 ps in the latest run on this RTL.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
@@ -117,42 +117,49 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Layout
 
-`make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold. The figures below were measured on this RTL with `make pnr-top-synth`, `make pnr-top-layout` and `make pnr-top-summary`, run one after another (`make pnr-top` runs the same steps). Cells and area leave out fill and tap cells.
+`make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold. The reset input is timed as the output of the integrator's reset synchronizer (see Reset timing below). The figures below were measured on this RTL with `make pnr-top`. Cells and area leave out fill and tap cells.
 
-| Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `make pnr-top` | 339,373 | 46,658 | 54.5% | 158.2 ps | 45.9 ps | 821.9 ps | 17.5 ps | 0 | 0 | `issue_insn_i[28]` to `u_issue.ds_clr_first_q[1]` | pass |
+| Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `make pnr-top` | 340,696 | 46,758 | 54.4% | 121.4 ps | 53.7 ps | 981.2 ps | 130.8 ps | 813.0 ps | 20.2 ps | 1536.6 ps | 145.5 ps | 0 | 0 | `issue_insn_i[30]` to `u_issue.ds_clr_first_q[4]` | pass |
 
-Synthesis gave 292,797 cells and 48,834 flops, and repair and the clock tree add the rest. The layout took 17 minutes on 4 threads of a shared machine. A layout of the same design one commit earlier, which differed only in the generation table's flush, gave 88.7 ps of setup slack at WC on another dispatch-stage path, so runs of nearly the same RTL spread by about 70 ps. The worst path at WC runs from the issue port through the decode of the scoreboard's increment range (the vslideup offset compare) into the dispatch stage.
+Synthesis gave 293,863 cells and 48,834 flops, and repair and the clock tree add the rest. The layout took 22 minutes on 4 threads of a shared machine, and synthesis 4 more. The previous layout of this RTL, with the reset untimed, gave 158.2 ps of setup slack at WC, and a layout of the RTL one commit earlier, which differed only in the generation table's flush, gave 88.7 ps on another dispatch-stage path, so runs of nearly the same RTL spread by about 70 ps. The worst path at WC runs from the issue port into the dispatch stage, as in those two layouts.
 
-The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 188 ps to spare.
+The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 172 ps to spare.
 
 | Stage (endpoint registers) | Setup WC | Path |
 | --- | --- | --- |
-| dispatch (DS) | 158.2 ps | `issue_insn_i` into the dispatch stage's increment range |
-| grant (GR) | 188.1 ps | load-store read pointer into the arbiter's read selects |
-| grant from arbiter state | 233.6 ps | reservations into the read selects |
-| grant from scoreboard | 306.0 ps | a scoreboard copy into the read selects |
-| grant from ROB | 269.6 ps | ROB tail into the read selects |
-| grant to units | 260.4 ps | reservations into the reduction unit's request |
-| read stage (RD) | 630.5 ps | |
-| ALU execute and result | 177.6 ps | operand register into the ALU result |
-| multiply | 175.1 ps | multiply EX1 to EX2 |
-| reduction and permute | 210.2 ps | load-store read pointer into the reduction unit's request |
-| load-store | 186.3 ps | load-store controls into the address generator's product |
-| write-back (WB) | 253.4 ps | |
-| write ports | 231.3 ps | reservations into the write port's old word |
-| scoreboard | 474.8 ps | |
-| commit | 550.0 ps | |
+| dispatch (DS) | 121.4 ps | `issue_insn_i` into the dispatch stage's increment range |
+| grant (GR) | 171.7 ps | load-store element width into the arbiter's read selects |
+| grant from arbiter state | 246.8 ps | reservations into the read selects |
+| grant from scoreboard | 277.9 ps | a scoreboard copy into the read selects |
+| grant from ROB | 268.7 ps | ROB tail into the read selects |
+| grant to units | 281.8 ps | reservations into the reduction unit's request |
+| read stage (RD) | 573.3 ps | |
+| ALU execute (EX) | 141.2 ps | `issue_insn_i` into an ALU's staged write address |
+| ALU result (EX to WB) | 168.7 ps | operand register into the ALU result |
+| multiply (EX1 to EX3), and its datapath | 157.0 ps | multiply EX1 to EX2 |
+| reduction and permute | 197.0 ps | load-store element width into the reduction unit's request |
+| load-store | 242.8 ps | load-store element width into the address generator's address |
+| write-back (WB) | 207.0 ps | |
+| write ports | 201.2 ps | reservations into the write port's old word |
+| scoreboard | 488.5 ps | |
+| commit | 541.9 ps | |
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On this layout it took 18 minutes. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On this layout `make gate-reset` passes (control outputs known from X through reset) and so does `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case).
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the previous layout of this RTL, before the reset was timed, it took 18 minutes, and it was not run again on the present one. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On that previous layout `make gate-reset` passes (control outputs known from X through reset) and so does `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case). Neither was run on the present layout.
+
+### Reset timing
+
+The reset input is a false path in synthesis, where it is one net with 10,416 loads, and in the layout up to the clock tree. After clock tree synthesis the layout lifts that exception (`pnr/reset_timing.tcl`), so the repair after global routing and the final report check recovery and removal at every register pin of the reset, at both corners. The release is taken to come from a flop on the same clock tree, 132 ps after its clock edge at WC and 42 ps at BC (the synchronizer's clock to output, given in `syn/rgv_top.sdc`). Every register with an asynchronous reset or set maps to DFFASRHQNx1_ASAP7_75t_R, and the SS and FF Liberty files of the platform have `recovery_rising` and `removal_rising` arcs against CLK on both its RESETN and SETN pins. `make pnr-top-summary` fails if recovery or removal is missing at a corner, or covers fewer than the reset pins that are not tied off (10,318 RESETN and 98 SETN pins here).
+
+The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In this layout it has 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets). From the port to a register pin it takes 317 ps to 1,396 ps at WC and 158 ps to 683 ps at BC (`make pnr-top-summary`). Five of its buffers are hold buffers, two of them in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). Recovery at WC still has 981 ps to spare, so the tree needs no balancing at this clock.
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 569 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 158.2 ps of setup slack at WC), from two layout runs of nearly the same RTL (88.7 ps and 158.2 ps), so the spread between runs is known only from those two.
-- The reset is a false path in the top-level constraints, so recovery and removal at the registers are not timed in layout. The release must come from a synchronizer on the same clock in the integration.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 569 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 121.4 ps of setup slack at WC), from three layout runs of nearly the same RTL (88.7 ps, 158.2 ps and 121.4 ps, the last with the reset timed), so the spread between runs is known only from those three.
+- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design, outside the make targets). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 981 ps of slack. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
