@@ -349,5 +349,5 @@ The testbench reaches the register-file words through the flip-flops that synthe
 Not run
 -------
 
-- KLayout DRC or LVS, and ``make pnr-top-equiv``, ``make gate-reset`` and ``make gate-test`` on the layout with the reset timed (they ran on the previous layout of the same RTL).
+- KLayout DRC or LVS, and ``make pnr-top-equiv`` and ``make gate-test`` on the layout with the reset timed (they ran on the previous layout of the same RTL, and ``make gate-reset`` on both).
 - The other cases that deposit on a write-port report (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``) and the rest of the radiation tests on the netlist. The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.

@@ -148,7 +148,7 @@ The layout also reports the worst setup path at the slow corner into each stage 
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the previous layout of this RTL, before the reset was timed, it took 18 minutes, and it was not run again on the present one. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On that previous layout `make gate-reset` passes (control outputs known from X through reset) and so does `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case). Neither was run on the present layout.
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the previous layout of this RTL, before the reset was timed, it took 18 minutes, and it was not run again on the present one. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the present layout `make gate-reset` passes (control outputs known from X through reset). On the previous one so did `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case), which was not run on the present layout.
 
 ### Reset timing
 
