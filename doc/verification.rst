@@ -359,5 +359,7 @@ The testbench reaches the register-file words through the flip-flops that synthe
 Not run
 -------
 
-- KLayout DRC or LVS, and ``make pnr-top-equiv`` and ``make gate-test`` on the layout with the reset timed (they ran on the previous layout of the same RTL, and ``make gate-reset`` on both).
+- KLayout DRC or LVS.
+- ``make pnr-top-equiv``, ``make gate-test`` and ``make gate-reset`` on the RTL with the WAR-record vote and the in-flight table's parity. They ran on layouts of the RTL before that change.
+- ``make coverage``, ``make formal`` and the mutant rows outside the ALU and multiply files on that RTL. The formal harnesses hold neither ``rgv_war`` nor ``rgv_issue_hazard``. The 26 rows of the ALU and multiply files, whose unit tests and proofs take ``rgv_war``, were run again (22 killed, 4 proved equivalent).
 - The other cases that deposit on a write-port report (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``) and the rest of the radiation tests on the netlist. The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.
