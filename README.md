@@ -95,7 +95,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (291,411 cells, 49,015 flops) its worst slack is -739 ps, on the load-store address generator's state into the arbiter's read selects. The RTL before the WAR-record vote and the in-flight table's parity gave -569 ps with the same script on the same machine (289,972 cells, 48,836 flops). The paths that moved most start at the load-store address generator's state and pass through none of the new logic, and the new paths keep over 500 ps (rows marked new below). Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart, and -159 ps in a later run of the RTL before the WAR-record vote.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (291,411 cells, 49,015 flops) its worst slack is -739 ps, on the load-store address generator's state into the arbiter's read selects. The RTL before the WAR-record vote and the in-flight table's parity gave -569 ps with the same script on the same machine (289,972 cells, 48,836 flops). The paths that moved most start at the load-store address generator's state and pass through none of the new logic, and the new paths keep over 500 ps (rows marked new below). Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart, and -159 ps in a later run of the RTL before the WAR-record vote. On this RTL it gave -168 ps.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
@@ -127,45 +127,49 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 | Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `make pnr-top` | 340,696 | 46,758 | 54.4% | 121.4 ps | 53.7 ps | 981.2 ps | 130.8 ps | 813.0 ps | 20.2 ps | 1536.6 ps | 145.5 ps | 0 | 0 | `issue_insn_i[30]` to `u_issue.ds_clr_first_q[4]` | pass |
+| `make pnr-top` | 339,797 | 46,824 | 54.4% | 192.7 ps | 49.7 ps | 1036.4 ps | 85.6 ps | 830.8 ps | 22.1 ps | 1564.1 ps | 141.0 ps | 0 | 0 | `issue_insn_i[29]` to `g_alu[1].u_alu.u_stage.stg_wr_addr_q[0]` | pass |
 
-Synthesis gave 293,863 cells and 48,834 flops, and repair and the clock tree add the rest. The layout took 22 minutes on 4 threads of a shared machine, and synthesis 4 more. The previous layout of this RTL, with the reset untimed, gave 158.2 ps of setup slack at WC, and a layout of the RTL one commit earlier, which differed only in the generation table's flush, gave 88.7 ps on another dispatch-stage path, so runs of nearly the same RTL spread by about 70 ps. The worst path at WC runs from the issue port into the dispatch stage, as in those two layouts.
+Synthesis gave 293,540 cells and 49,015 flops, and repair and the clock tree add the rest. The layout took 29 minutes on 2 threads of a shared machine, and synthesis 4 more. The RTL before the WAR-record vote and the in-flight table's parity gave 121.4 ps of setup slack at WC with the reset timed and 158.2 ps with it untimed, and a layout of the RTL one commit before that, which differed only in the generation table's flush, gave 88.7 ps, so runs of nearly the same RTL spread by about 100 ps. A layout of the present RTL with the reset untimed, before the reset timing was merged, gave 133.1 ps at WC. The worst path at WC runs from the issue port into an ALU's staged first micro-op, and the dispatch stage follows at 213.7 ps.
 
-The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 172 ps to spare.
+The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 233 ps to spare. The paths from the WAR record copies through the vote into the grant have 900 ps.
 
 | Stage (endpoint registers) | Setup WC | Path |
 | --- | --- | --- |
-| dispatch (DS) | 121.4 ps | `issue_insn_i` into the dispatch stage's increment range |
-| grant (GR) | 171.7 ps | load-store element width into the arbiter's read selects |
-| grant from arbiter state | 246.8 ps | reservations into the read selects |
-| grant from scoreboard | 277.9 ps | a scoreboard copy into the read selects |
-| grant from ROB | 268.7 ps | ROB tail into the read selects |
-| grant to units | 281.8 ps | reservations into the reduction unit's request |
-| read stage (RD) | 573.3 ps | |
-| ALU execute (EX) | 141.2 ps | `issue_insn_i` into an ALU's staged write address |
-| ALU result (EX to WB) | 168.7 ps | operand register into the ALU result |
-| multiply (EX1 to EX3), and its datapath | 157.0 ps | multiply EX1 to EX2 |
-| reduction and permute | 197.0 ps | load-store element width into the reduction unit's request |
-| load-store | 242.8 ps | load-store element width into the address generator's address |
-| write-back (WB) | 207.0 ps | |
-| write ports | 201.2 ps | reservations into the write port's old word |
-| scoreboard | 488.5 ps | |
-| commit | 541.9 ps | |
+| dispatch (DS) | 213.7 ps | `issue_insn_i` into the dispatch stage's legality |
+| dispatch from the in-flight table | 369.4 ps | in-flight table into the arbiter's read selects |
+| issue table fault | 1459.5 ps | in-flight table into the registered fault |
+| grant (GR) | 232.5 ps | load-store read pointer into the arbiter's read selects |
+| grant from arbiter state | 248.7 ps | reservations into the read selects |
+| grant from scoreboard | 320.2 ps | a scoreboard copy into the read selects |
+| grant from ROB | 284.3 ps | ROB tail into the read selects |
+| grant to units | 285.5 ps | reservations into the reduction unit's request |
+| grant from WAR records | 900.2 ps | a WAR record copy through the vote and `gr_wr_ok` into the read selects |
+| WAR records | 1060.7 ps | ALU sequencer state into the WAR record copies |
+| read stage (RD) | 636.5 ps | |
+| ALU execute (EX) | 192.7 ps | `issue_insn_i` into an ALU's staged write address |
+| ALU result (EX to WB) | 222.1 ps | ALU datapath into the result |
+| multiply (EX1 to EX3), and its datapath | 223.8 ps | multiply EX1 to EX2 |
+| reduction and permute | 245.3 ps | load-store read pointer into the reduction unit's request |
+| load-store | 211.2 ps | load-store element width into the address generator's address |
+| write-back (WB) | 270.9 ps | |
+| write ports | 255.8 ps | reservations into the write port's old word |
+| scoreboard | 388.2 ps | |
+| commit | 511.9 ps | |
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the previous layout of this RTL, before the reset was timed, it took 18 minutes, and it was not run again on the present one. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the present layout `make gate-reset` passes (control outputs known from X through reset). On the previous one so did `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case), which was not run on the present layout.
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On a layout of the RTL before the WAR-record vote, with the reset untimed, it took 18 minutes. It was not run on a layout of the present RTL. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the RTL before the WAR-record vote, with the reset timed, `make gate-reset` passes (control outputs known from X through reset), and on the one before it so did `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case). Neither was run on a layout of the present RTL.
 
 ### Reset timing
 
-The reset input is a false path in synthesis, where it is one net with 10,416 loads, and in the layout up to the clock tree. After clock tree synthesis the layout lifts that exception (`pnr/reset_timing.tcl`), so the repair after global routing and the final report check recovery and removal at every register pin of the reset, at both corners. The release is taken to come from a flop on the same clock tree, 132 ps after its clock edge at WC and 42 ps at BC (the synchronizer's clock to output, given in `syn/rgv_top.sdc`). Every register with an asynchronous reset or set maps to DFFASRHQNx1_ASAP7_75t_R, and the SS and FF Liberty files of the platform have `recovery_rising` and `removal_rising` arcs against CLK on both its RESETN and SETN pins. `make pnr-top-summary` fails if recovery or removal is missing at a corner, or covers fewer than the reset pins that are not tied off (10,318 RESETN and 98 SETN pins here).
+The reset input is a false path in synthesis, where it is one net with 10,595 loads, and in the layout up to the clock tree. After clock tree synthesis the layout lifts that exception (`pnr/reset_timing.tcl`), so the repair after global routing and the final report check recovery and removal at every register pin of the reset, at both corners. The release is taken to come from a flop on the same clock tree, 132 ps after its clock edge at WC and 42 ps at BC (the synchronizer's clock to output, given in `syn/rgv_top.sdc`). Every register with an asynchronous reset or set maps to DFFASRHQNx1_ASAP7_75t_R, and the SS and FF Liberty files of the platform have `recovery_rising` and `removal_rising` arcs against CLK on both its RESETN and SETN pins. `make pnr-top-summary` fails if recovery or removal is missing at a corner, or covers fewer than the reset pins that are not tied off (10,595 here, 10,416 before the WAR-record vote).
 
-The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In this layout it has 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets). From the port to a register pin it takes 317 ps to 1,396 ps at WC and 158 ps to 683 ps at BC (`make pnr-top-summary`). Five of its buffers are hold buffers, two of them in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). Recovery at WC still has 981 ps to spare, so the tree needs no balancing at this clock.
+The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In the layout of the RTL before the WAR-record vote it had 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets), and five of them were hold buffers, two in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). These counts were not taken again on the present layout. There, from the port to a register pin, the reset takes 287 ps to 1,340 ps at WC and 142 ps to 635 ps at BC (`make pnr-top-summary`), and recovery at WC has 1036 ps to spare, so the tree needs no balancing at this clock.
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 739 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 121.4 ps of setup slack at WC), from three layout runs of nearly the same RTL (88.7 ps, 158.2 ps and 121.4 ps, the last with the reset timed), so the spread between runs is known only from those three.
-- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design, outside the make targets). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 981 ps of slack. Synthesis and placement do not see the reset at all.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 739 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 192.7 ps of setup slack at WC), and five layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those five.
+- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 1036 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
@@ -174,7 +178,7 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 - The undo log keeps 32 entries. Two LMUL 8 writers that are both younger than the oldest instruction (a load, then two in-place adds) need up to 64 credits, so they stall until the load commits.
 - An instruction's pending-write counts must match the EGs it writes, or its readers wait until the next flush. Every unit writes exactly its increment set in every test; `vslideup` was the one exception found and is fixed (its set starts at the larger of vstart and the offset).
 - Only the register file, the scoreboard and the dependency state (generation table, in-flight table, last-instruction registers, WAR records) are protected. One upset in the ROB, the control fields of the undo log (address, ROB index, valid), the issue queue and dispatch stage, the pipeline registers (unit sequencers and contexts, request, operand, result and chain registers, reservations), the load-store tracking queues and buffers, or the CSRs is undetected and can corrupt data or a response without a trap, or stall the block until the next flush, because none of them carries a check. No test deposits into them. The upset table in the microarchitecture document (Radiation handling) gives the effect of each.
-- The timing of the WAR-record vote and the in-flight table's parity was not measured: `make synth` and `make pnr-top` were not run on this RTL, so the synthesis and layout figures above are those of the RTL before the change.
+- The random regression flips WAR record copies, but it deposits nothing into the in-flight table or the last-instruction registers, because its trap handling takes cause 24 alone. Those upsets are deposited only by `test_top_chain.in_flight_upset`, four seeds a field. A proof that `rgv_issue_hazard` behaves as before without upsets was undecided after 25 minutes (see the verification plan).
 - The read rule and the write order are checked only to 7 time steps from reset on the 8-register, 2-group configuration, with the trap path; they are not proved without a bound (the unbounded runs did not finish, see the verification plan). The grant side of the read rule is proved without a bound. The formal harness leaves out the WAR records and published positions (their contract is assumed), the load-store unit's overlap and write tail, and upsets.
 - The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
 - `rgv_top.v` (801 lines) is mostly instance connections and has not been split. `rgv_alu.v` (906 lines), `rgv_lsu_ctl.v` (901), `rgv_mul.v` (800), `rgv_lsu.v` (788), `rgv_issue.v` (766) and `rgv_vrf.v` (729) grew past the 600-line guideline with the two contexts, the load overlap and the per-EG rules, and have not been split yet. The two-context checker `rgv_ctx_chk` sits in the same file as `rgv_unit_chk`.
