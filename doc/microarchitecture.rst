@@ -613,7 +613,7 @@ The WAR records and the in-flight table decide when a younger write may land. An
 
 The report register itself is not checked. An upset there raises a cause 25 trap that no table asked for, which is precise like any other, or hides a later report until the next flush, which takes a second upset to matter.
 
-We kept both off the deep paths. The vote is formed from the copies' registers ahead of the gate's ROB-index compare, and the position compare beside it is unchanged. The parity bits are written from the dispatch-stage registers, except the unit field's bit, which is chosen by the same select as the unit itself. The checks feed only the registered fault. In ``make synth`` the paths from the record copies through the gate into the arbiter's read selects keep 533 ps of slack before repair (619 ps without the vote), and the checks into the fault keep 1597 ps.
+We kept both off the deep paths. The vote is formed from the copies' registers ahead of the gate's ROB-index compare, and the position compare beside it is unchanged. The parity bits are written from the dispatch-stage registers, except the unit field's bit, which is chosen by the same select as the unit itself. The checks feed only the registered fault. In ``make synth`` the paths from the record copies through the gate into the arbiter keep 518 ps of slack before repair, and the checks into the fault 1554 ps. With the constraints before the reset timing, the record paths kept 533 ps, against 619 ps for the RTL without the vote. In the routed design of ``make pnr-top`` they keep 900 ps at WC.
 
 An upset that lands in cycle c is reported in c+1, the error is latched in c+2 and every unit's micro-ops in RD and EX are killed then, as for a two-copy scoreboard upset. A dispatch in c that used the upset value can have its first micro-op granted in c and a second in c+1, and both are killed or squashed before their writes land (ALU write-back at grant + 3). Grants stop until the flush, which discards the instruction.
 

@@ -95,31 +95,31 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (291,411 cells, 49,015 flops) its worst slack is -739 ps, on the load-store address generator's state into the arbiter's read selects. The RTL before the WAR-record vote and the in-flight table's parity gave -569 ps with the same script on the same machine (289,972 cells, 48,836 flops). The paths that moved most start at the load-store address generator's state and pass through none of the new logic, and the new paths keep over 500 ps (rows marked new below). Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart, and -159 ps in a later run of the RTL before the WAR-record vote. On this RTL it gave -168 ps.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (292,077 cells, 49,015 flops) its worst slack is -517 ps, on the load-store unit's read pointer into the arbiter's undo-log limit. Before the reset timing was merged into the constraints, the same RTL gave -739 ps, and the RTL without the WAR-record vote and the in-flight table's parity gave -569 ps, so the report moves by a few hundred picoseconds with small changes of the constraints or the RTL. The paths from the WAR record copies keep over 500 ps and the checks into the fault over 1500 ps in both runs of this RTL (rows marked new below). Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart, and -159 ps in a later run of the RTL before the WAR-record vote. On this RTL it gave -168 ps.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
-| dispatch (DS) | -114 ps | dispatch-stage register sets into the in-flight table's unit field |
-| dispatch from the in-flight table (new) | +47 ps | in-flight table into the arbiter's read selects |
-| issue table fault (new) | +1597 ps | in-flight table into the registered fault |
-| grant (GR) | -739 ps | load-store address generator state into the arbiter's read selects |
-| grant from arbiter state | -133 ps | reservations into the read selects |
-| grant from scoreboard | +143 ps | scoreboard copies into the read selects |
-| grant from ROB | -179 ps | ROB tail into the read selects |
-| grant to units | -59 ps | reservations into an ALU's stop point |
-| grant from WAR records (new) | +533 ps | WAR record copies through the vote and `gr_wr_ok` into the read selects |
-| WAR records (new) | +769 ps | ALU state into the WAR record copies |
-| read stage (RD) | +1051 ps | |
-| ALU execute (EX) | -573 ps | load-store address generator state into the request of the next micro-op, through the grant |
-| ALU result (EX to WB) | -300 ps | ALU datapath |
-| multiply (EX1 to EX3) | -549 ps | load-store address generator state into the multiply request, through the grant |
-| multiply datapath | -335 ps | multiply EX1 to EX2 |
-| reduction and permute | -577 ps | load-store address generator state into the reduction unit's request through the grant |
-| load-store | -518 ps | address generator state into the index reads |
-| write-back (WB) | +355 ps | |
-| write ports | +471 ps | |
-| scoreboard | -4 ps | dispatch-stage register sets into the scoreboard copies |
-| commit | +80 ps | |
+| dispatch (DS) | -86 ps | issue port into the dispatch stage's legality |
+| dispatch from the in-flight table (new) | +28 ps | in-flight table into the arbiter's undo-log limit |
+| issue table fault (new) | +1554 ps | in-flight table into the registered fault |
+| grant (GR) | -517 ps | load-store read pointer into the arbiter's undo-log limit |
+| grant from arbiter state | -46 ps | reservations into the undo-log limit |
+| grant from scoreboard | +2 ps | scoreboard copies into the undo-log limit |
+| grant from ROB | -126 ps | ROB tail into the undo-log limit |
+| grant to units | +104 ps | reservations into the reduction unit's request |
+| grant from WAR records (new) | +518 ps | WAR record copies through the vote and `gr_wr_ok` into the undo-log limit |
+| WAR records (new) | +796 ps | multiply sequencer state into the WAR record copies |
+| read stage (RD) | +825 ps | |
+| ALU execute (EX) | -381 ps | load-store read pointer into the request of the next micro-op, through the grant |
+| ALU result (EX to WB) | -208 ps | ALU datapath |
+| multiply (EX1 to EX3) | -317 ps | load-store read pointer into the multiply pipeline, through the grant |
+| multiply datapath | -308 ps | multiply EX1 to EX2 |
+| reduction and permute | -342 ps | load-store read pointer into the reduction unit's request through the grant |
+| load-store | -245 ps | read pointer into the issue of the older load's writes |
+| write-back (WB) | +153 ps | |
+| write ports | +324 ps | |
+| scoreboard | +103 ps | dispatch-stage increment range into the scoreboard copies |
+| commit | +262 ps | |
 
 ### Layout
 
@@ -168,7 +168,7 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 739 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 192.7 ps of setup slack at WC), and five layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those five.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 517 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 192.7 ps of setup slack at WC), and five layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those five.
 - Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 1036 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
