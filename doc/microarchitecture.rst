@@ -24,10 +24,10 @@ Units
      - ``rgv_sb``, ``rgv_sb_copy``
      - pending-write count per EG, three voted copies with parity
    * - ALU
-     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_uop``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``
+     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_uop``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``, ``rgv_context``, ``rgv_stop``, ``rgv_war``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
-     - ``rgv_mul``, ``rgv_mul_stage``, ``rgv_mul_req``, ``rgv_mul_pipe``, ``rgv_mul_dp``
+     - ``rgv_mul``, ``rgv_mul_stage``, ``rgv_mul_req``, ``rgv_mul_pipe``, ``rgv_mul_dp``, ``rgv_context``, ``rgv_stop``, ``rgv_war``
      - multiply, multiply-high, widening multiply, multiply-accumulate, vsmul
    * - reduction and permute
      - ``rgv_rdp``, ``rgv_rdp_pipe``, ``rgv_rdp_dp``
@@ -39,7 +39,7 @@ Units
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The stop point of the arithmetic units comes from a shared module, ``rgv_stop``, with one instance per context in the ALUs and the multiply unit. The WAR records of those three units and the gate they form sit in another shared module, ``rgv_war``.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The ALUs and the multiply unit share the control of their two contexts in one module, ``rgv_context``: the contexts and the older one, the sequenced context and whether it has micro-ops left, the request and grant of the first micro-op, the rewind, the completion, the published position, the WAR records and the stop point. The unit keeps only its own position within the instruction (element group, half and mask-buffer state) and the request fields that follow from it. Inside ``rgv_context`` the stop point comes from ``rgv_stop``, one instance per context, and the WAR records and the gate they form from ``rgv_war``. The reduction unit uses ``rgv_stop`` directly.
 
 Pipeline
 --------

@@ -18,6 +18,7 @@ rgv_sb_copy.v
 rgv_sb.v
 rgv_stop.v
 rgv_war.v
+rgv_context.v
 rgv_alu_add.v
 rgv_alu_dp.v
 rgv_alu_uop.v

@@ -349,20 +349,24 @@ module rgv_alu #(
     stg_group_q
   };
 
-  reg [1:0] ctx_valid_q;
-  reg [2*CTX_W-1:0] ctx_q;
-  reg old_q;  // context of the older instruction
-  wire ctx_both = &ctx_valid_q;
-  wire take_ctx = ctx_valid_q[old_q] ? !old_q : old_q;
+  wire take_ctx;
+  wire seq_valid_q;  // the sequenced context has micro-ops left to grant
+  wire seq_ctx_q;
+  wire [CTX_W-1:0] seq_fields;
+  wire [CTX_W-1:0] young_fields;
+  wire first_grant;
+  wire seq_grant;
+  wire unused_last_grant;
+  wire young_start;
+  wire rewind;
+  wire rewind_ex;
+  wire [CTX_W-1:0] back_fields;
 
   // SEQUENCER STATE
-  reg seq_valid_q;  // the sequenced context has micro-ops left to grant
-  reg seq_ctx_q;
   reg [IDX_W-1:0] seq_idx_q;
   reg seq_half_q;
   reg mask_loaded_q;
   reg [1:0] mask_group_q;
-  wire young_ctx = !seq_ctx_q;
 
   // sequenced instruction
   wire [RGV_OP_W-1:0] seq_op_q;
@@ -411,14 +415,13 @@ module rgv_alu #(
     unused_seq_first_idx,
     unused_seq_zero,
     unused_seq_first
-  } = seq_ctx_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  } = seq_fields;
 
   // younger context and its first micro-op
-  wire [CTX_W-1:0] young_fields = young_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
   wire [INS_W-2*IDX_W-2:0] unused_young_ins = young_fields[CTX_W-1:FIRST_W+2*IDX_W+1];
   wire [IDX_W-1:0] unused_young_last = young_fields[FIRST_W+2*IDX_W:FIRST_W+IDX_W+1];
   wire [IDX_W-1:0] young_first_idx = young_fields[FIRST_W+IDX_W:FIRST_W+1];
-  wire young_zero = young_fields[ZERO_BIT];
+  wire unused_young_zero = young_fields[ZERO_BIT];
   wire [RGV_NRD-1:0] young_rd_en;
   wire [RGV_RD_ADDRS_W-1:0] young_rd_addr;
   wire [RGV_NRD-1:0] young_rd_chk;
@@ -437,13 +440,6 @@ module rgv_alu #(
     young_last,
     young_group
   } = young_fields[FIRST_W-1:0];
-
-  // older context
-  wire [CTX_W-1:0] old_fields = old_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
-  wire [RGV_ROB_W-1:0] old_rob = old_fields[ROB_LO+:RGV_ROB_W];
-  wire old_zero = old_fields[ZERO_BIT];
-  wire unused_old_fields = &{1'b0, old_fields[CTX_W-1:ROB_LO+RGV_ROB_W], old_fields[ROB_LO-1:ZERO_BIT+1],
-                             old_fields[ZERO_BIT-1:0]};
 
   wire wb_last_q;  // last write-back of an instruction
   wire wb_ctx_q;
@@ -472,16 +468,8 @@ module rgv_alu #(
   wire [1:0] adv_group = req_mload_q ? req_group_q : mask_group_q;
 
   // REQUEST
-  // The staged first micro-op is on offer while the unit can take an instruction. The
-  // arbiter grants it only with this unit's dispatch valid, which keeps ds_valid_i off
-  // the request.
-  wire busy = seq_valid_q || ctx_both;
-  wire first_ready = !busy && !stg_empty_q;
-  wire first_req = first_ready && ds_valid_i;
-  wire war_ok;
+  wire first_ready = !ex_busy_o && !stg_empty_q;
 
-  assign gr_req_o = seq_valid_q || first_ready;
-  assign gr_first_o = !busy;
   assign gr_rd_en_o = seq_valid_q ? req_rd_en_q : stg_rd_en_q;
   assign gr_rd_addr_o = seq_valid_q ? req_rd_addr_q : stg_rd_addr_q;
   assign gr_rd_chk_o = seq_valid_q ? req_rd_chk_q : stg_rd_chk_q;
@@ -489,50 +477,8 @@ module rgv_alu #(
   assign gr_wr_addr_o = seq_valid_q ? req_wr_addr_q : stg_wr_addr_q;
   assign gr_rob_o = seq_valid_q ? seq_rob_q : ds_rob_i;
   assign gr_prod_o = seq_valid_q ? seq_prod_q : ds_prod_i;
-  assign ex_busy_o = busy;
-  assign ex_idle_o = !(|ctx_valid_q);
 
-  // A first micro-op held by a WAR record is requested again from the next cycle, from
-  // the sequencer and behind the records of its context.
-  assign gr_wr_ok_o = seq_valid_q ? (!req_write_q || war_ok) : (!stg_write_q || !ds_first_hold_i);
-
-  wire seq_grant = seq_valid_q && gr_gnt_i;
-  wire first_grant = first_req && gr_gnt_i;
   wire grant = seq_grant || first_grant;
-  wire last_grant = seq_grant && req_last_q && !req_mload_q;
-
-  // After a rewind into the older context, its last grant hands over to the younger one.
-  wire young_start = last_grant && (seq_ctx_q == old_q) && ctx_valid_q[young_ctx];
-
-  // PUBLISHED POSITION
-  assign ex_pub_valid_o = ctx_valid_q[seq_ctx_q];
-  assign ex_pub_rob_o = seq_rob_q;
-  assign ex_pub_pos_o = seq_valid_q ? {1'b0, seq_idx_q} : RGV_GROUP_EGS[POS_W-1:0];
-  assign ex_pub_done_valid_o = ctx_both && (seq_ctx_q != old_q);
-  assign ex_pub_done_rob_o = old_rob;
-
-  // WAR RECORDS
-  rgv_war #(
-      .UNIT(UNIT)
-  ) u_war (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .flush_i            (flush_i),
-      .ds_valid_i         (ds_valid_i),
-      .take_ctx_i         (take_ctx),
-      .ds_war_valid_i     (ds_war_valid_i),
-      .ds_war_rob_i       (ds_war_rob_i),
-      .cpl_valid_i        (cpl_valid_i),
-      .cpl_rob_i          (cpl_rob_i),
-      .ex_pub_valid_i     (ex_pub_valid_i),
-      .ex_pub_rob_i       (ex_pub_rob_i),
-      .ex_pub_pos_i       (ex_pub_pos_i),
-      .ex_pub_done_valid_i(ex_pub_done_valid_i),
-      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
-      .seq_ctx_i          (seq_ctx_q),
-      .seq_pos_i          (seq_idx_q),
-      .seq_ok_o           (war_ok)
-  );
 
   // PIPELINE STAGES
   // Each micro-op carries its context and the sequencer state from before its grant, so
@@ -552,15 +498,9 @@ module rgv_alu #(
   wire [             1:0] ex_seq_group_q;
 
   // REWIND
-  // A killed micro-op in EX takes the younger one in RD with it. Otherwise a squash
-  // of RD rewinds to the micro-op there, and one in EX finishes normally.
-  wire                    rewind_ex = rp_kill_i && ex_valid_q;
-  wire                    rewind_rd = !rewind_ex && rp_squash_i && rd_valid_q;
-  wire                    rewind = rewind_ex || rewind_rd;
   wire                    drop_rd = rp_squash_i || rewind_ex || flush_i;
   wire                    ex_live = ex_valid_q && !rp_kill_i && !flush_i;
 
-  wire                    back_ctx = rewind_ex ? ex_ctx_q : rd_ctx_q;
   wire [       IDX_W-1:0] back_idx = rewind_ex ? ex_seq_idx_q : rd_seq_idx_q;
   wire                    back_half = rewind_ex ? ex_seq_half_q : rd_seq_half_q;
   wire                    back_loaded = rewind_ex ? ex_seq_loaded_q : rd_seq_loaded_q;
@@ -613,7 +553,7 @@ module rgv_alu #(
     unused_back_first_idx,
     unused_back_zero,
     unused_back_first
-  } = back_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  } = back_fields;
 
   rgv_alu_req u_req (
       .clk_i(clk_i),
@@ -706,60 +646,98 @@ module rgv_alu #(
       .uop_body_o(uop_body)
   );
 
-  // COMPLETION
-  // Completions leave in program order, so only the older context completes. One with
-  // nothing to write completes once it is the older one and no write-back completes. After
-  // a suppressed write-back nothing completes, because the trap that follows flushes the
-  // unit and restarts the instruction from its stop point.
-  wire [1:0] stop_frozen;
+  // CONTROL OF THE TWO CONTEXTS
   wire [RGV_ROB_W-1:0] wb_rob_q;
-  wire wb_poisoned = rp_wbkill_i || (|stop_frozen);
-  wire zero_cpl = ctx_valid_q[old_q] && old_zero && !wb_last_q && !(|stop_frozen);
-  wire cpl_ctx = wb_last_q ? wb_ctx_q : old_q;
+  wire [END_W-1:0] wb_end_q;
+  wire wb_write_q;
 
-  assign cpl_valid_o = wb_last_q ? !wb_poisoned : zero_cpl;
-  assign cpl_rob_o   = wb_last_q ? wb_rob_q : old_rob;
+  rgv_context #(
+      .UNIT    (UNIT),
+      .CTX_W   (CTX_W),
+      .ROB_LO  (ROB_LO),
+      .ZERO_BIT(ZERO_BIT)
+  ) u_context (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .ds_valid_i         (ds_valid_i),
+      .ds_ctx_i           (stg_ctx),
+      .ds_work_i          (!stg_empty_q),
+      .ds_single_i        (stg_single_q),
+      .ds_write_i         (stg_write_q),
+      .ds_rob_i           (ds_rob_i),
+      .ds_vstart_i        (stg_vstart_q),
+      .ds_war_valid_i     (ds_war_valid_i),
+      .ds_war_rob_i       (ds_war_rob_i),
+      .ds_first_hold_i    (ds_first_hold_i),
+      .ex_busy_o          (ex_busy_o),
+      .ex_idle_o          (ex_idle_o),
+      .take_ctx_o         (take_ctx),
+      .seq_valid_o        (seq_valid_q),
+      .seq_ctx_o          (seq_ctx_q),
+      .seq_fields_o       (seq_fields),
+      .young_fields_o     (young_fields),
+      .seq_pos_i          (seq_idx_q),
+      .seq_last_i         (req_last_q && !req_mload_q),
+      .seq_write_i        (req_write_q),
+      .gr_req_o           (gr_req_o),
+      .gr_first_o         (gr_first_o),
+      .gr_wr_ok_o         (gr_wr_ok_o),
+      .gr_gnt_i           (gr_gnt_i),
+      .first_grant_o      (first_grant),
+      .seq_grant_o        (seq_grant),
+      .last_grant_o       (unused_last_grant),
+      .young_start_o      (young_start),
+      .rd_uop_i           (rd_valid_q),
+      .rd_ctx_i           (rd_ctx_q),
+      .ex_uop_i           (ex_valid_q),
+      .ex_ctx_i           (ex_ctx_q),
+      .rp_kill_i          (rp_kill_i),
+      .rp_squash_i        (rp_squash_i),
+      .rewind_o           (rewind),
+      .rewind_ex_o        (rewind_ex),
+      .back_fields_o      (back_fields),
+      .wb_write_i         (wb_write_q),
+      .wb_last_i          (wb_last_q),
+      .wb_ctx_i           (wb_ctx_q),
+      .wb_rob_i           (wb_rob_q),
+      .wb_end_i           (wb_end_q),
+      .rp_wbkill_i        (rp_wbkill_i),
+      .cpl_valid_o        (cpl_valid_o),
+      .cpl_rob_o          (cpl_rob_o),
+      .cpl_valid_i        (cpl_valid_i),
+      .cpl_rob_i          (cpl_rob_i),
+      .ex_pub_valid_o     (ex_pub_valid_o),
+      .ex_pub_rob_o       (ex_pub_rob_o),
+      .ex_pub_pos_o       (ex_pub_pos_o),
+      .ex_pub_done_valid_o(ex_pub_done_valid_o),
+      .ex_pub_done_rob_o  (ex_pub_done_rob_o),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .stop_valid_o       (stop_valid_o),
+      .stop_rob_o         (stop_rob_o),
+      .stop_vstart_o      (stop_vstart_o)
+  );
 
   // SEQUENCER
-  // A context is kept until its last write-back, so a rewind always targets an
-  // instruction the unit holds and a suppressed write-back finds it.
-  integer c;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_valid_q <= 2'b00;
-      ctx_q <= {2 * CTX_W{1'b0}};
-      old_q <= 1'b0;
-      seq_valid_q <= 1'b0;
-      seq_ctx_q <= 1'b0;
       seq_idx_q <= {IDX_W{1'b0}};
       seq_half_q <= 1'b0;
       mask_loaded_q <= 1'b0;
       mask_group_q <= 2'd0;
     end else if (flush_i) begin
-      ctx_valid_q   <= 2'b00;
-      seq_valid_q   <= 1'b0;
       mask_loaded_q <= 1'b0;
     end else begin
-      for (c = 0; c < 2; c = c + 1) begin
-        if (ds_valid_i && (take_ctx == c[0])) begin
-          ctx_valid_q[c] <= 1'b1;
-          ctx_q[c*CTX_W+:CTX_W] <= stg_ctx;
-        end else if (cpl_valid_o && (cpl_ctx == c[0])) begin
-          ctx_valid_q[c] <= 1'b0;
-        end
-      end
-      if (cpl_valid_o) old_q <= !cpl_ctx;
-
       if (rewind) begin
-        seq_valid_q <= 1'b1;
-        seq_ctx_q <= back_ctx;
         seq_idx_q <= back_idx;
         seq_half_q <= back_half;
         mask_loaded_q <= back_loaded;
         mask_group_q <= back_group;
       end else if (ds_valid_i) begin
-        seq_valid_q <= !stg_empty_q && !(first_grant && stg_single_q);
-        seq_ctx_q <= take_ctx;
         mask_group_q <= stg_group_q;
 
         // the sequencer starts at the second micro-op when the first won its grant
@@ -773,14 +751,11 @@ module rgv_alu #(
           mask_loaded_q <= 1'b0;
         end
       end else if (young_start) begin
-        seq_valid_q <= !young_zero;
-        seq_ctx_q <= young_ctx;
         seq_idx_q <= young_first_idx;
         seq_half_q <= 1'b0;
         mask_loaded_q <= 1'b0;
         mask_group_q <= young_group;
       end else if (seq_grant) begin
-        if (last_grant) seq_valid_q <= 1'b0;
         seq_idx_q <= adv_idx;
         seq_half_q <= adv_half;
         mask_loaded_q <= adv_loaded;
@@ -788,9 +763,6 @@ module rgv_alu #(
       end
     end
   end
-
-  wire [END_W-1:0] wb_end_q;
-  wire             wb_write_q;
 
   rgv_alu_pipe u_pipe (
       .clk_i(clk_i),
@@ -861,46 +833,5 @@ module rgv_alu #(
       .wb_rob_q(wb_rob_q),
       .wb_write_q(wb_write_q)
   );
-
-  // STOP POINT
-  // One tracker per context. The older context is reported while it has writes left.
-  wire [1:0] stop_valid;
-  wire [2*RGV_ROB_W-1:0] stop_rob;
-  wire [2*RGV_VSTART_W-1:0] stop_vstart;
-
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_stop
-      rgv_stop u_stop (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .flush_i      (flush_i),
-          .ds_valid_i   (ds_valid_i && (take_ctx == g)),
-          .ds_work_i    (!stg_empty_q),
-          .ds_rob_i     (ds_rob_i),
-          .ds_vstart_i  (stg_vstart_q),
-          .ds_zero_i    (1'b0),
-          .held_rob_i   ({RGV_ROB_W{1'b0}}),
-          .held_vstart_i({RGV_VSTART_W{1'b0}}),
-          .held_zero_i  (1'b0),
-          .wb_valid_i   (wb_write_q && (wb_ctx_q == g)),
-          .wb_rob_i     (wb_rob_q),
-          .wb_end_i     (wb_end_q),
-          .wbkill_i     (rp_wbkill_i),
-          .cpl_valid_i  (cpl_valid_o && (cpl_ctx == g)),
-          .cpl_rob_i    (cpl_rob_o),
-          .stop_valid_o (stop_valid[g]),
-          .stop_rob_o   (stop_rob[g*RGV_ROB_W+:RGV_ROB_W]),
-          .stop_vstart_o(stop_vstart[g*RGV_VSTART_W+:RGV_VSTART_W]),
-          .stop_frozen_o(stop_frozen[g])
-      );
-    end
-  endgenerate
-
-  wire stop_ctx = stop_valid[old_q] ? old_q : !old_q;
-
-  assign stop_valid_o = |stop_valid;
-  assign stop_rob_o = stop_ctx ? stop_rob[2*RGV_ROB_W-1:RGV_ROB_W] : stop_rob[RGV_ROB_W-1:0];
-  assign stop_vstart_o = stop_ctx ? stop_vstart[2*RGV_VSTART_W-1:RGV_VSTART_W] : stop_vstart[RGV_VSTART_W-1:0];
 
 endmodule

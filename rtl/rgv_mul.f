@@ -5,4 +5,5 @@ rgv_mul_stage.v
 rgv_mul_pipe.v
 rgv_stop.v
 rgv_war.v
+rgv_context.v
 rgv_mul.v

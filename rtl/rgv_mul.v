@@ -317,19 +317,23 @@ module rgv_mul (
     stg_request_q
   };
 
-  reg [1:0] ctx_valid_q;
-  reg [2*CTX_W-1:0] ctx_q;
-  reg old_q;  // context of the older instruction
-  wire ctx_both = &ctx_valid_q;
-  wire take_ctx = ctx_valid_q[old_q] ? !old_q : old_q;
+  wire take_ctx;
+  wire seq_active_q;  // the sequenced context has micro-ops left to grant
+  wire seq_ctx_q;
+  wire [CTX_W-1:0] seq_fields;
+  wire [CTX_W-1:0] young_fields;
+  wire first_gnt;
+  wire seq_gnt;
+  wire last_gnt;
+  wire young_start;
+  wire rewind;
+  wire rewind_ex;
+  wire [CTX_W-1:0] back_fields;
 
   // SEQUENCER STATE
-  reg seq_active_q;  // the sequenced context has micro-ops left to grant
-  reg seq_ctx_q;
   reg seq_mload_q;  // next micro-op loads the mask buffer
   reg [GEG_W-1:0] seq_eg_q;
   reg [REQ_W-1:0] req_q;  // request fields of the micro-op on offer
-  wire young_ctx = !seq_ctx_q;
 
   // sequenced instruction
   wire [REG_W-1:0] ins_vd_q;
@@ -384,42 +388,21 @@ module rgv_mul (
     unused_ins_first_eg,
     unused_ins_zero,
     unused_ins_request
-  } = seq_ctx_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
+  } = seq_fields;
 
   // younger context and its first micro-op
-  wire [CTX_W-1:0] young_fields = young_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
   wire [REQ_W-1:0] young_request = young_fields[REQ_W-1:0];
-  wire young_zero = young_fields[ZERO_BIT];
+  wire unused_young_zero = young_fields[ZERO_BIT];
   wire [GEG_W-1:0] young_first_eg = young_fields[ZERO_BIT+GEG_W:ZERO_BIT+1];
   wire young_masked = young_fields[CTX_W-INS_W+1+2*GEG_W+8];
   wire unused_young_fields = &{1'b0, young_fields[CTX_W-1:CTX_W-INS_W+1+2*GEG_W+9],
                                young_fields[CTX_W-INS_W+1+2*GEG_W+7:ZERO_BIT+GEG_W+1]};
 
-  // older context
-  wire [CTX_W-1:0] old_fields = old_q ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
-  wire [ROB_W-1:0] old_rob = old_fields[ROB_LO+:ROB_W];
-  wire old_zero = old_fields[ZERO_BIT];
-  wire unused_old_fields = &{1'b0, old_fields[CTX_W-1:ROB_LO+ROB_W], old_fields[ROB_LO-1:ZERO_BIT+1],
-                             old_fields[ZERO_BIT-1:0]};
-
   // REQUEST STATE
-  wire seq_gnt = seq_active_q & gr_gnt_i;
   wire seq_last_uop = ~seq_mload_q & (seq_eg_q == seq_last_eg_q);
-  wire last_gnt = seq_gnt & seq_last_uop;
-
-  // The staged first micro-op is on offer while the unit can take an instruction. The
-  // arbiter grants it only with this unit's dispatch valid.
-  wire busy = seq_active_q | ctx_both;
-  wire first_ready = ~busy & stg_work_q;
-  wire first_req = first_ready & ds_valid_i;
-  wire first_gnt = first_req & gr_gnt_i;
   wire first_single = ~stg_masked_q & (stg_first_eg_q == stg_last_eg_q);
-  wire first_done = first_gnt & first_single;
   wire [GEG_W-1:0] seq_next_eg = seq_eg_q + {{(GEG_W - 1) {1'b0}}, 1'b1};
   reg seq_next_mask_edge;
-
-  // After a rewind into the older context, its last grant hands over to the younger one.
-  wire young_start = last_gnt & (seq_ctx_q == old_q) & ctx_valid_q[young_ctx];
 
   // a new v0 element group starts every 128 elements
   always @(*) begin
@@ -447,17 +430,12 @@ module rgv_mul (
 
   wire rd_uop = rd_valid_q & (rd_wr_q | rd_mload_q);
   wire ex1_uop = ex1_wr_q | ex1_mload_q;
-  wire rewind_ex = rp_kill_i & ex1_uop;
-  wire rewind_rd = ~rewind_ex & rp_squash_i & rd_uop;
-  wire rewind = rewind_ex | rewind_rd;
   wire rd_drop = flush_i | (rd_uop & (rp_squash_i | rewind_ex));
   wire ex1_live = ex1_valid_q & ~(rp_kill_i & ex1_uop) & ~flush_i;
-  wire back_ctx = rewind_ex ? ex1_ctx_q : rd_ctx_q;
   wire [GEG_W-1:0] back_eg = rewind_ex ? ex1_eg_q : rd_eg_q;
   wire back_mload = rewind_ex ? ex1_mload_q : rd_mload_q;
 
   // instruction of the micro-op rewound to
-  wire [CTX_W-1:0] back_fields = back_ctx ? ctx_q[2*CTX_W-1:CTX_W] : ctx_q[CTX_W-1:0];
   wire [REG_W-1:0] back_vd;
   wire [REG_W-1:0] back_vs1;
   wire [REG_W-1:0] back_vs2;
@@ -526,80 +504,110 @@ module rgv_mul (
       .request_o(back_request)
   );
 
-  // COMPLETION
-  // Completions leave in program order, so only the older context completes. One with
-  // nothing to write completes once it is the older one and no write-back completes. After
-  // a suppressed write-back nothing completes, because the trap that follows flushes the
-  // unit and restarts the instruction from its stop point.
-  wire [1:0] stop_frozen;
+  // CONTROL OF THE TWO CONTEXTS
   wire wb_last_q;
   wire wb_ctx_q;
   wire [ROB_W-1:0] wb_rob_q;
-  wire wb_poisoned = rp_wbkill_i | (|stop_frozen);
-  wire zero_cpl = ctx_valid_q[old_q] & old_zero & ~wb_last_q & ~(|stop_frozen);
-  wire cpl_ctx = wb_last_q ? wb_ctx_q : old_q;
+  wire [END_W-1:0] wb_end_q;
+  wire wb_wr_q;
 
-  assign cpl_valid_o = wb_last_q ? ~wb_poisoned : zero_cpl;
-  assign cpl_rob_o   = wb_last_q ? wb_rob_q : old_rob;
+  rgv_context #(
+      .UNIT    (RGV_UNIT_MUL),
+      .CTX_W   (CTX_W),
+      .ROB_LO  (ROB_LO),
+      .ZERO_BIT(ZERO_BIT)
+  ) u_context (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .ds_valid_i         (ds_valid_i),
+      .ds_ctx_i           (stg_ctx),
+      .ds_work_i          (stg_work_q),
+      .ds_single_i        (first_single),
+      .ds_write_i         (stg_request_q[EGA_W]),
+      .ds_rob_i           (ds_rob_i),
+      .ds_vstart_i        (stg_vstart_q),
+      .ds_war_valid_i     (ds_war_valid_i),
+      .ds_war_rob_i       (ds_war_rob_i),
+      .ds_first_hold_i    (ds_first_hold_i),
+      .ex_busy_o          (ex_busy_o),
+      .ex_idle_o          (ex_idle_o),
+      .take_ctx_o         (take_ctx),
+      .seq_valid_o        (seq_active_q),
+      .seq_ctx_o          (seq_ctx_q),
+      .seq_fields_o       (seq_fields),
+      .young_fields_o     (young_fields),
+      .seq_pos_i          (seq_eg_q),
+      .seq_last_i         (seq_last_uop),
+      .seq_write_i        (req_q[EGA_W]),
+      .gr_req_o           (gr_req_o),
+      .gr_first_o         (gr_first_o),
+      .gr_wr_ok_o         (gr_wr_ok_o),
+      .gr_gnt_i           (gr_gnt_i),
+      .first_grant_o      (first_gnt),
+      .seq_grant_o        (seq_gnt),
+      .last_grant_o       (last_gnt),
+      .young_start_o      (young_start),
+      .rd_uop_i           (rd_uop),
+      .rd_ctx_i           (rd_ctx_q),
+      .ex_uop_i           (ex1_uop),
+      .ex_ctx_i           (ex1_ctx_q),
+      .rp_kill_i          (rp_kill_i),
+      .rp_squash_i        (rp_squash_i),
+      .rewind_o           (rewind),
+      .rewind_ex_o        (rewind_ex),
+      .back_fields_o      (back_fields),
+      .wb_write_i         (wb_wr_q),
+      .wb_last_i          (wb_last_q),
+      .wb_ctx_i           (wb_ctx_q),
+      .wb_rob_i           (wb_rob_q),
+      .wb_end_i           (wb_end_q),
+      .rp_wbkill_i        (rp_wbkill_i),
+      .cpl_valid_o        (cpl_valid_o),
+      .cpl_rob_o          (cpl_rob_o),
+      .cpl_valid_i        (cpl_valid_i),
+      .cpl_rob_i          (cpl_rob_i),
+      .ex_pub_valid_o     (ex_pub_valid_o),
+      .ex_pub_rob_o       (ex_pub_rob_o),
+      .ex_pub_pos_o       (ex_pub_pos_o),
+      .ex_pub_done_valid_o(ex_pub_done_valid_o),
+      .ex_pub_done_rob_o  (ex_pub_done_rob_o),
+      .ex_pub_valid_i     (ex_pub_valid_i),
+      .ex_pub_rob_i       (ex_pub_rob_i),
+      .ex_pub_pos_i       (ex_pub_pos_i),
+      .ex_pub_done_valid_i(ex_pub_done_valid_i),
+      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
+      .stop_valid_o       (stop_valid_o),
+      .stop_rob_o         (stop_rob_o),
+      .stop_vstart_o      (stop_vstart_o)
+  );
 
   // SEQUENCER
-  // A context is kept until its last write-back, so a rewind always targets an
-  // instruction the unit holds and a suppressed write-back finds it.
-  integer c;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_valid_q  <= 2'b00;
-      ctx_q        <= {2 * CTX_W{1'b0}};
-      old_q        <= 1'b0;
-      seq_active_q <= 1'b0;
-      seq_ctx_q    <= 1'b0;
-      seq_mload_q  <= 1'b0;
-      seq_eg_q     <= {GEG_W{1'b0}};
-      req_q        <= {REQ_W{1'b0}};
-    end else if (flush_i) begin
-      ctx_valid_q  <= 2'b00;
-      seq_active_q <= 1'b0;
-    end else begin
-      for (c = 0; c < 2; c = c + 1) begin
-        if (ds_valid_i && (take_ctx == c[0])) begin
-          ctx_valid_q[c] <= 1'b1;
-          ctx_q[c*CTX_W+:CTX_W] <= stg_ctx;
-        end else if (cpl_valid_o && (cpl_ctx == c[0])) begin
-          ctx_valid_q[c] <= 1'b0;
-        end
-      end
-      if (cpl_valid_o) old_q <= ~cpl_ctx;
-
+      seq_mload_q <= 1'b0;
+      seq_eg_q    <= {GEG_W{1'b0}};
+      req_q       <= {REQ_W{1'b0}};
+    end else if (!flush_i) begin
       if (rewind) begin
-        seq_active_q <= 1'b1;
-        seq_ctx_q    <= back_ctx;
-        seq_eg_q     <= back_eg;
-        seq_mload_q  <= back_mload;
-        req_q        <= back_request;
+        seq_eg_q    <= back_eg;
+        seq_mload_q <= back_mload;
+        req_q       <= back_request;
       end else if (ds_valid_i) begin
-        seq_active_q <= stg_work_q & ~first_done;
-        seq_ctx_q    <= take_ctx;
-        seq_mload_q  <= stg_masked_q & ~first_gnt;
-        seq_eg_q     <= first_gnt ? second_eg : stg_first_eg_q;
-        req_q        <= first_gnt ? second_request : stg_request_q;
+        seq_mload_q <= stg_masked_q & ~first_gnt;
+        seq_eg_q    <= first_gnt ? second_eg : stg_first_eg_q;
+        req_q       <= first_gnt ? second_request : stg_request_q;
       end else if (young_start) begin
-        seq_active_q <= ~young_zero;
-        seq_ctx_q    <= young_ctx;
-        seq_mload_q  <= young_masked;
-        seq_eg_q     <= young_first_eg;
-        req_q        <= young_request;
-      end else if (last_gnt) begin
-        seq_active_q <= 1'b0;
-      end else if (seq_gnt) begin
+        seq_mload_q <= young_masked;
+        seq_eg_q    <= young_first_eg;
+        req_q       <= young_request;
+      end else if (seq_gnt && !last_gnt) begin
         seq_eg_q    <= adv_eg;
         seq_mload_q <= adv_mload;
         req_q       <= adv_request;
       end
     end
   end
-
-  assign ex_busy_o = busy;
-  assign ex_idle_o = ~(|ctx_valid_q);
 
   // MICRO-OP ON OFFER
   // The staged first micro-op while the unit can take one, or the sequencer's present one.
@@ -615,48 +623,11 @@ module rgv_mul (
   // REQUEST
   wire [REQ_W-1:0] request = seq_active_q ? req_q : stg_request_q;
   wire request_write;
-  wire war_ok;
 
-  assign gr_req_o = seq_active_q | first_ready;
-  assign gr_first_o = ~busy;
   assign {gr_rd_en_o, gr_rd_chk_o, gr_rd_addr_o, request_write, gr_wr_addr_o} = request;
   assign gr_wr_en_o = request_write;
   assign gr_rob_o = seq_active_q ? ins_rob_q : ds_rob_i;
   assign gr_prod_o = seq_active_q ? ins_prod_q : ds_prod_i;
-
-  // A first micro-op held by a WAR record is requested again from the next cycle, from
-  // the sequencer and behind the records of its context.
-  assign gr_wr_ok_o = ~request_write | (seq_active_q ? war_ok : ~ds_first_hold_i);
-
-  // PUBLISHED POSITION
-  assign ex_pub_valid_o = ctx_valid_q[seq_ctx_q];
-  assign ex_pub_rob_o = ins_rob_q;
-  assign ex_pub_pos_o = seq_active_q ? {1'b0, seq_eg_q} : RGV_GROUP_EGS[POS_W-1:0];
-  assign ex_pub_done_valid_o = ctx_both & (seq_ctx_q != old_q);
-  assign ex_pub_done_rob_o = old_rob;
-
-  // WAR RECORDS
-  rgv_war #(
-      .UNIT(RGV_UNIT_MUL)
-  ) u_war (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .flush_i            (flush_i),
-      .ds_valid_i         (ds_valid_i),
-      .take_ctx_i         (take_ctx),
-      .ds_war_valid_i     (ds_war_valid_i),
-      .ds_war_rob_i       (ds_war_rob_i),
-      .cpl_valid_i        (cpl_valid_i),
-      .cpl_rob_i          (cpl_rob_i),
-      .ex_pub_valid_i     (ex_pub_valid_i),
-      .ex_pub_rob_i       (ex_pub_rob_i),
-      .ex_pub_pos_i       (ex_pub_pos_i),
-      .ex_pub_done_valid_i(ex_pub_done_valid_i),
-      .ex_pub_done_rob_i  (ex_pub_done_rob_i),
-      .seq_ctx_i          (seq_ctx_q),
-      .seq_pos_i          (seq_eg_q),
-      .seq_ok_o           (war_ok)
-  );
 
   wire [GEG_W:0] uop_eg_next = {1'b0, uop_eg} + {{GEG_W{1'b0}}, 1'b1};
   wire [END_W-1:0] uop_end = {{(END_W - GEG_W - 1) {1'b0}}, uop_eg_next} << (3'd4 - {1'b0, uop_eew});
@@ -684,9 +655,6 @@ module rgv_mul (
       assign uop_body[body_byte] = (element_index >= {1'b0, body_vstart}) & (element_index < body_vl);
     end
   endgenerate
-
-  wire [END_W-1:0] wb_end_q;
-  wire wb_wr_q;
 
   rgv_mul_pipe u_pipe (
       .clk_i(clk_i),
@@ -755,46 +723,5 @@ module rgv_mul (
       .wb_wr_q(wb_wr_q),
       .wb_last_q(wb_last_q)
   );
-
-  // STOP POINT
-  // One tracker per context. The older context is reported while it has writes left.
-  wire [1:0] stop_valid;
-  wire [2*ROB_W-1:0] stop_rob;
-  wire [2*VSTART_W-1:0] stop_vstart;
-
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_stop
-      rgv_stop u_stop (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .flush_i      (flush_i),
-          .ds_valid_i   (ds_valid_i && (take_ctx == g)),
-          .ds_work_i    (stg_work_q),
-          .ds_rob_i     (ds_rob_i),
-          .ds_vstart_i  (stg_vstart_q),
-          .ds_zero_i    (1'b0),
-          .held_rob_i   ({ROB_W{1'b0}}),
-          .held_vstart_i({VSTART_W{1'b0}}),
-          .held_zero_i  (1'b0),
-          .wb_valid_i   (wb_wr_q && (wb_ctx_q == g)),
-          .wb_rob_i     (wb_rob_q),
-          .wb_end_i     (wb_end_q),
-          .wbkill_i     (rp_wbkill_i),
-          .cpl_valid_i  (cpl_valid_o && (cpl_ctx == g)),
-          .cpl_rob_i    (cpl_rob_o),
-          .stop_valid_o (stop_valid[g]),
-          .stop_rob_o   (stop_rob[g*ROB_W+:ROB_W]),
-          .stop_vstart_o(stop_vstart[g*VSTART_W+:VSTART_W]),
-          .stop_frozen_o(stop_frozen[g])
-      );
-    end
-  endgenerate
-
-  wire stop_ctx = stop_valid[old_q] ? old_q : ~old_q;
-
-  assign stop_valid_o = |stop_valid;
-  assign stop_rob_o = stop_ctx ? stop_rob[2*ROB_W-1:ROB_W] : stop_rob[ROB_W-1:0];
-  assign stop_vstart_o = stop_ctx ? stop_vstart[2*VSTART_W-1:VSTART_W] : stop_vstart[VSTART_W-1:0];
 
 endmodule
