@@ -56,6 +56,7 @@ test-model: cases
 UNITS := issue issue-sweep secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp lsu
 SB_SMALL := -G NREG=8 -G EGS=2
 UNIT_CHK := dv/checkers/rgv_unit_chk.sv
+CTX_CHK := dv/checkers/rgv_ctx_chk.sv
 
 unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4):$(PYPATH),$(5),$(6))
 
@@ -83,9 +84,9 @@ test-unit-sb-small-upset:
 test-unit-cmt:
 	$(call unit_run,cmt,rgv_cmt,test_cmt,cmt,$(RTL_DIR)/rgv_cmt.f dv/checkers/rgv_cmt_chk.sv,)
 test-unit-alu:
-	$(call unit_run,alu,rgv_alu,test_rgv_alu,alu,$(RTL_DIR)/rgv_alu.f $(UNIT_CHK) dv/checkers/rgv_alu_chk.sv,)
+	$(call unit_run,alu,rgv_alu,test_rgv_alu,alu,$(RTL_DIR)/rgv_alu.f $(UNIT_CHK) $(CTX_CHK) dv/checkers/rgv_alu_chk.sv,)
 test-unit-mul:
-	$(call unit_run,mul,rgv_mul,test_rgv_mul,mul,$(RTL_DIR)/rgv_mul.f $(UNIT_CHK) dv/checkers/rgv_mul_chk.sv,)
+	$(call unit_run,mul,rgv_mul,test_rgv_mul,mul,$(RTL_DIR)/rgv_mul.f $(UNIT_CHK) $(CTX_CHK) dv/checkers/rgv_mul_chk.sv,)
 test-unit-rdp:
 	$(call unit_run,rdp,rgv_rdp,test_rdp,rdp,$(RTL_DIR)/rgv_rdp.f $(UNIT_CHK) dv/checkers/rgv_rdp_chk.sv,)
 test-unit-lsu:

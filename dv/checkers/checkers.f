@@ -5,6 +5,7 @@ rgv_iq_chk.sv
 rgv_vrf_chk.sv
 rgv_sb_chk.sv
 rgv_unit_chk.sv
+rgv_ctx_chk.sv
 rgv_alu_chk.sv
 rgv_mul_chk.sv
 rgv_rdp_chk.sv
