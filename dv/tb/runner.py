@@ -12,13 +12,11 @@ from model.rv32_iss import Rv32Iss
 from model.rvv_model import CAUSE_ILLEGAL, Response, RvvModel
 from tb.axi_mem import AxiMemory
 from tb.env import Env
-from tb.streams import CSR_NAMES, CSRRW, VECTOR_CSRS, csr_insn, csr_read
+from tb.streams import CSR_NAMES, VECTOR_CSRS, csr_read
 from tb.vrf_access import REGS, VLENB, VrfAccess, diff_regs
 
-# Instruction groups that the design executes. The memory group is carried out by the
-# testbench until the load-store unit is in; programs that need any other group are skipped.
+# Instruction groups that the design executes. Programs that need any other group are skipped.
 EXECUTED_GROUPS = frozenset({"alu", "mul", "rdp", "lsu", "cfg"})
-SCAFFOLDED_GROUPS = frozenset({"lsu"})
 
 CSR_RESET_VALUES = {0x008: 0, 0x009: 0, 0x00A: 0, 0x00F: 0, 0xC20: 0, 0xC21: 0x80000000, 0xC22: 64}
 
@@ -227,30 +225,6 @@ class Harness:
         self.log.info(f"seed {self.seed}: {self.issued} instructions, {self.env.cycle} cycles, "
                       f"{self.env.response_count} responses")
 
-    # MEMORY INSTRUCTIONS IN THE TESTBENCH
-
-    async def scaffold_memory(self, insn, rs1, rs2, text=""):
-        """Test scaffolding for the missing load-store unit.
-
-        The block is drained, the register file is checked against the model, the model executes
-        the load or store (a store writes the shared memory), and the registers that it changed are
-        poked into the register file. vstart is carried over to the block with a CSR write.
-        """
-        await self.drain()
-        self.check_vrf(f"before the memory instruction {text or hex(insn)}")
-        vstart_before = self.model.vstart
-        before = [bytes(reg) for reg in self.model.vregs]
-        response = self.model.execute(insn, rs1, rs2)
-        for reg in range(REGS):
-            if bytes(self.model.vregs[reg]) != before[reg]:
-                self.vrf.poke_reg(reg, self.model.vregs[reg])
-        if self.model.vstart != vstart_before:
-            write = csr_insn(CSRRW, 0, 0x008, 6)
-            self.issue_unmodelled(write, self.model.vstart, 0, "csrw vstart (memory scaffolding)",
-                                  Response(data=vstart_before))
-            await self.drain()
-        return response
-
 
 # PROGRAMS
 
@@ -276,7 +250,7 @@ def program_groups(path):
 
 
 def unsupported_groups(path, executed=EXECUTED_GROUPS):
-    return sorted(program_groups(path) - set(executed) - SCAFFOLDED_GROUPS)
+    return sorted(program_groups(path) - set(executed))
 
 
 async def run_program(dut, path, seed=1, resp_ready_rate=0.7, max_steps=2_000_000,
@@ -306,10 +280,6 @@ async def run_program(dut, path, seed=1, resp_ready_rate=0.7, max_steps=2_000_00
         if request is None:
             continue
         group = harness.model.classify(request.insn)
-        if group in SCAFFOLDED_GROUPS and group not in harness.executed:
-            response = await harness.scaffold_memory(request.insn, request.rs1_value, request.rs2_value)
-            core.complete(request, response)
-            continue
         if group not in harness.executed and group != "illegal":
             raise MismatchError(f"{Path(path).name}: instruction {request.insn:#010x} of group {group} "
                                 f"is not executed by the design and was missed by the program scan")

@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from tb.radiation import Radiation
-from tb.runner import EXECUTED_GROUPS, Harness, seed_from_environment
+from tb.runner import Harness, seed_from_environment
 from tb.streams import CSR_VSTART, CSR_VXRM, CSR_VXSAT, alu, csr_write, csr_write_imm, set_vtype
 from test_top_memory import WINDOW, WINDOW_BYTES, memory_op, set_reg
 
@@ -16,7 +16,7 @@ LOAD_CAUSE, STORE_CAUSE = 5, 7
 
 async def memory_harness(dut, salt, max_latency=4, pause_rate=0.2):
     seed = seed_from_environment() * 1009 + salt
-    harness = Harness(dut, seed=seed, resp_ready_rate=0.8, executed=EXECUTED_GROUPS | {"lsu"})
+    harness = Harness(dut, seed=seed, resp_ready_rate=0.8)
     await harness.start()
     harness.axi.set_traffic(max_latency, pause_rate)
     harness.axi.preload(WINDOW, random.Random(seed).randbytes(WINDOW_BYTES))

@@ -4,7 +4,7 @@ import cocotb
 
 from model.rvv_model import Response
 from tb.radiation import (CAUSE_VRF, RadiationHarness, deposit_now, register_contents)
-from tb.runner import EXECUTED_GROUPS, Harness, MismatchError, seed_from_environment
+from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, Op, alu, csr_write, encode_opv, mul, reduction, set_vtype
 from tb.vrf_access import LANES, VLENB
 
@@ -312,7 +312,7 @@ async def trap_in_dispatch_cycle_illegal(dut):
 
 @cocotb.test()
 async def trap_in_dispatch_cycle_memory_fault(dut):
-    harness = Harness(dut, seed=salted(31), resp_ready_rate=1.0, executed=EXECUTED_GROUPS | {"lsu"})
+    harness = Harness(dut, seed=salted(31), resp_ready_rate=1.0)
     await harness.start()
     harness.axi.set_traffic(4, 0.0)
     harness.axi.preload(MEMORY_WINDOW, random.Random(harness.seed).randbytes(0x1000))

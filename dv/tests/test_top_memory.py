@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from model.rvv_model import Response
-from tb.runner import EXECUTED_GROUPS, Harness, MismatchError, seed_from_environment
+from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, Op, alu, csr_write, reduction, set_vtype, vlmax
 from tb.vrf_access import VLENB
 
@@ -41,7 +41,7 @@ def memory_op(store, mode, eew, vd, base, stride=0, vs2=0, vm=1, stride_reg=STRI
 # SETUP
 
 async def memory_harness(dut, seed, max_latency=0, pause_rate=0.0, resp_ready_rate=0.8):
-    harness = Harness(dut, seed=seed, resp_ready_rate=resp_ready_rate, executed=EXECUTED_GROUPS | {"lsu"})
+    harness = Harness(dut, seed=seed, resp_ready_rate=resp_ready_rate)
     await harness.start()
     harness.axi.set_traffic(max_latency, pause_rate)
     harness.axi.preload(WINDOW, random.Random(seed).randbytes(WINDOW_BYTES))
