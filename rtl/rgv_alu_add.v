@@ -1,24 +1,19 @@
 // SEW-segmented 128-bit adder built from one 35-bit carry chain per lane.
+`include "rgv_widths.vh"
+
 module rgv_alu_add (
-    a_i,
-    b_i,
-    cin_i,
-    esew_i,
-    sum_o,
-    cout_o
+    input  wire [    `RGV_EG_W-1:0] a_i,
+    input  wire [    `RGV_EG_W-1:0] b_i,
+    input  wire [`RGV_EG_BYTES-1:0] cin_i,   // per byte, taken where an element starts
+    input  wire [   `RGV_SEW_W-1:0] esew_i,  // element width code
+    output wire [    `RGV_EG_W-1:0] sum_o,
+    output wire [`RGV_EG_BYTES-1:0] cout_o   // carry out of each byte, valid at element tops
 );
 
   `include "rgv_defines.vh"
 
   localparam integer LANE_BYTES = 4;
   localparam integer CHAIN_W = 35;
-
-  input wire [RGV_EG_W-1:0] a_i;
-  input wire [RGV_EG_W-1:0] b_i;
-  input wire [RGV_EG_BYTES-1:0] cin_i;  // per byte, taken where an element starts
-  input wire [RGV_SEW_W-1:0] esew_i;  // element width code
-  output wire [RGV_EG_W-1:0] sum_o;
-  output wire [RGV_EG_BYTES-1:0] cout_o;  // carry out of each byte, valid at element tops
 
   genvar lane;
   genvar gap;

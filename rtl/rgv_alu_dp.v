@@ -1,50 +1,32 @@
 // ALU execute datapath for one 128-bit element group, with its controls decoded in RD.
+`include "rgv_widths.vh"
+
 module rgv_alu_dp (
-    clk_i,
-    rst_ni,
-    rd_load_i,
-    rd_op_i,
-    rd_sew_i,
-    rd_vv_i,
-    rd_wide_vs2_i,
-    rd_half_i,
-    rd_vxrm_i,
-    rd_scalar_i,
-    sel_i,
-    vs2_i,
-    vs1_i,
-    res_o,
-    narrow_o,
-    cmp_o,
-    sat_o
+    input wire clk_i,
+    input wire rst_ni,
+    // read stage
+    input wire rd_load_i,  // the micro-op in RD moves to EX
+    input wire [`RGV_OP_W-1:0] rd_op_i,
+    input wire [`RGV_SEW_W-1:0] rd_sew_i,
+    input wire rd_vv_i,  // second operand is vs1, else the scalar
+    input wire rd_wide_vs2_i,
+    input wire rd_half_i,  // narrow source half (widening), result half (narrowing)
+    input wire [`RGV_VXRM_W-1:0] rd_vxrm_i,
+    input wire [`RGV_XLEN-1:0] rd_scalar_i,
+    // execute stage
+    input wire [`RGV_EG_BYTES-1:0] sel_i,  // per element: merge takes the second operand
+    input wire [`RGV_EG_W-1:0] vs2_i,
+    input wire [`RGV_EG_W-1:0] vs1_i,
+    output wire [`RGV_EG_W-1:0] res_o,
+    output reg [`RGV_EG_W/2-1:0] narrow_o,
+    output wire [`RGV_EG_BYTES-1:0] cmp_o,  // per byte, valid at element top bytes
+    output wire [`RGV_EG_BYTES-1:0] sat_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EG_BYTES = 16;
   localparam integer HALF_W = 64;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // read stage
-  input wire rd_load_i;  // the micro-op in RD moves to EX
-  input wire [RGV_OP_W-1:0] rd_op_i;
-  input wire [RGV_SEW_W-1:0] rd_sew_i;
-  input wire rd_vv_i;  // second operand is vs1, else the scalar
-  input wire rd_wide_vs2_i;
-  input wire rd_half_i;  // narrow source half (widening), result half (narrowing)
-  input wire [RGV_VXRM_W-1:0] rd_vxrm_i;
-  input wire [RGV_XLEN-1:0] rd_scalar_i;
-
-  // execute stage
-  input wire [RGV_EG_BYTES-1:0] sel_i;  // per element: merge takes the second operand
-  input wire [RGV_EG_W-1:0] vs2_i;
-  input wire [RGV_EG_W-1:0] vs1_i;
-  output wire [RGV_EG_W-1:0] res_o;
-  output reg [RGV_EG_W/2-1:0] narrow_o;
-  output wire [RGV_EG_BYTES-1:0] cmp_o;  // per byte, valid at element top bytes
-  output wire [RGV_EG_BYTES-1:0] sat_o;
 
   // ELEMENT GEOMETRY HELPERS
   // Flags sit at the top byte of each element.

@@ -1,154 +1,93 @@
 // ALU pipeline: read, execute and write-back stages, the mask buffer, compare and narrowing collection, and completion.
-module rgv_alu_pipe (
-    clk_i,
-    drop_rd,
-    ds_first_idx,
-    ds_masked_i,
-    ds_op_i,
-    ds_opnd_i,
-    ds_rob_i,
-    ds_scalar_i,
-    ds_sew_i,
-    ds_vxrm_i,
-    ds_wide_vs2_i,
-    ds_widen,
-    ex_live,
-    ex_opd_i,
-    first_base,
-    first_ctx,
-    first_end,
-    first_grant,
-    first_mask_group,
-    first_single,
-    first_write,
-    flush_i,
-    grant,
-    mask_group_q,
-    mask_loaded_q,
-    rewind,
-    rst_ni,
-    seq_ctx_q,
-    seq_grant,
-    seq_half_q,
-    seq_idx_q,
-    seq_masked_q,
-    seq_op_q,
-    seq_opnd_q,
-    seq_rob_q,
-    seq_scalar_q,
-    seq_sew_q,
-    seq_vxrm_q,
-    seq_wide_vs2_q,
-    seq_widen_q,
-    uop_base,
-    uop_body,
-    uop_end,
-    uop_last,
-    uop_mload,
-    uop_write,
-    ex_ctx_q,
-    ex_seq_group_q,
-    ex_seq_half_q,
-    ex_seq_idx_q,
-    ex_seq_loaded_q,
-    ex_valid_q,
-    rd_ctx_q,
-    rd_seq_group_q,
-    rd_seq_half_q,
-    rd_seq_idx_q,
-    rd_seq_loaded_q,
-    rd_valid_q,
-    sat_rob_o,
-    sat_valid_o,
-    wb_bmask_o,
-    wb_data_o,
-    wb_ctx_q,
-    wb_last_q,
-    wb_end_q,
-    wb_rob_q,
-    wb_write_q
+`include "rgv_widths.vh"
+
+module rgv_alu_pipe #(
+    parameter integer ELEMS_W = 16,                // most elements in one micro-op
+    parameter integer BASE_W  = 9,                 // element index of a micro-op's first element
+    parameter integer END_W   = `RGV_VSTART_W + 1  // element after a destination group, up to 512
+) (
+    input  wire                    clk_i,
+    input  wire                    drop_rd,
+    input  wire [  `RGV_GEG_W-1:0] ds_first_idx,
+    input  wire                    ds_masked_i,
+    input  wire [   `RGV_OP_W-1:0] ds_op_i,
+    input  wire [ `RGV_OPND_W-1:0] ds_opnd_i,
+    input  wire [  `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire [   `RGV_XLEN-1:0] ds_scalar_i,
+    input  wire [  `RGV_SEW_W-1:0] ds_sew_i,
+    input  wire [ `RGV_VXRM_W-1:0] ds_vxrm_i,
+    input  wire                    ds_wide_vs2_i,
+    input  wire                    ds_widen,
+    input  wire                    ex_live,
+    input  wire [`RGV_OPNDS_W-1:0] ex_opd_i,
+    // the sequencer uses the other bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      BASE_W-1:0] first_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    first_ctx,
+    input  wire [       END_W-1:0] first_end,
+    input  wire                    first_grant,
+    input  wire [             1:0] first_mask_group,
+    input  wire                    first_single,
+    input  wire                    first_write,
+    input  wire                    flush_i,
+    input  wire                    grant,
+    input  wire [             1:0] mask_group_q,
+    input  wire                    mask_loaded_q,
+    input  wire                    rewind,
+    input  wire                    rst_ni,
+    input  wire                    seq_ctx_q,
+    input  wire                    seq_grant,
+    input  wire                    seq_half_q,
+    input  wire [  `RGV_GEG_W-1:0] seq_idx_q,
+    input  wire                    seq_masked_q,
+    input  wire [             5:0] seq_op_q,
+    input  wire [             1:0] seq_opnd_q,
+    input  wire [  `RGV_ROB_W-1:0] seq_rob_q,
+    input  wire [   `RGV_XLEN-1:0] seq_scalar_q,
+    input  wire [             1:0] seq_sew_q,
+    input  wire [             1:0] seq_vxrm_q,
+    input  wire                    seq_wide_vs2_q,
+    input  wire                    seq_widen_q,
+    // the sequencer uses the other bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      BASE_W-1:0] uop_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     ELEMS_W-1:0] uop_body,
+    input  wire [       END_W-1:0] uop_end,
+    input  wire                    uop_last,
+    input  wire                    uop_mload,
+    input  wire                    uop_write,
+    output reg                     ex_ctx_q,
+    output reg  [             1:0] ex_seq_group_q,
+    output reg                     ex_seq_half_q,
+    output reg  [  `RGV_GEG_W-1:0] ex_seq_idx_q,
+    output reg                     ex_seq_loaded_q,
+    output reg                     ex_valid_q,
+    output reg                     rd_ctx_q,
+    output reg  [             1:0] rd_seq_group_q,
+    output reg                     rd_seq_half_q,
+    output reg  [  `RGV_GEG_W-1:0] rd_seq_idx_q,
+    output reg                     rd_seq_loaded_q,
+    output reg                     rd_valid_q,
+    output wire [  `RGV_ROB_W-1:0] sat_rob_o,
+    output wire                    sat_valid_o,
+    output wire [   `RGV_EG_W-1:0] wb_bmask_o,
+    output wire [   `RGV_EG_W-1:0] wb_data_o,
+    output reg                     wb_ctx_q,
+    output reg                     wb_last_q,
+    output reg  [       END_W-1:0] wb_end_q,
+    output reg  [  `RGV_ROB_W-1:0] wb_rob_q,
+    output reg                     wb_write_q
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer ELEMS_W = 16;  // most elements in one micro-op
   localparam integer IDX_W = RGV_GEG_W;  // element group index within a register group
-  localparam integer BASE_W = 9;  // element index of a micro-op's first element
   localparam integer POS_W = 7;  // element index within one mask element group
   localparam integer QUAD_W = 5;  // the same in units of four elements
   localparam integer HALF_W = 64;
-  localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
 
-  input wire clk_i;
-  input wire drop_rd;
-  input wire [IDX_W-1:0] ds_first_idx;
-  input wire ds_masked_i;
-  input wire [RGV_OP_W-1:0] ds_op_i;
-  input wire [RGV_OPND_W-1:0] ds_opnd_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_XLEN-1:0] ds_scalar_i;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire [RGV_VXRM_W-1:0] ds_vxrm_i;
-  input wire ds_wide_vs2_i;
-  input wire ds_widen;
-  input wire ex_live;
-  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
-  // the sequencer uses the other bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [BASE_W-1:0] first_base;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire first_ctx;
-  input wire [END_W-1:0] first_end;
-  input wire first_grant;
-  input wire [1:0] first_mask_group;
-  input wire first_single;
-  input wire first_write;
-  input wire flush_i;
-  input wire grant;
-  input wire [1:0] mask_group_q;
-  input wire mask_loaded_q;
-  input wire rewind;
-  input wire rst_ni;
-  input wire seq_ctx_q;
-  input wire seq_grant;
-  input wire seq_half_q;
-  input wire [IDX_W-1:0] seq_idx_q;
-  input wire seq_masked_q;
-  input wire [5:0] seq_op_q;
-  input wire [1:0] seq_opnd_q;
-  input wire [RGV_ROB_W-1:0] seq_rob_q;
-  input wire [RGV_XLEN-1:0] seq_scalar_q;
-  input wire [1:0] seq_sew_q;
-  input wire [1:0] seq_vxrm_q;
-  input wire seq_wide_vs2_q;
-  input wire seq_widen_q;
-  // the sequencer uses the other bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [BASE_W-1:0] uop_base;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [ELEMS_W-1:0] uop_body;
-  input wire [END_W-1:0] uop_end;
-  input wire uop_last;
-  input wire uop_mload;
-  input wire uop_write;
-  output reg ex_ctx_q;
-  output reg [1:0] ex_seq_group_q;
-  output reg ex_seq_half_q;
-  output reg [IDX_W-1:0] ex_seq_idx_q;
-  output reg ex_seq_loaded_q;
-  output reg ex_valid_q;
-  output reg [1:0] rd_seq_group_q;
-  output reg rd_seq_half_q;
-  output reg [IDX_W-1:0] rd_seq_idx_q;
-  output reg rd_seq_loaded_q;
-  output reg rd_valid_q;
-  output reg rd_ctx_q;
-  output wire [RGV_ROB_W-1:0] sat_rob_o;
-  output wire sat_valid_o;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-  output wire [RGV_EG_W-1:0] wb_data_o;
-  output reg wb_last_q;
-  output reg wb_ctx_q;
   reg [  ELEMS_W-1:0] ex_body_q;
   reg                 ex_cmp_q;
   reg [    END_W-1:0] ex_end_q;
@@ -428,9 +367,6 @@ module rgv_alu_pipe (
   reg [RGV_EG_W-1:0] wb_data_q;
   reg [RGV_EG_W-1:0] wb_bmask_q;
   reg                wb_sat_q;
-  output reg [RGV_ROB_W-1:0] wb_rob_q;
-  output reg wb_write_q;
-  output reg [END_W-1:0] wb_end_q;
   wire ex_wb = ex_compute && ex_write_q;
 
   always @(posedge clk_i or negedge rst_ni) begin

@@ -1,202 +1,108 @@
 // ALU request: fields of the present micro-op and the request registers of the sequencer.
-module rgv_alu_req (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    rewind_i,
-    first_grant_i,
-    seq_grant_i,
-    young_start_i,
-    seq_widen_i,
-    seq_narrow_i,
-    seq_cmp_i,
-    seq_op_i,
-    seq_masked_i,
-    seq_opnd_i,
-    seq_wide_vs2_i,
-    seq_vd_i,
-    seq_vs1_i,
-    seq_vs2_i,
-    seq_sew_i,
-    seq_chk_i,
-    seq_vstart_i,
-    seq_vl_i,
-    seq_last_i,
-    back_widen_i,
-    back_narrow_i,
-    back_cmp_i,
-    back_op_i,
-    back_masked_i,
-    back_opnd_i,
-    back_wide_vs2_i,
-    back_vd_i,
-    back_vs1_i,
-    back_vs2_i,
-    back_sew_i,
-    back_chk_i,
-    back_vstart_i,
-    back_vl_i,
-    back_last_i,
-    seq_idx_i,
-    seq_half_i,
-    mask_loaded_i,
-    mask_group_i,
-    adv_idx_i,
-    adv_half_i,
-    adv_loaded_i,
-    adv_group_i,
-    back_idx_i,
-    back_half_i,
-    back_loaded_i,
-    back_group_i,
-    second_rd_en_i,
-    second_rd_addr_i,
-    second_rd_chk_i,
-    second_write_i,
-    second_wr_addr_i,
-    second_mload_i,
-    second_last_i,
-    second_uop_group_i,
-    stg_rd_en_i,
-    stg_rd_addr_i,
-    stg_rd_chk_i,
-    stg_write_i,
-    stg_wr_addr_i,
-    stg_masked_i,
-    stg_last_i,
-    stg_group_i,
-    young_rd_en_i,
-    young_rd_addr_i,
-    young_rd_chk_i,
-    young_write_i,
-    young_wr_addr_i,
-    young_mload_i,
-    young_last_i,
-    young_group_i,
-    req_rd_en_o,
-    req_rd_addr_o,
-    req_rd_chk_o,
-    req_write_o,
-    req_mload_o,
-    req_last_o,
-    req_group_o,
-    req_wr_addr_o,
-    uop_mload_o,
-    uop_last_o,
-    uop_write_o,
-    uop_base_o,
-    uop_end_o,
-    uop_body_o
+`include "rgv_widths.vh"
+
+module rgv_alu_req #(
+    parameter integer ELEMS_W = 16,                // most elements in one micro-op
+    parameter integer BASE_W  = 9,                 // element index of a micro-op's first element
+    parameter integer END_W   = `RGV_VSTART_W + 1  // element after a destination group, up to 512
+) (
+    input  wire                       clk_i,
+    input  wire                       rst_ni,
+    input  wire                       flush_i,
+    input  wire                       ds_valid_i,
+    input  wire                       rewind_i,
+    input  wire                       first_grant_i,
+    input  wire                       seq_grant_i,
+    input  wire                       young_start_i,
+    // instruction held by the sequencer
+    input  wire                       seq_widen_i,
+    input  wire                       seq_narrow_i,
+    input  wire                       seq_cmp_i,
+    input  wire [                5:0] seq_op_i,
+    input  wire                       seq_masked_i,
+    input  wire [                1:0] seq_opnd_i,
+    input  wire                       seq_wide_vs2_i,
+    input  wire [     `RGV_REG_W-1:0] seq_vd_i,
+    input  wire [     `RGV_REG_W-1:0] seq_vs1_i,
+    input  wire [     `RGV_REG_W-1:0] seq_vs2_i,
+    input  wire [                1:0] seq_sew_i,
+    input  wire [                3:0] seq_chk_i,
+    input  wire [  `RGV_VSTART_W-1:0] seq_vstart_i,
+    input  wire [      `RGV_VL_W-1:0] seq_vl_i,
+    input  wire [     `RGV_GEG_W-1:0] seq_last_i,
+    // instruction of the micro-op rewound to
+    input  wire                       back_widen_i,
+    input  wire                       back_narrow_i,
+    input  wire                       back_cmp_i,
+    input  wire [                5:0] back_op_i,
+    input  wire                       back_masked_i,
+    input  wire [                1:0] back_opnd_i,
+    input  wire                       back_wide_vs2_i,
+    input  wire [     `RGV_REG_W-1:0] back_vd_i,
+    input  wire [     `RGV_REG_W-1:0] back_vs1_i,
+    input  wire [     `RGV_REG_W-1:0] back_vs2_i,
+    input  wire [                1:0] back_sew_i,
+    input  wire [                3:0] back_chk_i,
+    input  wire [  `RGV_VSTART_W-1:0] back_vstart_i,
+    input  wire [      `RGV_VL_W-1:0] back_vl_i,
+    input  wire [     `RGV_GEG_W-1:0] back_last_i,
+    // sequencer state of the present, following and rewound micro-ops
+    input  wire [     `RGV_GEG_W-1:0] seq_idx_i,
+    input  wire                       seq_half_i,
+    input  wire                       mask_loaded_i,
+    input  wire [                1:0] mask_group_i,
+    input  wire [     `RGV_GEG_W-1:0] adv_idx_i,
+    input  wire                       adv_half_i,
+    input  wire                       adv_loaded_i,
+    input  wire [                1:0] adv_group_i,
+    input  wire [     `RGV_GEG_W-1:0] back_idx_i,
+    input  wire                       back_half_i,
+    input  wire                       back_loaded_i,
+    input  wire [                1:0] back_group_i,
+    // second and staged first micro-ops
+    input  wire [       `RGV_NRD-1:0] second_rd_en_i,
+    input  wire [`RGV_RD_ADDRS_W-1:0] second_rd_addr_i,
+    input  wire [       `RGV_NRD-1:0] second_rd_chk_i,
+    input  wire                       second_write_i,
+    input  wire [     `RGV_EGA_W-1:0] second_wr_addr_i,
+    input  wire                       second_mload_i,
+    input  wire                       second_last_i,
+    input  wire [                1:0] second_uop_group_i,
+    input  wire [       `RGV_NRD-1:0] stg_rd_en_i,
+    input  wire [`RGV_RD_ADDRS_W-1:0] stg_rd_addr_i,
+    input  wire [       `RGV_NRD-1:0] stg_rd_chk_i,
+    input  wire                       stg_write_i,
+    input  wire [     `RGV_EGA_W-1:0] stg_wr_addr_i,
+    input  wire                       stg_masked_i,
+    input  wire                       stg_last_i,
+    input  wire [                1:0] stg_group_i,
+    // first micro-op of the younger context
+    input  wire [       `RGV_NRD-1:0] young_rd_en_i,
+    input  wire [`RGV_RD_ADDRS_W-1:0] young_rd_addr_i,
+    input  wire [       `RGV_NRD-1:0] young_rd_chk_i,
+    input  wire                       young_write_i,
+    input  wire [     `RGV_EGA_W-1:0] young_wr_addr_i,
+    input  wire                       young_mload_i,
+    input  wire                       young_last_i,
+    input  wire [                1:0] young_group_i,
+    // request registers and present micro-op
+    output wire [       `RGV_NRD-1:0] req_rd_en_o,
+    output wire [`RGV_RD_ADDRS_W-1:0] req_rd_addr_o,
+    output wire [       `RGV_NRD-1:0] req_rd_chk_o,
+    output wire                       req_write_o,
+    output wire                       req_mload_o,
+    output wire                       req_last_o,
+    output wire [                1:0] req_group_o,
+    output wire [     `RGV_EGA_W-1:0] req_wr_addr_o,
+    output wire                       uop_mload_o,
+    output wire                       uop_last_o,
+    output wire                       uop_write_o,
+    output wire [         BASE_W-1:0] uop_base_o,
+    output wire [          END_W-1:0] uop_end_o,
+    output wire [        ELEMS_W-1:0] uop_body_o
 );
 
   `include "rgv_defines.vh"
-
-  localparam integer ELEMS_W = 16;  // most elements in one micro-op
-  localparam integer IDX_W = RGV_GEG_W;  // element group index within a register group
-  localparam integer BASE_W = 9;  // element index of a micro-op's first element
-  localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-  input wire ds_valid_i;
-  input wire rewind_i;
-  input wire first_grant_i;
-  input wire seq_grant_i;
-  input wire young_start_i;
-
-  // instruction held by the sequencer
-  input wire seq_widen_i;
-  input wire seq_narrow_i;
-  input wire seq_cmp_i;
-  input wire [5:0] seq_op_i;
-  input wire seq_masked_i;
-  input wire [1:0] seq_opnd_i;
-  input wire seq_wide_vs2_i;
-  input wire [RGV_REG_W-1:0] seq_vd_i;
-  input wire [RGV_REG_W-1:0] seq_vs1_i;
-  input wire [RGV_REG_W-1:0] seq_vs2_i;
-  input wire [1:0] seq_sew_i;
-  input wire [3:0] seq_chk_i;
-  input wire [RGV_VSTART_W-1:0] seq_vstart_i;
-  input wire [RGV_VL_W-1:0] seq_vl_i;
-  input wire [IDX_W-1:0] seq_last_i;
-
-  // instruction of the micro-op rewound to
-  input wire back_widen_i;
-  input wire back_narrow_i;
-  input wire back_cmp_i;
-  input wire [5:0] back_op_i;
-  input wire back_masked_i;
-  input wire [1:0] back_opnd_i;
-  input wire back_wide_vs2_i;
-  input wire [RGV_REG_W-1:0] back_vd_i;
-  input wire [RGV_REG_W-1:0] back_vs1_i;
-  input wire [RGV_REG_W-1:0] back_vs2_i;
-  input wire [1:0] back_sew_i;
-  input wire [3:0] back_chk_i;
-  input wire [RGV_VSTART_W-1:0] back_vstart_i;
-  input wire [RGV_VL_W-1:0] back_vl_i;
-  input wire [IDX_W-1:0] back_last_i;
-
-  // sequencer state of the present, following and rewound micro-ops
-  input wire [IDX_W-1:0] seq_idx_i;
-  input wire seq_half_i;
-  input wire mask_loaded_i;
-  input wire [1:0] mask_group_i;
-  input wire [IDX_W-1:0] adv_idx_i;
-  input wire adv_half_i;
-  input wire adv_loaded_i;
-  input wire [1:0] adv_group_i;
-  input wire [IDX_W-1:0] back_idx_i;
-  input wire back_half_i;
-  input wire back_loaded_i;
-  input wire [1:0] back_group_i;
-
-  // second and staged first micro-ops
-  input wire [RGV_NRD-1:0] second_rd_en_i;
-  input wire [RGV_RD_ADDRS_W-1:0] second_rd_addr_i;
-  input wire [RGV_NRD-1:0] second_rd_chk_i;
-  input wire second_write_i;
-  input wire [RGV_EGA_W-1:0] second_wr_addr_i;
-  input wire second_mload_i;
-  input wire second_last_i;
-  input wire [1:0] second_uop_group_i;
-  input wire [RGV_NRD-1:0] stg_rd_en_i;
-  input wire [RGV_RD_ADDRS_W-1:0] stg_rd_addr_i;
-  input wire [RGV_NRD-1:0] stg_rd_chk_i;
-  input wire stg_write_i;
-  input wire [RGV_EGA_W-1:0] stg_wr_addr_i;
-  input wire stg_masked_i;
-  input wire stg_last_i;
-  input wire [1:0] stg_group_i;
-
-  // first micro-op of the younger context
-  input wire [RGV_NRD-1:0] young_rd_en_i;
-  input wire [RGV_RD_ADDRS_W-1:0] young_rd_addr_i;
-  input wire [RGV_NRD-1:0] young_rd_chk_i;
-  input wire young_write_i;
-  input wire [RGV_EGA_W-1:0] young_wr_addr_i;
-  input wire young_mload_i;
-  input wire young_last_i;
-  input wire [1:0] young_group_i;
-
-  // request registers and present micro-op
-  output wire [RGV_NRD-1:0] req_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] req_rd_addr_o;
-  output wire [RGV_NRD-1:0] req_rd_chk_o;
-  output wire req_write_o;
-  output wire req_mload_o;
-  output wire req_last_o;
-  output wire [1:0] req_group_o;
-  output wire [RGV_EGA_W-1:0] req_wr_addr_o;
-  output wire uop_mload_o;
-  output wire uop_last_o;
-  output wire uop_write_o;
-  output wire [BASE_W-1:0] uop_base_o;
-  output wire [END_W-1:0] uop_end_o;
-  output wire [ELEMS_W-1:0] uop_body_o;
 
   // request registers of the present micro-op
   reg [RGV_NRD-1:0] req_rd_en_q;

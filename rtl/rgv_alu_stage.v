@@ -1,138 +1,78 @@
 // ALU staging: decode of the staged instruction and its first and second micro-ops.
-module rgv_alu_stage (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    st_valid_i,
-    st_op_i,
-    st_masked_i,
-    st_opnd_i,
-    st_wide_vs2_i,
-    st_vd_i,
-    st_vs1_i,
-    st_vs2_i,
-    st_scalar_i,
-    st_sew_i,
-    st_vl_i,
-    st_vstart_i,
-    st_vxrm_i,
-    st_chk_i,
-    stg_op_o,
-    stg_widen_o,
-    stg_narrow_o,
-    stg_cmp_o,
-    stg_masked_o,
-    stg_opnd_o,
-    stg_wide_vs2_o,
-    stg_vd_o,
-    stg_vs1_o,
-    stg_vs2_o,
-    stg_scalar_o,
-    stg_sew_o,
-    stg_vl_o,
-    stg_vstart_o,
-    stg_vxrm_o,
-    stg_chk_o,
-    stg_empty_o,
-    stg_first_idx_o,
-    stg_last_idx_o,
-    stg_single_o,
-    stg_last_o,
-    stg_write_o,
-    stg_rd_en_o,
-    stg_rd_addr_o,
-    stg_rd_chk_o,
-    stg_wr_addr_o,
-    stg_base_o,
-    stg_end_o,
-    stg_group_o,
-    stg_body_o,
-    second_idx_o,
-    second_half_o,
-    second_loaded_o,
-    second_rd_en_o,
-    second_rd_addr_o,
-    second_rd_chk_o,
-    second_write_o,
-    second_wr_addr_o,
-    second_mload_o,
-    second_last_o,
-    second_uop_group_o
+`include "rgv_widths.vh"
+
+module rgv_alu_stage #(
+    parameter integer ELEMS_W = 16,                // most elements in one micro-op
+    parameter integer BASE_W  = 9,                 // element index of a micro-op's first element
+    parameter integer END_W   = `RGV_VSTART_W + 1  // element after a destination group, up to 512
+) (
+    input  wire                       clk_i,
+    input  wire                       rst_ni,
+    input  wire                       flush_i,
+    input  wire                       ds_valid_i,
+    // staging
+    input  wire                       st_valid_i,
+    input  wire [      `RGV_OP_W-1:0] st_op_i,
+    input  wire                       st_masked_i,
+    input  wire [    `RGV_OPND_W-1:0] st_opnd_i,
+    input  wire                       st_wide_vs2_i,
+    input  wire [     `RGV_REG_W-1:0] st_vd_i,
+    input  wire [     `RGV_REG_W-1:0] st_vs1_i,
+    input  wire [     `RGV_REG_W-1:0] st_vs2_i,
+    input  wire [      `RGV_XLEN-1:0] st_scalar_i,
+    input  wire [     `RGV_SEW_W-1:0] st_sew_i,
+    input  wire [      `RGV_VL_W-1:0] st_vl_i,
+    input  wire [  `RGV_VSTART_W-1:0] st_vstart_i,
+    input  wire [    `RGV_VXRM_W-1:0] st_vxrm_i,
+    input  wire [     `RGV_CHK_W-1:0] st_chk_i,
+    // staged instruction and first micro-op
+    output wire [      `RGV_OP_W-1:0] stg_op_o,
+    output wire                       stg_widen_o,
+    output wire                       stg_narrow_o,
+    output wire                       stg_cmp_o,
+    output wire                       stg_masked_o,
+    output wire [    `RGV_OPND_W-1:0] stg_opnd_o,
+    output wire                       stg_wide_vs2_o,
+    output wire [     `RGV_REG_W-1:0] stg_vd_o,
+    output wire [     `RGV_REG_W-1:0] stg_vs1_o,
+    output wire [     `RGV_REG_W-1:0] stg_vs2_o,
+    output wire [      `RGV_XLEN-1:0] stg_scalar_o,
+    output wire [     `RGV_SEW_W-1:0] stg_sew_o,
+    output wire [      `RGV_VL_W-1:0] stg_vl_o,
+    output wire [  `RGV_VSTART_W-1:0] stg_vstart_o,
+    output wire [    `RGV_VXRM_W-1:0] stg_vxrm_o,
+    output wire [     `RGV_CHK_W-1:0] stg_chk_o,
+    output wire                       stg_empty_o,
+    output wire [     `RGV_GEG_W-1:0] stg_first_idx_o,
+    output wire [     `RGV_GEG_W-1:0] stg_last_idx_o,
+    output wire                       stg_single_o,
+    output wire                       stg_last_o,
+    output wire                       stg_write_o,
+    output wire [       `RGV_NRD-1:0] stg_rd_en_o,
+    output wire [`RGV_RD_ADDRS_W-1:0] stg_rd_addr_o,
+    output wire [       `RGV_NRD-1:0] stg_rd_chk_o,
+    output wire [     `RGV_EGA_W-1:0] stg_wr_addr_o,
+    output wire [         BASE_W-1:0] stg_base_o,
+    output wire [          END_W-1:0] stg_end_o,
+    output wire [                1:0] stg_group_o,
+    output wire [        ELEMS_W-1:0] stg_body_o,
+    // second micro-op
+    output wire [     `RGV_GEG_W-1:0] second_idx_o,
+    output wire                       second_half_o,
+    output wire                       second_loaded_o,
+    output wire [       `RGV_NRD-1:0] second_rd_en_o,
+    output wire [`RGV_RD_ADDRS_W-1:0] second_rd_addr_o,
+    output wire [       `RGV_NRD-1:0] second_rd_chk_o,
+    output wire                       second_write_o,
+    output wire [     `RGV_EGA_W-1:0] second_wr_addr_o,
+    output wire                       second_mload_o,
+    output wire                       second_last_o,
+    output wire [                1:0] second_uop_group_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer ELEMS_W = 16;  // most elements in one micro-op
   localparam integer IDX_W = RGV_GEG_W;  // element group index within a register group
-  localparam integer BASE_W = 9;  // element index of a micro-op's first element
-  localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-  input wire ds_valid_i;
-
-  // staging
-  input wire st_valid_i;
-  input wire [RGV_OP_W-1:0] st_op_i;
-  input wire st_masked_i;
-  input wire [RGV_OPND_W-1:0] st_opnd_i;
-  input wire st_wide_vs2_i;
-  input wire [RGV_REG_W-1:0] st_vd_i;
-  input wire [RGV_REG_W-1:0] st_vs1_i;
-  input wire [RGV_REG_W-1:0] st_vs2_i;
-  input wire [RGV_XLEN-1:0] st_scalar_i;
-  input wire [RGV_SEW_W-1:0] st_sew_i;
-  input wire [RGV_VL_W-1:0] st_vl_i;
-  input wire [RGV_VSTART_W-1:0] st_vstart_i;
-  input wire [RGV_VXRM_W-1:0] st_vxrm_i;
-  input wire [RGV_CHK_W-1:0] st_chk_i;
-
-  // staged instruction and first micro-op
-  output wire [RGV_OP_W-1:0] stg_op_o;
-  output wire stg_widen_o;
-  output wire stg_narrow_o;
-  output wire stg_cmp_o;
-  output wire stg_masked_o;
-  output wire [RGV_OPND_W-1:0] stg_opnd_o;
-  output wire stg_wide_vs2_o;
-  output wire [RGV_REG_W-1:0] stg_vd_o;
-  output wire [RGV_REG_W-1:0] stg_vs1_o;
-  output wire [RGV_REG_W-1:0] stg_vs2_o;
-  output wire [RGV_XLEN-1:0] stg_scalar_o;
-  output wire [RGV_SEW_W-1:0] stg_sew_o;
-  output wire [RGV_VL_W-1:0] stg_vl_o;
-  output wire [RGV_VSTART_W-1:0] stg_vstart_o;
-  output wire [RGV_VXRM_W-1:0] stg_vxrm_o;
-  output wire [RGV_CHK_W-1:0] stg_chk_o;
-  output wire stg_empty_o;
-  output wire [IDX_W-1:0] stg_first_idx_o;
-  output wire [IDX_W-1:0] stg_last_idx_o;
-  output wire stg_single_o;
-  output wire stg_last_o;
-  output wire stg_write_o;
-  output wire [RGV_NRD-1:0] stg_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] stg_rd_addr_o;
-  output wire [RGV_NRD-1:0] stg_rd_chk_o;
-  output wire [RGV_EGA_W-1:0] stg_wr_addr_o;
-  output wire [BASE_W-1:0] stg_base_o;
-  output wire [END_W-1:0] stg_end_o;
-  output wire [1:0] stg_group_o;
-  output wire [ELEMS_W-1:0] stg_body_o;
-
-  // second micro-op
-  output wire [IDX_W-1:0] second_idx_o;
-  output wire second_half_o;
-  output wire second_loaded_o;
-  output wire [RGV_NRD-1:0] second_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] second_rd_addr_o;
-  output wire [RGV_NRD-1:0] second_rd_chk_o;
-  output wire second_write_o;
-  output wire [RGV_EGA_W-1:0] second_wr_addr_o;
-  output wire second_mload_o;
-  output wire second_last_o;
-  output wire [1:0] second_uop_group_o;
 
   // vl never exceeds VLMAX, so the group index of a body element fits in five bits.
   wire unused_index_bits;

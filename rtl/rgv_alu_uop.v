@@ -1,80 +1,50 @@
 // ALU micro-op fields: reads, write and element range of one sequencer state.
-module rgv_alu_uop (
-    widen_i,
-    narrow_i,
-    cmp_i,
-    merge_i,
-    masked_i,
-    vv_i,
-    wide_vs2_i,
-    vd_i,
-    vs1_i,
-    vs2_i,
-    sew_i,
-    chk_i,
-    vstart_i,
-    vl_i,
-    last_idx_i,
-    idx_i,
-    half_i,
-    loaded_i,
-    group_i,
-    mload_o,
-    last_o,
-    write_o,
-    rd_en_o,
-    rd_addr_o,
-    rd_chk_o,
-    wr_addr_o,
-    base_o,
-    end_o,
-    body_o,
-    group_o
+`include "rgv_widths.vh"
+
+module rgv_alu_uop #(
+    parameter integer ELEMS_W = 16,                // most elements in one micro-op
+    parameter integer BASE_W  = 9,
+    parameter integer END_W   = `RGV_VSTART_W + 1
+) (
+    // instruction
+    input  wire                       widen_i,
+    input  wire                       narrow_i,
+    input  wire                       cmp_i,
+    input  wire                       merge_i,
+    input  wire                       masked_i,
+    input  wire                       vv_i,
+    input  wire                       wide_vs2_i,
+    input  wire [     `RGV_REG_W-1:0] vd_i,
+    input  wire [     `RGV_REG_W-1:0] vs1_i,
+    input  wire [     `RGV_REG_W-1:0] vs2_i,
+    input  wire [     `RGV_SEW_W-1:0] sew_i,
+    input  wire [     `RGV_CHK_W-1:0] chk_i,
+    input  wire [  `RGV_VSTART_W-1:0] vstart_i,
+    input  wire [      `RGV_VL_W-1:0] vl_i,
+    input  wire [     `RGV_GEG_W-1:0] last_idx_i,
+    // sequencer state
+    input  wire [     `RGV_GEG_W-1:0] idx_i,
+    input  wire                       half_i,
+    input  wire                       loaded_i,
+    input  wire [                1:0] group_i,
+    // micro-op
+    output wire                       mload_o,
+    output wire                       last_o,
+    output wire                       write_o,
+    output wire [       `RGV_NRD-1:0] rd_en_o,
+    output wire [`RGV_RD_ADDRS_W-1:0] rd_addr_o,
+    output wire [       `RGV_NRD-1:0] rd_chk_o,
+    output wire [     `RGV_EGA_W-1:0] wr_addr_o,
+    output wire [         BASE_W-1:0] base_o,
+    output wire [          END_W-1:0] end_o,
+    output reg  [        ELEMS_W-1:0] body_o,
+    output wire [                1:0] group_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer ELEMS_W = 16;  // most elements in one micro-op
   localparam integer IDX_W = RGV_GEG_W;
-  localparam integer BASE_W = 9;
   localparam integer POS_W = 7;
-  localparam integer END_W = RGV_VSTART_W + 1;
-
-  // instruction
-  input wire widen_i;
-  input wire narrow_i;
-  input wire cmp_i;
-  input wire merge_i;
-  input wire masked_i;
-  input wire vv_i;
-  input wire wide_vs2_i;
-  input wire [RGV_REG_W-1:0] vd_i;
-  input wire [RGV_REG_W-1:0] vs1_i;
-  input wire [RGV_REG_W-1:0] vs2_i;
-  input wire [RGV_SEW_W-1:0] sew_i;
-  input wire [RGV_CHK_W-1:0] chk_i;
-  input wire [RGV_VSTART_W-1:0] vstart_i;
-  input wire [RGV_VL_W-1:0] vl_i;
-  input wire [IDX_W-1:0] last_idx_i;
-
-  // sequencer state
-  input wire [IDX_W-1:0] idx_i;
-  input wire half_i;
-  input wire loaded_i;
-  input wire [1:0] group_i;
-
-  // micro-op
-  output wire mload_o;
-  output wire last_o;
-  output wire write_o;
-  output wire [RGV_NRD-1:0] rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] rd_addr_o;
-  output wire [RGV_NRD-1:0] rd_chk_o;
-  output wire [RGV_EGA_W-1:0] wr_addr_o;
-  output wire [BASE_W-1:0] base_o;
-  output wire [END_W-1:0] end_o;
-  output reg [ELEMS_W-1:0] body_o;
-  output wire [1:0] group_o;
 
   // The vd check bit is not used because the ALU never reads its destination.
   wire unused_chk = &{1'b0, chk_i[RGV_CHK_VD]};

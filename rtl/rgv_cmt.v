@@ -1,63 +1,73 @@
 // Commit unit: reorder buffer, in-order responses, saturation, the trap sequence and the undo log.
-module rgv_cmt (
-    clk_i,
-    rst_ni,
-    alloc_valid_i,
-    alloc_tag_i,
-    alloc_unit_i,
-    alloc_done_i,
-    alloc_trap_i,
-    alloc_cause_i,
-    alloc_data_i,
-    alloc_vstart_i,
-    alloc_vtype_i,
-    alloc_vl_i,
-    rob_tail_o,
-    rob_head_o,
-    rob_full_o,
-    rob_empty_o,
-    cpl_valid_i,
-    cpl_rob_i,
-    cpl_data_i,
-    cpl_trap_i,
-    cpl_cause_i,
-    cpl_vstart_i,
-    sat_valid_i,
-    sat_rob_i,
-    resp_valid_o,
-    resp_ready_i,
-    resp_tag_o,
-    resp_trap_o,
-    resp_data_o,
-    resp_cause_o,
-    resp_vstart_o,
-    cmt_valid_o,
-    cmt_vxsat_o,
-    cmt_trap_o,
-    cmt_trap_vstart_o,
-    cmt_trap_vtype_o,
-    cmt_trap_vl_o,
-    cmt_restore_o,
-    cmt_err_o,
-    err_valid_i,
-    err_tval_i,
-    sb_fault_i,
-    vrf_idle_i,
-    stop_valid_i,
-    stop_rob_i,
-    stop_vstart_i,
-    trap_hold_o,
-    flush_o,
-    fault_held_o,
-    wr_valid_i,
-    wr_addr_i,
-    wr_rob_i,
-    wr_old_i,
-    ul_used_o,
-    ul_restore_o,
-    ul_restore_addr_o,
-    ul_restore_old_o,
-    busy_o
+`include "rgv_widths.vh"
+
+module rgv_cmt #(
+    parameter integer OLD_W = `RGV_LANES * `RGV_WORD_W
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // allocation
+    input wire alloc_valid_i,
+    input wire [`RGV_TAG_W-1:0] alloc_tag_i,
+    input wire [`RGV_UNIT_W-1:0] alloc_unit_i,
+    input wire alloc_done_i,
+    input wire alloc_trap_i,
+    input wire [`RGV_CAUSE_W-1:0] alloc_cause_i,
+    input wire [`RGV_XLEN-1:0] alloc_data_i,
+    input wire [`RGV_VSTART_W-1:0] alloc_vstart_i,
+    input wire [`RGV_VTYPE_W-1:0] alloc_vtype_i,
+    input wire [`RGV_VL_W-1:0] alloc_vl_i,
+    output wire [`RGV_ROB_W-1:0] rob_tail_o,
+    output wire [`RGV_ROB_W-1:0] rob_head_o,
+    output wire rob_full_o,
+    output wire rob_empty_o,
+    // completion and saturation
+    input wire [`RGV_NUNIT-1:0] cpl_valid_i,
+    input wire [`RGV_NUNIT*`RGV_ROB_W-1:0] cpl_rob_i,
+    input wire [`RGV_NUNIT*`RGV_XLEN-1:0] cpl_data_i,
+    input wire cpl_trap_i,  // load-store slot only
+    input wire [`RGV_CAUSE_W-1:0] cpl_cause_i,
+    input wire [`RGV_VSTART_W-1:0] cpl_vstart_i,
+    input wire [`RGV_NUNIT-1:0] sat_valid_i,
+    input wire [`RGV_NUNIT*`RGV_ROB_W-1:0] sat_rob_i,
+    // response
+    output wire resp_valid_o,
+    input wire resp_ready_i,
+    output wire [`RGV_TAG_W-1:0] resp_tag_o,
+    output wire resp_trap_o,
+    output wire [`RGV_XLEN-1:0] resp_data_o,
+    output wire [`RGV_CAUSE_W-1:0] resp_cause_o,
+    output wire [`RGV_VSTART_W-1:0] resp_vstart_o,
+    // commit and CSR restore
+    output wire cmt_valid_o,
+    output wire cmt_vxsat_o,
+    output wire cmt_trap_o,
+    output wire [`RGV_VSTART_W-1:0] cmt_trap_vstart_o,
+    output wire [`RGV_VTYPE_W-1:0] cmt_trap_vtype_o,
+    output wire [`RGV_VL_W-1:0] cmt_trap_vl_o,
+    output wire cmt_restore_o,
+    output wire cmt_err_o,
+    // radiation reports and trap control
+    input wire err_valid_i,
+    input wire [`RGV_XLEN-1:0] err_tval_i,
+    input wire sb_fault_i,
+    input wire vrf_idle_i,
+    input wire [`RGV_NUNIT-1:0] stop_valid_i,
+    input wire [`RGV_NUNIT*`RGV_ROB_W-1:0] stop_rob_i,
+    input wire [`RGV_NUNIT*`RGV_VSTART_W-1:0] stop_vstart_i,
+    output wire trap_hold_o,
+    output wire flush_o,
+    output wire fault_held_o,  // an entry completed with a memory fault and has not trapped
+    // undo log
+    input wire [`RGV_NWR-1:0] wr_valid_i,
+    input wire [`RGV_NWR*`RGV_EGA_W-1:0] wr_addr_i,
+    input wire [`RGV_NWR*`RGV_ROB_W-1:0] wr_rob_i,
+    input wire [`RGV_NWR*OLD_W-1:0] wr_old_i,
+    output wire [`RGV_UL_W-1:0] ul_used_o,
+    output wire [`RGV_NWR-1:0] ul_restore_o,
+    output wire [`RGV_NWR*`RGV_EGA_W-1:0] ul_restore_addr_o,
+    output wire [`RGV_NWR*OLD_W-1:0] ul_restore_old_o,
+    output wire busy_o
 );
 
   `include "rgv_defines.vh"
@@ -68,83 +78,9 @@ module rgv_cmt (
   localparam integer NU = RGV_NUNIT;
   localparam integer NWR = RGV_NWR;
   localparam integer VTYPE_W = RGV_VTYPE_W;
-  localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
-  localparam integer UL_USED_W = RGV_UL_W;
   localparam [NU-1:0] SCALAR_UNITS = 1 << RGV_UNIT_RDP;  // units whose completion carries data
   localparam [NU-1:0] FAULT_UNITS = 1 << RGV_UNIT_LSU;  // units whose completion can carry a fault
   localparam [RGV_XLEN-1:0] CTRL_TVAL = {RGV_XLEN{1'b0}};
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // allocation
-  input wire alloc_valid_i;
-  input wire [RGV_TAG_W-1:0] alloc_tag_i;
-  input wire [RGV_UNIT_W-1:0] alloc_unit_i;
-  input wire alloc_done_i;
-  input wire alloc_trap_i;
-  input wire [RGV_CAUSE_W-1:0] alloc_cause_i;
-  input wire [RGV_XLEN-1:0] alloc_data_i;
-  input wire [RGV_VSTART_W-1:0] alloc_vstart_i;
-  input wire [VTYPE_W-1:0] alloc_vtype_i;
-  input wire [RGV_VL_W-1:0] alloc_vl_i;
-  output wire [IDX_W-1:0] rob_tail_o;
-  output wire [IDX_W-1:0] rob_head_o;
-  output wire rob_full_o;
-  output wire rob_empty_o;
-
-  // completion and saturation
-  input wire [NU-1:0] cpl_valid_i;
-  input wire [NU*IDX_W-1:0] cpl_rob_i;
-  input wire [NU*RGV_XLEN-1:0] cpl_data_i;
-  input wire cpl_trap_i;  // load-store slot only
-  input wire [RGV_CAUSE_W-1:0] cpl_cause_i;
-  input wire [RGV_VSTART_W-1:0] cpl_vstart_i;
-  input wire [NU-1:0] sat_valid_i;
-  input wire [NU*IDX_W-1:0] sat_rob_i;
-
-  // response
-  output wire resp_valid_o;
-  input wire resp_ready_i;
-  output wire [RGV_TAG_W-1:0] resp_tag_o;
-  output wire resp_trap_o;
-  output wire [RGV_XLEN-1:0] resp_data_o;
-  output wire [RGV_CAUSE_W-1:0] resp_cause_o;
-  output wire [RGV_VSTART_W-1:0] resp_vstart_o;
-
-  // commit and CSR restore
-  output wire cmt_valid_o;
-  output wire cmt_vxsat_o;
-  output wire cmt_trap_o;
-  output wire [RGV_VSTART_W-1:0] cmt_trap_vstart_o;
-  output wire [VTYPE_W-1:0] cmt_trap_vtype_o;
-  output wire [RGV_VL_W-1:0] cmt_trap_vl_o;
-  output wire cmt_restore_o;
-  output wire cmt_err_o;
-
-  // radiation reports and trap control
-  input wire err_valid_i;
-  input wire [RGV_XLEN-1:0] err_tval_i;
-  input wire sb_fault_i;
-  input wire vrf_idle_i;
-  input wire [NU-1:0] stop_valid_i;
-  input wire [NU*IDX_W-1:0] stop_rob_i;
-  input wire [NU*RGV_VSTART_W-1:0] stop_vstart_i;
-  output wire trap_hold_o;
-  output wire flush_o;
-  output wire fault_held_o;  // an entry completed with a memory fault and has not trapped
-
-  // undo log
-  input wire [NWR-1:0] wr_valid_i;
-  input wire [NWR*RGV_EGA_W-1:0] wr_addr_i;
-  input wire [NWR*IDX_W-1:0] wr_rob_i;
-  input wire [NWR*OLD_W-1:0] wr_old_i;
-  output wire [UL_USED_W-1:0] ul_used_o;
-  output wire [NWR-1:0] ul_restore_o;
-  output wire [NWR*RGV_EGA_W-1:0] ul_restore_addr_o;
-  output wire [NWR*OLD_W-1:0] ul_restore_old_o;
-
-  output wire busy_o;
 
   // POINTERS
   reg [PTR_W-1:0] cmt_head_q;

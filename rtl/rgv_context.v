@@ -1,159 +1,89 @@
 // Two-context control of an aligned unit: contexts, sequencer, rewind, completion, stop point and WAR gate.
+`include "rgv_widths.vh"
+
 module rgv_context #(
-    parameter integer UNIT = 0,
-    parameter integer CTX_W = 1,
-    parameter integer ROB_LO = 0,
-    parameter integer ZERO_BIT = 0
+    parameter integer UNIT     = 0,
+    parameter integer CTX_W    = 1,
+    parameter integer ROB_LO   = 0,
+    parameter integer ZERO_BIT = 0,
+    parameter integer END_W    = `RGV_VSTART_W + 1  // element after a destination group, up to 512
 ) (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    ds_ctx_i,
-    ds_work_i,
-    ds_single_i,
-    ds_write_i,
-    ds_rob_i,
-    ds_vstart_i,
-    ds_war_valid_i,
-    ds_war_rob_i,
-    ds_first_hold_i,
-    ex_busy_o,
-    ex_idle_o,
-    take_ctx_o,
-    seq_valid_o,
-    seq_ctx_o,
-    seq_fields_o,
-    young_fields_o,
-    seq_pos_i,
-    seq_last_i,
-    seq_write_i,
-    gr_req_o,
-    gr_first_o,
-    gr_wr_ok_o,
-    gr_gnt_i,
-    first_grant_o,
-    seq_grant_o,
-    last_grant_o,
-    young_start_o,
-    rd_uop_i,
-    rd_ctx_i,
-    ex_uop_i,
-    ex_ctx_i,
-    rp_kill_i,
-    rp_squash_i,
-    rewind_o,
-    rewind_ex_o,
-    back_fields_o,
-    wb_write_i,
-    wb_last_i,
-    wb_ctx_i,
-    wb_rob_i,
-    wb_end_i,
-    rp_wbkill_i,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_valid_i,
-    cpl_rob_i,
-    ex_pub_valid_o,
-    ex_pub_rob_o,
-    ex_pub_pos_o,
-    ex_pub_done_valid_o,
-    ex_pub_done_rob_o,
-    ex_pub_valid_i,
-    ex_pub_rob_i,
-    ex_pub_pos_i,
-    ex_pub_done_valid_i,
-    ex_pub_done_rob_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o
+    input wire clk_i,
+    input wire rst_ni,
+    input wire flush_i,
+    // dispatch into the free context
+    input wire ds_valid_i,
+    input wire [CTX_W-1:0] ds_ctx_i,
+    input wire ds_work_i,  // the instruction has micro-ops
+    input wire ds_single_i,  // its first micro-op is its last
+    input wire ds_write_i,  // its first micro-op writes
+    input wire [`RGV_ROB_W-1:0] ds_rob_i,
+    input wire [`RGV_VSTART_W-1:0] ds_vstart_i,
+    input wire [`RGV_NAL-1:0] ds_war_valid_i,
+    input wire [`RGV_NAL*`RGV_ROB_W-1:0] ds_war_rob_i,
+    input wire ds_first_hold_i,
+    output wire ex_busy_o,
+    output wire ex_idle_o,
+    output wire take_ctx_o,
+    // sequenced and younger contexts
+    output wire seq_valid_o,
+    output wire seq_ctx_o,
+    output wire [CTX_W-1:0] seq_fields_o,
+    output wire [CTX_W-1:0] young_fields_o,
+    input wire [`RGV_GEG_W-1:0] seq_pos_i,
+    input wire seq_last_i,  // the micro-op on offer is the instruction's last
+    input wire seq_write_i,  // the micro-op on offer writes
+    // request and grant
+    output wire gr_req_o,
+    output wire gr_first_o,
+    output wire gr_wr_ok_o,
+    input wire gr_gnt_i,
+    output wire first_grant_o,
+    output wire seq_grant_o,
+    output wire last_grant_o,
+    output wire young_start_o,
+    // rewind
+    input wire rd_uop_i,
+    input wire rd_ctx_i,
+    input wire ex_uop_i,
+    input wire ex_ctx_i,
+    input wire rp_kill_i,
+    input wire rp_squash_i,
+    output wire rewind_o,
+    output wire rewind_ex_o,
+    output wire [CTX_W-1:0] back_fields_o,
+    // write-back and completion
+    input wire wb_write_i,
+    input wire wb_last_i,
+    input wire wb_ctx_i,
+    input wire [`RGV_ROB_W-1:0] wb_rob_i,
+    input wire [END_W-1:0] wb_end_i,
+    input wire rp_wbkill_i,
+    output wire cpl_valid_o,
+    output wire [`RGV_ROB_W-1:0] cpl_rob_o,
+    // completions of every unit and positions of the aligned units
+    input wire [`RGV_NUNIT-1:0] cpl_valid_i,
+    input wire [`RGV_NUNIT*`RGV_ROB_W-1:0] cpl_rob_i,
+    output wire ex_pub_valid_o,
+    output wire [`RGV_ROB_W-1:0] ex_pub_rob_o,
+    output wire [`RGV_POS_W-1:0] ex_pub_pos_o,
+    output wire ex_pub_done_valid_o,
+    output wire [`RGV_ROB_W-1:0] ex_pub_done_rob_o,
+    input wire [`RGV_NAL-1:0] ex_pub_valid_i,
+    input wire [`RGV_NAL*`RGV_ROB_W-1:0] ex_pub_rob_i,
+    input wire [`RGV_NAL*`RGV_POS_W-1:0] ex_pub_pos_i,
+    input wire [`RGV_NAL-1:0] ex_pub_done_valid_i,
+    input wire [`RGV_NAL*`RGV_ROB_W-1:0] ex_pub_done_rob_i,
+    // stop point
+    output wire stop_valid_o,
+    output wire [`RGV_ROB_W-1:0] stop_rob_o,
+    output wire [`RGV_VSTART_W-1:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer IDX_W = RGV_GEG_W;  // element group index within a register group
-  localparam integer END_W = RGV_VSTART_W + 1;  // element after a destination group, up to 512
-  localparam integer NAL = 3;  // aligned units: ALU 0, ALU 1, multiply
   localparam integer POS_W = IDX_W + 1;  // published position, 0 to 32
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-
-  // dispatch into the free context
-  input wire ds_valid_i;
-  input wire [CTX_W-1:0] ds_ctx_i;
-  input wire ds_work_i;  // the instruction has micro-ops
-  input wire ds_single_i;  // its first micro-op is its last
-  input wire ds_write_i;  // its first micro-op writes
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire [NAL-1:0] ds_war_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ds_war_rob_i;
-  input wire ds_first_hold_i;
-  output wire ex_busy_o;
-  output wire ex_idle_o;
-  output wire take_ctx_o;
-
-  // sequenced and younger contexts
-  output wire seq_valid_o;
-  output wire seq_ctx_o;
-  output wire [CTX_W-1:0] seq_fields_o;
-  output wire [CTX_W-1:0] young_fields_o;
-  input wire [IDX_W-1:0] seq_pos_i;
-  input wire seq_last_i;  // the micro-op on offer is the instruction's last
-  input wire seq_write_i;  // the micro-op on offer writes
-
-  // request and grant
-  output wire gr_req_o;
-  output wire gr_first_o;
-  output wire gr_wr_ok_o;
-  input wire gr_gnt_i;
-  output wire first_grant_o;
-  output wire seq_grant_o;
-  output wire last_grant_o;
-  output wire young_start_o;
-
-  // rewind
-  input wire rd_uop_i;
-  input wire rd_ctx_i;
-  input wire ex_uop_i;
-  input wire ex_ctx_i;
-  input wire rp_kill_i;
-  input wire rp_squash_i;
-  output wire rewind_o;
-  output wire rewind_ex_o;
-  output wire [CTX_W-1:0] back_fields_o;
-
-  // write-back and completion
-  input wire wb_write_i;
-  input wire wb_last_i;
-  input wire wb_ctx_i;
-  input wire [RGV_ROB_W-1:0] wb_rob_i;
-  input wire [END_W-1:0] wb_end_i;
-  input wire rp_wbkill_i;
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-
-  // completions of every unit and positions of the aligned units
-  input wire [RGV_NUNIT-1:0] cpl_valid_i;
-  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
-  output wire ex_pub_valid_o;
-  output wire [RGV_ROB_W-1:0] ex_pub_rob_o;
-  output wire [POS_W-1:0] ex_pub_pos_o;
-  output wire ex_pub_done_valid_o;
-  output wire [RGV_ROB_W-1:0] ex_pub_done_rob_o;
-  input wire [NAL-1:0] ex_pub_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ex_pub_rob_i;
-  input wire [NAL*POS_W-1:0] ex_pub_pos_i;
-  input wire [NAL-1:0] ex_pub_done_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ex_pub_done_rob_i;
-
-  // stop point
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
   // CONTEXTS
   // Each context holds one instruction with its fields, ROB index and the request
@@ -197,10 +127,10 @@ module rgv_context #(
   wire first_req = first_ready && ds_valid_i;
   wire war_ok;
 
-  assign gr_req_o = seq_valid_q || first_ready;
+  assign gr_req_o   = seq_valid_q || first_ready;
   assign gr_first_o = !busy;
-  assign ex_busy_o = busy;
-  assign ex_idle_o = !(|ctx_valid_q);
+  assign ex_busy_o  = busy;
+  assign ex_idle_o  = !(|ctx_valid_q);
 
   // A first micro-op held by a WAR record is requested again from the next cycle, from
   // the sequencer and behind the records of its context.

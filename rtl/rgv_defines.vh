@@ -1,53 +1,54 @@
 // Raglan-VPU shared constants, included inside each module body
+`include "rgv_widths.vh"
 
 // Every module includes the whole set and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
 
 // GEOMETRY
-localparam integer RGV_VLEN = 512;
-localparam integer RGV_ELEN = 32;
-localparam integer RGV_LANES = 4;
+localparam integer RGV_VLEN = `RGV_VLEN;
+localparam integer RGV_ELEN = `RGV_ELEN;
+localparam integer RGV_LANES = `RGV_LANES;
 localparam integer RGV_LANE_W = 32;
-localparam integer RGV_EG_W = 128;  // one element group, all lanes
-localparam integer RGV_EG_BYTES = 16;
-localparam integer RGV_NREG = 32;
-localparam integer RGV_REG_W = 5;
-localparam integer RGV_EGS = 4;  // element groups per register
+localparam integer RGV_EG_W = `RGV_EG_W;
+localparam integer RGV_EG_BYTES = `RGV_EG_BYTES;
+localparam integer RGV_NREG = `RGV_NREG;
+localparam integer RGV_REG_W = `RGV_REG_W;
+localparam integer RGV_EGS = `RGV_EGS;
 localparam integer RGV_EGS_W = 2;
-localparam integer RGV_NEG = 128;  // element groups in the file
-localparam integer RGV_EGA_W = 7;  // {register, element group}
+localparam integer RGV_NEG = `RGV_NEG;
+localparam integer RGV_EGA_W = `RGV_EGA_W;
 localparam integer RGV_GROUP_EGS = 32;  // element groups in an LMUL 8 group
-localparam integer RGV_GEG_W = 5;  // element group within an LMUL 8 group
-localparam integer RGV_EIDX_W = 4;  // element within an element group at SEW 8
-localparam integer RGV_ECNT_W = 5;  // element count or byte shift in an element group, 0 to 16
+localparam integer RGV_GEG_W = `RGV_GEG_W;
+localparam integer RGV_EIDX_W = `RGV_EIDX_W;
+localparam integer RGV_ECNT_W = `RGV_ECNT_W;
 localparam integer RGV_ECC_W = 7;
-localparam integer RGV_WORD_W = 39;  // 32 data + 7 check bits
-localparam integer RGV_VL_W = 10;  // 0 to 512
-localparam integer RGV_VSTART_W = 9;
-localparam integer RGV_XLEN = 32;
-localparam integer RGV_INSN_W = 32;
+localparam integer RGV_WORD_W = `RGV_WORD_W;
+localparam integer RGV_VL_W = `RGV_VL_W;
+localparam integer RGV_VSTART_W = `RGV_VSTART_W;
+localparam integer RGV_XLEN = `RGV_XLEN;
+localparam integer RGV_INSN_W = `RGV_INSN_W;
 localparam integer RGV_RAW_EG_W = RGV_LANES * RGV_WORD_W;  // one EG with its check bits
 
 // QUEUE AND REORDER BUFFER
 localparam integer RGV_IQ_DEPTH = 8;
-localparam integer RGV_ROB_DEPTH = 8;
-localparam integer RGV_ROB_W = 3;
-localparam integer RGV_TAG_W = 3;
+localparam integer RGV_ROB_DEPTH = `RGV_ROB_DEPTH;
+localparam integer RGV_ROB_W = `RGV_ROB_W;
+localparam integer RGV_TAG_W = `RGV_TAG_W;
 
 // UNDO LOG
 localparam integer RGV_UL_DEPTH = 32;
-localparam integer RGV_UL_W = 6;  // occupancy, 0 to 32
+localparam integer RGV_UL_W = `RGV_UL_W;
 
 // REGISTER FILE PORTS
-localparam integer RGV_NRD = 3;  // operand read ports
-localparam integer RGV_NWR = 2;  // read-modify-write ports
+localparam integer RGV_NRD = `RGV_NRD;
+localparam integer RGV_NWR = `RGV_NWR;
 localparam integer RGV_CLEAR_CYCLES = 64;
-localparam integer RGV_RD_ADDRS_W = RGV_NRD * RGV_EGA_W;  // EG addresses of the operand slots
-localparam integer RGV_OPNDS_W = RGV_NRD * RGV_EG_W;  // operand slots of a micro-op
+localparam integer RGV_RD_ADDRS_W = `RGV_RD_ADDRS_W;
+localparam integer RGV_OPNDS_W = `RGV_OPNDS_W;
 
 // EXECUTION UNITS
-localparam integer RGV_NUNIT = 5;
-localparam integer RGV_UNIT_W = 3;
+localparam integer RGV_NUNIT = `RGV_NUNIT;
+localparam integer RGV_UNIT_W = `RGV_UNIT_W;
 localparam integer RGV_UNIT_ALU0 = 0;
 localparam integer RGV_UNIT_ALU1 = 1;
 localparam integer RGV_UNIT_MUL = 2;
@@ -68,17 +69,17 @@ localparam integer RGV_SLOT_VS1 = 1;
 localparam integer RGV_SLOT_VD = 2;
 
 // operand groups in ds_chk
-localparam integer RGV_CHK_W = 4;
+localparam integer RGV_CHK_W = `RGV_CHK_W;
 localparam integer RGV_CHK_VS2 = 0;
 localparam integer RGV_CHK_VS1 = 1;
 localparam integer RGV_CHK_VD = 2;
 localparam integer RGV_CHK_V0 = 3;
 
 // VTYPE FIELDS
-localparam integer RGV_VTYPE_W = 9;  // vill and vtype bits 7:0
-localparam integer RGV_SEW_W = 2;
-localparam integer RGV_LMUL_W = 2;
-localparam integer RGV_VXRM_W = 2;
+localparam integer RGV_VTYPE_W = `RGV_VTYPE_W;
+localparam integer RGV_SEW_W = `RGV_SEW_W;
+localparam integer RGV_LMUL_W = `RGV_LMUL_W;
+localparam integer RGV_VXRM_W = `RGV_VXRM_W;
 localparam [1:0] RGV_SEW_8 = 2'd0;
 localparam [1:0] RGV_SEW_16 = 2'd1;
 localparam [1:0] RGV_SEW_32 = 2'd2;
@@ -94,13 +95,13 @@ localparam [1:0] RGV_VXRM_RDN = 2'd2;
 localparam [1:0] RGV_VXRM_ROD = 2'd3;
 
 // OPERAND FORMS
-localparam integer RGV_OPND_W = 2;
+localparam integer RGV_OPND_W = `RGV_OPND_W;
 localparam [1:0] RGV_OPND_VV = 2'd0;
 localparam [1:0] RGV_OPND_VX = 2'd1;
 localparam [1:0] RGV_OPND_VI = 2'd2;
 
 // ALU OPERATIONS
-localparam integer RGV_OP_W = 6;
+localparam integer RGV_OP_W = `RGV_OP_W;
 localparam [5:0] RGV_ALU_ADD = 6'd0;
 localparam [5:0] RGV_ALU_SUB = 6'd1;
 localparam [5:0] RGV_ALU_RSUB = 6'd2;
@@ -164,29 +165,29 @@ localparam [5:0] RGV_RDP_SLIDEUP = 6'd7;
 localparam [5:0] RGV_RDP_SLIDEDOWN = 6'd8;
 localparam [5:0] RGV_RDP_MVXS = 6'd9;
 localparam [5:0] RGV_RDP_MVSX = 6'd10;
-localparam integer RGV_RDP_FN_W = 3;  // reduction function bits: signed, max, sum
+localparam integer RGV_RDP_FN_W = `RGV_RDP_FN_W;
 
 // LOAD-STORE OPERATIONS
 localparam [5:0] RGV_LSU_LOAD = 6'd0;
 localparam [5:0] RGV_LSU_STORE = 6'd1;
-localparam integer RGV_MOP_W = 2;
-localparam integer RGV_EEW_W = 2;
+localparam integer RGV_MOP_W = `RGV_MOP_W;
+localparam integer RGV_EEW_W = `RGV_EEW_W;
 localparam [1:0] RGV_MOP_UNIT = 2'd0;
 localparam [1:0] RGV_MOP_INDEXED = 2'd1;
 localparam [1:0] RGV_MOP_STRIDED = 2'd2;
 
 // AXI4 MANAGER
-localparam integer RGV_AXI_ID_W = 4;
-localparam integer RGV_AXI_ADDR_W = 32;
-localparam integer RGV_AXI_LEN_W = 8;
-localparam integer RGV_AXI_SIZE_W = 3;
-localparam integer RGV_AXI_BURST_W = 2;
-localparam integer RGV_AXI_DATA_W = 128;
-localparam integer RGV_AXI_STRB_W = 16;
-localparam integer RGV_AXI_RESP_W = 2;
+localparam integer RGV_AXI_ID_W = `RGV_AXI_ID_W;
+localparam integer RGV_AXI_ADDR_W = `RGV_AXI_ADDR_W;
+localparam integer RGV_AXI_LEN_W = `RGV_AXI_LEN_W;
+localparam integer RGV_AXI_SIZE_W = `RGV_AXI_SIZE_W;
+localparam integer RGV_AXI_BURST_W = `RGV_AXI_BURST_W;
+localparam integer RGV_AXI_DATA_W = `RGV_AXI_DATA_W;
+localparam integer RGV_AXI_STRB_W = `RGV_AXI_STRB_W;
+localparam integer RGV_AXI_RESP_W = `RGV_AXI_RESP_W;
 
 // TRAP CAUSES
-localparam integer RGV_CAUSE_W = 5;
+localparam integer RGV_CAUSE_W = `RGV_CAUSE_W;
 localparam [4:0] RGV_CAUSE_ILLEGAL = 5'd2;
 localparam [4:0] RGV_CAUSE_LOAD_MISALIGNED = 5'd4;
 localparam [4:0] RGV_CAUSE_LOAD_ACCESS = 5'd5;
@@ -196,7 +197,7 @@ localparam [4:0] RGV_CAUSE_VRF_UNCORRECTABLE = 5'd24;
 localparam [4:0] RGV_CAUSE_CTRL_UNCORRECTABLE = 5'd25;
 
 // CSR NUMBERS
-localparam integer RGV_CSR_NUM_W = 12;
+localparam integer RGV_CSR_NUM_W = `RGV_CSR_NUM_W;
 localparam [11:0] RGV_CSR_VSTART = 12'h008;
 localparam [11:0] RGV_CSR_VXSAT = 12'h009;
 localparam [11:0] RGV_CSR_VXRM = 12'h00A;

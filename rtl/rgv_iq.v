@@ -1,48 +1,53 @@
 // Issue queue: handshake and 8-entry queue of predecoded instructions.
+`include "rgv_widths.vh"
+
 module rgv_iq (
-    clk_i,
-    rst_ni,
-    issue_valid_i,
-    issue_ready_o,
-    issue_insn_i,
-    issue_rs1_i,
-    issue_rs2_i,
-    issue_tag_i,
-    vrf_clear_busy_i,
-    hold_i,
-    flush_i,
-    ds_free_i,
-    in_valid_o,
-    in_insn_o,
-    in_scalar_o,
-    in_rs2_o,
-    in_tag_o,
-    in_illegal_o,
-    in_unit_o,
-    in_op_o,
-    in_opnd_o,
-    in_vset_o,
-    in_csr_o,
-    in_uses_vs1_o,
-    in_uses_vs2_o,
-    in_reads_vd_o,
-    in_writes_vd_o,
-    in_wide_d_o,
-    in_wide_vs2_o,
-    in_mask_d_o,
-    in_single_d_o,
-    in_single_vs1_o,
-    in_single_vs2_o,
-    in_red_o,
-    in_slideup_o,
-    in_mem_o,
-    in_mop_o,
-    in_eew_o,
-    in_csr_sync_o,
-    in_csr_write_o,
-    in_vset_keep_o,
-    in_vset_max_o,
-    queue_busy_o
+    input  wire                   clk_i,
+    input  wire                   rst_ni,
+    // issue port
+    input  wire                   issue_valid_i,
+    output wire                   issue_ready_o,
+    input  wire [`RGV_INSN_W-1:0] issue_insn_i,
+    input  wire [  `RGV_XLEN-1:0] issue_rs1_i,
+    input  wire [  `RGV_XLEN-1:0] issue_rs2_i,
+    input  wire [ `RGV_TAG_W-1:0] issue_tag_i,
+    // control
+    input  wire                   vrf_clear_busy_i,
+    input  wire                   hold_i,
+    input  wire                   flush_i,
+    input  wire                   ds_free_i,         // the dispatch stage is empty or dispatches
+    // instruction entering the dispatch stage
+    output wire                   in_valid_o,
+    output wire [`RGV_INSN_W-1:0] in_insn_o,
+    output wire [  `RGV_XLEN-1:0] in_scalar_o,
+    output wire [  `RGV_XLEN-1:0] in_rs2_o,
+    output wire [ `RGV_TAG_W-1:0] in_tag_o,
+    output wire                   in_illegal_o,
+    output wire [`RGV_UNIT_W-1:0] in_unit_o,
+    output wire [  `RGV_OP_W-1:0] in_op_o,
+    output wire [`RGV_OPND_W-1:0] in_opnd_o,
+    output wire                   in_vset_o,
+    output wire                   in_csr_o,
+    output wire                   in_uses_vs1_o,
+    output wire                   in_uses_vs2_o,
+    output wire                   in_reads_vd_o,
+    output wire                   in_writes_vd_o,
+    output wire                   in_wide_d_o,
+    output wire                   in_wide_vs2_o,
+    output wire                   in_mask_d_o,
+    output wire                   in_single_d_o,
+    output wire                   in_single_vs1_o,
+    output wire                   in_single_vs2_o,
+    output wire                   in_red_o,
+    output wire                   in_slideup_o,
+    output wire                   in_mem_o,
+    output wire [ `RGV_MOP_W-1:0] in_mop_o,
+    output wire [ `RGV_EEW_W-1:0] in_eew_o,
+    output wire                   in_csr_sync_o,
+    output wire                   in_csr_write_o,
+    output wire                   in_vset_keep_o,
+    output wire                   in_vset_max_o,
+    output wire                   queue_busy_o
 );
 
   `include "rgv_defines.vh"
@@ -50,57 +55,6 @@ module rgv_iq (
   localparam integer ENTRY_W = 32 + 32 + 32 + 3 + 1 + 3 + 6 + 2 + 2 + 13 + 2 + 2 + 4;
   localparam integer PTR_W = 3;
   localparam integer COUNT_W = 4;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // issue port
-  input wire issue_valid_i;
-  output wire issue_ready_o;
-  input wire [RGV_INSN_W-1:0] issue_insn_i;
-  input wire [RGV_XLEN-1:0] issue_rs1_i;
-  input wire [RGV_XLEN-1:0] issue_rs2_i;
-  input wire [RGV_TAG_W-1:0] issue_tag_i;
-
-  // control
-  input wire vrf_clear_busy_i;
-  input wire hold_i;
-  input wire flush_i;
-  input wire ds_free_i;  // the dispatch stage is empty or dispatches
-
-  // instruction entering the dispatch stage
-  output wire in_valid_o;
-  output wire [RGV_INSN_W-1:0] in_insn_o;
-  output wire [RGV_XLEN-1:0] in_scalar_o;
-  output wire [RGV_XLEN-1:0] in_rs2_o;
-  output wire [RGV_TAG_W-1:0] in_tag_o;
-  output wire in_illegal_o;
-  output wire [RGV_UNIT_W-1:0] in_unit_o;
-  output wire [RGV_OP_W-1:0] in_op_o;
-  output wire [RGV_OPND_W-1:0] in_opnd_o;
-  output wire in_vset_o;
-  output wire in_csr_o;
-  output wire in_uses_vs1_o;
-  output wire in_uses_vs2_o;
-  output wire in_reads_vd_o;
-  output wire in_writes_vd_o;
-  output wire in_wide_d_o;
-  output wire in_wide_vs2_o;
-  output wire in_mask_d_o;
-  output wire in_single_d_o;
-  output wire in_single_vs1_o;
-  output wire in_single_vs2_o;
-  output wire in_red_o;
-  output wire in_slideup_o;
-  output wire in_mem_o;
-  output wire [RGV_MOP_W-1:0] in_mop_o;
-  output wire [RGV_EEW_W-1:0] in_eew_o;
-  output wire in_csr_sync_o;
-  output wire in_csr_write_o;
-  output wire in_vset_keep_o;
-  output wire in_vset_max_o;
-
-  output wire queue_busy_o;
 
   // PREDECODE
   wire iq_illegal;
@@ -163,7 +117,6 @@ module rgv_iq (
       .scalar_o(iq_scalar),
       .rs2_o(iq_rs2)
   );
-
 
   wire [ENTRY_W-1:0] iq_entry = {
     issue_insn_i,

@@ -1,208 +1,110 @@
 // Issue and configuration unit: dispatch, vector CSRs, vset, illegal instructions and register hazards.
+`include "rgv_widths.vh"
+
 module rgv_issue (
-    clk_i,
-    rst_ni,
-    issue_valid_i,
-    issue_ready_o,
-    issue_insn_i,
-    issue_rs1_i,
-    issue_rs2_i,
-    issue_tag_i,
-    ds_valid_o,
-    ex_busy_i,
-    ex_idle_i,
-    ex_pub_valid_i,
-    ex_pub_rob_i,
-    ex_pub_pos_i,
-    ex_pub_done_valid_i,
-    ex_pub_done_rob_i,
-    ds_op_o,
-    ds_masked_o,
-    ds_opnd_o,
-    ds_wide_vs2_o,
-    ds_vd_o,
-    ds_vs1_o,
-    ds_vs2_o,
-    ds_scalar_o,
-    ds_rs2_o,
-    ds_sew_o,
-    ds_lmul_o,
-    ds_vl_o,
-    ds_vstart_o,
-    ds_vxrm_o,
-    ds_rob_o,
-    ds_chk_o,
-    ds_prod_o,
-    ds_war_valid_o,
-    ds_war_rob_o,
-    ds_first_hold_o,
-    ds_mop_o,
-    ds_eew_o,
-    st_valid_o,
-    st_op_o,
-    st_masked_o,
-    st_opnd_o,
-    st_wide_vs2_o,
-    st_vd_o,
-    st_vs1_o,
-    st_vs2_o,
-    st_scalar_o,
-    st_rs2_o,
-    st_sew_o,
-    st_lmul_o,
-    st_vl_o,
-    st_vstart_o,
-    st_vxrm_o,
-    st_chk_o,
-    st_mop_o,
-    st_eew_o,
-    alloc_valid_o,
-    alloc_tag_o,
-    alloc_unit_o,
-    alloc_done_o,
-    alloc_trap_o,
-    alloc_cause_o,
-    alloc_data_o,
-    alloc_vstart_o,
-    alloc_vtype_o,
-    alloc_vl_o,
-    rob_tail_i,
-    rob_full_i,
-    rob_empty_i,
-    sb_ds_valid_o,
-    sb_ds_regs_o,
-    sb_ds_clr_o,
-    cpl_valid_i,
-    cpl_rob_i,
-    cmt_valid_i,
-    cmt_vxsat_i,
-    cmt_trap_i,
-    cmt_trap_vstart_i,
-    cmt_trap_vtype_i,
-    cmt_trap_vl_i,
-    cmt_restore_i,
-    cmt_err_i,
-    trap_hold_i,
-    flush_i,
-    vrf_clear_busy_i,
-    cmt_fault_held_i,
-    iss_own_o,
-    iss_fault_o,
-    iq_busy_o
+    input  wire                                           clk_i,
+    input  wire                                           rst_ni,
+    // issue port
+    input  wire                                           issue_valid_i,
+    output wire                                           issue_ready_o,
+    input  wire [                        `RGV_INSN_W-1:0] issue_insn_i,
+    input  wire [                          `RGV_XLEN-1:0] issue_rs1_i,
+    input  wire [                          `RGV_XLEN-1:0] issue_rs2_i,
+    input  wire [                         `RGV_TAG_W-1:0] issue_tag_i,
+    // dispatch bus
+    output wire [                         `RGV_NUNIT-1:0] ds_valid_o,
+    input  wire [                         `RGV_NUNIT-1:0] ex_busy_i,
+    input  wire [                         `RGV_NUNIT-1:0] ex_idle_i,
+    input  wire [                           `RGV_NAL-1:0] ex_pub_valid_i,
+    input  wire [                `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_rob_i,
+    input  wire [                `RGV_NAL*`RGV_POS_W-1:0] ex_pub_pos_i,
+    input  wire [                           `RGV_NAL-1:0] ex_pub_done_valid_i,
+    input  wire [                `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_done_rob_i,
+    output wire [                          `RGV_OP_W-1:0] ds_op_o,
+    output wire                                           ds_masked_o,
+    output wire [                        `RGV_OPND_W-1:0] ds_opnd_o,
+    output wire                                           ds_wide_vs2_o,
+    output wire [                         `RGV_REG_W-1:0] ds_vd_o,
+    output wire [                         `RGV_REG_W-1:0] ds_vs1_o,
+    output wire [                         `RGV_REG_W-1:0] ds_vs2_o,
+    output wire [                          `RGV_XLEN-1:0] ds_scalar_o,
+    output wire [                          `RGV_XLEN-1:0] ds_rs2_o,
+    output wire [                         `RGV_SEW_W-1:0] ds_sew_o,
+    output wire [                        `RGV_LMUL_W-1:0] ds_lmul_o,
+    output wire [                          `RGV_VL_W-1:0] ds_vl_o,
+    output wire [                      `RGV_VSTART_W-1:0] ds_vstart_o,
+    output wire [                        `RGV_VXRM_W-1:0] ds_vxrm_o,
+    output wire [                         `RGV_ROB_W-1:0] ds_rob_o,
+    output wire [                         `RGV_CHK_W-1:0] ds_chk_o,
+    output wire [                         `RGV_NUNIT-1:0] ds_prod_o,
+    output wire [                           `RGV_NAL-1:0] ds_war_valid_o,
+    output wire [                `RGV_NAL*`RGV_ROB_W-1:0] ds_war_rob_o,
+    output wire                                           ds_first_hold_o,
+    output wire [                         `RGV_MOP_W-1:0] ds_mop_o,
+    output wire [                         `RGV_EEW_W-1:0] ds_eew_o,
+    // staging bus
+    output wire                                           st_valid_o,
+    output wire [                          `RGV_OP_W-1:0] st_op_o,
+    output wire                                           st_masked_o,
+    output wire [                        `RGV_OPND_W-1:0] st_opnd_o,
+    output wire                                           st_wide_vs2_o,
+    output wire [                         `RGV_REG_W-1:0] st_vd_o,
+    output wire [                         `RGV_REG_W-1:0] st_vs1_o,
+    output wire [                         `RGV_REG_W-1:0] st_vs2_o,
+    output wire [                          `RGV_XLEN-1:0] st_scalar_o,
+    output wire [                          `RGV_XLEN-1:0] st_rs2_o,
+    output wire [                         `RGV_SEW_W-1:0] st_sew_o,
+    output wire [                        `RGV_LMUL_W-1:0] st_lmul_o,
+    output wire [                          `RGV_VL_W-1:0] st_vl_o,
+    output wire [                      `RGV_VSTART_W-1:0] st_vstart_o,
+    output wire [                        `RGV_VXRM_W-1:0] st_vxrm_o,
+    output wire [                         `RGV_CHK_W-1:0] st_chk_o,
+    output wire [                         `RGV_MOP_W-1:0] st_mop_o,
+    output wire [                         `RGV_EEW_W-1:0] st_eew_o,
+    // ROB allocation
+    output wire                                           alloc_valid_o,
+    output wire [                         `RGV_TAG_W-1:0] alloc_tag_o,
+    output wire [                        `RGV_UNIT_W-1:0] alloc_unit_o,
+    output wire                                           alloc_done_o,
+    output wire                                           alloc_trap_o,
+    output wire [                       `RGV_CAUSE_W-1:0] alloc_cause_o,
+    output wire [                          `RGV_XLEN-1:0] alloc_data_o,
+    output wire [                      `RGV_VSTART_W-1:0] alloc_vstart_o,
+    output wire [                       `RGV_VTYPE_W-1:0] alloc_vtype_o,
+    output wire [                          `RGV_VL_W-1:0] alloc_vl_o,
+    input  wire [                         `RGV_ROB_W-1:0] rob_tail_i,
+    input  wire                                           rob_full_i,
+    input  wire                                           rob_empty_i,
+    // scoreboard
+    output wire                                           sb_ds_valid_o,
+    output wire [                          `RGV_NREG-1:0] sb_ds_regs_o,
+    output wire [                           `RGV_NEG-1:0] sb_ds_clr_o,
+    // completion, commit and traps
+    input  wire [                         `RGV_NUNIT-1:0] cpl_valid_i,
+    input  wire [              `RGV_NUNIT*`RGV_ROB_W-1:0] cpl_rob_i,
+    input  wire                                           cmt_valid_i,
+    input  wire                                           cmt_vxsat_i,
+    input  wire                                           cmt_trap_i,
+    input  wire [                      `RGV_VSTART_W-1:0] cmt_trap_vstart_i,
+    input  wire [                       `RGV_VTYPE_W-1:0] cmt_trap_vtype_i,
+    input  wire [                          `RGV_VL_W-1:0] cmt_trap_vl_i,
+    input  wire                                           cmt_restore_i,
+    input  wire                                           cmt_err_i,
+    input  wire                                           trap_hold_i,
+    input  wire                                           flush_i,
+    input  wire                                           vrf_clear_busy_i,
+    input  wire                                           cmt_fault_held_i,
+    output wire [`RGV_ROB_DEPTH*`RGV_NREG*`RGV_OWN_W-1:0] iss_own_o,
+    output wire                                           iss_fault_o,
+    output wire                                           iq_busy_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer NU = RGV_NUNIT;
-  localparam integer NA = 3;  // aligned units: ALU 0, ALU 1, multiply
-  localparam integer POS_W = RGV_GEG_W + 1;
-  localparam integer OWN_W = 2;
   localparam [RGV_UNIT_W-1:0] UNIT_NONE = RGV_UNIT_NONE[RGV_UNIT_W-1:0];
   localparam [RGV_UNIT_W-1:0] UNIT_ALU0 = RGV_UNIT_ALU0[RGV_UNIT_W-1:0];
   localparam [RGV_UNIT_W-1:0] UNIT_MUL = RGV_UNIT_MUL[RGV_UNIT_W-1:0];
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // issue port
-  input wire issue_valid_i;
-  output wire issue_ready_o;
-  input wire [RGV_INSN_W-1:0] issue_insn_i;
-  input wire [RGV_XLEN-1:0] issue_rs1_i;
-  input wire [RGV_XLEN-1:0] issue_rs2_i;
-  input wire [RGV_TAG_W-1:0] issue_tag_i;
-
-  // dispatch bus
-  output wire [RGV_NUNIT-1:0] ds_valid_o;
-  input wire [RGV_NUNIT-1:0] ex_busy_i;
-  input wire [RGV_NUNIT-1:0] ex_idle_i;
-  input wire [NA-1:0] ex_pub_valid_i;
-  input wire [NA*RGV_ROB_W-1:0] ex_pub_rob_i;
-  input wire [NA*POS_W-1:0] ex_pub_pos_i;
-  input wire [NA-1:0] ex_pub_done_valid_i;
-  input wire [NA*RGV_ROB_W-1:0] ex_pub_done_rob_i;
-  output wire [RGV_OP_W-1:0] ds_op_o;
-  output wire ds_masked_o;
-  output wire [RGV_OPND_W-1:0] ds_opnd_o;
-  output wire ds_wide_vs2_o;
-  output wire [RGV_REG_W-1:0] ds_vd_o;
-  output wire [RGV_REG_W-1:0] ds_vs1_o;
-  output wire [RGV_REG_W-1:0] ds_vs2_o;
-  output wire [RGV_XLEN-1:0] ds_scalar_o;
-  output wire [RGV_XLEN-1:0] ds_rs2_o;
-  output wire [RGV_SEW_W-1:0] ds_sew_o;
-  output wire [RGV_LMUL_W-1:0] ds_lmul_o;
-  output wire [RGV_VL_W-1:0] ds_vl_o;
-  output wire [RGV_VSTART_W-1:0] ds_vstart_o;
-  output wire [RGV_VXRM_W-1:0] ds_vxrm_o;
-  output wire [RGV_ROB_W-1:0] ds_rob_o;
-  output wire [RGV_CHK_W-1:0] ds_chk_o;
-  output wire [RGV_NUNIT-1:0] ds_prod_o;
-  output wire [NA-1:0] ds_war_valid_o;
-  output wire [NA*RGV_ROB_W-1:0] ds_war_rob_o;
-  output wire ds_first_hold_o;
-  output wire [RGV_MOP_W-1:0] ds_mop_o;
-  output wire [RGV_EEW_W-1:0] ds_eew_o;
-
-  // staging bus
-  output wire st_valid_o;
-  output wire [RGV_OP_W-1:0] st_op_o;
-  output wire st_masked_o;
-  output wire [RGV_OPND_W-1:0] st_opnd_o;
-  output wire st_wide_vs2_o;
-  output wire [RGV_REG_W-1:0] st_vd_o;
-  output wire [RGV_REG_W-1:0] st_vs1_o;
-  output wire [RGV_REG_W-1:0] st_vs2_o;
-  output wire [RGV_XLEN-1:0] st_scalar_o;
-  output wire [RGV_XLEN-1:0] st_rs2_o;
-  output wire [RGV_SEW_W-1:0] st_sew_o;
-  output wire [RGV_LMUL_W-1:0] st_lmul_o;
-  output wire [RGV_VL_W-1:0] st_vl_o;
-  output wire [RGV_VSTART_W-1:0] st_vstart_o;
-  output wire [RGV_VXRM_W-1:0] st_vxrm_o;
-  output wire [RGV_CHK_W-1:0] st_chk_o;
-  output wire [RGV_MOP_W-1:0] st_mop_o;
-  output wire [RGV_EEW_W-1:0] st_eew_o;
-
-  // ROB allocation
-  output wire alloc_valid_o;
-  output wire [RGV_TAG_W-1:0] alloc_tag_o;
-  output wire [RGV_UNIT_W-1:0] alloc_unit_o;
-  output wire alloc_done_o;
-  output wire alloc_trap_o;
-  output wire [RGV_CAUSE_W-1:0] alloc_cause_o;
-  output wire [RGV_XLEN-1:0] alloc_data_o;
-  output wire [RGV_VSTART_W-1:0] alloc_vstart_o;
-  output wire [RGV_VTYPE_W-1:0] alloc_vtype_o;
-  output wire [RGV_VL_W-1:0] alloc_vl_o;
-  input wire [RGV_ROB_W-1:0] rob_tail_i;
-  input wire rob_full_i;
-  input wire rob_empty_i;
-
-  // scoreboard
-  output wire sb_ds_valid_o;
-  output wire [RGV_NREG-1:0] sb_ds_regs_o;
-  output wire [RGV_NEG-1:0] sb_ds_clr_o;
-
-  // completion, commit and traps
-  input wire [RGV_NUNIT-1:0] cpl_valid_i;
-  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
-  input wire cmt_valid_i;
-  input wire cmt_vxsat_i;
-  input wire cmt_trap_i;
-  input wire [RGV_VSTART_W-1:0] cmt_trap_vstart_i;
-  input wire [RGV_VTYPE_W-1:0] cmt_trap_vtype_i;
-  input wire [RGV_VL_W-1:0] cmt_trap_vl_i;
-  input wire cmt_restore_i;
-  input wire cmt_err_i;
-  input wire trap_hold_i;
-  input wire flush_i;
-
-  input wire vrf_clear_busy_i;
-  input wire cmt_fault_held_i;
-  output wire [RGV_ROB_DEPTH*RGV_NREG*OWN_W-1:0] iss_own_o;
-  output wire iss_fault_o;
-  output wire iq_busy_o;
 
   // QUEUE
   wire                  ds_free;

@@ -1,23 +1,18 @@
 // Scoreboard clear mask of a dispatch: the EGs of the destination group that hold a body element.
+`include "rgv_widths.vh"
+
 module rgv_issue_clr (
-    vd_i,
-    body_i,
-    first_i,
-    last_i,
-    clr_o,
-    regs_o
+    input  wire [   `RGV_REG_W-1:0] vd_i,
+    input  wire                     body_i,
+    input  wire [`RGV_VSTART_W-1:0] first_i,
+    input  wire [`RGV_VSTART_W-1:0] last_i,
+    output wire [     `RGV_NEG-1:0] clr_o,
+    output wire [    `RGV_NREG-1:0] regs_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EGA_SUM_W = RGV_EGA_W + 2;  // base plus offset, no wrap
-
-  input wire [RGV_REG_W-1:0] vd_i;
-  input wire body_i;
-  input wire [RGV_VSTART_W-1:0] first_i;
-  input wire [RGV_VSTART_W-1:0] last_i;
-  output wire [RGV_NEG-1:0] clr_o;
-  output wire [RGV_NREG-1:0] regs_o;
 
   wire [EGA_SUM_W-1:0] clr_low = {2'b00, vd_i, 2'b00} + first_i;
   wire [EGA_SUM_W-1:0] clr_high = {2'b00, vd_i, 2'b00} + last_i;

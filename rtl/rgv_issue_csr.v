@@ -1,68 +1,42 @@
 // Vector CSRs of the issue unit with their reads, writes, vset updates and trap restore.
-module rgv_issue_csr (
-    clk_i,
-    rst_ni,
-    csr_num_i,
-    csr_func_i,
-    csr_src_i,
-    csr_we_i,
-    vset_we_i,
-    vset_vill_i,
-    vset_vtype_i,
-    vset_vl_i,
-    vector_done_i,
-    cmt_valid_i,
-    cmt_vxsat_i,
-    cmt_trap_i,
-    cmt_trap_vstart_i,
-    cmt_trap_vtype_i,
-    cmt_trap_vl_i,
-    vill_o,
-    vtype_o,
-    vl_o,
-    vstart_o,
-    vxrm_o,
-    csr_old_o,
-    vstart_write_o,
-    vxrm_write_o
+`include "rgv_widths.vh"
+
+module rgv_issue_csr #(
+    parameter integer VTYPE_BITS_W = `RGV_VTYPE_W - 1  // vtype without vill
+) (
+    input  wire                      clk_i,
+    input  wire                      rst_ni,
+    // dispatch-stage instruction
+    input  wire [`RGV_CSR_NUM_W-1:0] csr_num_i,
+    input  wire [               1:0] csr_func_i,
+    input  wire [ `RGV_VSTART_W-1:0] csr_src_i,
+    input  wire                      csr_we_i,
+    input  wire                      vset_we_i,
+    input  wire                      vset_vill_i,
+    input  wire [  VTYPE_BITS_W-1:0] vset_vtype_i,
+    input  wire [     `RGV_VL_W-1:0] vset_vl_i,
+    input  wire                      vector_done_i,
+    // commit and traps
+    input  wire                      cmt_valid_i,
+    input  wire                      cmt_vxsat_i,
+    input  wire                      cmt_trap_i,
+    input  wire [ `RGV_VSTART_W-1:0] cmt_trap_vstart_i,
+    input  wire [  `RGV_VTYPE_W-1:0] cmt_trap_vtype_i,
+    input  wire [     `RGV_VL_W-1:0] cmt_trap_vl_i,
+    // vector state
+    output wire                      vill_o,
+    output wire [  VTYPE_BITS_W-1:0] vtype_o,
+    output wire [     `RGV_VL_W-1:0] vl_o,
+    output wire [ `RGV_VSTART_W-1:0] vstart_o,
+    output wire [   `RGV_VXRM_W-1:0] vxrm_o,
+    output wire [     `RGV_XLEN-1:0] csr_old_o,
+    output wire                      vstart_write_o,
+    output wire                      vxrm_write_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer VTYPE_BITS_W = RGV_VTYPE_W - 1;  // vtype without vill
   localparam [RGV_XLEN-1:0] VLENB = RGV_VLEN / 8;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // dispatch-stage instruction
-  input wire [RGV_CSR_NUM_W-1:0] csr_num_i;
-  input wire [1:0] csr_func_i;
-  input wire [RGV_VSTART_W-1:0] csr_src_i;
-  input wire csr_we_i;
-  input wire vset_we_i;
-  input wire vset_vill_i;
-  input wire [VTYPE_BITS_W-1:0] vset_vtype_i;
-  input wire [RGV_VL_W-1:0] vset_vl_i;
-  input wire vector_done_i;
-
-  // commit and traps
-  input wire cmt_valid_i;
-  input wire cmt_vxsat_i;
-  input wire cmt_trap_i;
-  input wire [RGV_VSTART_W-1:0] cmt_trap_vstart_i;
-  input wire [RGV_VTYPE_W-1:0] cmt_trap_vtype_i;
-  input wire [RGV_VL_W-1:0] cmt_trap_vl_i;
-
-  // vector state
-  output wire vill_o;
-  output wire [VTYPE_BITS_W-1:0] vtype_o;
-  output wire [RGV_VL_W-1:0] vl_o;
-  output wire [RGV_VSTART_W-1:0] vstart_o;
-  output wire [RGV_VXRM_W-1:0] vxrm_o;
-  output wire [RGV_XLEN-1:0] csr_old_o;
-  output wire vstart_write_o;
-  output wire vxrm_write_o;
 
   // VECTOR STATE
   reg                    vill_q;

@@ -1,80 +1,47 @@
 // Dispatch-stage decode: register-group legality under the current vtype, register masks and scoreboard clear range.
+`include "rgv_widths.vh"
+
 module rgv_issue_dec (
-    masked_i,
-    vd_i,
-    vs1_i,
-    vs2_i,
-    uses_vs1_i,
-    uses_vs2_i,
-    reads_vd_i,
-    writes_vd_i,
-    wide_d_i,
-    wide_vs2_i,
-    mask_d_i,
-    single_d_i,
-    single_vs1_i,
-    single_vs2_i,
-    red_i,
-    slideup_i,
-    mem_i,
-    mop_i,
-    eew_i,
-    vill_i,
-    sew_i,
-    lmul_i,
-    vl_i,
-    vstart_i,
-    offset_i,
-    illegal_o,
-    dst_regs_o,
-    src_regs_o,
-    chk_o,
-    clr_body_o,
-    clr_first_o,
-    clr_last_o
+    // predecoded instruction
+    input wire masked_i,
+    input wire [`RGV_REG_W-1:0] vd_i,
+    input wire [`RGV_REG_W-1:0] vs1_i,
+    input wire [`RGV_REG_W-1:0] vs2_i,
+    input wire uses_vs1_i,
+    input wire uses_vs2_i,
+    input wire reads_vd_i,
+    input wire writes_vd_i,
+    input wire wide_d_i,
+    input wire wide_vs2_i,
+    input wire mask_d_i,
+    input wire single_d_i,
+    input wire single_vs1_i,
+    input wire single_vs2_i,
+    input wire red_i,
+    input wire slideup_i,
+    input wire mem_i,
+    input wire [`RGV_MOP_W-1:0] mop_i,
+    input wire [`RGV_EEW_W-1:0] eew_i,
+    // vector state
+    input wire vill_i,
+    input wire [`RGV_SEW_W-1:0] sew_i,
+    input wire [`RGV_LMUL_W-1:0] lmul_i,
+    input wire [`RGV_VL_W-1:0] vl_i,
+    input wire [`RGV_VSTART_W-1:0] vstart_i,
+    input wire [`RGV_XLEN-1:0] offset_i,  // slide offset, the scalar operand
+    // results
+    output wire illegal_o,
+    output wire [`RGV_NREG-1:0] dst_regs_o,
+    output wire [`RGV_NREG-1:0] src_regs_o,
+    output wire [`RGV_CHK_W-1:0] chk_o,
+    output wire clr_body_o,  // the instruction writes a body element
+    output wire [`RGV_VSTART_W-1:0] clr_first_o,  // EG within the destination group of the first one
+    output wire [`RGV_VSTART_W-1:0] clr_last_o  // and of the last one
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EMUL_W = 3;
-
-  // predecoded instruction
-  input wire masked_i;
-  input wire [RGV_REG_W-1:0] vd_i;
-  input wire [RGV_REG_W-1:0] vs1_i;
-  input wire [RGV_REG_W-1:0] vs2_i;
-  input wire uses_vs1_i;
-  input wire uses_vs2_i;
-  input wire reads_vd_i;
-  input wire writes_vd_i;
-  input wire wide_d_i;
-  input wire wide_vs2_i;
-  input wire mask_d_i;
-  input wire single_d_i;
-  input wire single_vs1_i;
-  input wire single_vs2_i;
-  input wire red_i;
-  input wire slideup_i;
-  input wire mem_i;
-  input wire [RGV_MOP_W-1:0] mop_i;
-  input wire [RGV_EEW_W-1:0] eew_i;
-
-  // vector state
-  input wire vill_i;
-  input wire [RGV_SEW_W-1:0] sew_i;
-  input wire [RGV_LMUL_W-1:0] lmul_i;
-  input wire [RGV_VL_W-1:0] vl_i;
-  input wire [RGV_VSTART_W-1:0] vstart_i;
-  input wire [RGV_XLEN-1:0] offset_i;  // slide offset, the scalar operand
-
-  // results
-  output wire illegal_o;
-  output wire [RGV_NREG-1:0] dst_regs_o;
-  output wire [RGV_NREG-1:0] src_regs_o;
-  output wire [RGV_CHK_W-1:0] chk_o;
-  output wire clr_body_o;  // the instruction writes a body element
-  output wire [RGV_VSTART_W-1:0] clr_first_o;  // EG within the destination group of the first one
-  output wire [RGV_VSTART_W-1:0] clr_last_o;  // and of the last one
 
   // register group of 2^emul registers starting at base
   function [RGV_NREG-1:0] group_mask;

@@ -1,37 +1,43 @@
 // In-flight table, per-EG hazard pairs, WAR records, generation table and the unit choice.
+`include "rgv_widths.vh"
+
 module rgv_issue_hazard (
-    clk_i,
-    rst_ni,
-    flush_i,
-    issue_i,
-    rob_tail_i,
-    cpl_valid_i,
-    cpl_rob_i,
-    unit_i,
-    dst_i,
-    src_i,
-    aligned_i,
-    emul_i,
-    mask_i,
-    body_i,
-    first_i,
-    last_i,
-    ex_busy_i,
-    ex_idle_i,
-    ex_pub_valid_i,
-    ex_pub_rob_i,
-    ex_pub_pos_i,
-    ex_pub_done_valid_i,
-    ex_pub_done_rob_i,
-    go_o,
-    target_o,
-    target_index_o,
-    prod_units_o,
-    war_valid_o,
-    war_rob_o,
-    first_hold_o,
-    own_o,
-    fault_o
+    input  wire                                           clk_i,
+    input  wire                                           rst_ni,
+    input  wire                                           flush_i,
+    // dispatch-stage instruction
+    input  wire                                           issue_i,
+    input  wire [                         `RGV_ROB_W-1:0] rob_tail_i,
+    // units
+    input  wire [                         `RGV_NUNIT-1:0] cpl_valid_i,
+    input  wire [              `RGV_NUNIT*`RGV_ROB_W-1:0] cpl_rob_i,
+    input  wire [                        `RGV_UNIT_W-1:0] unit_i,
+    input  wire [                          `RGV_NREG-1:0] dst_i,
+    input  wire [                          `RGV_NREG-1:0] src_i,
+    input  wire                                           aligned_i,
+    input  wire [                        `RGV_LMUL_W-1:0] emul_i,
+    input  wire                                           mask_i,
+    input  wire                                           body_i,
+    input  wire [                         `RGV_GEG_W-1:0] first_i,
+    input  wire [                         `RGV_GEG_W-1:0] last_i,
+    input  wire [                         `RGV_NUNIT-1:0] ex_busy_i,
+    input  wire [                         `RGV_NUNIT-1:0] ex_idle_i,
+    input  wire [                           `RGV_NAL-1:0] ex_pub_valid_i,
+    input  wire [                `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_rob_i,
+    input  wire [                `RGV_NAL*`RGV_POS_W-1:0] ex_pub_pos_i,
+    input  wire [                           `RGV_NAL-1:0] ex_pub_done_valid_i,
+    input  wire [                `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_done_rob_i,
+    // unit choice and records
+    output wire                                           go_o,
+    output wire [                         `RGV_NUNIT-1:0] target_o,
+    output wire [                        `RGV_UNIT_W-1:0] target_index_o,
+    output wire [                         `RGV_NUNIT-1:0] prod_units_o,
+    output wire [                           `RGV_NAL-1:0] war_valid_o,
+    output wire [                `RGV_NAL*`RGV_ROB_W-1:0] war_rob_o,
+    output wire                                           first_hold_o,
+    // generation table
+    output wire [`RGV_ROB_DEPTH*`RGV_NREG*`RGV_OWN_W-1:0] own_o,
+    output wire                                           fault_o
 );
 
   `include "rgv_defines.vh"
@@ -48,47 +54,6 @@ module rgv_issue_hazard (
   localparam [RGV_UNIT_W-1:0] UNIT_ALU0 = RGV_UNIT_ALU0[RGV_UNIT_W-1:0];
   localparam [RGV_UNIT_W-1:0] UNIT_ALU1 = RGV_UNIT_ALU1[RGV_UNIT_W-1:0];
   localparam [RGV_UNIT_W-1:0] UNIT_LSU = RGV_UNIT_LSU[RGV_UNIT_W-1:0];
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-
-  // dispatch-stage instruction
-  input wire issue_i;
-  input wire [ROB_W-1:0] rob_tail_i;
-  input wire [RGV_UNIT_W-1:0] unit_i;
-  input wire [NREG-1:0] dst_i;
-  input wire [NREG-1:0] src_i;
-  input wire aligned_i;
-  input wire [RGV_LMUL_W-1:0] emul_i;
-  input wire mask_i;
-  input wire body_i;
-  input wire [EGI_W-1:0] first_i;
-  input wire [EGI_W-1:0] last_i;
-
-  // units
-  input wire [NU-1:0] cpl_valid_i;
-  input wire [NU*ROB_W-1:0] cpl_rob_i;
-  input wire [NU-1:0] ex_busy_i;
-  input wire [NU-1:0] ex_idle_i;
-  input wire [NA-1:0] ex_pub_valid_i;
-  input wire [NA*ROB_W-1:0] ex_pub_rob_i;
-  input wire [NA*POS_W-1:0] ex_pub_pos_i;
-  input wire [NA-1:0] ex_pub_done_valid_i;
-  input wire [NA*ROB_W-1:0] ex_pub_done_rob_i;
-
-  // unit choice and records
-  output wire go_o;
-  output wire [NU-1:0] target_o;
-  output wire [RGV_UNIT_W-1:0] target_index_o;
-  output wire [NU-1:0] prod_units_o;
-  output wire [NA-1:0] war_valid_o;
-  output wire [NA*ROB_W-1:0] war_rob_o;
-  output wire first_hold_o;
-
-  // generation table
-  output wire [DEPTH*NREG*OWN_W-1:0] own_o;
-  output wire fault_o;
 
   function [NU-1:0] unit_onehot;
     input [RGV_UNIT_W-1:0] unit;

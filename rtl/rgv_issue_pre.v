@@ -1,35 +1,37 @@
 // Issue predecode: instruction class, unit, operation and operand shape, independent of vtype.
+`include "rgv_widths.vh"
+
 module rgv_issue_pre (
-    insn_i,
-    rs1_i,
-    rs2_i,
-    illegal_o,
-    unit_o,
-    op_o,
-    opnd_o,
-    vset_o,
-    csr_o,
-    uses_vs1_o,
-    uses_vs2_o,
-    reads_vd_o,
-    writes_vd_o,
-    wide_d_o,
-    wide_vs2_o,
-    mask_d_o,
-    single_d_o,
-    single_vs1_o,
-    single_vs2_o,
-    red_o,
-    slideup_o,
-    mem_o,
-    mop_o,
-    eew_o,
-    csr_sync_o,
-    csr_write_o,
-    vset_keep_o,
-    vset_max_o,
-    scalar_o,
-    rs2_o
+    input  wire [`RGV_INSN_W-1:0] insn_i,
+    input  wire [  `RGV_XLEN-1:0] rs1_i,
+    input  wire [  `RGV_XLEN-1:0] rs2_i,
+    output wire                   illegal_o,
+    output wire [`RGV_UNIT_W-1:0] unit_o,
+    output wire [  `RGV_OP_W-1:0] op_o,
+    output wire [`RGV_OPND_W-1:0] opnd_o,
+    output wire                   vset_o,
+    output wire                   csr_o,
+    output wire                   uses_vs1_o,
+    output wire                   uses_vs2_o,
+    output wire                   reads_vd_o,
+    output wire                   writes_vd_o,
+    output wire                   wide_d_o,
+    output wire                   wide_vs2_o,
+    output wire                   mask_d_o,
+    output wire                   single_d_o,
+    output wire                   single_vs1_o,
+    output wire                   single_vs2_o,
+    output wire                   red_o,
+    output wire                   slideup_o,
+    output wire                   mem_o,
+    output wire [ `RGV_MOP_W-1:0] mop_o,
+    output wire [ `RGV_EEW_W-1:0] eew_o,
+    output wire                   csr_sync_o,
+    output wire                   csr_write_o,
+    output wire                   vset_keep_o,
+    output wire                   vset_max_o,
+    output wire [  `RGV_XLEN-1:0] scalar_o,
+    output wire [  `RGV_XLEN-1:0] rs2_o
 );
 
   `include "rgv_defines.vh"
@@ -45,38 +47,6 @@ module rgv_issue_pre (
   localparam [2:0] F3_OPIVX = 3'b100;
   localparam [2:0] F3_OPMVX = 3'b110;
   localparam [2:0] F3_OPCFG = 3'b111;
-
-  input wire [RGV_INSN_W-1:0] insn_i;
-  input wire [RGV_XLEN-1:0] rs1_i;
-  input wire [RGV_XLEN-1:0] rs2_i;
-
-  output wire illegal_o;
-  output wire [RGV_UNIT_W-1:0] unit_o;
-  output wire [RGV_OP_W-1:0] op_o;
-  output wire [RGV_OPND_W-1:0] opnd_o;
-  output wire vset_o;
-  output wire csr_o;
-  output wire uses_vs1_o;
-  output wire uses_vs2_o;
-  output wire reads_vd_o;
-  output wire writes_vd_o;
-  output wire wide_d_o;
-  output wire wide_vs2_o;
-  output wire mask_d_o;
-  output wire single_d_o;
-  output wire single_vs1_o;
-  output wire single_vs2_o;
-  output wire red_o;
-  output wire slideup_o;
-  output wire mem_o;
-  output wire [RGV_MOP_W-1:0] mop_o;
-  output wire [RGV_EEW_W-1:0] eew_o;
-  output wire csr_sync_o;
-  output wire csr_write_o;
-  output wire vset_keep_o;
-  output wire vset_max_o;
-  output wire [RGV_XLEN-1:0] scalar_o;
-  output wire [RGV_XLEN-1:0] rs2_o;
 
   // FIELDS
   wire [ 6:0] opcode = insn_i[6:0];

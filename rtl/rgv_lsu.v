@@ -1,81 +1,89 @@
 // Load-store unit: dispatch, micro-op sequencer, fault resolution and completion around the AXI4 manager.
+`include "rgv_widths.vh"
+
 module rgv_lsu (
-    clk_i,
-    rst_ni,
-    ds_valid_i,
-    ex_busy_o,
-    ex_idle_o,
-    ds_op_i,
-    ds_masked_i,
-    ds_vd_i,
-    ds_vs2_i,
-    ds_scalar_i,
-    ds_rs2_i,
-    ds_sew_i,
-    ds_lmul_i,
-    ds_vl_i,
-    ds_vstart_i,
-    ds_rob_i,
-    ds_chk_i,
-    ds_prod_i,
-    ds_mop_i,
-    ds_eew_i,
-    gr_req_o,
-    gr_rd_en_o,
-    gr_rd_addr_o,
-    gr_rd_chk_o,
-    gr_wr_en_o,
-    gr_wr_addr_o,
-    gr_rob_o,
-    gr_prod_o,
-    gr_wr_ok_o,
-    gr_gnt_i,
-    ex_opd_i,
-    wb_data_o,
-    wb_bmask_o,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_data_o,
-    cpl_trap_o,
-    cpl_cause_o,
-    cpl_vstart_o,
-    rob_head_i,
-    rp_kill_i,
-    rp_squash_i,
-    rp_wbkill_i,
-    flush_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o,
-    m_axi_awid,
-    m_axi_awaddr,
-    m_axi_awlen,
-    m_axi_awsize,
-    m_axi_awburst,
-    m_axi_awvalid,
-    m_axi_awready,
-    m_axi_wdata,
-    m_axi_wstrb,
-    m_axi_wlast,
-    m_axi_wvalid,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_bready,
-    m_axi_arid,
-    m_axi_araddr,
-    m_axi_arlen,
-    m_axi_arsize,
-    m_axi_arburst,
-    m_axi_arvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    m_axi_rready
+    input  wire                        clk_i,
+    input  wire                        rst_ni,
+    // dispatch
+    input  wire                        ds_valid_i,
+    output wire                        ex_busy_o,
+    output wire                        ex_idle_o,
+    input  wire [       `RGV_OP_W-1:0] ds_op_i,
+    input  wire                        ds_masked_i,
+    input  wire [      `RGV_REG_W-1:0] ds_vd_i,
+    input  wire [      `RGV_REG_W-1:0] ds_vs2_i,
+    input  wire [       `RGV_XLEN-1:0] ds_scalar_i,
+    input  wire [       `RGV_XLEN-1:0] ds_rs2_i,
+    input  wire [      `RGV_SEW_W-1:0] ds_sew_i,
+    input  wire [     `RGV_LMUL_W-1:0] ds_lmul_i,
+    input  wire [       `RGV_VL_W-1:0] ds_vl_i,
+    input  wire [   `RGV_VSTART_W-1:0] ds_vstart_i,
+    input  wire [      `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire [      `RGV_CHK_W-1:0] ds_chk_i,
+    input  wire [      `RGV_NUNIT-1:0] ds_prod_i,
+    input  wire [      `RGV_MOP_W-1:0] ds_mop_i,
+    input  wire [      `RGV_EEW_W-1:0] ds_eew_i,
+    // micro-op request and grant
+    output wire                        gr_req_o,
+    output wire [        `RGV_NRD-1:0] gr_rd_en_o,
+    output wire [ `RGV_RD_ADDRS_W-1:0] gr_rd_addr_o,
+    output wire [        `RGV_NRD-1:0] gr_rd_chk_o,
+    output wire                        gr_wr_en_o,
+    output wire [      `RGV_EGA_W-1:0] gr_wr_addr_o,
+    output wire [      `RGV_ROB_W-1:0] gr_rob_o,
+    output wire [      `RGV_NUNIT-1:0] gr_prod_o,
+    output wire                        gr_wr_ok_o,
+    input  wire                        gr_gnt_i,
+    // operands and write-back
+    input  wire [    `RGV_OPNDS_W-1:0] ex_opd_i,
+    output wire [       `RGV_EG_W-1:0] wb_data_o,
+    output wire [       `RGV_EG_W-1:0] wb_bmask_o,
+    // completion
+    output wire                        cpl_valid_o,
+    output wire [      `RGV_ROB_W-1:0] cpl_rob_o,
+    output wire [       `RGV_XLEN-1:0] cpl_data_o,
+    output wire                        cpl_trap_o,
+    output wire [    `RGV_CAUSE_W-1:0] cpl_cause_o,
+    output wire [   `RGV_VSTART_W-1:0] cpl_vstart_o,
+    // ordering, replay and trap
+    input  wire [      `RGV_ROB_W-1:0] rob_head_i,
+    input  wire                        rp_kill_i,
+    input  wire                        rp_squash_i,
+    input  wire                        rp_wbkill_i,
+    input  wire                        flush_i,
+    output wire                        stop_valid_o,
+    output wire [      `RGV_ROB_W-1:0] stop_rob_o,
+    output wire [   `RGV_VSTART_W-1:0] stop_vstart_o,
+    // AXI4 manager
+    output wire [   `RGV_AXI_ID_W-1:0] m_axi_awid,
+    output wire [ `RGV_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [  `RGV_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [ `RGV_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`RGV_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [ `RGV_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [ `RGV_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    input  wire [   `RGV_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [ `RGV_AXI_RESP_W-1:0] m_axi_bresp,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
+    output wire [   `RGV_AXI_ID_W-1:0] m_axi_arid,
+    output wire [ `RGV_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [  `RGV_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [ `RGV_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`RGV_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    input  wire [   `RGV_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [ `RGV_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [ `RGV_AXI_RESP_W-1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready
 );
 
   `include "rgv_defines.vh"
@@ -87,96 +95,6 @@ module rgv_lsu (
   localparam integer MASK_W = 512;
   localparam integer MK_W = 3;  // mask element groups, 0 to 4
   localparam integer SKIP_W = 32;  // beats after a failed one
-
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // dispatch
-  input wire ds_valid_i;
-  output wire ex_busy_o;
-  output wire ex_idle_o;
-  input wire [RGV_OP_W-1:0] ds_op_i;
-  input wire ds_masked_i;
-  input wire [RGV_REG_W-1:0] ds_vd_i;
-  input wire [RGV_REG_W-1:0] ds_vs2_i;
-  input wire [RGV_XLEN-1:0] ds_scalar_i;
-  input wire [RGV_XLEN-1:0] ds_rs2_i;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire [RGV_LMUL_W-1:0] ds_lmul_i;
-  input wire [RGV_VL_W-1:0] ds_vl_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_CHK_W-1:0] ds_chk_i;
-  input wire [RGV_NUNIT-1:0] ds_prod_i;
-  input wire [RGV_MOP_W-1:0] ds_mop_i;
-  input wire [RGV_EEW_W-1:0] ds_eew_i;
-
-  // micro-op request and grant
-  output wire gr_req_o;
-  output wire [RGV_NRD-1:0] gr_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
-  output wire [RGV_NRD-1:0] gr_rd_chk_o;
-  output wire gr_wr_en_o;
-  output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
-  output wire [RGV_ROB_W-1:0] gr_rob_o;
-  output wire [RGV_NUNIT-1:0] gr_prod_o;
-  output wire gr_wr_ok_o;
-  input wire gr_gnt_i;
-
-  // operands and write-back
-  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
-  output wire [RGV_EG_W-1:0] wb_data_o;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-
-  // completion
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire [RGV_XLEN-1:0] cpl_data_o;
-  output wire cpl_trap_o;
-  output wire [RGV_CAUSE_W-1:0] cpl_cause_o;
-  output wire [RGV_VSTART_W-1:0] cpl_vstart_o;
-
-  // ordering, replay and trap
-  input wire [RGV_ROB_W-1:0] rob_head_i;
-  input wire rp_kill_i;
-  input wire rp_squash_i;
-  input wire rp_wbkill_i;
-  input wire flush_i;
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
-
-  // AXI4 manager
-  output wire [RGV_AXI_ID_W-1:0] m_axi_awid;
-  output wire [RGV_AXI_ADDR_W-1:0] m_axi_awaddr;
-  output wire [RGV_AXI_LEN_W-1:0] m_axi_awlen;
-  output wire [RGV_AXI_SIZE_W-1:0] m_axi_awsize;
-  output wire [RGV_AXI_BURST_W-1:0] m_axi_awburst;
-  output wire m_axi_awvalid;
-  input wire m_axi_awready;
-  output wire [RGV_AXI_DATA_W-1:0] m_axi_wdata;
-  output wire [RGV_AXI_STRB_W-1:0] m_axi_wstrb;
-  output wire m_axi_wlast;
-  output wire m_axi_wvalid;
-  input wire m_axi_wready;
-  input wire [RGV_AXI_ID_W-1:0] m_axi_bid;
-  input wire [RGV_AXI_RESP_W-1:0] m_axi_bresp;
-  input wire m_axi_bvalid;
-  output wire m_axi_bready;
-  output wire [RGV_AXI_ID_W-1:0] m_axi_arid;
-  output wire [RGV_AXI_ADDR_W-1:0] m_axi_araddr;
-  output wire [RGV_AXI_LEN_W-1:0] m_axi_arlen;
-  output wire [RGV_AXI_SIZE_W-1:0] m_axi_arsize;
-  output wire [RGV_AXI_BURST_W-1:0] m_axi_arburst;
-  output wire m_axi_arvalid;
-  input wire m_axi_arready;
-  input wire [RGV_AXI_ID_W-1:0] m_axi_rid;
-  input wire [RGV_AXI_DATA_W-1:0] m_axi_rdata;
-  input wire [RGV_AXI_RESP_W-1:0] m_axi_rresp;
-  input wire m_axi_rlast;
-  input wire m_axi_rvalid;
-  output wire m_axi_rready;
 
   // vl never exceeds VLMAX, so the group size is not needed.
   wire unused_inputs = &{1'b0, ds_lmul_i};

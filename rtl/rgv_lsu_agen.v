@@ -1,56 +1,63 @@
 // Load-store address generator: unit-stride beats, strided, indexed and retried single elements.
-module rgv_lsu_agen (
-    clk_i,
-    rst_ni,
-    mop_i,
-    masked_i,
-    eew_i,
-    ieew_i,
-    base_i,
-    stride_i,
-    vstart_i,
-    vl_i,
-    start_i,
-    launch_i,
-    launch_beat_i,
-    launch_jw_i,
-    stop_i,
-    run_i,
-    take_i,
-    retry_i,
-    retry_addr_i,
-    retry_jw_i,
-    skip_i,
-    mask_i,
-    mask_avail_i,
-    index_i,
-    index_avail_i,
-    data_avail_i,
-    cand_valid_o,
-    cand_addr_o,
-    cand_size_o,
-    cand_jw_o,
-    cand_lanes_o,
-    cand_elem_o,
-    cand_single_o,
-    mis_o,
-    pos_eg_o,
-    pos_index_o,
-    retrying_o,
-    sending_o,
-    done_o
+`include "rgv_widths.vh"
+
+module rgv_lsu_agen #(
+    parameter integer PTR_W  = 6,   // element group pointer, 0 to 32;
+    parameter integer MK_W   = 3,   // mask element groups, 0 to 4;
+    parameter integer JW_W   = 12,  // signed register byte offset
+    parameter integer EL_W   = 10,  // element index, 0 to 512
+    parameter integer PEG_W  = 8,   // signed element group position
+    parameter integer SKIP_W = 32   // beats after a failed one
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // instruction
+    input wire [`RGV_MOP_W-1:0] mop_i,
+    input wire masked_i,
+    input wire [`RGV_EEW_W-1:0] eew_i,
+    input wire [`RGV_EEW_W-1:0] ieew_i,
+    input wire [`RGV_XLEN-1:0] base_i,
+    input wire [`RGV_XLEN-1:0] stride_i,
+    input wire [`RGV_VSTART_W-1:0] vstart_i,
+    input wire [`RGV_VL_W-1:0] vl_i,
+    // control
+    input wire start_i,
+    input wire launch_i,  // a younger unit-stride load starts at this beat
+    input wire [31:0] launch_beat_i,
+    input wire [JW_W-1:0] launch_jw_i,
+    input wire stop_i,
+    input wire run_i,
+    input wire take_i,
+    input wire retry_i,
+    input wire [`RGV_XLEN-1:0] retry_addr_i,
+    input wire [JW_W-1:0] retry_jw_i,
+    input wire [SKIP_W-1:0] skip_i,  // beats after the retried one that were answered OKAY
+    // operand buffers
+    input wire [`RGV_VLEN-1:0] mask_i,
+    input wire [MK_W-1:0] mask_avail_i,
+    input wire [`RGV_VLEN-1:0] index_i,
+    input wire [PTR_W-1:0] index_avail_i,
+    input wire [PTR_W-1:0] data_avail_i,
+    // candidate transaction
+    output wire cand_valid_o,
+    output wire [`RGV_XLEN-1:0] cand_addr_o,
+    output wire [`RGV_AXI_SIZE_W-1:0] cand_size_o,
+    output wire [JW_W-1:0] cand_jw_o,
+    output wire [`RGV_EG_BYTES-1:0] cand_lanes_o,
+    output wire [EL_W-1:0] cand_elem_o,
+    output wire cand_single_o,
+    output wire mis_o,
+    // position
+    output wire [PEG_W-1:0] pos_eg_o,
+    output wire [PTR_W-1:0] pos_index_o,
+    output wire retrying_o,
+    output wire sending_o,  // a candidate can be taken in this state
+    output wire done_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer PTR_W = 6;  // element group pointer, 0 to 32;
-  localparam integer MK_W = 3;  // mask element groups, 0 to 4;
-
-  localparam integer JW_W = 12;  // signed register byte offset
-  localparam integer EL_W = 10;  // element index, 0 to 512
-  localparam integer PEG_W = 8;  // signed element group position
   localparam integer LANES = 16;
-  localparam integer SKIP_W = 32;  // beats after a failed one
 
   localparam [2:0] A_IDLE = 3'd0;
   localparam [2:0] A_MUL = 3'd1;
@@ -60,57 +67,6 @@ module rgv_lsu_agen (
   localparam [2:0] A_DONE = 3'd5;
 
   localparam [PEG_W-1:0] POS_END = 8'd32;
-
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // instruction
-  input wire [RGV_MOP_W-1:0] mop_i;
-  input wire masked_i;
-  input wire [RGV_EEW_W-1:0] eew_i;
-  input wire [RGV_EEW_W-1:0] ieew_i;
-  input wire [RGV_XLEN-1:0] base_i;
-  input wire [RGV_XLEN-1:0] stride_i;
-  input wire [RGV_VSTART_W-1:0] vstart_i;
-  input wire [RGV_VL_W-1:0] vl_i;
-
-  // control
-  input wire start_i;
-  input wire launch_i;  // a younger unit-stride load starts at this beat
-  input wire [31:0] launch_beat_i;
-  input wire [JW_W-1:0] launch_jw_i;
-  input wire stop_i;
-  input wire run_i;
-  input wire take_i;
-  input wire retry_i;
-  input wire [RGV_XLEN-1:0] retry_addr_i;
-  input wire [JW_W-1:0] retry_jw_i;
-  input wire [SKIP_W-1:0] skip_i;  // beats after the retried one that were answered OKAY
-
-  // operand buffers
-  input wire [RGV_VLEN-1:0] mask_i;
-  input wire [MK_W-1:0] mask_avail_i;
-  input wire [RGV_VLEN-1:0] index_i;
-  input wire [PTR_W-1:0] index_avail_i;
-  input wire [PTR_W-1:0] data_avail_i;
-
-  // candidate transaction
-  output wire cand_valid_o;
-  output wire [RGV_XLEN-1:0] cand_addr_o;
-  output wire [RGV_AXI_SIZE_W-1:0] cand_size_o;
-  output wire [JW_W-1:0] cand_jw_o;
-  output wire [RGV_EG_BYTES-1:0] cand_lanes_o;
-  output wire [EL_W-1:0] cand_elem_o;
-  output wire cand_single_o;
-  output wire mis_o;
-
-  // position
-  output wire [PEG_W-1:0] pos_eg_o;
-  output wire [PTR_W-1:0] pos_index_o;
-  output wire retrying_o;
-  output wire sending_o;  // a candidate can be taken in this state
-  output wire done_o;
 
   reg         [     2:0] state_q;
   reg         [    31:0] prod_q;

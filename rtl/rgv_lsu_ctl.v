@@ -1,148 +1,159 @@
 // Load-store instruction control: dispatch, fault resolution, completion and stop point.
-module rgv_lsu_ctl (
-    clk_i,
-    rst_ni,
-    ds_valid_i,
-    ex_busy_o,
-    ds_op_i,
-    ds_masked_i,
-    ds_vd_i,
-    ds_vs2_i,
-    ds_scalar_i,
-    ds_rs2_i,
-    ds_sew_i,
-    ds_vl_i,
-    ds_vstart_i,
-    ds_rob_i,
-    ds_chk_i,
-    ds_prod_i,
-    ds_mop_i,
-    ds_eew_i,
-    start_o,
-    start_eg_o,
-    start_mask_o,
-    start_index_o,
-    store_o,
-    mop_o,
-    masked_o,
-    indexed_o,
-    vd_o,
-    vs2_o,
-    base_o,
-    deew_o,
-    rob_o,
-    chk_o,
-    prod_o,
-    jstart_o,
-    jlim_o,
-    wend_o,
-    dend_o,
-    mask_end_o,
-    index_end_o,
-    ag_valid_i,
-    ag_addr_i,
-    ag_jw_i,
-    ag_elem_i,
-    ag_mis_i,
-    ag_pos_eg_i,
-    ag_done_i,
-    ag_retrying_i,
-    ag_sending_i,
-    ag_mop_o,
-    ag_masked_o,
-    ag_base_o,
-    ag_stride_o,
-    ag_eew_o,
-    ag_ieew_o,
-    ag_vl_o,
-    ag_vstart_o,
-    ag_young_o,
-    launch_o,
-    launch_beat_o,
-    launch_jw_o,
-    ag_start_o,
-    ag_stop_o,
-    ag_run_o,
-    ag_take_o,
-    ag_retry_o,
-    retry_addr_o,
-    retry_jw_o,
-    skip_o,
-    data_avail_o,
-    ld_free_i,
-    st_free_i,
-    st_owed_i,
-    st_err_now_i,
-    st_err_seen_i,
-    ld_oldest_valid_i,
-    ld_oldest_eg_i,
-    ld_stale_i,
-    young_err_i,
-    last_grant_i,
-    old_held_i,
-    old_done_i,
-    old_free_i,
-    old_cpl_o,
-    promote_o,
-    bank_o,
-    take_bank_o,
-    young_floor_o,
-    young_drop_o,
-    st_head_valid_i,
-    st_head_elem_i,
-    st_empty_i,
-    st_idle_i,
-    st_queued_i,
-    tail_busy_i,
-    cpl_hold_i,
-    handoff_o,
-    ld_keep_o,
-    ld_drain_o,
-    st_cancel_o,
-    fault_keep_o,
-    rsp_valid_i,
-    rsp_err_i,
-    rsp_addr_i,
-    rsp_jw_i,
-    rsp_elem_i,
-    rsp_single_i,
-    rsp_kept_i,
-    path_empty_i,
-    st_done_i,
-    w_free_i,
-    w_lost_i,
-    seq_quiet_i,
-    data_quiet_i,
-    seq_pipe_busy_i,
-    working_o,
-    fetching_o,
-    data_block_o,
-    done_eg_o,
-    data_floor_o,
-    rewind_o,
-    rewind_eg_o,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_data_o,
-    cpl_trap_o,
-    cpl_cause_o,
-    cpl_vstart_o,
-    rob_head_i,
-    flush_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o
+`include "rgv_widths.vh"
+
+module rgv_lsu_ctl #(
+    parameter integer JW_W   = 12,  // signed register byte offset
+    parameter integer EL_W   = 10,  // element index, 0 to 512
+    parameter integer PEG_W  = 8,   // signed element group position
+    parameter integer PTR_W  = 6,   // element group pointer, 0 to 32
+    parameter integer MK_W   = 3,   // mask element groups, 0 to 4
+    parameter integer SKIP_W = 32   // beats after a failed one
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // dispatch
+    input wire ds_valid_i,
+    output wire ex_busy_o,
+    input wire [`RGV_OP_W-1:0] ds_op_i,
+    input wire ds_masked_i,
+    input wire [`RGV_REG_W-1:0] ds_vd_i,
+    input wire [`RGV_REG_W-1:0] ds_vs2_i,
+    input wire [`RGV_XLEN-1:0] ds_scalar_i,
+    input wire [`RGV_XLEN-1:0] ds_rs2_i,
+    input wire [`RGV_SEW_W-1:0] ds_sew_i,
+    input wire [`RGV_VL_W-1:0] ds_vl_i,
+    input wire [`RGV_VSTART_W-1:0] ds_vstart_i,
+    input wire [`RGV_ROB_W-1:0] ds_rob_i,
+    input wire [`RGV_CHK_W-1:0] ds_chk_i,
+    input wire [`RGV_NUNIT-1:0] ds_prod_i,
+    input wire [`RGV_MOP_W-1:0] ds_mop_i,
+    input wire [`RGV_EEW_W-1:0] ds_eew_i,
+    // instruction
+    output wire start_o,
+    output wire [PTR_W-1:0] start_eg_o,
+    output wire [MK_W-1:0] start_mask_o,
+    output wire [PTR_W-1:0] start_index_o,
+    output wire store_o,
+    output wire [`RGV_MOP_W-1:0] mop_o,
+    output wire masked_o,
+    output wire indexed_o,
+    output wire [`RGV_REG_W-1:0] vd_o,
+    output wire [`RGV_REG_W-1:0] vs2_o,
+    output wire [`RGV_XLEN-1:0] base_o,
+    output wire [`RGV_EEW_W-1:0] deew_o,
+    output wire [`RGV_ROB_W-1:0] rob_o,
+    output wire [`RGV_CHK_W-1:0] chk_o,
+    output wire [`RGV_NUNIT-1:0] prod_o,
+    output wire [JW_W-1:0] jstart_o,
+    output wire [JW_W-1:0] jlim_o,
+    output wire [PTR_W-1:0] wend_o,
+    output wire [PTR_W-1:0] dend_o,
+    output wire [MK_W-1:0] mask_end_o,
+    output wire [PTR_W-1:0] index_end_o,
+    // address generator
+    input wire ag_valid_i,
+    input wire [`RGV_XLEN-1:0] ag_addr_i,
+    input wire [JW_W-1:0] ag_jw_i,
+    input wire [EL_W-1:0] ag_elem_i,
+    input wire ag_mis_i,
+    input wire [PEG_W-1:0] ag_pos_eg_i,
+    input wire ag_done_i,
+    input wire ag_retrying_i,
+    input wire ag_sending_i,
+    output wire [`RGV_MOP_W-1:0] ag_mop_o,
+    output wire ag_masked_o,
+    output wire [`RGV_XLEN-1:0] ag_base_o,
+    output wire [`RGV_XLEN-1:0] ag_stride_o,
+    output wire [`RGV_EEW_W-1:0] ag_eew_o,
+    output wire [`RGV_EEW_W-1:0] ag_ieew_o,
+    output wire [`RGV_VL_W-1:0] ag_vl_o,
+    output wire [`RGV_VSTART_W-1:0] ag_vstart_o,
+    output wire ag_young_o,  // the generator forms the younger load's reads
+    output wire launch_o,
+    output wire [`RGV_XLEN-1:0] launch_beat_o,
+    output wire [JW_W-1:0] launch_jw_o,
+    output wire ag_start_o,
+    output wire ag_stop_o,
+    output wire ag_run_o,
+    output wire ag_take_o,
+    output wire ag_retry_o,
+    output wire [`RGV_XLEN-1:0] retry_addr_o,
+    output wire [JW_W-1:0] retry_jw_o,
+    output wire [SKIP_W-1:0] skip_o,
+    output wire [PTR_W-1:0] data_avail_o,
+    // channels
+    input wire ld_free_i,
+    input wire st_free_i,
+    input wire st_owed_i,
+    input wire st_err_now_i,
+    input wire st_err_seen_i,
+    input wire ld_oldest_valid_i,
+    input wire [PEG_W-1:0] ld_oldest_eg_i,
+    input wire ld_stale_i,  // answers of a dropped younger load are still due
+    input wire young_err_i,  // an error answer of the younger load waits in the response stage
+    input wire last_grant_i,  // the main context's last write micro-op is granted
+    input wire old_held_i,  // an older load's last writes are still in the sequencer
+    input wire old_done_i,
+    input wire [PTR_W-1:0] old_free_i,
+    output wire old_cpl_o,
+    output wire promote_o,
+    output wire bank_o,
+    output wire take_bank_o,
+    output wire [PTR_W-1:0] young_floor_o,
+    output wire young_drop_o,
+    input wire st_head_valid_i,
+    input wire [EL_W-1:0] st_head_elem_i,
+    input wire st_empty_i,
+    input wire st_idle_i,  // every write taken has been accepted
+    input wire st_queued_i,  // a write is unanswered after this cycle
+    input wire tail_busy_i,
+    input wire cpl_hold_i,  // the write tail completes in this cycle
+    output wire handoff_o,
+    output wire ld_keep_o,
+    output wire ld_drain_o,
+    output wire st_cancel_o,
+    output wire fault_keep_o,
+    // answer of the current instruction
+    input wire rsp_valid_i,
+    input wire rsp_err_i,
+    input wire [`RGV_XLEN-1:0] rsp_addr_i,
+    input wire [JW_W-1:0] rsp_jw_i,
+    input wire [EL_W-1:0] rsp_elem_i,
+    input wire rsp_single_i,
+    input wire rsp_kept_i,
+    input wire path_empty_i,
+    // sequencer
+    input wire [PTR_W-1:0] st_done_i,
+    input wire [PTR_W-1:0] w_free_i,
+    input wire w_lost_i,
+    input wire seq_quiet_i,
+    input wire data_quiet_i,
+    input wire seq_pipe_busy_i,
+    output wire working_o,
+    output wire fetching_o,
+    output wire data_block_o,
+    output wire [PEG_W-1:0] done_eg_o,
+    output wire [PTR_W-1:0] data_floor_o,
+    output wire rewind_o,
+    output wire [PTR_W-1:0] rewind_eg_o,
+    // completion
+    output wire cpl_valid_o,
+    output wire [`RGV_ROB_W-1:0] cpl_rob_o,
+    output wire [`RGV_XLEN-1:0] cpl_data_o,
+    output wire cpl_trap_o,
+    output wire [`RGV_CAUSE_W-1:0] cpl_cause_o,
+    output wire [`RGV_VSTART_W-1:0] cpl_vstart_o,
+    // ordering, trap and stop point
+    input wire [`RGV_ROB_W-1:0] rob_head_i,
+    input wire flush_i,
+    output wire stop_valid_o,
+    output wire [`RGV_ROB_W-1:0] stop_rob_o,
+    output wire [`RGV_VSTART_W-1:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer JW_W = 12;  // signed register byte offset
-  localparam integer EL_W = 10;  // element index, 0 to 512
-  localparam integer PEG_W = 8;  // signed element group position
-  localparam integer PTR_W = 6;  // element group pointer, 0 to 32
-  localparam integer MK_W = 3;  // mask element groups, 0 to 4
   localparam integer BEATS = 33;  // unit-stride beats of an access at any base
-  localparam integer SKIP_W = 32;  // beats after a failed one
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_RUN = 3'd1;
@@ -151,155 +162,6 @@ module rgv_lsu_ctl (
   localparam [2:0] S_RETRY = 3'd4;
   localparam [2:0] S_FAULT = 3'd5;
   localparam [2:0] S_CPL = 3'd6;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // dispatch
-  input wire ds_valid_i;
-  output wire ex_busy_o;
-  input wire [RGV_OP_W-1:0] ds_op_i;
-  input wire ds_masked_i;
-  input wire [RGV_REG_W-1:0] ds_vd_i;
-  input wire [RGV_REG_W-1:0] ds_vs2_i;
-  input wire [RGV_XLEN-1:0] ds_scalar_i;
-  input wire [RGV_XLEN-1:0] ds_rs2_i;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire [RGV_VL_W-1:0] ds_vl_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_CHK_W-1:0] ds_chk_i;
-  input wire [RGV_NUNIT-1:0] ds_prod_i;
-  input wire [RGV_MOP_W-1:0] ds_mop_i;
-  input wire [RGV_EEW_W-1:0] ds_eew_i;
-
-  // instruction
-  output wire start_o;
-  output wire [PTR_W-1:0] start_eg_o;
-  output wire [MK_W-1:0] start_mask_o;
-  output wire [PTR_W-1:0] start_index_o;
-  output wire store_o;
-  output wire [RGV_MOP_W-1:0] mop_o;
-  output wire masked_o;
-  output wire indexed_o;
-  output wire [RGV_REG_W-1:0] vd_o;
-  output wire [RGV_REG_W-1:0] vs2_o;
-  output wire [RGV_XLEN-1:0] base_o;
-  output wire [RGV_EEW_W-1:0] deew_o;
-  output wire [RGV_ROB_W-1:0] rob_o;
-  output wire [RGV_CHK_W-1:0] chk_o;
-  output wire [RGV_NUNIT-1:0] prod_o;
-  output wire [JW_W-1:0] jstart_o;
-  output wire [JW_W-1:0] jlim_o;
-  output wire [PTR_W-1:0] wend_o;
-  output wire [PTR_W-1:0] dend_o;
-  output wire [MK_W-1:0] mask_end_o;
-  output wire [PTR_W-1:0] index_end_o;
-
-  // address generator
-  input wire ag_valid_i;
-  input wire [RGV_XLEN-1:0] ag_addr_i;
-  input wire [JW_W-1:0] ag_jw_i;
-  input wire [EL_W-1:0] ag_elem_i;
-  input wire ag_mis_i;
-  input wire [PEG_W-1:0] ag_pos_eg_i;
-  input wire ag_done_i;
-  input wire ag_retrying_i;
-  input wire ag_sending_i;
-  output wire [RGV_MOP_W-1:0] ag_mop_o;
-  output wire ag_masked_o;
-  output wire [RGV_XLEN-1:0] ag_base_o;
-  output wire [RGV_XLEN-1:0] ag_stride_o;
-  output wire [RGV_EEW_W-1:0] ag_eew_o;
-  output wire [RGV_EEW_W-1:0] ag_ieew_o;
-  output wire [RGV_VL_W-1:0] ag_vl_o;
-  output wire [RGV_VSTART_W-1:0] ag_vstart_o;
-  output wire ag_young_o;  // the generator forms the younger load's reads
-  output wire launch_o;
-  output wire [RGV_XLEN-1:0] launch_beat_o;
-  output wire [JW_W-1:0] launch_jw_o;
-  output wire ag_start_o;
-  output wire ag_stop_o;
-  output wire ag_run_o;
-  output wire ag_take_o;
-  output wire ag_retry_o;
-  output wire [RGV_XLEN-1:0] retry_addr_o;
-  output wire [JW_W-1:0] retry_jw_o;
-  output wire [SKIP_W-1:0] skip_o;
-  output wire [PTR_W-1:0] data_avail_o;
-
-  // channels
-  input wire ld_free_i;
-  input wire st_free_i;
-  input wire st_owed_i;
-  input wire st_err_now_i;
-  input wire st_err_seen_i;
-  input wire ld_oldest_valid_i;
-  input wire [PEG_W-1:0] ld_oldest_eg_i;
-  input wire ld_stale_i;  // answers of a dropped younger load are still due
-  input wire young_err_i;  // an error answer of the younger load waits in the response stage
-  input wire last_grant_i;  // the main context's last write micro-op is granted
-  input wire old_held_i;  // an older load's last writes are still in the sequencer
-  input wire old_done_i;
-  input wire [PTR_W-1:0] old_free_i;
-  output wire old_cpl_o;
-  output wire promote_o;
-  output wire bank_o;
-  output wire take_bank_o;
-  output wire [PTR_W-1:0] young_floor_o;
-  output wire young_drop_o;
-  input wire st_head_valid_i;
-  input wire [EL_W-1:0] st_head_elem_i;
-  input wire st_empty_i;
-  input wire st_idle_i;  // every write taken has been accepted
-  input wire st_queued_i;  // a write is unanswered after this cycle
-  input wire tail_busy_i;
-  input wire cpl_hold_i;  // the write tail completes in this cycle
-  output wire handoff_o;
-  output wire ld_keep_o;
-  output wire ld_drain_o;
-  output wire st_cancel_o;
-  output wire fault_keep_o;
-
-  // answer of the current instruction
-  input wire rsp_valid_i;
-  input wire rsp_err_i;
-  input wire [RGV_XLEN-1:0] rsp_addr_i;
-  input wire [JW_W-1:0] rsp_jw_i;
-  input wire [EL_W-1:0] rsp_elem_i;
-  input wire rsp_single_i;
-  input wire rsp_kept_i;
-  input wire path_empty_i;
-
-  // sequencer
-  input wire [PTR_W-1:0] st_done_i;
-  input wire [PTR_W-1:0] w_free_i;
-  input wire w_lost_i;
-  input wire seq_quiet_i;
-  input wire data_quiet_i;
-  input wire seq_pipe_busy_i;
-  output wire working_o;
-  output wire fetching_o;
-  output wire data_block_o;
-  output wire [PEG_W-1:0] done_eg_o;
-  output wire [PTR_W-1:0] data_floor_o;
-  output wire rewind_o;
-  output wire [PTR_W-1:0] rewind_eg_o;
-
-  // completion
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire [RGV_XLEN-1:0] cpl_data_o;
-  output wire cpl_trap_o;
-  output wire [RGV_CAUSE_W-1:0] cpl_cause_o;
-  output wire [RGV_VSTART_W-1:0] cpl_vstart_o;
-
-  // ordering, trap and stop point
-  input wire [RGV_ROB_W-1:0] rob_head_i;
-  input wire flush_i;
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
   // YOUNGER LOAD
   // A unit-stride load taken behind a load waits here until the older one completes. Its

@@ -1,133 +1,79 @@
 // Load-store read channel: AR register, read tracking queue, response stage and load buffer.
-module rgv_lsu_ld (
-    clk_i,
-    rst_ni,
-    take_i,
-    addr_i,
-    size_i,
-    jw_i,
-    lanes_i,
-    elem_i,
-    single_i,
-    take_bank_i,
-    free_o,
-    flush_i,
-    keep_i,
-    drain_i,
-    wfree_i,
-    bank_i,
-    young_floor_i,
-    young_drop_i,
-    stale_o,
-    young_err_o,
-    block_valid_i,
-    block_addr_i,
-    rsp_valid_o,
-    rsp_err_o,
-    rsp_addr_o,
-    rsp_jw_o,
-    rsp_elem_o,
-    rsp_single_o,
-    rsp_kept_o,
-    oldest_valid_o,
-    oldest_eg_o,
-    empty_o,
-    buf_slot_i,
-    buf_bank_i,
-    buf_data_o,
-    m_axi_arid,
-    m_axi_araddr,
-    m_axi_arlen,
-    m_axi_arsize,
-    m_axi_arburst,
-    m_axi_arvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    m_axi_rready
+`include "rgv_widths.vh"
+
+module rgv_lsu_ld #(
+    parameter integer SLOT_W  = 3,   // load buffer slot;
+    parameter integer EGP_W   = 6,   // element group pointer, 0 to 32;
+    parameter integer EL_W    = 10,  // element index, 0 to 512;
+    parameter integer PEG_W   = 8,   // signed element group position;
+    parameter integer JW_W    = 12,
+    parameter integer BLOCK_W = 28,  // address of a 16-byte block
+    parameter integer WDEPTH  = 8    // write tracking queue entries
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // transaction from the address generator
+    input wire take_i,
+    input wire [`RGV_XLEN-1:0] addr_i,
+    input wire [`RGV_AXI_SIZE_W-1:0] size_i,
+    input wire [JW_W-1:0] jw_i,
+    input wire [`RGV_EG_BYTES-1:0] lanes_i,
+    input wire [EL_W-1:0] elem_i,
+    input wire single_i,
+    input wire take_bank_i,  // load buffer bank of the read's instruction
+    output wire free_o,
+    // control
+    input wire flush_i,
+    input wire keep_i,  // returned data goes into the load buffer
+    input wire drain_i,  // answers are taken whether or not their data fits
+    input wire [EGP_W-1:0] wfree_i,  // lowest element group not yet written back
+    input wire bank_i,  // bank of the main context; the other bank is the younger load's
+    input wire [EGP_W-1:0] young_floor_i,  // first element group of the younger load
+    input wire young_drop_i,  // the younger load's reads are dropped
+    output wire stale_o,  // answers of dropped reads are still due
+    output wire young_err_o,  // an error answer of the younger load is held
+    input wire [WDEPTH-1:0] block_valid_i,  // blocks with a write unanswered or unresolved
+    input wire [WDEPTH*BLOCK_W-1:0] block_addr_i,
+    // response stage
+    output wire rsp_valid_o,
+    output wire rsp_err_o,
+    output wire [`RGV_XLEN-1:0] rsp_addr_o,
+    output wire [JW_W-1:0] rsp_jw_o,
+    output wire [EL_W-1:0] rsp_elem_o,
+    output wire rsp_single_o,
+    output wire rsp_kept_o,  // the data went into the load buffer
+    // oldest transaction in flight
+    output wire oldest_valid_o,
+    output wire [PEG_W-1:0] oldest_eg_o,
+    output wire empty_o,
+    // load buffer read
+    input wire [SLOT_W-1:0] buf_slot_i,
+    input wire buf_bank_i,
+    output wire [`RGV_EG_W-1:0] buf_data_o,
+    // AXI4 read channels
+    output wire [`RGV_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`RGV_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [`RGV_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [`RGV_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`RGV_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [`RGV_AXI_ID_W-1:0] m_axi_rid,
+    input wire [`RGV_AXI_DATA_W-1:0] m_axi_rdata,
+    input wire [`RGV_AXI_RESP_W-1:0] m_axi_rresp,
+    input wire m_axi_rlast,
+    input wire m_axi_rvalid,
+    output wire m_axi_rready
 );
 
   `include "rgv_defines.vh"
-
-  localparam integer SLOT_W = 3;  // load buffer slot;
-  localparam integer EGP_W = 6;  // element group pointer, 0 to 32;
-  localparam integer EL_W = 10;  // element index, 0 to 512;
-  localparam integer PEG_W = 8;  // signed element group position;
 
   localparam integer DEPTH = 8;
   localparam integer PTR_W = 3;
   localparam integer CNT_W = 4;
   localparam integer REC_W = 72;  // {single, bank, elem, lanes, jw, addr}
-  localparam integer JW_W = 12;
-  localparam integer BLOCK_W = 28;  // address of a 16-byte block
-  localparam integer WDEPTH = 8;  // write tracking queue entries
   localparam [CNT_W-1:0] MAX_OUT = 4'd8;
   localparam [1:0] BURST_INCR = 2'b01;
-
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // transaction from the address generator
-  input wire take_i;
-  input wire [RGV_XLEN-1:0] addr_i;
-  input wire [RGV_AXI_SIZE_W-1:0] size_i;
-  input wire [JW_W-1:0] jw_i;
-  input wire [RGV_EG_BYTES-1:0] lanes_i;
-  input wire [EL_W-1:0] elem_i;
-  input wire single_i;
-  input wire take_bank_i;  // load buffer bank of the read's instruction
-  output wire free_o;
-
-  // control
-  input wire flush_i;
-  input wire keep_i;  // returned data goes into the load buffer
-  input wire drain_i;  // answers are taken whether or not their data fits
-  input wire [EGP_W-1:0] wfree_i;  // lowest element group not yet written back
-  input wire bank_i;  // bank of the main context; the other bank is the younger load's
-  input wire [EGP_W-1:0] young_floor_i;  // first element group of the younger load
-  input wire young_drop_i;  // the younger load's reads are dropped
-  output wire stale_o;  // answers of dropped reads are still due
-  output wire young_err_o;  // an error answer of the younger load is held
-  input wire [WDEPTH-1:0] block_valid_i;  // blocks with a write unanswered or unresolved
-  input wire [WDEPTH*BLOCK_W-1:0] block_addr_i;
-
-  // response stage
-  output wire rsp_valid_o;
-  output wire rsp_err_o;
-  output wire [RGV_XLEN-1:0] rsp_addr_o;
-  output wire [JW_W-1:0] rsp_jw_o;
-  output wire [EL_W-1:0] rsp_elem_o;
-  output wire rsp_single_o;
-  output wire rsp_kept_o;  // the data went into the load buffer
-
-  // oldest transaction in flight
-  output wire oldest_valid_o;
-  output wire [PEG_W-1:0] oldest_eg_o;
-  output wire empty_o;
-
-  // load buffer read
-  input wire [SLOT_W-1:0] buf_slot_i;
-  input wire buf_bank_i;
-  output wire [RGV_EG_W-1:0] buf_data_o;
-
-  // AXI4 read channels
-  output wire [RGV_AXI_ID_W-1:0] m_axi_arid;
-  output wire [RGV_AXI_ADDR_W-1:0] m_axi_araddr;
-  output wire [RGV_AXI_LEN_W-1:0] m_axi_arlen;
-  output wire [RGV_AXI_SIZE_W-1:0] m_axi_arsize;
-  output wire [RGV_AXI_BURST_W-1:0] m_axi_arburst;
-  output wire m_axi_arvalid;
-  input wire m_axi_arready;
-  input wire [RGV_AXI_ID_W-1:0] m_axi_rid;
-  input wire [RGV_AXI_DATA_W-1:0] m_axi_rdata;
-  input wire [RGV_AXI_RESP_W-1:0] m_axi_rresp;
-  input wire m_axi_rlast;
-  input wire m_axi_rvalid;
-  output wire m_axi_rready;
 
   // Single ID, single beat: the response ID and last flag carry nothing.
   wire unused_r = &{1'b0, m_axi_rid, m_axi_rlast, m_axi_rresp[0]};

@@ -1,81 +1,91 @@
 // Load-store micro-op sequencer: mask, index, store-data and load write-back micro-ops through RD and EX.
-module rgv_lsu_seq (
-    clk_i,
-    rst_ni,
-    start_i,
-    start_eg_i,
-    start_mask_i,
-    start_index_i,
-    store_i,
-    masked_i,
-    indexed_i,
-    vd_i,
-    vs2_i,
-    eew_i,
-    jstart_i,
-    jlim_i,
-    wend_i,
-    dend_i,
-    mask_end_i,
-    index_end_i,
-    chk_i,
-    rob_i,
-    prod_i,
-    working_i,
-    fetching_i,
-    data_block_i,
-    done_eg_i,
-    data_floor_i,
-    pos_index_i,
-    rewind_i,
-    rewind_eg_i,
-    gr_req_o,
-    gr_rd_en_o,
-    gr_rd_addr_o,
-    gr_rd_chk_o,
-    gr_wr_en_o,
-    gr_wr_addr_o,
-    gr_rob_o,
-    gr_prod_o,
-    gr_gnt_i,
-    rp_kill_i,
-    rp_squash_i,
-    rp_wbkill_i,
-    flush_i,
-    ex_opd_i,
-    mask_o,
-    mask_done_o,
-    index_o,
-    index_done_o,
-    data_done_o,
-    fill_o,
-    fill_slot_o,
-    load_slot_o,
-    load_data_i,
-    wb_data_o,
-    wb_bmask_o,
-    write_free_o,
-    quiet_o,
-    pipe_busy_o,
-    data_quiet_o,
-    write_lost_o,
-    promote_i,
-    last_grant_o,
-    old_held_o,
-    old_done_o,
-    old_free_o,
-    old_cpl_i,
-    load_old_o
+`include "rgv_widths.vh"
+
+module rgv_lsu_seq #(
+    parameter integer SLOT_W = 3,   // buffer slot;
+    parameter integer MK_W   = 3,   // mask element groups, 0 to 4;
+    parameter integer PEG_W  = 8,   // signed element group position;
+    parameter integer JW_W   = 12,  // signed register byte offset
+    parameter integer PTR_W  = 6    // element group pointer, 0 to 32
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // instruction
+    input wire start_i,
+    input wire [PTR_W-1:0] start_eg_i,  // first data element group
+    input wire [MK_W-1:0] start_mask_i,  // first v0 element group
+    input wire [PTR_W-1:0] start_index_i,  // first index element group
+    input wire store_i,
+    input wire masked_i,
+    input wire indexed_i,
+    input wire [`RGV_REG_W-1:0] vd_i,
+    input wire [`RGV_REG_W-1:0] vs2_i,
+    input wire [`RGV_EEW_W-1:0] eew_i,
+    input wire [JW_W-1:0] jstart_i,
+    input wire [JW_W-1:0] jlim_i,
+    input wire [PTR_W-1:0] wend_i,
+    input wire [PTR_W-1:0] dend_i,
+    input wire [MK_W-1:0] mask_end_i,
+    input wire [PTR_W-1:0] index_end_i,
+    input wire [`RGV_CHK_W-1:0] chk_i,
+    input wire [`RGV_ROB_W-1:0] rob_i,
+    input wire [`RGV_NUNIT-1:0] prod_i,
+    // progress of the instruction
+    input wire working_i,  // holds an instruction that has not completed
+    input wire fetching_i,  // operand reads are still useful
+    input wire data_block_i,  // store data reads wait for a fault retry
+    input wire [PEG_W-1:0] done_eg_i,  // load groups below this have all their data
+    input wire [PTR_W-1:0] data_floor_i,  // lowest store group still needed
+    input wire [PTR_W-1:0] pos_index_i,  // index group the address generator uses
+    input wire rewind_i,  // store retry: data reads restart at rewind_eg_i
+    input wire [PTR_W-1:0] rewind_eg_i,
+    // micro-op request and grant
+    output wire gr_req_o,
+    output wire [`RGV_NRD-1:0] gr_rd_en_o,
+    output wire [`RGV_RD_ADDRS_W-1:0] gr_rd_addr_o,
+    output wire [`RGV_NRD-1:0] gr_rd_chk_o,
+    output wire gr_wr_en_o,
+    output wire [`RGV_EGA_W-1:0] gr_wr_addr_o,
+    output wire [`RGV_ROB_W-1:0] gr_rob_o,
+    output wire [`RGV_NUNIT-1:0] gr_prod_o,
+    input wire gr_gnt_i,
+    // replay and flush
+    input wire rp_kill_i,
+    input wire rp_squash_i,
+    input wire rp_wbkill_i,  // the write-back in WB was suppressed for an uncorrectable old word
+    input wire flush_i,
+    // operands and buffers
+    input wire [`RGV_OPNDS_W-1:0] ex_opd_i,
+    output wire [`RGV_VLEN-1:0] mask_o,
+    output wire [MK_W-1:0] mask_done_o,
+    output wire [`RGV_VLEN-1:0] index_o,
+    output wire [PTR_W-1:0] index_done_o,
+    output wire [PTR_W-1:0] data_done_o,
+    output wire fill_o,
+    output wire [SLOT_W-1:0] fill_slot_o,
+    output wire [SLOT_W-1:0] load_slot_o,
+    input wire [`RGV_EG_W-1:0] load_data_i,
+    // write-back
+    output wire [`RGV_EG_W-1:0] wb_data_o,
+    output wire [`RGV_EG_W-1:0] wb_bmask_o,
+    // status
+    output wire [PTR_W-1:0] write_free_o,
+    output wire quiet_o,  // no micro-op requested or in RD or EX
+    output wire pipe_busy_o,  // a held request or a micro-op in RD or EX
+    output wire data_quiet_o,  // no store data micro-op requested or in RD or EX
+    output wire write_lost_o,  // the write-back in WB is being suppressed
+    // older load handing over to a younger one
+    input wire promote_i,  // the older load, granted its last write in the previous cycle, leaves
+    output wire last_grant_o,
+    output wire old_held_o,
+    output wire old_done_o,  // every write of the older load has passed write-back
+    output wire [PTR_W-1:0] old_free_o,
+    input wire old_cpl_i,
+    output wire load_old_o  // the write micro-op in EX reads the older load's buffer bank
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer SLOT_W = 3;  // buffer slot;
-  localparam integer MK_W = 3;  // mask element groups, 0 to 4;
-  localparam integer PEG_W = 8;  // signed element group position;
-
-  localparam integer JW_W = 12;  // signed register byte offset
-  localparam integer PTR_W = 6;  // element group pointer, 0 to 32
   localparam integer MASK_W = 512;
 
   localparam [1:0] K_WRITE = 2'd0;
@@ -86,90 +96,6 @@ module rgv_lsu_seq (
   localparam [PTR_W-1:0] LDBUF_EGS = 6'd8;
   localparam [PTR_W-1:0] STBUF_EGS = 6'd8;
   localparam [PTR_W:0] IXBUF_EGS = 7'd4;
-
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // instruction
-  input wire start_i;
-  input wire [PTR_W-1:0] start_eg_i;  // first data element group
-  input wire [MK_W-1:0] start_mask_i;  // first v0 element group
-  input wire [PTR_W-1:0] start_index_i;  // first index element group
-  input wire store_i;
-  input wire masked_i;
-  input wire indexed_i;
-  input wire [RGV_REG_W-1:0] vd_i;
-  input wire [RGV_REG_W-1:0] vs2_i;
-  input wire [RGV_EEW_W-1:0] eew_i;
-  input wire [JW_W-1:0] jstart_i;
-  input wire [JW_W-1:0] jlim_i;
-  input wire [PTR_W-1:0] wend_i;
-  input wire [PTR_W-1:0] dend_i;
-  input wire [MK_W-1:0] mask_end_i;
-  input wire [PTR_W-1:0] index_end_i;
-  input wire [RGV_CHK_W-1:0] chk_i;
-  input wire [RGV_ROB_W-1:0] rob_i;
-  input wire [RGV_NUNIT-1:0] prod_i;
-
-  // progress of the instruction
-  input wire working_i;  // holds an instruction that has not completed
-  input wire fetching_i;  // operand reads are still useful
-  input wire data_block_i;  // store data reads wait for a fault retry
-  input wire [PEG_W-1:0] done_eg_i;  // load groups below this have all their data
-  input wire [PTR_W-1:0] data_floor_i;  // lowest store group still needed
-  input wire [PTR_W-1:0] pos_index_i;  // index group the address generator uses
-  input wire rewind_i;  // store retry: data reads restart at rewind_eg_i
-  input wire [PTR_W-1:0] rewind_eg_i;
-
-  // micro-op request and grant
-  output wire gr_req_o;
-  output wire [RGV_NRD-1:0] gr_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
-  output wire [RGV_NRD-1:0] gr_rd_chk_o;
-  output wire gr_wr_en_o;
-  output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
-  output wire [RGV_ROB_W-1:0] gr_rob_o;
-  output wire [RGV_NUNIT-1:0] gr_prod_o;
-  input wire gr_gnt_i;
-
-  // replay and flush
-  input wire rp_kill_i;
-  input wire rp_squash_i;
-  input wire rp_wbkill_i;  // the write-back in WB was suppressed for an uncorrectable old word
-  input wire flush_i;
-
-  // operands and buffers
-  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
-  output wire [RGV_VLEN-1:0] mask_o;
-  output wire [MK_W-1:0] mask_done_o;
-  output wire [RGV_VLEN-1:0] index_o;
-  output wire [PTR_W-1:0] index_done_o;
-  output wire [PTR_W-1:0] data_done_o;
-  output wire fill_o;
-  output wire [SLOT_W-1:0] fill_slot_o;
-  output wire [SLOT_W-1:0] load_slot_o;
-  input wire [RGV_EG_W-1:0] load_data_i;
-
-  // write-back
-  output wire [RGV_EG_W-1:0] wb_data_o;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-
-  // status
-  output wire [PTR_W-1:0] write_free_o;
-  output wire write_lost_o;  // the write-back in WB is being suppressed
-  output wire quiet_o;  // no micro-op requested or in RD or EX
-  output wire pipe_busy_o;  // a held request or a micro-op in RD or EX
-  output wire data_quiet_o;  // no store data micro-op requested or in RD or EX
-
-  // older load handing over to a younger one
-  input wire promote_i;  // the older load, granted its last write in the previous cycle, leaves
-  output wire last_grant_o;
-  output wire old_held_o;
-  output wire old_done_o;  // every write of the older load has passed write-back
-  output wire [PTR_W-1:0] old_free_o;
-  input wire old_cpl_i;
-  output wire load_old_o;  // the write micro-op in EX reads the older load's buffer bank
 
   // no micro-op reads vs1, and store data goes straight to the store buffer
   wire unused_inputs = &{

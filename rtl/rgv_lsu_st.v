@@ -1,171 +1,96 @@
 // Load-store write channel: store buffer, AW and W registers and write tracking queue.
-module rgv_lsu_st (
-    clk_i,
-    rst_ni,
-    take_i,
-    addr_i,
-    size_i,
-    jw_i,
-    lanes_i,
-    elem_i,
-    single_i,
-    free_o,
-    flush_i,
-    cancel_i,
-    retry_i,
-    fault_keep_i,
-    fill_i,
-    fill_slot_i,
-    fill_data_i,
-    rsp_valid_o,
-    rsp_err_o,
-    rsp_addr_o,
-    rsp_jw_o,
-    rsp_elem_o,
-    rsp_single_o,
-    err_now_o,
-    head_valid_o,
-    head_elem_o,
-    empty_o,
-    owed_o,
-    tail_keep_i,
-    tail_hold_i,
-    tail_drop_i,
-    tail_clear_i,
-    tail_take_i,
-    tail_addr_i,
-    tail_size_i,
-    tail_lanes_i,
-    idle_o,
-    room_o,
-    count_o,
-    pop_o,
-    retry_answer_o,
-    answer_err_o,
-    front_addr_o,
-    front_jw_o,
-    front_elem_o,
-    front_single_o,
-    front_strb_o,
-    block_valid_o,
-    block_addr_o,
-    m_axi_awid,
-    m_axi_awaddr,
-    m_axi_awlen,
-    m_axi_awsize,
-    m_axi_awburst,
-    m_axi_awvalid,
-    m_axi_awready,
-    m_axi_wdata,
-    m_axi_wstrb,
-    m_axi_wlast,
-    m_axi_wvalid,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_bready
+`include "rgv_widths.vh"
+
+module rgv_lsu_st #(
+    parameter integer SLOT_W  = 3,   // store buffer slot;
+    parameter integer EL_W    = 10,  // element index, 0 to 512;
+    parameter integer DEPTH   = 8,
+    parameter integer CNT_W   = 4,
+    parameter integer JW_W    = 12,
+    parameter integer BLOCK_W = 28   // address of a 16-byte block
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // transaction from the address generator
+    input wire take_i,
+    input wire [`RGV_XLEN-1:0] addr_i,
+    input wire [`RGV_AXI_SIZE_W-1:0] size_i,
+    input wire [JW_W-1:0] jw_i,
+    input wire [`RGV_EG_BYTES-1:0] lanes_i,
+    input wire [EL_W-1:0] elem_i,
+    input wire single_i,
+    output wire free_o,
+    // control
+    input wire flush_i,
+    input wire cancel_i,  // withdraw a write that is not yet on the bus (flush does too)
+    input wire retry_i,  // the transaction retries part of the failed beat
+    input wire fault_keep_i,  // the answer in the response stage is the failed beat
+    // store buffer fill
+    input wire fill_i,
+    input wire [SLOT_W-1:0] fill_slot_i,
+    input wire [`RGV_EG_W-1:0] fill_data_i,
+    // write response
+    output wire rsp_valid_o,
+    output wire rsp_err_o,
+    output wire [`RGV_XLEN-1:0] rsp_addr_o,
+    output wire [JW_W-1:0] rsp_jw_o,
+    output wire [EL_W-1:0] rsp_elem_o,
+    output wire rsp_single_o,
+    output wire err_now_o,  // an error answer of this instruction arrives this cycle
+    // oldest unacknowledged write
+    output wire head_valid_o,
+    output wire [EL_W-1:0] head_elem_o,
+    output wire empty_o,
+    output wire owed_o,
+    // write tail
+    input wire tail_keep_i,  // a write answered with an error is pushed back as it pops
+    input wire tail_hold_i,  // answers belong to retries and pop nothing
+    input wire tail_drop_i,  // the entry at the head is resolved
+    input wire tail_clear_i,
+    input wire tail_take_i,  // a retry or resend of the entry at the head, never pushed
+    input wire [`RGV_XLEN-1:0] tail_addr_i,
+    input wire [`RGV_AXI_SIZE_W-1:0] tail_size_i,
+    input wire [`RGV_EG_BYTES-1:0] tail_lanes_i,
+    output wire idle_o,  // every write taken has been accepted on AW and W
+    output wire room_o,  // a write taken now is offered in the next cycle
+    output wire [CNT_W-1:0] count_o,
+    output wire pop_o,
+    output wire retry_answer_o,
+    output wire answer_err_o,
+    // entry at the head of the tracking queue
+    output wire [`RGV_XLEN-1:0] front_addr_o,
+    output wire [JW_W-1:0] front_jw_o,
+    output wire [EL_W-1:0] front_elem_o,
+    output wire front_single_o,
+    output wire [`RGV_EG_BYTES-1:0] front_strb_o,
+    // 16-byte blocks of the valid entries, for the read hold
+    output wire [DEPTH-1:0] block_valid_o,
+    output wire [DEPTH*BLOCK_W-1:0] block_addr_o,
+    // AXI4 write channels
+    output wire [`RGV_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`RGV_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [`RGV_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [`RGV_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`RGV_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire m_axi_awvalid,
+    input wire m_axi_awready,
+    output wire [`RGV_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`RGV_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire m_axi_wlast,
+    output wire m_axi_wvalid,
+    input wire m_axi_wready,
+    input wire [`RGV_AXI_ID_W-1:0] m_axi_bid,
+    input wire [`RGV_AXI_RESP_W-1:0] m_axi_bresp,
+    input wire m_axi_bvalid,
+    output wire m_axi_bready
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer SLOT_W = 3;  // store buffer slot;
-  localparam integer EL_W = 10;  // element index, 0 to 512;
-
-  localparam integer DEPTH = 8;
   localparam integer PTR_W = 3;
-  localparam integer CNT_W = 4;
   localparam integer REC_W = 55;  // {single, elem, jw, addr}
-  localparam integer JW_W = 12;
-  localparam integer BLOCK_W = 28;  // address of a 16-byte block
   localparam [CNT_W-1:0] MAX_OUT = 4'd8;
   localparam [1:0] BURST_INCR = 2'b01;
-
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // transaction from the address generator
-  input wire take_i;
-  input wire [RGV_XLEN-1:0] addr_i;
-  input wire [RGV_AXI_SIZE_W-1:0] size_i;
-  input wire [JW_W-1:0] jw_i;
-  input wire [RGV_EG_BYTES-1:0] lanes_i;
-  input wire [EL_W-1:0] elem_i;
-  input wire single_i;
-  output wire free_o;
-
-  // control
-  input wire flush_i;
-  input wire cancel_i;  // withdraw a write that is not yet on the bus (flush does too)
-  input wire retry_i;  // the transaction retries part of the failed beat
-  input wire fault_keep_i;  // the answer in the response stage is the failed beat
-
-  // store buffer fill
-  input wire fill_i;
-  input wire [SLOT_W-1:0] fill_slot_i;
-  input wire [RGV_EG_W-1:0] fill_data_i;
-
-  // write response
-  output wire rsp_valid_o;
-  output wire rsp_err_o;
-  output wire [RGV_XLEN-1:0] rsp_addr_o;
-  output wire [JW_W-1:0] rsp_jw_o;
-  output wire [EL_W-1:0] rsp_elem_o;
-  output wire rsp_single_o;
-
-  output wire err_now_o;  // an error answer of this instruction arrives this cycle
-
-  // oldest unacknowledged write
-  output wire head_valid_o;
-  output wire [EL_W-1:0] head_elem_o;
-  output wire empty_o;
-  output wire owed_o;
-
-  // write tail
-  input wire tail_keep_i;  // a write answered with an error is pushed back as it pops
-  input wire tail_hold_i;  // answers belong to retries and pop nothing
-  input wire tail_drop_i;  // the entry at the head is resolved
-  input wire tail_clear_i;
-  input wire tail_take_i;  // a retry or resend of the entry at the head, never pushed
-  input wire [RGV_XLEN-1:0] tail_addr_i;
-  input wire [RGV_AXI_SIZE_W-1:0] tail_size_i;
-  input wire [RGV_EG_BYTES-1:0] tail_lanes_i;
-  output wire idle_o;  // every write taken has been accepted on AW and W
-  output wire room_o;  // a write taken now is offered in the next cycle
-  output wire [CNT_W-1:0] count_o;
-  output wire pop_o;
-  output wire retry_answer_o;
-  output wire answer_err_o;
-
-  // entry at the head of the tracking queue
-  output wire [RGV_XLEN-1:0] front_addr_o;
-  output wire [JW_W-1:0] front_jw_o;
-  output wire [EL_W-1:0] front_elem_o;
-  output wire front_single_o;
-  output wire [RGV_EG_BYTES-1:0] front_strb_o;
-
-  // 16-byte blocks of the valid entries, for the read hold
-  output wire [DEPTH-1:0] block_valid_o;
-  output wire [DEPTH*BLOCK_W-1:0] block_addr_o;
-
-  // AXI4 write channels
-  output wire [RGV_AXI_ID_W-1:0] m_axi_awid;
-  output wire [RGV_AXI_ADDR_W-1:0] m_axi_awaddr;
-  output wire [RGV_AXI_LEN_W-1:0] m_axi_awlen;
-  output wire [RGV_AXI_SIZE_W-1:0] m_axi_awsize;
-  output wire [RGV_AXI_BURST_W-1:0] m_axi_awburst;
-  output wire m_axi_awvalid;
-  input wire m_axi_awready;
-  output wire [RGV_AXI_DATA_W-1:0] m_axi_wdata;
-  output wire [RGV_AXI_STRB_W-1:0] m_axi_wstrb;
-  output wire m_axi_wlast;
-  output wire m_axi_wvalid;
-  input wire m_axi_wready;
-  input wire [RGV_AXI_ID_W-1:0] m_axi_bid;
-  input wire [RGV_AXI_RESP_W-1:0] m_axi_bresp;
-  input wire m_axi_bvalid;
-  output wire m_axi_bready;
 
   wire unused_b = &{1'b0, m_axi_bid, m_axi_bresp[0]};
 

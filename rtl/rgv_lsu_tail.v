@@ -1,46 +1,51 @@
 // Load-store write tail: collects a finished store's write responses and resolves its failed writes.
-module rgv_lsu_tail (
-    clk_i,
-    rst_ni,
-    start_i,
-    rob_i,
-    base_i,
-    eew_i,
-    unit_i,
-    count_i,
-    pop_i,
-    answer_i,
-    answer_err_i,
-    free_i,
-    room_i,
-    front_addr_i,
-    front_jw_i,
-    front_elem_i,
-    front_single_i,
-    front_strb_i,
-    keep_o,
-    hold_o,
-    drop_o,
-    clear_o,
-    take_o,
-    take_addr_o,
-    take_size_o,
-    take_lanes_o,
-    busy_o,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_data_o,
-    cpl_trap_o,
-    cpl_cause_o,
-    cpl_vstart_o
+`include "rgv_widths.vh"
+
+module rgv_lsu_tail #(
+    parameter integer JW_W  = 12,  // signed register byte offset
+    parameter integer EL_W  = 10,  // element index, 0 to 512
+    parameter integer CNT_W = 4,
+    parameter integer LANES = 16
+) (
+    input  wire                       clk_i,
+    input  wire                       rst_ni,
+    // hand-off from the main context
+    input  wire                       start_i,
+    input  wire [     `RGV_ROB_W-1:0] rob_i,
+    input  wire [      `RGV_XLEN-1:0] base_i,
+    input  wire [     `RGV_EEW_W-1:0] eew_i,
+    input  wire                       unit_i,
+    // write channel
+    input  wire [          CNT_W-1:0] count_i,
+    input  wire                       pop_i,
+    input  wire                       answer_i,        // answer of a retry or resend
+    input  wire                       answer_err_i,
+    input  wire                       free_i,
+    input  wire                       room_i,
+    input  wire [      `RGV_XLEN-1:0] front_addr_i,
+    input  wire [           JW_W-1:0] front_jw_i,
+    input  wire [           EL_W-1:0] front_elem_i,
+    input  wire                       front_single_i,
+    input  wire [          LANES-1:0] front_strb_i,
+    output wire                       keep_o,
+    output wire                       hold_o,
+    output wire                       drop_o,
+    output wire                       clear_o,
+    output wire                       take_o,
+    output wire [      `RGV_XLEN-1:0] take_addr_o,
+    output wire [`RGV_AXI_SIZE_W-1:0] take_size_o,
+    output wire [          LANES-1:0] take_lanes_o,
+    // status and completion
+    output wire                       busy_o,
+    output wire                       cpl_valid_o,
+    output wire [     `RGV_ROB_W-1:0] cpl_rob_o,
+    output wire [      `RGV_XLEN-1:0] cpl_data_o,
+    output wire                       cpl_trap_o,
+    output wire [   `RGV_CAUSE_W-1:0] cpl_cause_o,
+    output wire [  `RGV_VSTART_W-1:0] cpl_vstart_o
 );
 
   `include "rgv_defines.vh"
-
-  localparam integer JW_W = 12;  // signed register byte offset
-  localparam integer EL_W = 10;  // element index, 0 to 512
-  localparam integer CNT_W = 4;
-  localparam integer LANES = 16;
 
   localparam [2:0] T_IDLE = 3'd0;
   localparam [2:0] T_COLLECT = 3'd1;  // every write on the bus is answered first
@@ -51,46 +56,6 @@ module rgv_lsu_tail (
   localparam [2:0] T_CPL = 3'd6;
 
   localparam [RGV_AXI_SIZE_W-1:0] BEAT_SIZE = 3'd4;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // hand-off from the main context
-  input wire start_i;
-  input wire [RGV_ROB_W-1:0] rob_i;
-  input wire [RGV_XLEN-1:0] base_i;
-  input wire [RGV_EEW_W-1:0] eew_i;
-  input wire unit_i;
-
-  // write channel
-  input wire [CNT_W-1:0] count_i;
-  input wire pop_i;
-  input wire answer_i;  // answer of a retry or resend
-  input wire answer_err_i;
-  input wire free_i;
-  input wire room_i;
-  input wire [RGV_XLEN-1:0] front_addr_i;
-  input wire [JW_W-1:0] front_jw_i;
-  input wire [EL_W-1:0] front_elem_i;
-  input wire front_single_i;
-  input wire [LANES-1:0] front_strb_i;
-  output wire keep_o;
-  output wire hold_o;
-  output wire drop_o;
-  output wire clear_o;
-  output wire take_o;
-  output wire [RGV_XLEN-1:0] take_addr_o;
-  output wire [RGV_AXI_SIZE_W-1:0] take_size_o;
-  output wire [LANES-1:0] take_lanes_o;
-
-  // status and completion
-  output wire busy_o;
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire [RGV_XLEN-1:0] cpl_data_o;
-  output wire cpl_trap_o;
-  output wire [RGV_CAUSE_W-1:0] cpl_cause_o;
-  output wire [RGV_VSTART_W-1:0] cpl_vstart_o;
 
   // Lanes of the element whose lowest lane is the single bit of low. An element at an
   // aligned base starts at a multiple of its width, so it covers the lanes above low.

@@ -1,81 +1,89 @@
 // Raglan-VPU multiply unit: sequencer, pipeline control, mask buffer and write-back registers.
+`include "rgv_widths.vh"
+
 module rgv_mul (
-    clk_i,
-    rst_ni,
-    ds_valid_i,
-    ex_busy_o,
-    ds_op_i,
-    ds_masked_i,
-    ds_opnd_i,
-    ds_wide_vs2_i,
-    ds_vd_i,
-    ds_vs1_i,
-    ds_vs2_i,
-    ds_scalar_i,
-    ds_sew_i,
-    ds_lmul_i,
-    ds_vl_i,
-    ds_vstart_i,
-    ds_vxrm_i,
-    ds_rob_i,
-    ds_chk_i,
-    ds_prod_i,
-    ds_war_valid_i,
-    ds_war_rob_i,
-    ds_first_hold_i,
-    ex_idle_o,
-    st_valid_i,
-    st_op_i,
-    st_masked_i,
-    st_opnd_i,
-    st_wide_vs2_i,
-    st_vd_i,
-    st_vs1_i,
-    st_vs2_i,
-    st_scalar_i,
-    st_sew_i,
-    st_lmul_i,
-    st_vl_i,
-    st_vstart_i,
-    st_vxrm_i,
-    st_chk_i,
-    gr_req_o,
-    gr_first_o,
-    gr_rd_en_o,
-    gr_rd_addr_o,
-    gr_rd_chk_o,
-    gr_wr_en_o,
-    gr_wr_addr_o,
-    gr_rob_o,
-    gr_prod_o,
-    gr_wr_ok_o,
-    gr_gnt_i,
-    ex_opd_i,
-    wb_data_o,
-    wb_bmask_o,
-    sat_valid_o,
-    sat_rob_o,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_valid_i,
-    cpl_rob_i,
-    ex_pub_valid_o,
-    ex_pub_rob_o,
-    ex_pub_pos_o,
-    ex_pub_done_valid_o,
-    ex_pub_done_rob_o,
-    ex_pub_valid_i,
-    ex_pub_rob_i,
-    ex_pub_pos_i,
-    ex_pub_done_valid_i,
-    ex_pub_done_rob_i,
-    rp_kill_i,
-    rp_squash_i,
-    rp_wbkill_i,
-    flush_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o
+    input  wire                             clk_i,
+    input  wire                             rst_ni,
+    // dispatch
+    input  wire                             ds_valid_i,
+    output wire                             ex_busy_o,
+    input  wire [            `RGV_OP_W-1:0] ds_op_i,
+    input  wire                             ds_masked_i,
+    input  wire [          `RGV_OPND_W-1:0] ds_opnd_i,
+    input  wire                             ds_wide_vs2_i,
+    input  wire [           `RGV_REG_W-1:0] ds_vd_i,
+    input  wire [           `RGV_REG_W-1:0] ds_vs1_i,
+    input  wire [           `RGV_REG_W-1:0] ds_vs2_i,
+    input  wire [            `RGV_XLEN-1:0] ds_scalar_i,
+    input  wire [           `RGV_SEW_W-1:0] ds_sew_i,
+    input  wire [          `RGV_LMUL_W-1:0] ds_lmul_i,
+    input  wire [            `RGV_VL_W-1:0] ds_vl_i,
+    input  wire [        `RGV_VSTART_W-1:0] ds_vstart_i,
+    input  wire [          `RGV_VXRM_W-1:0] ds_vxrm_i,
+    input  wire [           `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire [           `RGV_CHK_W-1:0] ds_chk_i,
+    input  wire [           `RGV_NUNIT-1:0] ds_prod_i,
+    input  wire [             `RGV_NAL-1:0] ds_war_valid_i,
+    input  wire [  `RGV_NAL*`RGV_ROB_W-1:0] ds_war_rob_i,
+    input  wire                             ds_first_hold_i,
+    output wire                             ex_idle_o,
+    // staging
+    input  wire                             st_valid_i,
+    input  wire [            `RGV_OP_W-1:0] st_op_i,
+    input  wire                             st_masked_i,
+    input  wire [          `RGV_OPND_W-1:0] st_opnd_i,
+    input  wire                             st_wide_vs2_i,
+    input  wire [           `RGV_REG_W-1:0] st_vd_i,
+    input  wire [           `RGV_REG_W-1:0] st_vs1_i,
+    input  wire [           `RGV_REG_W-1:0] st_vs2_i,
+    input  wire [            `RGV_XLEN-1:0] st_scalar_i,
+    input  wire [           `RGV_SEW_W-1:0] st_sew_i,
+    input  wire [          `RGV_LMUL_W-1:0] st_lmul_i,
+    input  wire [            `RGV_VL_W-1:0] st_vl_i,
+    input  wire [        `RGV_VSTART_W-1:0] st_vstart_i,
+    input  wire [          `RGV_VXRM_W-1:0] st_vxrm_i,
+    input  wire [           `RGV_CHK_W-1:0] st_chk_i,
+    // micro-op request
+    output wire                             gr_req_o,
+    output wire                             gr_first_o,
+    output wire [             `RGV_NRD-1:0] gr_rd_en_o,
+    output wire [      `RGV_RD_ADDRS_W-1:0] gr_rd_addr_o,
+    output wire [             `RGV_NRD-1:0] gr_rd_chk_o,
+    output wire                             gr_wr_en_o,
+    output wire [           `RGV_EGA_W-1:0] gr_wr_addr_o,
+    output wire [           `RGV_ROB_W-1:0] gr_rob_o,
+    output wire [           `RGV_NUNIT-1:0] gr_prod_o,
+    output wire                             gr_wr_ok_o,
+    input  wire                             gr_gnt_i,
+    // operands and write-back
+    input  wire [         `RGV_OPNDS_W-1:0] ex_opd_i,
+    output wire [            `RGV_EG_W-1:0] wb_data_o,
+    output wire [            `RGV_EG_W-1:0] wb_bmask_o,
+    output wire                             sat_valid_o,
+    output wire [           `RGV_ROB_W-1:0] sat_rob_o,
+    output wire                             cpl_valid_o,
+    output wire [           `RGV_ROB_W-1:0] cpl_rob_o,
+    // completions of every unit and positions of the aligned units
+    input  wire [           `RGV_NUNIT-1:0] cpl_valid_i,
+    input  wire [`RGV_NUNIT*`RGV_ROB_W-1:0] cpl_rob_i,
+    output wire                             ex_pub_valid_o,
+    output wire [           `RGV_ROB_W-1:0] ex_pub_rob_o,
+    output wire [           `RGV_POS_W-1:0] ex_pub_pos_o,
+    output wire                             ex_pub_done_valid_o,
+    output wire [           `RGV_ROB_W-1:0] ex_pub_done_rob_o,
+    input  wire [             `RGV_NAL-1:0] ex_pub_valid_i,
+    input  wire [  `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_rob_i,
+    input  wire [  `RGV_NAL*`RGV_POS_W-1:0] ex_pub_pos_i,
+    input  wire [             `RGV_NAL-1:0] ex_pub_done_valid_i,
+    input  wire [  `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_done_rob_i,
+    // replay, trap and flush
+    input  wire                             rp_kill_i,
+    input  wire                             rp_squash_i,
+    input  wire                             rp_wbkill_i,
+    input  wire                             flush_i,
+    output wire                             stop_valid_o,
+    output wire [           `RGV_ROB_W-1:0] stop_rob_o,
+    output wire [        `RGV_VSTART_W-1:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
@@ -91,97 +99,6 @@ module rgv_mul (
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
   localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
   localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
-  localparam integer NAL = 3;  // aligned units: ALU 0, ALU 1, multiply
-  localparam integer POS_W = GEG_W + 1;  // published position, 0 to 32
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // dispatch
-  input wire ds_valid_i;
-  output wire ex_busy_o;
-  input wire [RGV_OP_W-1:0] ds_op_i;
-  input wire ds_masked_i;
-  input wire [RGV_OPND_W-1:0] ds_opnd_i;
-  input wire ds_wide_vs2_i;
-  input wire [RGV_REG_W-1:0] ds_vd_i;
-  input wire [RGV_REG_W-1:0] ds_vs1_i;
-  input wire [RGV_REG_W-1:0] ds_vs2_i;
-  input wire [RGV_XLEN-1:0] ds_scalar_i;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire [RGV_LMUL_W-1:0] ds_lmul_i;
-  input wire [RGV_VL_W-1:0] ds_vl_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire [RGV_VXRM_W-1:0] ds_vxrm_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_CHK_W-1:0] ds_chk_i;
-  input wire [RGV_NUNIT-1:0] ds_prod_i;
-  input wire [NAL-1:0] ds_war_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ds_war_rob_i;
-  input wire ds_first_hold_i;
-  output wire ex_idle_o;
-
-  // staging
-  input wire st_valid_i;
-  input wire [RGV_OP_W-1:0] st_op_i;
-  input wire st_masked_i;
-  input wire [RGV_OPND_W-1:0] st_opnd_i;
-  input wire st_wide_vs2_i;
-  input wire [RGV_REG_W-1:0] st_vd_i;
-  input wire [RGV_REG_W-1:0] st_vs1_i;
-  input wire [RGV_REG_W-1:0] st_vs2_i;
-  input wire [RGV_XLEN-1:0] st_scalar_i;
-  input wire [RGV_SEW_W-1:0] st_sew_i;
-  input wire [RGV_LMUL_W-1:0] st_lmul_i;
-  input wire [RGV_VL_W-1:0] st_vl_i;
-  input wire [RGV_VSTART_W-1:0] st_vstart_i;
-  input wire [RGV_VXRM_W-1:0] st_vxrm_i;
-  input wire [RGV_CHK_W-1:0] st_chk_i;
-
-  // micro-op request
-  output wire gr_req_o;
-  output wire gr_first_o;
-  output wire [RGV_NRD-1:0] gr_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
-  output wire [RGV_NRD-1:0] gr_rd_chk_o;
-  output wire gr_wr_en_o;
-  output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
-  output wire [RGV_ROB_W-1:0] gr_rob_o;
-  output wire [RGV_NUNIT-1:0] gr_prod_o;
-  output wire gr_wr_ok_o;
-  input wire gr_gnt_i;
-
-  // operands and write-back
-  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
-  output wire [RGV_EG_W-1:0] wb_data_o;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-  output wire sat_valid_o;
-  output wire [RGV_ROB_W-1:0] sat_rob_o;
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-
-  // completions of every unit and positions of the aligned units
-  input wire [RGV_NUNIT-1:0] cpl_valid_i;
-  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
-  output wire ex_pub_valid_o;
-  output wire [RGV_ROB_W-1:0] ex_pub_rob_o;
-  output wire [POS_W-1:0] ex_pub_pos_o;
-  output wire ex_pub_done_valid_o;
-  output wire [RGV_ROB_W-1:0] ex_pub_done_rob_o;
-  input wire [NAL-1:0] ex_pub_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ex_pub_rob_i;
-  input wire [NAL*POS_W-1:0] ex_pub_pos_i;
-  input wire [NAL-1:0] ex_pub_done_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ex_pub_done_rob_i;
-
-  // replay, trap and flush
-  input wire rp_kill_i;
-  input wire rp_squash_i;
-  input wire rp_wbkill_i;
-  input wire flush_i;
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
   // The instruction's fields come from the staging bus, so the dispatch bus gives only
   // the valid, the ROB index and the producer units. The multiply unit has no .wv form

@@ -1,23 +1,27 @@
 // Three-stage multiply datapath for one element group: partial products, product sum, result select.
+`include "rgv_widths.vh"
+
 module rgv_mul_dp (
-    clk_i,
-    ex1_vs2_i,
-    ex1_vs1_i,
-    ex1_vd_i,
-    ex1_scalar_i,
-    ex1_vx_i,
-    ex1_sew_i,
-    ex1_wide_i,
-    ex1_half_i,
-    ex1_a_signed_i,
-    ex1_b_signed_i,
-    ex1_high_i,
-    ex1_acc_i,
-    ex1_sub_i,
-    ex1_smul_i,
-    ex1_vxrm_i,
-    ex3_result_o,
-    ex3_sat_o
+    input  wire                     clk_i,
+    // EX1 operands and controls
+    input  wire [    `RGV_EG_W-1:0] ex1_vs2_i,
+    input  wire [    `RGV_EG_W-1:0] ex1_vs1_i,
+    input  wire [    `RGV_EG_W-1:0] ex1_vd_i,
+    input  wire [    `RGV_XLEN-1:0] ex1_scalar_i,
+    input  wire                     ex1_vx_i,
+    input  wire [   `RGV_SEW_W-1:0] ex1_sew_i,
+    input  wire                     ex1_wide_i,
+    input  wire                     ex1_half_i,
+    input  wire                     ex1_a_signed_i,
+    input  wire                     ex1_b_signed_i,
+    input  wire                     ex1_high_i,
+    input  wire                     ex1_acc_i,
+    input  wire                     ex1_sub_i,
+    input  wire                     ex1_smul_i,
+    input  wire [  `RGV_VXRM_W-1:0] ex1_vxrm_i,
+    // EX3 result
+    output wire [    `RGV_EG_W-1:0] ex3_result_o,
+    output wire [`RGV_EG_BYTES-1:0] ex3_sat_o
 );
 
   `include "rgv_defines.vh"
@@ -30,29 +34,6 @@ module rgv_mul_dp (
   localparam integer SPLIT = 9;  // low bits of the b factor, taken unsigned
   localparam integer LOW_W = PP_IN_W + SPLIT;  // a times the low bits of b
   localparam integer HIGH_W = PP_IN_W + PP_IN_W - SPLIT;  // a times the upper bits of b
-
-  input wire clk_i;
-
-  // EX1 operands and controls
-  input wire [RGV_EG_W-1:0] ex1_vs2_i;
-  input wire [RGV_EG_W-1:0] ex1_vs1_i;
-  input wire [RGV_EG_W-1:0] ex1_vd_i;
-  input wire [RGV_XLEN-1:0] ex1_scalar_i;
-  input wire ex1_vx_i;
-  input wire [RGV_SEW_W-1:0] ex1_sew_i;
-  input wire ex1_wide_i;
-  input wire ex1_half_i;
-  input wire ex1_a_signed_i;
-  input wire ex1_b_signed_i;
-  input wire ex1_high_i;
-  input wire ex1_acc_i;
-  input wire ex1_sub_i;
-  input wire ex1_smul_i;
-  input wire [RGV_VXRM_W-1:0] ex1_vxrm_i;
-
-  // EX3 result
-  output wire [RGV_EG_W-1:0] ex3_result_o;
-  output wire [RGV_EG_BYTES-1:0] ex3_sat_o;
 
   // STAGE CONTROLS
   reg [1:0] ex2_sew_q;

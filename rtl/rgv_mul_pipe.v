@@ -1,70 +1,75 @@
 // Multiply unit pipeline: RD, EX1, EX2 and EX3 stages, the mask buffer, write-back and completion.
-module rgv_mul_pipe (
-    clk_i,
-    ds_a_signed,
-    ds_acc,
-    ds_b_signed,
-    ds_high,
-    ds_masked_i,
-    ds_rob_i,
-    ds_scalar_rep,
-    ds_sew_i,
-    ds_smul,
-    ds_sub,
-    ds_vx,
-    ds_vxrm_i,
-    ds_wide,
-    ex1_live,
-    ex_opd_i,
-    first_ctx,
-    first_gnt,
-    first_single,
-    flush_i,
-    ins_a_signed_q,
-    ins_acc_q,
-    ins_b_signed_q,
-    ins_high_q,
-    ins_masked_q,
-    ins_rob_q,
-    ins_scalar_q,
-    ins_sew_q,
-    ins_smul_q,
-    ins_sub_q,
-    ins_vx_q,
-    ins_vxrm_q,
-    ins_wide_q,
-    mask_offset,
-    rd_drop,
-    rewind,
-    rst_ni,
-    seq_active_q,
-    seq_ctx_q,
-    seq_gnt,
-    seq_last_uop,
-    uop_body,
-    uop_eew,
-    uop_eg,
-    uop_end,
-    uop_mload,
-    ex1_ctx_q,
-    ex1_eg_q,
-    ex1_mload_q,
-    ex1_valid_q,
-    ex1_wr_q,
-    rd_ctx_q,
-    rd_eg_q,
-    rd_mload_q,
-    rd_valid_q,
-    rd_wr_q,
-    sat_rob_o,
-    sat_valid_o,
-    wb_bmask_o,
-    wb_data_o,
-    wb_rob_q,
-    wb_ctx_q,
-    wb_end_q,
-    wb_wr_q,
-    wb_last_q
+`include "rgv_widths.vh"
+
+module rgv_mul_pipe #(
+    parameter integer MOFF_W = 5,                 // mask window offset, in 4-bit steps
+    parameter integer END_W  = `RGV_VSTART_W + 1  // element after a destination group, up to 512
+) (
+    input  wire                     clk_i,
+    input  wire                     ds_a_signed,
+    input  wire                     ds_acc,
+    input  wire                     ds_b_signed,
+    input  wire                     ds_high,
+    input  wire                     ds_masked_i,
+    input  wire [   `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire [    `RGV_XLEN-1:0] ds_scalar_rep,
+    input  wire [   `RGV_SEW_W-1:0] ds_sew_i,
+    input  wire                     ds_smul,
+    input  wire                     ds_sub,
+    input  wire                     ds_vx,
+    input  wire [  `RGV_VXRM_W-1:0] ds_vxrm_i,
+    input  wire                     ds_wide,
+    input  wire                     ex1_live,
+    input  wire [ `RGV_OPNDS_W-1:0] ex_opd_i,
+    input  wire                     first_ctx,
+    input  wire                     first_gnt,
+    input  wire                     first_single,
+    input  wire                     flush_i,
+    input  wire                     ins_a_signed_q,
+    input  wire                     ins_acc_q,
+    input  wire                     ins_b_signed_q,
+    input  wire                     ins_high_q,
+    input  wire                     ins_masked_q,
+    input  wire [   `RGV_ROB_W-1:0] ins_rob_q,
+    input  wire [    `RGV_XLEN-1:0] ins_scalar_q,
+    input  wire [              1:0] ins_sew_q,
+    input  wire                     ins_smul_q,
+    input  wire                     ins_sub_q,
+    input  wire                     ins_vx_q,
+    input  wire [              1:0] ins_vxrm_q,
+    input  wire                     ins_wide_q,
+    input  wire [       MOFF_W-1:0] mask_offset,
+    input  wire                     rd_drop,
+    input  wire                     rewind,
+    input  wire                     rst_ni,
+    input  wire                     seq_active_q,
+    input  wire                     seq_ctx_q,
+    input  wire                     seq_gnt,
+    input  wire                     seq_last_uop,
+    input  wire [`RGV_EG_BYTES-1:0] uop_body,
+    input  wire [              1:0] uop_eew,
+    input  wire [   `RGV_GEG_W-1:0] uop_eg,
+    input  wire [        END_W-1:0] uop_end,
+    input  wire                     uop_mload,
+    output reg                      ex1_ctx_q,
+    output reg  [   `RGV_GEG_W-1:0] ex1_eg_q,
+    output reg                      ex1_mload_q,
+    output reg                      ex1_valid_q,
+    output reg                      ex1_wr_q,
+    output reg                      rd_ctx_q,
+    output reg  [   `RGV_GEG_W-1:0] rd_eg_q,
+    output reg                      rd_mload_q,
+    output reg                      rd_valid_q,
+    output reg                      rd_wr_q,
+    output wire [   `RGV_ROB_W-1:0] sat_rob_o,
+    output wire                     sat_valid_o,
+    output wire [    `RGV_EG_W-1:0] wb_bmask_o,
+    output wire [    `RGV_EG_W-1:0] wb_data_o,
+    output reg  [   `RGV_ROB_W-1:0] wb_rob_q,
+    output reg                      wb_ctx_q,
+    output reg  [        END_W-1:0] wb_end_q,
+    output reg                      wb_wr_q,
+    output reg                      wb_last_q        // the last write-back of an instruction
 );
 
   `include "rgv_defines.vh"
@@ -72,72 +77,8 @@ module rgv_mul_pipe (
   localparam integer EG_W = RGV_EG_W;
   localparam integer EG_BYTES = RGV_EG_BYTES;
   localparam integer ROB_W = RGV_ROB_W;
-  localparam integer VSTART_W = RGV_VSTART_W;
   localparam integer XLEN = RGV_XLEN;
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
-  localparam integer MOFF_W = 5;  // mask window offset, in 4-bit steps
-  localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
-
-  input wire clk_i;
-  input wire ds_a_signed;
-  input wire ds_acc;
-  input wire ds_b_signed;
-  input wire ds_high;
-  input wire ds_masked_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [XLEN-1:0] ds_scalar_rep;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire ds_smul;
-  input wire ds_sub;
-  input wire ds_vx;
-  input wire [RGV_VXRM_W-1:0] ds_vxrm_i;
-  input wire ds_wide;
-  input wire ex1_live;
-  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
-  input wire first_ctx;
-  input wire first_gnt;
-  input wire first_single;
-  input wire flush_i;
-  input wire ins_a_signed_q;
-  input wire ins_acc_q;
-  input wire ins_b_signed_q;
-  input wire ins_high_q;
-  input wire ins_masked_q;
-  input wire [ROB_W-1:0] ins_rob_q;
-  input wire [XLEN-1:0] ins_scalar_q;
-  input wire [1:0] ins_sew_q;
-  input wire ins_smul_q;
-  input wire ins_sub_q;
-  input wire ins_vx_q;
-  input wire [1:0] ins_vxrm_q;
-  input wire ins_wide_q;
-  input wire [MOFF_W-1:0] mask_offset;
-  input wire rd_drop;
-  input wire rewind;
-  input wire rst_ni;
-  input wire seq_active_q;
-  input wire seq_ctx_q;
-  input wire seq_gnt;
-  input wire seq_last_uop;
-  input wire [EG_BYTES-1:0] uop_body;
-  input wire [1:0] uop_eew;
-  input wire [GEG_W-1:0] uop_eg;
-  input wire [END_W-1:0] uop_end;
-  input wire uop_mload;
-  output reg ex1_ctx_q;
-  output reg [GEG_W-1:0] ex1_eg_q;
-  output reg ex1_mload_q;
-  output reg ex1_valid_q;
-  output reg ex1_wr_q;
-  output reg [GEG_W-1:0] rd_eg_q;
-  output reg rd_mload_q;
-  output reg rd_valid_q;
-  output reg rd_ctx_q;
-  output reg rd_wr_q;
-  output wire [RGV_ROB_W-1:0] sat_rob_o;
-  output wire sat_valid_o;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-  output wire [RGV_EG_W-1:0] wb_data_o;
 
   // RD STAGE
 
@@ -404,12 +345,7 @@ module rgv_mul_pipe (
   // WRITE-BACK REGISTERS
   reg [EG_W-1:0] wb_data_q;
   reg [EG_BYTES-1:0] wb_bytes_q;
-  output reg wb_wr_q;
-  output reg [END_W-1:0] wb_end_q;
   reg sat_valid_q;
-  output reg [ROB_W-1:0] wb_rob_q;
-  output reg wb_ctx_q;
-  output reg wb_last_q;  // the last write-back of an instruction
 
   always @(posedge clk_i) begin
     wb_data_q <= ex3_result;

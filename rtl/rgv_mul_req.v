@@ -1,37 +1,27 @@
 // Multiply request fields of one micro-op: reads, check bits and write address.
-module rgv_mul_req (
-    eg_i,
-    mload_i,
-    eew_i,
-    wide_i,
-    acc_i,
-    vx_i,
-    chk_i,
-    vs2_i,
-    vs1_i,
-    vd_i,
-    request_o
+`include "rgv_widths.vh"
+
+module rgv_mul_req #(
+    parameter integer REQ_W = 3 + 3 + 3 * `RGV_EGA_W + 1 + `RGV_EGA_W
+) (
+    input  wire [`RGV_GEG_W-1:0] eg_i,
+    input  wire                  mload_i,
+    input  wire [           1:0] eew_i,
+    input  wire                  wide_i,
+    input  wire                  acc_i,
+    input  wire                  vx_i,
+    input  wire [           3:0] chk_i,
+    input  wire [`RGV_REG_W-1:0] vs2_i,
+    input  wire [`RGV_REG_W-1:0] vs1_i,
+    input  wire [`RGV_REG_W-1:0] vd_i,
+    output reg  [     REQ_W-1:0] request_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EGA_W = RGV_EGA_W;
-  localparam integer REG_W = RGV_REG_W;
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
   localparam integer MEG_W = 2;  // element group of v0
-  localparam integer REQ_W = 3 + 3 + 3 * EGA_W + 1 + EGA_W;
-
-  input wire [GEG_W-1:0] eg_i;
-  input wire mload_i;
-  input wire [1:0] eew_i;
-  input wire wide_i;
-  input wire acc_i;
-  input wire vx_i;
-  input wire [3:0] chk_i;
-  input wire [REG_W-1:0] vs2_i;
-  input wire [REG_W-1:0] vs1_i;
-  input wire [REG_W-1:0] vd_i;
-  output reg [REQ_W-1:0] request_o;
 
   reg [GEG_W-1:0] src_eg;
   reg [EGA_W-1:0] vd_addr;

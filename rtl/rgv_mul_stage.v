@@ -1,105 +1,62 @@
 // Multiply staging: decode of the staged instruction and its first and second micro-op requests.
-module rgv_mul_stage (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    st_valid_i,
-    st_op_i,
-    st_masked_i,
-    st_opnd_i,
-    st_vd_i,
-    st_vs1_i,
-    st_vs2_i,
-    st_scalar_i,
-    st_sew_i,
-    st_vl_i,
-    st_vstart_i,
-    st_vxrm_i,
-    st_chk_i,
-    stg_vd_o,
-    stg_vs1_o,
-    stg_vs2_o,
-    stg_sew_o,
-    stg_vl_o,
-    stg_vstart_o,
-    stg_vxrm_o,
-    stg_chk_o,
-    stg_masked_o,
-    stg_wide_o,
-    stg_acc_o,
-    stg_a_signed_o,
-    stg_b_signed_o,
-    stg_high_o,
-    stg_sub_o,
-    stg_smul_o,
-    stg_vx_o,
-    stg_eew_o,
-    stg_work_o,
-    stg_first_eg_o,
-    stg_last_eg_o,
-    stg_scalar_rep_o,
-    stg_request_o,
-    second_eg_o,
-    second_request_o
+`include "rgv_widths.vh"
+
+module rgv_mul_stage #(
+    parameter integer REQ_W = 3 + 3 + 3 * `RGV_EGA_W + 1 + `RGV_EGA_W
+) (
+    input  wire                     clk_i,
+    input  wire                     rst_ni,
+    input  wire                     flush_i,
+    input  wire                     ds_valid_i,
+    // staging
+    input  wire                     st_valid_i,
+    input  wire [    `RGV_OP_W-1:0] st_op_i,
+    input  wire                     st_masked_i,
+    input  wire [  `RGV_OPND_W-1:0] st_opnd_i,
+    input  wire [   `RGV_REG_W-1:0] st_vd_i,
+    input  wire [   `RGV_REG_W-1:0] st_vs1_i,
+    input  wire [   `RGV_REG_W-1:0] st_vs2_i,
+    input  wire [    `RGV_XLEN-1:0] st_scalar_i,
+    input  wire [   `RGV_SEW_W-1:0] st_sew_i,
+    input  wire [    `RGV_VL_W-1:0] st_vl_i,
+    input  wire [`RGV_VSTART_W-1:0] st_vstart_i,
+    input  wire [  `RGV_VXRM_W-1:0] st_vxrm_i,
+    input  wire [   `RGV_CHK_W-1:0] st_chk_i,
+    // staged instruction, first and second micro-ops
+    output wire [   `RGV_REG_W-1:0] stg_vd_o,
+    output wire [   `RGV_REG_W-1:0] stg_vs1_o,
+    output wire [   `RGV_REG_W-1:0] stg_vs2_o,
+    output wire [              1:0] stg_sew_o,
+    output wire [    `RGV_VL_W-1:0] stg_vl_o,
+    output wire [`RGV_VSTART_W-1:0] stg_vstart_o,
+    output wire [              1:0] stg_vxrm_o,
+    output wire [              3:0] stg_chk_o,
+    output wire                     stg_masked_o,
+    output wire                     stg_wide_o,
+    output wire                     stg_acc_o,
+    output wire                     stg_a_signed_o,
+    output wire                     stg_b_signed_o,
+    output wire                     stg_high_o,
+    output wire                     stg_sub_o,
+    output wire                     stg_smul_o,
+    output wire                     stg_vx_o,
+    output wire [              1:0] stg_eew_o,
+    output wire                     stg_work_o,
+    output wire [   `RGV_GEG_W-1:0] stg_first_eg_o,
+    output wire [   `RGV_GEG_W-1:0] stg_last_eg_o,
+    output wire [    `RGV_XLEN-1:0] stg_scalar_rep_o,
+    output wire [        REQ_W-1:0] stg_request_o,
+    output wire [   `RGV_GEG_W-1:0] second_eg_o,
+    output wire [        REQ_W-1:0] second_request_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer EGA_W = RGV_EGA_W;
   localparam integer REG_W = RGV_REG_W;
   localparam integer VL_W = RGV_VL_W;
   localparam integer VSTART_W = RGV_VSTART_W;
   localparam integer XLEN = RGV_XLEN;
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
-  localparam integer REQ_W = 3 + 3 + 3 * EGA_W + 1 + EGA_W;
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-  input wire ds_valid_i;
-
-  // staging
-  input wire st_valid_i;
-  input wire [RGV_OP_W-1:0] st_op_i;
-  input wire st_masked_i;
-  input wire [RGV_OPND_W-1:0] st_opnd_i;
-  input wire [RGV_REG_W-1:0] st_vd_i;
-  input wire [RGV_REG_W-1:0] st_vs1_i;
-  input wire [RGV_REG_W-1:0] st_vs2_i;
-  input wire [RGV_XLEN-1:0] st_scalar_i;
-  input wire [RGV_SEW_W-1:0] st_sew_i;
-  input wire [RGV_VL_W-1:0] st_vl_i;
-  input wire [RGV_VSTART_W-1:0] st_vstart_i;
-  input wire [RGV_VXRM_W-1:0] st_vxrm_i;
-  input wire [RGV_CHK_W-1:0] st_chk_i;
-
-  // staged instruction, first and second micro-ops
-  output wire [REG_W-1:0] stg_vd_o;
-  output wire [REG_W-1:0] stg_vs1_o;
-  output wire [REG_W-1:0] stg_vs2_o;
-  output wire [1:0] stg_sew_o;
-  output wire [VL_W-1:0] stg_vl_o;
-  output wire [VSTART_W-1:0] stg_vstart_o;
-  output wire [1:0] stg_vxrm_o;
-  output wire [3:0] stg_chk_o;
-  output wire stg_masked_o;
-  output wire stg_wide_o;
-  output wire stg_acc_o;
-  output wire stg_a_signed_o;
-  output wire stg_b_signed_o;
-  output wire stg_high_o;
-  output wire stg_sub_o;
-  output wire stg_smul_o;
-  output wire stg_vx_o;
-  output wire [1:0] stg_eew_o;
-  output wire stg_work_o;
-  output wire [GEG_W-1:0] stg_first_eg_o;
-  output wire [GEG_W-1:0] stg_last_eg_o;
-  output wire [XLEN-1:0] stg_scalar_rep_o;
-  output wire [REQ_W-1:0] stg_request_o;
-  output wire [GEG_W-1:0] second_eg_o;
-  output wire [REQ_W-1:0] second_request_o;
 
   // STAGING DECODE
   wire st_wide = (st_op_i == RGV_MUL_WMUL) | (st_op_i == RGV_MUL_WMULU) | (st_op_i == RGV_MUL_WMULSU);

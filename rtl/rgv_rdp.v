@@ -1,51 +1,57 @@
 // Raglan-VPU reduction and permute unit: sequencer, pipeline control, mask buffer and accumulator.
+`include "rgv_widths.vh"
+
 module rgv_rdp (
-    clk_i,
-    rst_ni,
-    ds_valid_i,
-    ex_busy_o,
-    ex_idle_o,
-    ds_op_i,
-    ds_masked_i,
-    ds_opnd_i,
-    ds_wide_vs2_i,
-    ds_vd_i,
-    ds_vs1_i,
-    ds_vs2_i,
-    ds_scalar_i,
-    ds_sew_i,
-    ds_lmul_i,
-    ds_vl_i,
-    ds_vstart_i,
-    ds_vxrm_i,
-    ds_rob_i,
-    ds_chk_i,
-    ds_prod_i,
-    gr_req_o,
-    gr_rd_en_o,
-    gr_rd_addr_o,
-    gr_rd_chk_o,
-    gr_wr_en_o,
-    gr_wr_addr_o,
-    gr_rob_o,
-    gr_prod_o,
-    gr_wr_ok_o,
-    gr_gnt_i,
-    ex_opd_i,
-    wb_data_o,
-    wb_bmask_o,
-    sat_valid_o,
-    sat_rob_o,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_data_o,
-    rp_kill_i,
-    rp_squash_i,
-    rp_wbkill_i,
-    flush_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o
+    input  wire                       clk_i,
+    input  wire                       rst_ni,
+    // dispatch
+    input  wire                       ds_valid_i,
+    output wire                       ex_busy_o,
+    output wire                       ex_idle_o,
+    input  wire [      `RGV_OP_W-1:0] ds_op_i,
+    input  wire                       ds_masked_i,
+    input  wire [    `RGV_OPND_W-1:0] ds_opnd_i,
+    input  wire                       ds_wide_vs2_i,
+    input  wire [     `RGV_REG_W-1:0] ds_vd_i,
+    input  wire [     `RGV_REG_W-1:0] ds_vs1_i,
+    input  wire [     `RGV_REG_W-1:0] ds_vs2_i,
+    input  wire [      `RGV_XLEN-1:0] ds_scalar_i,
+    input  wire [     `RGV_SEW_W-1:0] ds_sew_i,
+    input  wire [    `RGV_LMUL_W-1:0] ds_lmul_i,
+    input  wire [      `RGV_VL_W-1:0] ds_vl_i,
+    input  wire [  `RGV_VSTART_W-1:0] ds_vstart_i,
+    input  wire [    `RGV_VXRM_W-1:0] ds_vxrm_i,
+    input  wire [     `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire [     `RGV_CHK_W-1:0] ds_chk_i,
+    input  wire [     `RGV_NUNIT-1:0] ds_prod_i,
+    // micro-op request
+    output wire                       gr_req_o,
+    output wire [       `RGV_NRD-1:0] gr_rd_en_o,
+    output wire [`RGV_RD_ADDRS_W-1:0] gr_rd_addr_o,
+    output wire [       `RGV_NRD-1:0] gr_rd_chk_o,
+    output wire                       gr_wr_en_o,
+    output wire [     `RGV_EGA_W-1:0] gr_wr_addr_o,
+    output wire [     `RGV_ROB_W-1:0] gr_rob_o,
+    output wire [     `RGV_NUNIT-1:0] gr_prod_o,
+    output wire                       gr_wr_ok_o,
+    input  wire                       gr_gnt_i,
+    // operands, write-back and completion
+    input  wire [   `RGV_OPNDS_W-1:0] ex_opd_i,
+    output wire [      `RGV_EG_W-1:0] wb_data_o,
+    output wire [      `RGV_EG_W-1:0] wb_bmask_o,
+    output wire                       sat_valid_o,
+    output wire [     `RGV_ROB_W-1:0] sat_rob_o,
+    output wire                       cpl_valid_o,
+    output wire [     `RGV_ROB_W-1:0] cpl_rob_o,
+    output wire [      `RGV_XLEN-1:0] cpl_data_o,
+    // replay, trap and flush
+    input  wire                       rp_kill_i,
+    input  wire                       rp_squash_i,
+    input  wire                       rp_wbkill_i,
+    input  wire                       flush_i,
+    output wire                       stop_valid_o,
+    output wire [     `RGV_ROB_W-1:0] stop_rob_o,
+    output wire [  `RGV_VSTART_W-1:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
@@ -85,61 +91,6 @@ module rgv_rdp (
   localparam integer FN_SIGNED = 0;
   localparam integer FN_MAX = 1;
   localparam integer FN_SUM = 2;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // dispatch
-  input wire ds_valid_i;
-  output wire ex_busy_o;
-  output wire ex_idle_o;
-  input wire [RGV_OP_W-1:0] ds_op_i;
-  input wire ds_masked_i;
-  input wire [RGV_OPND_W-1:0] ds_opnd_i;
-  input wire ds_wide_vs2_i;
-  input wire [RGV_REG_W-1:0] ds_vd_i;
-  input wire [RGV_REG_W-1:0] ds_vs1_i;
-  input wire [RGV_REG_W-1:0] ds_vs2_i;
-  input wire [RGV_XLEN-1:0] ds_scalar_i;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire [RGV_LMUL_W-1:0] ds_lmul_i;
-  input wire [RGV_VL_W-1:0] ds_vl_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire [RGV_VXRM_W-1:0] ds_vxrm_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_CHK_W-1:0] ds_chk_i;
-  input wire [RGV_NUNIT-1:0] ds_prod_i;
-
-  // micro-op request
-  output wire gr_req_o;
-  output wire [RGV_NRD-1:0] gr_rd_en_o;
-  output wire [RGV_RD_ADDRS_W-1:0] gr_rd_addr_o;
-  output wire [RGV_NRD-1:0] gr_rd_chk_o;
-  output wire gr_wr_en_o;
-  output wire [RGV_EGA_W-1:0] gr_wr_addr_o;
-  output wire [RGV_ROB_W-1:0] gr_rob_o;
-  output wire [RGV_NUNIT-1:0] gr_prod_o;
-  output wire gr_wr_ok_o;
-  input wire gr_gnt_i;
-
-  // operands, write-back and completion
-  input wire [RGV_OPNDS_W-1:0] ex_opd_i;
-  output wire [RGV_EG_W-1:0] wb_data_o;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-  output wire sat_valid_o;
-  output wire [RGV_ROB_W-1:0] sat_rob_o;
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire [RGV_XLEN-1:0] cpl_data_o;
-
-  // replay, trap and flush
-  input wire rp_kill_i;
-  input wire rp_squash_i;
-  input wire rp_wbkill_i;
-  input wire flush_i;
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
 
   // The operand form, the vs2 width flag, the rounding mode and operand slot 2
   // carry nothing that this unit needs.

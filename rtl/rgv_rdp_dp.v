@@ -1,29 +1,33 @@
 // Reduction and permute datapath: element selection, slide shifter and reduction tree.
+`include "rgv_widths.vh"
+
 module rgv_rdp_dp (
-    clk_i,
-    rst_ni,
-    ex_red_i,
-    ex_fn_i,
-    ex_sew_i,
-    ex_widen_i,
-    ex_eg_i,
-    ex_lb_i,
-    ex_ub_i,
-    ex_masked_i,
-    ex_shift_i,
-    ex_zero_lo_i,
-    ex_zero_hi_i,
-    ex_mask_i,
-    ex_lo_i,
-    ex_hi_i,
-    ex_slide_data_o,
-    ex_slide_bmask_o,
-    ex_vs1_o,
-    ex_elem_o,
-    acc_i,
-    tree_head_o,
-    acc_en_o,
-    acc_o
+    input  wire                     clk_i,
+    input  wire                     rst_ni,
+    // execute stage
+    input  wire                     ex_red_i,
+    input  wire [`RGV_RDP_FN_W-1:0] ex_fn_i,
+    input  wire [   `RGV_SEW_W-1:0] ex_sew_i,
+    input  wire                     ex_widen_i,
+    input  wire [   `RGV_GEG_W-1:0] ex_eg_i,
+    input  wire [  `RGV_EIDX_W-1:0] ex_lb_i,
+    input  wire [  `RGV_ECNT_W-1:0] ex_ub_i,
+    input  wire                     ex_masked_i,
+    input  wire [  `RGV_ECNT_W-1:0] ex_shift_i,
+    input  wire                     ex_zero_lo_i,
+    input  wire                     ex_zero_hi_i,
+    input  wire [    `RGV_EG_W-1:0] ex_mask_i,
+    input  wire [    `RGV_EG_W-1:0] ex_lo_i,
+    input  wire [    `RGV_EG_W-1:0] ex_hi_i,
+    output wire [    `RGV_EG_W-1:0] ex_slide_data_o,
+    output wire [    `RGV_EG_W-1:0] ex_slide_bmask_o,
+    output wire [    `RGV_ELEN-1:0] ex_vs1_o,
+    output wire [    `RGV_ELEN-1:0] ex_elem_o,
+    // reduction tree
+    input  wire [    `RGV_ELEN-1:0] acc_i,
+    output wire                     tree_head_o,
+    output wire                     acc_en_o,
+    output wire [    `RGV_ELEN-1:0] acc_o
 );
 
   `include "rgv_defines.vh"
@@ -41,35 +45,6 @@ module rgv_rdp_dp (
   localparam integer FN_SIGNED = 0;
   localparam integer FN_MAX = 1;
   localparam integer FN_SUM = 2;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // execute stage
-  input wire ex_red_i;
-  input wire [RGV_RDP_FN_W-1:0] ex_fn_i;
-  input wire [RGV_SEW_W-1:0] ex_sew_i;
-  input wire ex_widen_i;
-  input wire [RGV_GEG_W-1:0] ex_eg_i;
-  input wire [RGV_EIDX_W-1:0] ex_lb_i;
-  input wire [RGV_ECNT_W-1:0] ex_ub_i;
-  input wire ex_masked_i;
-  input wire [RGV_ECNT_W-1:0] ex_shift_i;
-  input wire ex_zero_lo_i;
-  input wire ex_zero_hi_i;
-  input wire [RGV_EG_W-1:0] ex_mask_i;
-  input wire [RGV_EG_W-1:0] ex_lo_i;
-  input wire [RGV_EG_W-1:0] ex_hi_i;
-  output wire [RGV_EG_W-1:0] ex_slide_data_o;
-  output wire [RGV_EG_W-1:0] ex_slide_bmask_o;
-  output wire [RGV_ELEN-1:0] ex_vs1_o;
-  output wire [RGV_ELEN-1:0] ex_elem_o;
-
-  // reduction tree
-  input wire [RGV_ELEN-1:0] acc_i;
-  output wire tree_head_o;
-  output wire acc_en_o;
-  output wire [RGV_ELEN-1:0] acc_o;
 
   // FUNCTIONS
   function [HALF_W-1:0] red_half;

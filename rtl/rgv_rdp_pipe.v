@@ -1,116 +1,77 @@
 // Reduction and permute unit pipeline: read, execute and write-back stages, the mask buffer, the accumulator and completion.
-module rgv_rdp_pipe (
-    clk_i,
-    ds_idle,
-    ds_rob_i,
-    ex_live,
-    ex_opd_i,
-    flush_i,
-    gnt,
-    in_rob_q,
-    in_scalar_q,
-    in_sew_q,
-    is_widen,
-    mask_use,
-    rd_drop,
-    red_fn,
-    rewind,
-    rp_wbkill_i,
-    rq_kind_q,
-    rq_lb_q,
-    rq_tail_q,
-    rq_ub_q,
-    rq_zero_hi_q,
-    rq_zero_lo_q,
-    rst_ni,
-    slide_shift,
-    sq_eg_q,
-    sq_src_q,
-    stop_frozen,
-    stop_rob_o,
-    cpl_data_o,
-    cpl_rob_o,
-    cpl_valid_o,
-    ex_eg_q,
-    ex_kind_q,
-    ex_src_q,
-    ex_valid_q,
-    rd_eg_q,
-    rd_kind_q,
-    rd_src_q,
-    rd_valid_q,
-    sat_rob_o,
-    sat_valid_o,
-    tree_head,
-    wb_bmask_o,
-    wb_data_o,
-    wb_end_q,
-    wb_rob_q,
-    wb_valid_q
+`include "rgv_widths.vh"
+
+module rgv_rdp_pipe #(
+    parameter integer SRC_W = 8,                 // signed source element group of a slide
+    parameter integer END_W = `RGV_VSTART_W + 1  // element after a destination group, up to 512
+) (
+    input  wire                   clk_i,
+    input  wire                   ds_idle,
+    input  wire [ `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire                   ex_live,
+    input  wire [2*`RGV_EG_W-1:0] ex_opd_i,      // operand slots vs2 and vs1
+    input  wire                   flush_i,
+    input  wire                   gnt,
+    input  wire [ `RGV_ROB_W-1:0] in_rob_q,
+    input  wire [  `RGV_XLEN-1:0] in_scalar_q,
+    input  wire [            1:0] in_sew_q,
+    input  wire                   is_widen,
+    input  wire                   mask_use,
+    input  wire                   rd_drop,
+    input  wire [            2:0] red_fn,
+    input  wire                   rewind,
+    input  wire                   rp_wbkill_i,
+    input  wire [            2:0] rq_kind_q,
+    input  wire [            3:0] rq_lb_q,
+    input  wire                   rq_tail_q,
+    input  wire [`RGV_ECNT_W-1:0] rq_ub_q,
+    input  wire                   rq_zero_hi_q,
+    input  wire                   rq_zero_lo_q,
+    input  wire                   rst_ni,
+    input  wire [`RGV_ECNT_W-1:0] slide_shift,
+    input  wire [ `RGV_GEG_W-1:0] sq_eg_q,
+    input  wire [      SRC_W-1:0] sq_src_q,
+    input  wire                   stop_frozen,
+    input  wire [ `RGV_ROB_W-1:0] stop_rob_o,
+    output wire [  `RGV_XLEN-1:0] cpl_data_o,
+    output wire [ `RGV_ROB_W-1:0] cpl_rob_o,
+    output wire                   cpl_valid_o,
+    output reg  [ `RGV_GEG_W-1:0] ex_eg_q,
+    output reg  [            2:0] ex_kind_q,
+    output reg  [      SRC_W-1:0] ex_src_q,
+    output reg                    ex_valid_q,
+    output reg  [ `RGV_GEG_W-1:0] rd_eg_q,
+    output reg  [            2:0] rd_kind_q,
+    output reg  [      SRC_W-1:0] rd_src_q,
+    output reg                    rd_valid_q,
+    output wire [ `RGV_ROB_W-1:0] sat_rob_o,
+    output wire                   sat_valid_o,
+    output wire                   tree_head,
+    output wire [  `RGV_EG_W-1:0] wb_bmask_o,
+    output wire [  `RGV_EG_W-1:0] wb_data_o,
+    output reg  [      END_W-1:0] wb_end_q,
+    output reg  [ `RGV_ROB_W-1:0] wb_rob_q,
+    // WRITE-BACK REGISTERS
+    // The write-back valid flag is kept for the bound checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    output reg                    wb_valid_q
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "rgv_defines.vh"
 
   localparam integer EG_W = RGV_EG_W;
   localparam integer ROB_W = RGV_ROB_W;
-  localparam integer VSTART_W = RGV_VSTART_W;
   localparam integer XLEN = RGV_XLEN;
   localparam integer GEG_W = RGV_GEG_W;  // element group within an LMUL 8 group
-  localparam integer SRC_W = 8;  // signed source element group of a slide
   localparam integer CNT_W = RGV_ECNT_W;  // element count inside a group, 0 to 16
   localparam integer SHIFT_W = RGV_ECNT_W;  // slide shift in bytes, 0 to 16
-  localparam integer END_W = VSTART_W + 1;  // element after a destination group, up to 512
   localparam [2:0] UOP_MASK = 3'd0;  // mask-buffer load
   localparam [2:0] UOP_RED = 3'd1;  // reduction source group
   localparam [2:0] UOP_RWR = 3'd2;  // reduction result write
   localparam [2:0] UOP_SLIDE = 3'd3;
   localparam [2:0] UOP_MVXS = 3'd4;
   localparam [2:0] UOP_MVSX = 3'd5;
-
-  input wire clk_i;
-  input wire ds_idle;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire ex_live;
-  input wire [2*EG_W-1:0] ex_opd_i;  // operand slots vs2 and vs1
-  input wire flush_i;
-  input wire gnt;
-  input wire [ROB_W-1:0] in_rob_q;
-  input wire [XLEN-1:0] in_scalar_q;
-  input wire [1:0] in_sew_q;
-  input wire is_widen;
-  input wire mask_use;
-  input wire rd_drop;
-  input wire [2:0] red_fn;
-  input wire rewind;
-  input wire rp_wbkill_i;
-  input wire [2:0] rq_kind_q;
-  input wire [3:0] rq_lb_q;
-  input wire rq_tail_q;
-  input wire [CNT_W-1:0] rq_ub_q;
-  input wire rq_zero_hi_q;
-  input wire rq_zero_lo_q;
-  input wire rst_ni;
-  input wire [SHIFT_W-1:0] slide_shift;
-  input wire [GEG_W-1:0] sq_eg_q;
-  input wire [SRC_W-1:0] sq_src_q;
-  input wire stop_frozen;
-  input wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_XLEN-1:0] cpl_data_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire cpl_valid_o;
-  output reg [GEG_W-1:0] ex_eg_q;
-  output reg [2:0] ex_kind_q;
-  output reg [SRC_W-1:0] ex_src_q;
-  output reg ex_valid_q;
-  output reg [GEG_W-1:0] rd_eg_q;
-  output reg [2:0] rd_kind_q;
-  output reg [SRC_W-1:0] rd_src_q;
-  output reg rd_valid_q;
-  output wire [RGV_ROB_W-1:0] sat_rob_o;
-  output wire sat_valid_o;
-  output wire tree_head;
-  output wire [RGV_EG_W-1:0] wb_bmask_o;
-  output wire [RGV_EG_W-1:0] wb_data_o;
 
   // READ STAGE
   // Each micro-op carries what its execute stage needs, because the next
@@ -284,15 +245,8 @@ module rgv_rdp_pipe (
       (elem0_eew == RGV_SEW_16) ? 32'h0000_ffff : 32'hffff_ffff;
   wire [XLEN-1:0] elem0_data = (ex_kind_q == UOP_RWR) ? acc_q : ex_scalar_q;
 
-  // WRITE-BACK REGISTERS
-  // The write-back valid flag is kept for the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  output reg wb_valid_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [EG_W-1:0] wb_data_q;
   reg [EG_W-1:0] wb_bmask_q;
-  output reg [ROB_W-1:0] wb_rob_q;
-  output reg [END_W-1:0] wb_end_q;
 
   // element after the destination group, for the stop point
   wire [GEG_W:0] ex_eg_next = {1'b0, ex_eg_q} + {{GEG_W{1'b0}}, 1'b1};
@@ -385,6 +339,5 @@ module rgv_rdp_pipe (
   assign cpl_valid_o = cpl_valid_q & ~cpl_poisoned;
   assign cpl_rob_o   = cpl_rob_q;
   assign cpl_data_o  = cpl_data_q;
-
 
 endmodule

@@ -1,38 +1,30 @@
 // Scoreboard: a pending-write count per EG with parity per register, held in three voted copies.
+`include "rgv_widths.vh"
+
 module rgv_sb #(
-    parameter integer NREG = 32,
-    parameter integer EGS  = 4
+    parameter integer NREG    = 32,
+    parameter integer EGS     = 4,
+    parameter integer COUNT_W = 2,
+    parameter integer NEG     = NREG * EGS
 ) (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    ds_inc_i,
-    wb_valid_i,
-    wb_addr_i,
-    pend_o,
-    fault_o
+    input  wire                           clk_i,
+    input  wire                           rst_ni,
+    input  wire                           flush_i,
+    input  wire                           ds_valid_i,
+    input  wire [                NEG-1:0] ds_inc_i,
+    input  wire [           `RGV_NWR-1:0] wb_valid_i,
+    input  wire [`RGV_NWR*`RGV_EGA_W-1:0] wb_addr_i,
+    output wire [        NEG*COUNT_W-1:0] pend_o,      // stored state, without this cycle's updates
+    output wire                           fault_o
 );
 
   `include "rgv_defines.vh"
 
   // ENTRY LAYOUT
-  localparam integer COUNT_W = 2;
   localparam integer PARITY_BIT = EGS * COUNT_W;
   localparam integer ENTRY_W = PARITY_BIT + 1;
   localparam integer SB_W = NREG * ENTRY_W;
-  localparam integer NEG = NREG * EGS;
   localparam integer NCOPY = 3;
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-  input wire ds_valid_i;
-  input wire [NEG-1:0] ds_inc_i;
-  input wire [RGV_NWR-1:0] wb_valid_i;
-  input wire [RGV_NWR*RGV_EGA_W-1:0] wb_addr_i;
-  output wire [NEG*COUNT_W-1:0] pend_o;  // stored state, without this cycle's updates
-  output wire fault_o;
 
   wire [NCOPY*SB_W-1:0] sb_copy_q;
 

@@ -1,42 +1,34 @@
 // One scoreboard copy, which loads the vote of all three copies with the cycle's updates applied.
+`include "rgv_widths.vh"
+
 (* keep_hierarchy = "yes" *)
 module rgv_sb_copy #(
-    parameter integer NREG = 32,
-    parameter integer EGS  = 4
+    parameter integer NREG       = 32,
+    parameter integer EGS        = 4,
+    parameter integer COUNT_W    = 2,
+    parameter integer PARITY_BIT = EGS * COUNT_W,
+    parameter integer ENTRY_W    = PARITY_BIT + 1,
+    parameter integer SB_W       = NREG * ENTRY_W,
+    parameter integer NEG        = NREG * EGS
 ) (
-    clk_i,
-    rst_ni,
-    flush_i,
-    copies_i,
-    ds_valid_i,
-    ds_inc_i,
-    wb_valid_i,
-    wb_addr_i,
-    entry_o
+    input  wire                           clk_i,
+    input  wire                           rst_ni,
+    input  wire                           flush_i,
+    // Parity is recomputed after the vote, so the stored parity bits are not read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             3*SB_W-1:0] copies_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                           ds_valid_i,
+    input  wire [                NEG-1:0] ds_inc_i,
+    input  wire [           `RGV_NWR-1:0] wb_valid_i,
+    input  wire [`RGV_NWR*`RGV_EGA_W-1:0] wb_addr_i,
+    output wire [               SB_W-1:0] entry_o
 );
 
   `include "rgv_defines.vh"
 
   // ENTRY LAYOUT
-  localparam integer COUNT_W = 2;
-  localparam integer PARITY_BIT = EGS * COUNT_W;
-  localparam integer ENTRY_W = PARITY_BIT + 1;
-  localparam integer SB_W = NREG * ENTRY_W;
-  localparam integer NEG = NREG * EGS;
   localparam [COUNT_W:0] COUNT_TOP = 3'd3;
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-  // Parity is recomputed after the vote, so the stored parity bits are not read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [3*SB_W-1:0] copies_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire ds_valid_i;
-  input wire [NEG-1:0] ds_inc_i;
-  input wire [RGV_NWR-1:0] wb_valid_i;
-  input wire [RGV_NWR*RGV_EGA_W-1:0] wb_addr_i;
-  output wire [SB_W-1:0] entry_o;
 
   (* keep = "true" *) reg [SB_W-1:0] entry_q;
   wire [SB_W-1:0] entry_d;

@@ -1,60 +1,36 @@
 // Trap stop point of an execution unit: oldest unfinished instruction and its first unwritten element.
+`include "rgv_widths.vh"
+
 module rgv_stop (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    ds_work_i,
-    ds_rob_i,
-    ds_vstart_i,
-    ds_zero_i,
-    held_rob_i,
-    held_vstart_i,
-    held_zero_i,
-    wb_valid_i,
-    wb_rob_i,
-    wb_end_i,
-    wbkill_i,
-    cpl_valid_i,
-    cpl_rob_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o,
-    stop_frozen_o
+    input  wire                     clk_i,
+    input  wire                     rst_ni,
+    input  wire                     flush_i,
+    // dispatch
+    input  wire                     ds_valid_i,
+    input  wire                     ds_work_i,      // the instruction has micro-ops
+    input  wire [   `RGV_ROB_W-1:0] ds_rob_i,
+    input  wire [`RGV_VSTART_W-1:0] ds_vstart_i,
+    input  wire                     ds_zero_i,      // reports element 0 (reductions)
+    // instruction held by the sequencer
+    input  wire [   `RGV_ROB_W-1:0] held_rob_i,
+    input  wire [`RGV_VSTART_W-1:0] held_vstart_i,
+    input  wire                     held_zero_i,
+    // write-back and completion
+    input  wire                     wb_valid_i,
+    input  wire [   `RGV_ROB_W-1:0] wb_rob_i,
+    input  wire [    `RGV_VL_W-1:0] wb_end_i,       // first element after the written element group
+    input  wire                     wbkill_i,
+    input  wire                     cpl_valid_i,
+    input  wire [   `RGV_ROB_W-1:0] cpl_rob_i,
+    output wire                     stop_valid_o,
+    output wire [   `RGV_ROB_W-1:0] stop_rob_o,
+    output wire [`RGV_VSTART_W-1:0] stop_vstart_o,
+    output wire                     stop_frozen_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer END_W = RGV_VSTART_W + 1;
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-
-  // dispatch
-  input wire ds_valid_i;
-  input wire ds_work_i;  // the instruction has micro-ops
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire ds_zero_i;  // reports element 0 (reductions)
-
-  // instruction held by the sequencer
-  input wire [RGV_ROB_W-1:0] held_rob_i;
-  input wire [RGV_VSTART_W-1:0] held_vstart_i;
-  input wire held_zero_i;
-
-  // write-back and completion
-  input wire wb_valid_i;
-  input wire [RGV_ROB_W-1:0] wb_rob_i;
-  input wire [RGV_VL_W-1:0] wb_end_i;  // first element after the written element group
-  input wire wbkill_i;
-  input wire cpl_valid_i;
-  input wire [RGV_ROB_W-1:0] cpl_rob_i;
-
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
-  output wire stop_frozen_o;
 
   reg                  valid_q;
   reg                  pending_q;  // the held instruction is younger than the reported one

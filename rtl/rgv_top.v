@@ -1,50 +1,55 @@
 // Raglan-VPU top level: issue, register file, scoreboard, execution units and commit.
+`include "rgv_widths.vh"
+
 module rgv_top (
-    clk_i,
-    rst_ni,
-    issue_valid_i,
-    issue_ready_o,
-    issue_insn_i,
-    issue_rs1_i,
-    issue_rs2_i,
-    issue_tag_i,
-    resp_valid_o,
-    resp_ready_i,
-    resp_tag_o,
-    resp_trap_o,
-    resp_data_o,
-    resp_cause_o,
-    resp_vstart_o,
-    busy_o,
-    m_axi_awid,
-    m_axi_awaddr,
-    m_axi_awlen,
-    m_axi_awsize,
-    m_axi_awburst,
-    m_axi_awvalid,
-    m_axi_awready,
-    m_axi_wdata,
-    m_axi_wstrb,
-    m_axi_wlast,
-    m_axi_wvalid,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_bready,
-    m_axi_arid,
-    m_axi_araddr,
-    m_axi_arlen,
-    m_axi_arsize,
-    m_axi_arburst,
-    m_axi_arvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    m_axi_rready
+    input  wire                        clk_i,
+    input  wire                        rst_ni,
+    // issue port
+    input  wire                        issue_valid_i,
+    output wire                        issue_ready_o,
+    input  wire [     `RGV_INSN_W-1:0] issue_insn_i,
+    input  wire [       `RGV_XLEN-1:0] issue_rs1_i,
+    input  wire [       `RGV_XLEN-1:0] issue_rs2_i,
+    input  wire [      `RGV_TAG_W-1:0] issue_tag_i,
+    // response port
+    output wire                        resp_valid_o,
+    input  wire                        resp_ready_i,
+    output wire [      `RGV_TAG_W-1:0] resp_tag_o,
+    output wire                        resp_trap_o,
+    output wire [       `RGV_XLEN-1:0] resp_data_o,
+    output wire [    `RGV_CAUSE_W-1:0] resp_cause_o,
+    output wire [   `RGV_VSTART_W-1:0] resp_vstart_o,
+    output wire                        busy_o,
+    // AXI4 manager
+    output wire [   `RGV_AXI_ID_W-1:0] m_axi_awid,
+    output wire [ `RGV_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [  `RGV_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [ `RGV_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`RGV_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [       `RGV_EG_W-1:0] m_axi_wdata,
+    output wire [   `RGV_EG_BYTES-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    input  wire [   `RGV_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [ `RGV_AXI_RESP_W-1:0] m_axi_bresp,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
+    output wire [   `RGV_AXI_ID_W-1:0] m_axi_arid,
+    output wire [ `RGV_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [  `RGV_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [ `RGV_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`RGV_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    input  wire [   `RGV_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [       `RGV_EG_W-1:0] m_axi_rdata,
+    input  wire [ `RGV_AXI_RESP_W-1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready
 );
 
   `include "rgv_defines.vh"
@@ -55,58 +60,6 @@ module rgv_top (
   localparam integer POS_W = 6;  // published EG index, 0 to 32
   localparam integer COUNT_W = 2;  // pending-write and generation counts
   localparam integer OWN_W = RGV_ROB_DEPTH * RGV_NREG * COUNT_W;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // issue port
-  input wire issue_valid_i;
-  output wire issue_ready_o;
-  input wire [RGV_INSN_W-1:0] issue_insn_i;
-  input wire [RGV_XLEN-1:0] issue_rs1_i;
-  input wire [RGV_XLEN-1:0] issue_rs2_i;
-  input wire [RGV_TAG_W-1:0] issue_tag_i;
-
-  // response port
-  output wire resp_valid_o;
-  input wire resp_ready_i;
-  output wire [RGV_TAG_W-1:0] resp_tag_o;
-  output wire resp_trap_o;
-  output wire [RGV_XLEN-1:0] resp_data_o;
-  output wire [RGV_CAUSE_W-1:0] resp_cause_o;
-  output wire [RGV_VSTART_W-1:0] resp_vstart_o;
-  output wire busy_o;
-
-  // AXI4 manager
-  output wire [RGV_AXI_ID_W-1:0] m_axi_awid;
-  output wire [RGV_AXI_ADDR_W-1:0] m_axi_awaddr;
-  output wire [RGV_AXI_LEN_W-1:0] m_axi_awlen;
-  output wire [RGV_AXI_SIZE_W-1:0] m_axi_awsize;
-  output wire [RGV_AXI_BURST_W-1:0] m_axi_awburst;
-  output wire m_axi_awvalid;
-  input wire m_axi_awready;
-  output wire [RGV_EG_W-1:0] m_axi_wdata;
-  output wire [RGV_EG_BYTES-1:0] m_axi_wstrb;
-  output wire m_axi_wlast;
-  output wire m_axi_wvalid;
-  input wire m_axi_wready;
-  input wire [RGV_AXI_ID_W-1:0] m_axi_bid;
-  input wire [RGV_AXI_RESP_W-1:0] m_axi_bresp;
-  input wire m_axi_bvalid;
-  output wire m_axi_bready;
-  output wire [RGV_AXI_ID_W-1:0] m_axi_arid;
-  output wire [RGV_AXI_ADDR_W-1:0] m_axi_araddr;
-  output wire [RGV_AXI_LEN_W-1:0] m_axi_arlen;
-  output wire [RGV_AXI_SIZE_W-1:0] m_axi_arsize;
-  output wire [RGV_AXI_BURST_W-1:0] m_axi_arburst;
-  output wire m_axi_arvalid;
-  input wire m_axi_arready;
-  input wire [RGV_AXI_ID_W-1:0] m_axi_rid;
-  input wire [RGV_EG_W-1:0] m_axi_rdata;
-  input wire [RGV_AXI_RESP_W-1:0] m_axi_rresp;
-  input wire m_axi_rlast;
-  input wire m_axi_rvalid;
-  output wire m_axi_rready;
 
   // DISPATCH BUS
   wire [NU-1:0] ds_valid;
@@ -269,7 +222,6 @@ module rgv_top (
   assign ctrl_fault = sb_fault | iss_fault;
 
   wire unused_sb_ds_regs = &{1'b0, sb_ds_regs};
-
 
   // ISSUE AND CONFIGURATION
   rgv_issue u_issue (

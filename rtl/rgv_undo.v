@@ -1,18 +1,22 @@
 // Undo log: the raw old words of element groups overwritten by instructions other than the oldest.
-module rgv_undo (
-    clk_i,
-    rst_ni,
-    head_i,
-    wr_valid_i,
-    wr_addr_i,
-    wr_rob_i,
-    wr_old_i,
-    used_o,
-    restore_start_i,
-    restore_last_o,
-    restore_o,
-    restore_addr_o,
-    restore_old_o
+`include "rgv_widths.vh"
+
+module rgv_undo #(
+    parameter integer OLD_W = `RGV_LANES * `RGV_WORD_W
+) (
+    input  wire                           clk_i,
+    input  wire                           rst_ni,
+    input  wire [         `RGV_ROB_W-1:0] head_i,
+    input  wire [           `RGV_NWR-1:0] wr_valid_i,
+    input  wire [`RGV_NWR*`RGV_EGA_W-1:0] wr_addr_i,
+    input  wire [`RGV_NWR*`RGV_ROB_W-1:0] wr_rob_i,
+    input  wire [     `RGV_NWR*OLD_W-1:0] wr_old_i,
+    output wire [          `RGV_UL_W-1:0] used_o,
+    input  wire                           restore_start_i,
+    output wire                           restore_last_o,
+    output wire [           `RGV_NWR-1:0] restore_o,
+    output wire [`RGV_NWR*`RGV_EGA_W-1:0] restore_addr_o,
+    output wire [     `RGV_NWR*OLD_W-1:0] restore_old_o
 );
 
   `include "rgv_defines.vh"
@@ -21,25 +25,10 @@ module rgv_undo (
   localparam integer PTR_W = RGV_UL_W;  // index and wrap bit
   localparam integer IDX_W = PTR_W - 1;
   localparam integer NWR = RGV_NWR;
-  localparam integer OLD_W = RGV_LANES * RGV_WORD_W;
   localparam integer EGA_W = RGV_EGA_W;
   localparam integer ROB_W = RGV_ROB_W;
   localparam [PTR_W-1:0] ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [PTR_W-1:0] TWO = {{(PTR_W - 2) {1'b0}}, 2'd2};
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire [ROB_W-1:0] head_i;
-  input wire [NWR-1:0] wr_valid_i;
-  input wire [NWR*EGA_W-1:0] wr_addr_i;
-  input wire [NWR*ROB_W-1:0] wr_rob_i;
-  input wire [NWR*OLD_W-1:0] wr_old_i;
-  output wire [PTR_W-1:0] used_o;
-  input wire restore_start_i;
-  output wire restore_last_o;
-  output wire [NWR-1:0] restore_o;
-  output wire [NWR*EGA_W-1:0] restore_addr_o;
-  output wire [NWR*OLD_W-1:0] restore_old_o;
 
   reg [DEPTH-1:0] ul_valid_q;
   reg [DEPTH*EGA_W-1:0] ul_addr_q;

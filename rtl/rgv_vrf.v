@@ -1,59 +1,69 @@
 // Vector register file: four lane slices, port arbiter, read stage, write ports, replay, scrub and the post-reset clear.
+`include "rgv_widths.vh"
+
 module rgv_vrf #(
-    parameter integer NUNIT = 5,
-    parameter integer NRD = 3,
-    parameter integer NWR = 2,
-    parameter integer NEG = 128,
-    parameter integer EGA_W = 7,
-    parameter integer EG_W = 128,
-    parameter integer ROB_W = 3,
-    parameter integer LANES = 4,
-    parameter integer WORD_W = 39
+    parameter integer NUNIT     = 5,
+    parameter integer NRD       = 3,
+    parameter integer NWR       = 2,
+    parameter integer NEG       = 128,
+    parameter integer EGA_W     = 7,
+    parameter integer EG_W      = 128,
+    parameter integer ROB_W     = 3,
+    parameter integer LANES     = 4,
+    parameter integer WORD_W    = 39,
+    parameter integer LOG_W     = `RGV_UL_W,
+    parameter integer NREG      = NEG / `RGV_EGS,
+    parameter integer COUNT_W   = 2,
+    parameter integer ROB_DEPTH = 1 << ROB_W
 ) (
-    clk_i,
-    rst_ni,
-    req_valid_i,
-    req_rd_en_i,
-    req_rd_addr_i,
-    req_rd_chk_i,
-    req_wr_en_i,
-    req_wr_addr_i,
-    req_rob_i,
-    req_first_i,
-    req_wr_ok_i,
-    req_prod_i,
-    ds_valid_i,
-    ds_prod_i,
-    gnt_o,
-    rob_head_i,
-    sb_pend_i,
-    sb_inc_i,
-    iss_own_i,
-    opd_o,
-    wb_data_i,
-    wb_bmask_i,
-    wp_valid_o,
-    wp_addr_o,
-    wp_rob_o,
-    clear_busy_o,
-    rp_kill_o,
-    rp_squash_o,
-    rp_wbkill_o,
-    err_valid_o,
-    err_tval_o,
-    vrf_idle_o,
-    trap_hold_i,
-    flush_i,
-    sb_fault_i,
-    iss_fault_i,
-    wr_valid_o,
-    wr_addr_o,
-    wr_rob_o,
-    wr_old_o,
-    ul_used_i,
-    ul_restore_i,
-    ul_restore_addr_i,
-    ul_restore_old_i
+    input wire clk_i,
+    input wire rst_ni,
+    // micro-op requests and grants
+    input wire [NUNIT-1:0] req_valid_i,
+    input wire [NUNIT*NRD-1:0] req_rd_en_i,
+    input wire [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i,
+    input wire [NUNIT*NRD-1:0] req_rd_chk_i,
+    input wire [NUNIT-1:0] req_wr_en_i,
+    input wire [NUNIT*EGA_W-1:0] req_wr_addr_i,
+    input wire [NUNIT*ROB_W-1:0] req_rob_i,
+    input wire [NUNIT-1:0] req_first_i,
+    input wire [NUNIT-1:0] req_wr_ok_i,
+    input wire [NUNIT*NUNIT-1:0] req_prod_i,
+    input wire [NUNIT-1:0] ds_valid_i,
+    input wire [NUNIT-1:0] ds_prod_i,
+    output wire [NUNIT-1:0] gnt_o,
+    input wire [ROB_W-1:0] rob_head_i,
+    input wire [NEG*COUNT_W-1:0] sb_pend_i,  // stored pending-write counts
+    input wire [NEG-1:0] sb_inc_i,  // EGs this cycle's dispatch adds a pending write to
+    input wire [ROB_DEPTH*NREG*COUNT_W-1:0] iss_own_i,  // generation table, entry-major
+    // operands and write-back
+    output wire [NUNIT*NRD*EG_W-1:0] opd_o,
+    input wire [NUNIT*EG_W-1:0] wb_data_i,
+    input wire [NUNIT*EG_W-1:0] wb_bmask_i,
+    output wire [NWR-1:0] wp_valid_o,
+    output wire [NWR*EGA_W-1:0] wp_addr_o,
+    output wire [NWR*ROB_W-1:0] wp_rob_o,
+    output wire clear_busy_o,
+    // replay and traps
+    output reg [NUNIT-1:0] rp_kill_o,
+    output reg rp_squash_o,
+    output wire [NUNIT-1:0] rp_wbkill_o,
+    output reg err_valid_o,
+    output reg [`RGV_XLEN-1:0] err_tval_o,
+    output wire vrf_idle_o,
+    input wire trap_hold_i,
+    input wire flush_i,
+    input wire sb_fault_i,
+    input wire iss_fault_i,  // generation-table parity failure, registered
+    // undo log
+    output wire [NWR-1:0] wr_valid_o,
+    output wire [NWR*EGA_W-1:0] wr_addr_o,
+    output wire [NWR*ROB_W-1:0] wr_rob_o,
+    output wire [NWR*LANES*WORD_W-1:0] wr_old_o,
+    input wire [LOG_W-1:0] ul_used_i,
+    input wire [NWR-1:0] ul_restore_i,
+    input wire [NWR*EGA_W-1:0] ul_restore_addr_i,
+    input wire [NWR*LANES*WORD_W-1:0] ul_restore_old_i
 );
 
   `include "rgv_defines.vh"
@@ -61,16 +71,12 @@ module rgv_vrf #(
   /* verilator lint_off UNUSEDPARAM */
   localparam integer LOG_DEPTH = RGV_UL_DEPTH;  // undo-log entries, read by the bound checker
   /* verilator lint_on UNUSEDPARAM */
-  localparam integer LOG_W = RGV_UL_W;
   localparam integer LANE_W = RGV_LANE_W;
   localparam integer CHECK_W = RGV_ECC_W;
   localparam integer OLD_W = LANES * WORD_W;  // raw words of one EG
   localparam integer UNIT_W = RGV_UNIT_W;
-  localparam integer NREG = NEG / RGV_EGS;
   localparam integer DEPTH = RGV_LAT_MAX;
   localparam integer NSRC = NRD + 2 * NWR;  // array ports, chain registers, early write words
-  localparam integer COUNT_W = 2;
-  localparam integer ROB_DEPTH = 1 << ROB_W;
   localparam integer NSLOT = NUNIT * NRD;
   localparam integer LANE_IDX_W = $clog2(LANES);
   localparam integer TVAL_W = RGV_XLEN;
@@ -79,59 +85,6 @@ module rgv_vrf #(
   localparam integer CLEAR_W = $clog2(CLEAR_CYCLES);
   localparam integer CLEAR_LAST_COUNT = CLEAR_CYCLES - 1;
   localparam [CLEAR_W-1:0] CLEAR_LAST = CLEAR_LAST_COUNT[CLEAR_W-1:0];
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // micro-op requests and grants
-  input wire [NUNIT-1:0] req_valid_i;
-  input wire [NUNIT*NRD-1:0] req_rd_en_i;
-  input wire [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i;
-  input wire [NUNIT*NRD-1:0] req_rd_chk_i;
-  input wire [NUNIT-1:0] req_wr_en_i;
-  input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
-  input wire [NUNIT*ROB_W-1:0] req_rob_i;
-  input wire [NUNIT-1:0] req_first_i;
-  input wire [NUNIT-1:0] req_wr_ok_i;
-  input wire [NUNIT*NUNIT-1:0] req_prod_i;
-  input wire [NUNIT-1:0] ds_valid_i;
-  input wire [NUNIT-1:0] ds_prod_i;
-  output wire [NUNIT-1:0] gnt_o;
-  input wire [ROB_W-1:0] rob_head_i;
-  input wire [NEG*COUNT_W-1:0] sb_pend_i;  // stored pending-write counts
-  input wire [NEG-1:0] sb_inc_i;  // EGs this cycle's dispatch adds a pending write to
-  input wire [ROB_DEPTH*NREG*COUNT_W-1:0] iss_own_i;  // generation table, entry-major
-
-  // operands and write-back
-  output wire [NUNIT*NRD*EG_W-1:0] opd_o;
-  input wire [NUNIT*EG_W-1:0] wb_data_i;
-  input wire [NUNIT*EG_W-1:0] wb_bmask_i;
-  output wire [NWR-1:0] wp_valid_o;
-  output wire [NWR*EGA_W-1:0] wp_addr_o;
-  output wire [NWR*ROB_W-1:0] wp_rob_o;
-  output wire clear_busy_o;
-
-  // replay and traps
-  output reg [NUNIT-1:0] rp_kill_o;
-  output reg rp_squash_o;
-  output wire [NUNIT-1:0] rp_wbkill_o;
-  output reg err_valid_o;
-  output reg [RGV_XLEN-1:0] err_tval_o;
-  output wire vrf_idle_o;
-  input wire trap_hold_i;
-  input wire flush_i;
-  input wire sb_fault_i;
-  input wire iss_fault_i;  // generation-table parity failure, registered
-
-  // undo log
-  output wire [NWR-1:0] wr_valid_o;
-  output wire [NWR*EGA_W-1:0] wr_addr_o;
-  output wire [NWR*ROB_W-1:0] wr_rob_o;
-  output wire [NWR*LANES*WORD_W-1:0] wr_old_o;
-  input wire [LOG_W-1:0] ul_used_i;
-  input wire [NWR-1:0] ul_restore_i;
-  input wire [NWR*EGA_W-1:0] ul_restore_addr_i;
-  input wire [NWR*LANES*WORD_W-1:0] ul_restore_old_i;
 
   // ARBITER
   wire [NRD-1:0] rd_valid_rd;

@@ -1,128 +1,85 @@
 // Register-file port arbiter: grants whole micro-ops and keeps the write-port reservations.
+`include "rgv_widths.vh"
+
 module rgv_vrf_arb #(
-    parameter integer NUNIT  = 5,
-    parameter integer NRD    = 3,
-    parameter integer NWR    = 2,
-    parameter integer NEG    = 128,
-    parameter integer EGA_W  = 7,
-    parameter integer EGS    = 4,
-    parameter integer ROB_W  = 3,
-    parameter integer UNIT_W = 3,
-    parameter integer DEPTH  = 5
+    parameter integer NUNIT     = 5,
+    parameter integer NRD       = 3,
+    parameter integer NWR       = 2,
+    parameter integer NEG       = 128,
+    parameter integer EGA_W     = 7,
+    parameter integer EGS       = 4,
+    parameter integer ROB_W     = 3,
+    parameter integer UNIT_W    = 3,
+    parameter integer DEPTH     = 5,
+    parameter integer NSRC      = NRD + 2 * NWR,  // array ports, chain registers, early write words
+    parameter integer NSLOT     = NUNIT * NRD,
+    parameter integer NREG      = NEG / EGS,
+    parameter integer ROB_DEPTH = 1 << ROB_W,
+    parameter integer COUNT_W   = 2,              // pending-write count and generation count
+    parameter integer ROW_W     = NREG * COUNT_W  // one generation-table entry
 ) (
-    clk_i,
-    rst_ni,
-    req_valid_i,
-    req_rd_en_i,
-    req_rd_addr_i,
-    req_rd_chk_i,
-    req_wr_en_i,
-    req_wr_addr_i,
-    req_rob_i,
-    req_first_i,
-    req_wr_ok_i,
-    req_prod_i,
-    ds_valid_i,
-    ds_prod_i,
-    gnt_o,
-    gnt_hold_i,
-    clear_busy_i,
-    rob_head_i,
-    sb_pend_i,
-    iss_own_i,
-    ul_used_i,
-    kill_i,
-    drain_i,
-    squash_i,
-    flush_i,
-    busy_o,
-    rd_valid_o,
-    rd_sel_o,
-    rd_addr_o,
-    rd_chk_o,
-    rd_own_o,
-    rd_early_o,
-    opd_src_o,
-    due_valid_o,
-    due_unit_o,
-    due_addr_o,
-    due_rob_o,
-    due_bad_i,
-    next_valid_o,
-    next_addr_o
+    input wire clk_i,
+    input wire rst_ni,
+    // requests
+    input wire [NUNIT-1:0] req_valid_i,
+    input wire [NUNIT*NRD-1:0] req_rd_en_i,
+    input wire [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i,
+    input wire [NUNIT*NRD-1:0] req_rd_chk_i,
+    input wire [NUNIT-1:0] req_wr_en_i,
+    input wire [NUNIT*EGA_W-1:0] req_wr_addr_i,
+    input wire [NUNIT*ROB_W-1:0] req_rob_i,
+    input wire [NUNIT-1:0] req_first_i,
+    input wire [NUNIT-1:0] req_wr_ok_i,  // the write passes the unit's WAR records
+    // The units still drive their producer fields, but the grant order now
+    // comes from ds_prod at dispatch, so they are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [NUNIT*NUNIT-1:0] req_prod_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [NUNIT-1:0] ds_valid_i,
+    input wire [NUNIT-1:0] ds_prod_i,
+    output reg [NUNIT-1:0] gnt_o,
+    input wire gnt_hold_i,
+    input wire clear_busy_i,
+    input wire [ROB_W-1:0] rob_head_i,
+    input wire [NEG*COUNT_W-1:0] sb_pend_i,  // stored counts, without this cycle's updates
+    input wire [ROB_DEPTH*ROW_W-1:0] iss_own_i,  // generation table, entry-major
+    input wire [`RGV_UL_W-1:0] ul_used_i,  // undo-log entries in use, registered
+    // replay and flush
+    input wire [NUNIT-1:0] kill_i,
+    input wire [NUNIT-1:0] drain_i,  // drop every later write of the unit
+    input wire squash_i,
+    input wire flush_i,
+    output wire busy_o,  // a live reservation remains
+    // read stage selects
+    output wire [NRD-1:0] rd_valid_o,
+    output wire [NRD*NEG-1:0] rd_sel_o,
+    output wire [NRD*EGA_W-1:0] rd_addr_o,
+    output wire [NSLOT-1:0] rd_chk_o,  // the slot's read is judged by the guard vote
+    output wire [NSLOT*COUNT_W-1:0] rd_own_o,  // generation count used at the grant
+    output wire [NSLOT-1:0] rd_early_o,  // early chain from the write of this cycle
+    output wire [NSLOT*NSRC-1:0] opd_src_o,  // one-hot: array ports, chain registers, early words
+    // reservations falling due in this cycle and in the next
+    output wire [NWR-1:0] due_valid_o,
+    output wire [NWR*UNIT_W-1:0] due_unit_o,
+    output wire [NWR*EGA_W-1:0] due_addr_o,
+    output wire [NWR*ROB_W-1:0] due_rob_o,
+    input wire [NWR-1:0] due_bad_i,  // the due write's old word is uncorrectable
+    output wire [NWR-1:0] next_valid_o,
+    output wire [NWR*EGA_W-1:0] next_addr_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer LOG_W = RGV_UL_W;
-  localparam integer NSRC = NRD + 2 * NWR;  // array ports, chain registers, early write words
-  localparam integer NSLOT = NUNIT * NRD;
   localparam integer NLAT = DEPTH + 1;
   localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
   localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
   localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer LIMIT_W = LOG_W + 2;  // two's complement
-  localparam integer NREG = NEG / EGS;
   localparam integer REG_W = EGA_W - $clog2(EGS);
-  localparam integer ROB_DEPTH = 1 << ROB_W;
-  localparam integer COUNT_W = 2;  // pending-write count and generation count
-  localparam integer ROW_W = NREG * COUNT_W;  // one generation-table entry
   localparam integer GRANT_AGE = 8;  // refused ready cycles before a request is urgent
   localparam integer AGE_W = $clog2(GRANT_AGE + 1);
   localparam [AGE_W-1:0] AGE_LAST = GRANT_AGE[AGE_W-1:0] - 1'b1;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // requests
-  input wire [NUNIT-1:0] req_valid_i;
-  input wire [NUNIT*NRD-1:0] req_rd_en_i;
-  input wire [NUNIT*NRD*EGA_W-1:0] req_rd_addr_i;
-  input wire [NUNIT*NRD-1:0] req_rd_chk_i;
-  input wire [NUNIT-1:0] req_wr_en_i;
-  input wire [NUNIT*EGA_W-1:0] req_wr_addr_i;
-  input wire [NUNIT*ROB_W-1:0] req_rob_i;
-  input wire [NUNIT-1:0] req_first_i;
-  input wire [NUNIT-1:0] req_wr_ok_i;  // the write passes the unit's WAR records
-  // The units still drive their producer fields, but the grant order now
-  // comes from ds_prod at dispatch, so they are not read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [NUNIT*NUNIT-1:0] req_prod_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NUNIT-1:0] ds_valid_i;
-  input wire [NUNIT-1:0] ds_prod_i;
-  output reg [NUNIT-1:0] gnt_o;
-  input wire gnt_hold_i;
-  input wire clear_busy_i;
-  input wire [ROB_W-1:0] rob_head_i;
-  input wire [NEG*COUNT_W-1:0] sb_pend_i;  // stored counts, without this cycle's updates
-  input wire [ROB_DEPTH*ROW_W-1:0] iss_own_i;  // generation table, entry-major
-  input wire [LOG_W-1:0] ul_used_i;  // undo-log entries in use, registered
-
-  // replay and flush
-  input wire [NUNIT-1:0] kill_i;
-  input wire [NUNIT-1:0] drain_i;  // drop every later write of the unit
-  input wire squash_i;
-  input wire flush_i;
-  output wire busy_o;  // a live reservation remains
-
-  // read stage selects
-  output wire [NRD-1:0] rd_valid_o;
-  output wire [NRD*NEG-1:0] rd_sel_o;
-  output wire [NRD*EGA_W-1:0] rd_addr_o;
-  output wire [NSLOT-1:0] rd_chk_o;  // the slot's read is judged by the guard vote
-  output wire [NSLOT*COUNT_W-1:0] rd_own_o;  // generation count used at the grant
-  output wire [NSLOT-1:0] rd_early_o;  // early chain from the write of this cycle
-  output wire [NSLOT*NSRC-1:0] opd_src_o;  // one-hot: array ports, chain registers, early words
-
-  // reservations falling due in this cycle and in the next
-  output wire [NWR-1:0] due_valid_o;
-  output wire [NWR*UNIT_W-1:0] due_unit_o;
-  output wire [NWR*EGA_W-1:0] due_addr_o;
-  output wire [NWR*ROB_W-1:0] due_rob_o;
-  input wire [NWR-1:0] due_bad_i;  // the due write's old word is uncorrectable
-  output wire [NWR-1:0] next_valid_o;
-  output wire [NWR*EGA_W-1:0] next_addr_o;
 
   function automatic integer unit_latency;
     input integer unit;

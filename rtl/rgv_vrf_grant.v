@@ -1,61 +1,44 @@
 // Grant decision of the register-file arbiter: the ranked requests in priority order, then a first micro-op from what is left.
+`include "rgv_widths.vh"
+
 module rgv_vrf_grant #(
-    parameter integer NUNIT = 5,
-    parameter integer NRD   = 3,
-    parameter integer NWR   = 2,
-    parameter integer DEPTH = 5
+    parameter integer NUNIT    = 5,
+    parameter integer NRD      = 3,
+    parameter integer NWR      = 2,
+    parameter integer DEPTH    = 5,
+    parameter integer NLAT     = DEPTH + 1,
+    parameter integer READS_W  = NRD + 1,    // thermometer, bit k: at least k reads
+    parameter integer WRITES_W = NWR + 1,    // thermometer, bit k: at least k writes or free ports
+    parameter integer CREDIT_W = NUNIT + 1   // thermometer, bit k: at least k log entries
 ) (
-    unit_ok_i,
-    ahead_i,
-    first_i,
-    first_ok_i,
-    ds_valid_i,
-    slot_array_i,
-    unit_write_i,
-    unit_log_i,
-    free_count_i,
-    log_credits_i,
-    gnt_o,
-    first_gnt_o,
-    slot_port_o,
-    unit_writes_o,
-    credits_taken_o
+    // requests
+    input wire [NUNIT-1:0] unit_ok_i,  // ready and allowed, not a first micro-op
+    input wire [NUNIT*NUNIT-1:0] ahead_i,  // bit v*NUNIT+u: unit v is served before unit u
+    input wire [NUNIT-1:0] first_i,  // a first micro-op, served after every ranked request
+    input wire [NUNIT-1:0] first_ok_i,
+    input wire [NUNIT-1:0] ds_valid_i,
+    // demands
+    input wire [NUNIT*NRD-1:0] slot_array_i,  // slots read through an array port
+    input wire [NUNIT*NLAT-1:0] unit_write_i,  // one-hot write latency
+    input wire [NUNIT-1:0] unit_log_i,  // the write takes a log credit
+    // resources
+    input wire [NLAT*WRITES_W-1:0] free_count_i,
+    input wire [CREDIT_W-1:0] log_credits_i,
+    output reg [NUNIT-1:0] gnt_o,  // ranked requests
+    output reg [NUNIT-1:0] first_gnt_o,
+    output wire [NUNIT*NRD*READS_W-1:0] slot_port_o,  // thermometer: read port of an array slot
+    output wire [NUNIT*WRITES_W-1:0] unit_writes_o,  // writes at its latency granted before it
+    output reg [CREDIT_W-1:0] credits_taken_o  // thermometer: credits this cycle's grants took
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer NLAT = DEPTH + 1;
-  localparam integer READS_W = NRD + 1;  // thermometer, bit k: at least k reads
-  localparam integer WRITES_W = NWR + 1;  // thermometer, bit k: at least k writes or free ports
-  localparam integer CREDIT_W = NUNIT + 1;  // thermometer, bit k: at least k log entries
   localparam integer NSET = 1 << NUNIT;
   localparam integer HELD_W = NRD + 2;  // thermometer counts, one above the read ports
   localparam integer LOW_UNITS = NUNIT / 2;
   localparam integer NLOW = 1 << LOW_UNITS;
   localparam integer NHIGH = NSET / NLOW;
   localparam integer LOGS_W = $clog2(CREDIT_W);
-
-  // requests
-  input wire [NUNIT-1:0] unit_ok_i;  // ready and allowed, not a first micro-op
-  input wire [NUNIT*NUNIT-1:0] ahead_i;  // bit v*NUNIT+u: unit v is served before unit u
-  input wire [NUNIT-1:0] first_i;  // a first micro-op, served after every ranked request
-  input wire [NUNIT-1:0] first_ok_i;
-  input wire [NUNIT-1:0] ds_valid_i;
-
-  // demands
-  input wire [NUNIT*NRD-1:0] slot_array_i;  // slots read through an array port
-  input wire [NUNIT*NLAT-1:0] unit_write_i;  // one-hot write latency
-  input wire [NUNIT-1:0] unit_log_i;  // the write takes a log credit
-
-  // resources
-  input wire [NLAT*WRITES_W-1:0] free_count_i;
-  input wire [CREDIT_W-1:0] log_credits_i;
-
-  output reg [NUNIT-1:0] gnt_o;  // ranked requests
-  output reg [NUNIT-1:0] first_gnt_o;
-  output wire [NUNIT*NRD*READS_W-1:0] slot_port_o;  // thermometer: read port of an array slot
-  output wire [NUNIT*WRITES_W-1:0] unit_writes_o;  // writes at its latency granted before it
-  output reg [CREDIT_W-1:0] credits_taken_o;  // thermometer: credits this cycle's grants took
 
   // THERMOMETER SUMS
   // Counts are thermometers, bit k: at least k. A sum over a set of units is

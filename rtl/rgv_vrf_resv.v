@@ -1,73 +1,48 @@
 // Write-port reservations of the register-file arbiter, with the undo-log credit limits.
+`include "rgv_widths.vh"
+
 module rgv_vrf_resv #(
-    parameter integer NUNIT  = 5,
-    parameter integer NWR    = 2,
-    parameter integer EGA_W  = 7,
-    parameter integer ROB_W  = 3,
-    parameter integer UNIT_W = 3,
-    parameter integer DEPTH  = 5,
-    parameter integer NEW_W  = 6
+    parameter integer NUNIT   = 5,
+    parameter integer NWR     = 2,
+    parameter integer EGA_W   = 7,
+    parameter integer ROB_W   = 3,
+    parameter integer UNIT_W  = 3,
+    parameter integer DEPTH   = 5,
+    parameter integer NEW_W   = 6,
+    parameter integer LIMIT_W = `RGV_UL_W + 2,  // two's complement
+    parameter integer NLIMIT  = NEW_W - 1
 ) (
-    clk_i,
-    rst_ni,
-    new_write_i,
-    new_port_i,
-    new_addr_i,
-    new_rob_i,
-    new_logged_i,
-    rob_head_i,
-    kill_i,
-    drain_i,
-    squash_i,
-    flush_i,
-    busy_o,
-    res_valid_o,
-    res_addr_o,
-    log_limit_o,
-    due_valid_o,
-    due_unit_o,
-    due_addr_o,
-    due_rob_o,
-    next_valid_o,
-    next_addr_o
+    input wire clk_i,
+    input wire rst_ni,
+    // writes granted in this cycle
+    input wire [NUNIT-1:0] new_write_i,
+    input wire [NUNIT*NWR-1:0] new_port_i,  // one-hot port of each granted write
+    input wire [NUNIT*EGA_W-1:0] new_addr_i,
+    input wire [NUNIT*ROB_W-1:0] new_rob_i,
+    input wire [NEW_W-1:0] new_logged_i,  // thermometer: log credits the grants took
+    input wire [ROB_W-1:0] rob_head_i,
+    // replay and flush
+    input wire [NUNIT-1:0] kill_i,
+    input wire [NUNIT-1:0] drain_i,  // drop every later write of the unit
+    input wire squash_i,
+    input wire flush_i,
+    output wire busy_o,  // a live reservation remains
+    // arbiter lookups
+    output wire [NWR*DEPTH-1:0] res_valid_o,
+    output wire [NWR*DEPTH*EGA_W-1:0] res_addr_o,
+    output wire [NLIMIT*LIMIT_W-1:0] log_limit_o,  // entry k-1: most entries in use that leave k credits
+    // reservations falling due in this cycle and in the next
+    output wire [NWR-1:0] due_valid_o,
+    output wire [NWR*UNIT_W-1:0] due_unit_o,
+    output wire [NWR*EGA_W-1:0] due_addr_o,
+    output wire [NWR*ROB_W-1:0] due_rob_o,
+    output wire [NWR-1:0] next_valid_o,
+    output wire [NWR*EGA_W-1:0] next_addr_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer RESV_W = $clog2(NWR * DEPTH + 1);
-  localparam integer LIMIT_W = RGV_UL_W + 2;  // two's complement
-  localparam integer NLIMIT = NEW_W - 1;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // writes granted in this cycle
-  input wire [NUNIT-1:0] new_write_i;
-  input wire [NUNIT*NWR-1:0] new_port_i;  // one-hot port of each granted write
-  input wire [NUNIT*EGA_W-1:0] new_addr_i;
-  input wire [NUNIT*ROB_W-1:0] new_rob_i;
-  input wire [NEW_W-1:0] new_logged_i;  // thermometer: log credits the grants took
-  input wire [ROB_W-1:0] rob_head_i;
-
-  // replay and flush
-  input wire [NUNIT-1:0] kill_i;
-  input wire [NUNIT-1:0] drain_i;  // drop every later write of the unit
-  input wire squash_i;
-  input wire flush_i;
-  output wire busy_o;  // a live reservation remains
-
-  // arbiter lookups
-  output wire [NWR*DEPTH-1:0] res_valid_o;
-  output wire [NWR*DEPTH*EGA_W-1:0] res_addr_o;
-  output wire [NLIMIT*LIMIT_W-1:0] log_limit_o;  // entry k-1: most entries in use that leave k credits
-
-  // reservations falling due in this cycle and in the next
-  output wire [NWR-1:0] due_valid_o;
-  output wire [NWR*UNIT_W-1:0] due_unit_o;
-  output wire [NWR*EGA_W-1:0] due_addr_o;
-  output wire [NWR*ROB_W-1:0] due_rob_o;
-  output wire [NWR-1:0] next_valid_o;
-  output wire [NWR*EGA_W-1:0] next_addr_o;
 
   function automatic integer unit_latency;
     input integer unit;

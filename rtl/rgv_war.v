@@ -1,56 +1,36 @@
 // WAR records of the two instruction contexts of an aligned unit and the write gate they form.
+`include "rgv_widths.vh"
+
 module rgv_war #(
     parameter integer UNIT = 0
 ) (
-    clk_i,
-    rst_ni,
-    flush_i,
-    ds_valid_i,
-    take_ctx_i,
-    ds_war_valid_i,
-    ds_war_rob_i,
-    cpl_valid_i,
-    cpl_rob_i,
-    ex_pub_valid_i,
-    ex_pub_rob_i,
-    ex_pub_pos_i,
-    ex_pub_done_valid_i,
-    ex_pub_done_rob_i,
-    seq_ctx_i,
-    seq_pos_i,
-    seq_ok_o
+    input  wire                             clk_i,
+    input  wire                             rst_ni,
+    input  wire                             flush_i,
+    // dispatch into the free context
+    input  wire                             ds_valid_i,
+    input  wire                             take_ctx_i,
+    input  wire [             `RGV_NAL-1:0] ds_war_valid_i,
+    input  wire [  `RGV_NAL*`RGV_ROB_W-1:0] ds_war_rob_i,
+    // completions of every unit
+    input  wire [           `RGV_NUNIT-1:0] cpl_valid_i,
+    input  wire [`RGV_NUNIT*`RGV_ROB_W-1:0] cpl_rob_i,
+    // published positions of the aligned units
+    input  wire [             `RGV_NAL-1:0] ex_pub_valid_i,
+    input  wire [  `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_rob_i,
+    input  wire [  `RGV_NAL*`RGV_POS_W-1:0] ex_pub_pos_i,
+    input  wire [             `RGV_NAL-1:0] ex_pub_done_valid_i,
+    input  wire [  `RGV_NAL*`RGV_ROB_W-1:0] ex_pub_done_rob_i,
+    // gate of the sequenced context at its present element group
+    input  wire                             seq_ctx_i,
+    input  wire [           `RGV_GEG_W-1:0] seq_pos_i,
+    output wire                             seq_ok_o
 );
 
   `include "rgv_defines.vh"
 
   localparam integer NAL = 3;  // aligned units: ALU 0, ALU 1, multiply
   localparam integer POS_W = RGV_GEG_W + 1;  // published position, 0 to 32
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire flush_i;
-
-  // dispatch into the free context
-  input wire ds_valid_i;
-  input wire take_ctx_i;
-  input wire [NAL-1:0] ds_war_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ds_war_rob_i;
-
-  // completions of every unit
-  input wire [RGV_NUNIT-1:0] cpl_valid_i;
-  input wire [RGV_NUNIT*RGV_ROB_W-1:0] cpl_rob_i;
-
-  // published positions of the aligned units
-  input wire [NAL-1:0] ex_pub_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ex_pub_rob_i;
-  input wire [NAL*POS_W-1:0] ex_pub_pos_i;
-  input wire [NAL-1:0] ex_pub_done_valid_i;
-  input wire [NAL*RGV_ROB_W-1:0] ex_pub_done_rob_i;
-
-  // gate of the sequenced context at its present element group
-  input wire seq_ctx_i;
-  input wire [RGV_GEG_W-1:0] seq_pos_i;
-  output wire seq_ok_o;
 
   // Only the aligned units can hold a recorded reader, and a unit never records itself.
   wire unused_cpl = &{1'b0, cpl_valid_i[RGV_NUNIT-1:NAL], cpl_rob_i[RGV_NUNIT*RGV_ROB_W-1:NAL*RGV_ROB_W]};

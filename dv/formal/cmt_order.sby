@@ -19,4 +19,5 @@ prep -flatten -top rgv_cmt_order_fv
 ../../rtl/rgv_cmt.v
 ../../rtl/rgv_undo.v
 ../../rtl/rgv_defines.vh
+../../rtl/rgv_widths.vh
 rgv_cmt_order_fv.sv

@@ -23,4 +23,5 @@ setundef -anyseq
 ../../rtl/rgv_vrf_grant.v
 ../../rtl/rgv_vrf_resv.v
 ../../rtl/rgv_defines.vh
+../../rtl/rgv_widths.vh
 rgv_grant_bound_fv.sv

@@ -13,4 +13,5 @@ prep -flatten -top rgv_iq_order_fv
 ../../rtl/rgv_iq.v
 ../../rtl/rgv_issue_pre.v
 ../../rtl/rgv_defines.vh
+../../rtl/rgv_widths.vh
 rgv_iq_order_fv.sv

@@ -19,4 +19,5 @@ setundef -zero
 ../../rtl/rgv_vrf_grant.v
 ../../rtl/rgv_vrf_resv.v
 ../../rtl/rgv_defines.vh
+../../rtl/rgv_widths.vh
 rgv_chain_fv.sv

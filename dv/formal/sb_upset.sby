@@ -21,4 +21,5 @@ abstract -state -enable upset_en_2 w:dut.g_copy?2?.u_copy.entry_q
 ../../rtl/rgv_sb.v
 ../../rtl/rgv_sb_copy.v
 ../../rtl/rgv_defines.vh
+../../rtl/rgv_widths.vh
 rgv_sb_upset_fv.sv

@@ -22,7 +22,7 @@ import run as mutants  # noqa: E402
 
 def rename(text):
     """Gives every rgv_ module of the mutated copy its own name."""
-    return re.sub(r"\brgv_(?!defines)(\w+)", r"mut_rgv_\1", text)
+    return re.sub(r"\brgv_(?!defines|widths)(\w+)", r"mut_rgv_\1", text)
 
 
 def ports(module, sources, work):
