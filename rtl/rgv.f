@@ -19,6 +19,7 @@ rgv_sb.v
 rgv_stop.v
 rgv_war.v
 rgv_context.v
+rgv_alu_seq.v
 rgv_alu_add.v
 rgv_alu_dp.v
 rgv_alu_uop.v

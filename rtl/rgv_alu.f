@@ -8,4 +8,5 @@ rgv_alu_pipe.v
 rgv_stop.v
 rgv_war.v
 rgv_context.v
+rgv_alu_seq.v
 rgv_alu.v
