@@ -243,175 +243,140 @@ module rgv_lsu (
       .done_o       (ag_done)
   );
 
-  // WRITE TAIL LINKS
-  wire             tail_busy;
-  wire             tail_keep;
-  wire             tail_hold;
-  wire             tail_drop;
-  wire             tail_clear;
-  wire             tail_take;
-  wire [     31:0] tail_addr;
-  wire [      2:0] tail_size;
-  wire [     15:0] tail_lanes;
-  wire             handoff;
-  wire [      7:0] block_valid;
-  wire [ 8*28-1:0] block_addr;
+  wire                    handoff;
+  wire [             2:0] ld_slot;
+  wire                    st_fill;
+  wire [             2:0] st_fill_slot;
+  wire [           127:0] ld_data;
+  wire                    ld_empty;
+  wire [       PEG_W-1:0] ld_oldest_eg;
+  wire                    ld_oldest_valid;
+  wire [            31:0] ld_rsp_addr;
+  wire [        EL_W-1:0] ld_rsp_elem;
+  wire                    ld_rsp_err;
+  wire [        JW_W-1:0] ld_rsp_jw;
+  wire                    ld_rsp_kept;
+  wire                    ld_rsp_single;
+  wire                    ld_rsp_valid;
+  wire [             3:0] st_count;
+  wire                    st_empty;
+  wire [        EL_W-1:0] st_head_elem;
+  wire                    st_head_valid;
+  wire                    st_idle;
+  wire                    st_pop;
+  wire [            31:0] st_rsp_addr;
+  wire [        EL_W-1:0] st_rsp_elem;
+  wire                    st_rsp_err;
+  wire [        JW_W-1:0] st_rsp_jw;
+  wire                    st_rsp_single;
+  wire                    st_rsp_valid;
+  wire                    tail_busy;
+  wire                    tail_cpl_valid;
+  wire [   RGV_ROB_W-1:0] tail_cpl_rob;
+  wire [    RGV_XLEN-1:0] tail_cpl_data;
+  wire                    tail_cpl_trap;
+  wire [ RGV_CAUSE_W-1:0] tail_cpl_cause;
+  wire [RGV_VSTART_W-1:0] tail_cpl_vstart;
 
-  // READ CHANNEL
-  wire             ld_rsp_valid;
-  wire             ld_rsp_err;
-  wire [     31:0] ld_rsp_addr;
-  wire [ JW_W-1:0] ld_rsp_jw;
-  wire [ EL_W-1:0] ld_rsp_elem;
-  wire             ld_rsp_single;
-  wire             ld_oldest_valid;
-  wire [PEG_W-1:0] ld_oldest_eg;
-  wire             ld_empty;
-  wire [      2:0] ld_slot;
-  wire [    127:0] ld_data;
-  wire             ld_rsp_kept;
-
-  rgv_lsu_ld u_ld (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .take_i        (ag_take && (ag_young || !store)),
-      .addr_i        (ag_addr),
-      .size_i        (ag_size),
-      .jw_i          (ag_jw),
-      .lanes_i       (ag_lanes),
-      .elem_i        (ag_elem),
-      .single_i      (ag_single),
-      .take_bank_i   (take_bank),
-      .free_o        (ld_free),
-      .flush_i       (flush_i),
-      .keep_i        (ld_keep),
-      .drain_i       (ld_drain),
-      .wfree_i       (w_free_q),
-      .bank_i        (bank),
-      .young_floor_i (young_floor),
-      .young_drop_i  (young_drop),
-      .stale_o       (ld_stale),
-      .young_err_o   (young_err),
-      .block_valid_i (block_valid),
-      .block_addr_i  (block_addr),
-      .rsp_valid_o   (ld_rsp_valid),
-      .rsp_err_o     (ld_rsp_err),
-      .rsp_addr_o    (ld_rsp_addr),
-      .rsp_jw_o      (ld_rsp_jw),
-      .rsp_elem_o    (ld_rsp_elem),
-      .rsp_single_o  (ld_rsp_single),
-      .rsp_kept_o    (ld_rsp_kept),
-      .oldest_valid_o(ld_oldest_valid),
-      .oldest_eg_o   (ld_oldest_eg),
-      .empty_o       (ld_empty),
-      .buf_slot_i    (ld_slot),
-      .buf_bank_i    (bank ^ load_old),
-      .buf_data_o    (ld_data),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready)
-  );
-
-  // WRITE CHANNEL
-  wire            st_rsp_valid;
-  wire            st_rsp_err;
-  wire [    31:0] st_rsp_addr;
-  wire [JW_W-1:0] st_rsp_jw;
-  wire [EL_W-1:0] st_rsp_elem;
-  wire            st_rsp_single;
-  wire            st_head_valid;
-  wire [EL_W-1:0] st_head_elem;
-  wire            st_empty;
-  wire            st_fill;
-  wire [     2:0] st_fill_slot;
-  wire            st_idle;
-  wire            st_room;
-  wire [     3:0] st_count;
-  wire            st_pop;
-  wire            st_retry_answer;
-  wire            st_answer_err;
-  wire [    31:0] front_addr;
-  wire [JW_W-1:0] front_jw;
-  wire [EL_W-1:0] front_elem;
-  wire            front_single;
-  wire [    15:0] front_strb;
-
-  rgv_lsu_st u_st (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .take_i        (ag_take && store && !ag_young),
-      .addr_i        (ag_addr),
-      .size_i        (ag_size),
-      .jw_i          (ag_jw),
-      .lanes_i       (ag_lanes),
-      .elem_i        (ag_elem),
-      .single_i      (ag_single),
-      .free_o        (st_free),
-      .flush_i       (flush_i),
-      .cancel_i      (st_cancel && !tail_busy),
-      .retry_i       (ag_retrying),
-      .fault_keep_i  (fault_keep),
-      .fill_i        (st_fill),
-      .fill_slot_i   (st_fill_slot),
-      .fill_data_i   (ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W]),
-      .rsp_valid_o   (st_rsp_valid),
-      .rsp_err_o     (st_rsp_err),
-      .rsp_addr_o    (st_rsp_addr),
-      .rsp_jw_o      (st_rsp_jw),
-      .rsp_elem_o    (st_rsp_elem),
-      .rsp_single_o  (st_rsp_single),
-      .err_now_o     (st_err_now),
-      .head_valid_o  (st_head_valid),
-      .head_elem_o   (st_head_elem),
-      .empty_o       (st_empty),
-      .owed_o        (st_owed),
-      .tail_keep_i   (tail_keep),
-      .tail_hold_i   (tail_hold),
-      .tail_drop_i   (tail_drop),
-      .tail_clear_i  (tail_clear),
-      .tail_take_i   (tail_take),
-      .tail_addr_i   (tail_addr),
-      .tail_size_i   (tail_size),
-      .tail_lanes_i  (tail_lanes),
-      .idle_o        (st_idle),
-      .room_o        (st_room),
-      .count_o       (st_count),
-      .pop_o         (st_pop),
-      .retry_answer_o(st_retry_answer),
-      .answer_err_o  (st_answer_err),
-      .front_addr_o  (front_addr),
-      .front_jw_o    (front_jw),
-      .front_elem_o  (front_elem),
-      .front_single_o(front_single),
-      .front_strb_o  (front_strb),
-      .block_valid_o (block_valid),
-      .block_addr_o  (block_addr),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready)
+  // AXI4 MANAGER
+  rgv_lsu_axi u_axi (
+      .ag_addr(ag_addr),
+      .ag_elem(ag_elem),
+      .ag_jw(ag_jw),
+      .ag_lanes(ag_lanes),
+      .ag_retrying(ag_retrying),
+      .ag_single(ag_single),
+      .ag_size(ag_size),
+      .ag_take(ag_take),
+      .ag_young(ag_young),
+      .bank(bank),
+      .base(base),
+      .clk_i(clk_i),
+      .deew(deew),
+      .st_data(ex_opd_i[RGV_SLOT_VD*RGV_EG_W+:RGV_EG_W]),
+      .fault_keep(fault_keep),
+      .flush_i(flush_i),
+      .handoff(handoff),
+      .ld_drain(ld_drain),
+      .ld_keep(ld_keep),
+      .ld_slot(ld_slot),
+      .load_old(load_old),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_wready(m_axi_wready),
+      .mop(mop),
+      .rob(rob),
+      .rst_ni(rst_ni),
+      .st_cancel(st_cancel),
+      .st_fill(st_fill),
+      .st_fill_slot(st_fill_slot),
+      .store(store),
+      .take_bank(take_bank),
+      .w_free_q(w_free_q),
+      .young_drop(young_drop),
+      .young_floor(young_floor),
+      .ld_data(ld_data),
+      .ld_empty(ld_empty),
+      .ld_free(ld_free),
+      .ld_oldest_eg(ld_oldest_eg),
+      .ld_oldest_valid(ld_oldest_valid),
+      .ld_rsp_addr(ld_rsp_addr),
+      .ld_rsp_elem(ld_rsp_elem),
+      .ld_rsp_err(ld_rsp_err),
+      .ld_rsp_jw(ld_rsp_jw),
+      .ld_rsp_kept(ld_rsp_kept),
+      .ld_rsp_single(ld_rsp_single),
+      .ld_rsp_valid(ld_rsp_valid),
+      .ld_stale(ld_stale),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wvalid(m_axi_wvalid),
+      .st_count(st_count),
+      .st_empty(st_empty),
+      .st_err_now(st_err_now),
+      .st_free(st_free),
+      .st_head_elem(st_head_elem),
+      .st_head_valid(st_head_valid),
+      .st_idle(st_idle),
+      .st_owed(st_owed),
+      .st_pop(st_pop),
+      .st_rsp_addr(st_rsp_addr),
+      .st_rsp_elem(st_rsp_elem),
+      .st_rsp_err(st_rsp_err),
+      .st_rsp_jw(st_rsp_jw),
+      .st_rsp_single(st_rsp_single),
+      .st_rsp_valid(st_rsp_valid),
+      .tail_busy(tail_busy),
+      .tail_cpl_cause(tail_cpl_cause),
+      .tail_cpl_data(tail_cpl_data),
+      .tail_cpl_rob(tail_cpl_rob),
+      .tail_cpl_trap(tail_cpl_trap),
+      .tail_cpl_valid(tail_cpl_valid),
+      .tail_cpl_vstart(tail_cpl_vstart),
+      .young_err(young_err)
   );
 
   // The write channel belongs to the tail while it is busy, and the main context then sees
@@ -442,12 +407,6 @@ module rgv_lsu (
   wire                    main_cpl_trap;
   wire [ RGV_CAUSE_W-1:0] main_cpl_cause;
   wire [RGV_VSTART_W-1:0] main_cpl_vstart;
-  wire                    tail_cpl_valid;
-  wire [   RGV_ROB_W-1:0] tail_cpl_rob;
-  wire [    RGV_XLEN-1:0] tail_cpl_data;
-  wire                    tail_cpl_trap;
-  wire [ RGV_CAUSE_W-1:0] tail_cpl_cause;
-  wire [RGV_VSTART_W-1:0] tail_cpl_vstart;
 
   // INSTRUCTION CONTROL
   rgv_lsu_ctl u_ctl (
@@ -585,42 +544,7 @@ module rgv_lsu (
       .stop_vstart_o    (stop_vstart_o)
   );
 
-  // WRITE TAIL
-  rgv_lsu_tail u_tail (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (handoff),
-      .rob_i         (rob),
-      .base_i        (base),
-      .eew_i         (deew),
-      .unit_i        (mop == RGV_MOP_UNIT),
-      .count_i       (st_count),
-      .pop_i         (st_pop),
-      .answer_i      (st_retry_answer),
-      .answer_err_i  (st_answer_err),
-      .free_i        (st_free),
-      .room_i        (st_room),
-      .front_addr_i  (front_addr),
-      .front_jw_i    (front_jw),
-      .front_elem_i  (front_elem),
-      .front_single_i(front_single),
-      .front_strb_i  (front_strb),
-      .keep_o        (tail_keep),
-      .hold_o        (tail_hold),
-      .drop_o        (tail_drop),
-      .clear_o       (tail_clear),
-      .take_o        (tail_take),
-      .take_addr_o   (tail_addr),
-      .take_size_o   (tail_size),
-      .take_lanes_o  (tail_lanes),
-      .busy_o        (tail_busy),
-      .cpl_valid_o   (tail_cpl_valid),
-      .cpl_rob_o     (tail_cpl_rob),
-      .cpl_data_o    (tail_cpl_data),
-      .cpl_trap_o    (tail_cpl_trap),
-      .cpl_cause_o   (tail_cpl_cause),
-      .cpl_vstart_o  (tail_cpl_vstart)
-  );
+
 
   assign cpl_valid_o  = tail_cpl_valid || main_cpl_valid;
   assign cpl_rob_o    = tail_cpl_valid ? tail_cpl_rob : main_cpl_rob;

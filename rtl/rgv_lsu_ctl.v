@@ -163,24 +163,28 @@ module rgv_lsu_ctl #(
   localparam [2:0] S_FAULT = 3'd5;
   localparam [2:0] S_CPL = 3'd6;
 
-  // YOUNGER LOAD
-  // A unit-stride load taken behind a load waits here until the older one completes. Its
-  // reads go ahead on the address generator, and it requests no micro-op before then.
-  reg y_valid_q;
-  reg y_restart_q;  // the older load met an error answer, so the younger reads again
-  reg y_masked_q;
-  reg [RGV_REG_W-1:0] y_vd_q;
-  reg [RGV_REG_W-1:0] y_vs2_q;
-  reg [31:0] y_base_q;
-  reg [31:0] y_stride_q;
-  reg [1:0] y_sew_q;
-  reg [1:0] y_eew_q;
-  reg [9:0] y_vl_q;
-  reg [8:0] y_vstart_q;
-  reg [RGV_ROB_W-1:0] y_rob_q;
-  reg [3:0] y_chk_q;
-  reg [RGV_NUNIT-1:0] y_prod_q;
+  // LOAD OVERLAP
+  wire agen_young_q;
+  wire bank_q;
+  wire old_cpl;
+  wire [RGV_ROB_W-1:0] ot_rob_q;
+  wire [EL_W-1:0] ot_stop;
   wire promote;
+  wire promote_early;
+  wire [31:0] y_base_q;
+  wire [3:0] y_chk_q;
+  wire [1:0] y_eew_q;
+  wire y_masked_q;
+  wire [RGV_NUNIT-1:0] y_prod_q;
+  wire y_restart_q;
+  wire [RGV_ROB_W-1:0] y_rob_q;
+  wire [1:0] y_sew_q;
+  wire [31:0] y_stride_q;
+  wire y_valid_q;
+  wire [RGV_REG_W-1:0] y_vd_q;
+  wire [9:0] y_vl_q;
+  wire [RGV_REG_W-1:0] y_vs2_q;
+  wire [8:0] y_vstart_q;
   wire main_hold = cpl_hold_i || old_held_i;  // an older completion goes first
 
   // DISPATCH DECODE
@@ -261,8 +265,6 @@ module rgv_lsu_ctl #(
   // OVERLAP
   // The next unit-stride load is taken once every read of a load has been formed and that
   // load is not resolving a fault. The address generator then forms the younger's reads.
-  reg agen_young_q;
-  reg bank_q;  // load buffer bank of the main context
   wire overlap_ok = (state_q == S_RUN) && !store_q && !y_valid_q && !agen_young_q && ag_done_i &&
                     !old_held_i;
   wire take_young = ds_valid_i && overlap_ok && ds_unit_load;
@@ -480,144 +482,91 @@ module rgv_lsu_ctl #(
     end
   end
 
-  // YOUNGER CONTEXT
-  // The younger normally moves up in the cycle after the older has been granted its last write
-  // micro-op, and the older then completes from the sequencer's record of its last writes. The
-  // grant is registered first, so it does not reach the context registers. After a fault of
-  // the older the younger waits for the older's completion, and one that must read again also
-  // waits until the answers of its dropped reads have gone, so that none is taken as its own.
+  // LOAD OVERLAP
+  rgv_lsu_overlap #(
+      .JW_W (JW_W),
+      .EL_W (EL_W),
+      .PTR_W(PTR_W)
+  ) u_overlap (
+      .base_q(base_q),
+      .clk_i(clk_i),
+      .cpl_hold_i(cpl_hold_i),
+      .deew_q(deew_q),
+      .ds_chk_i(ds_chk_i),
+      .ds_eew_i(ds_eew_i),
+      .ds_masked_i(ds_masked_i),
+      .ds_prod_i(ds_prod_i),
+      .ds_rob_i(ds_rob_i),
+      .ds_rs2_i(ds_rs2_i),
+      .ds_scalar_i(ds_scalar_i),
+      .ds_sew_i(ds_sew_i),
+      .ds_vd_i(ds_vd_i),
+      .ds_vl_i(ds_vl_i),
+      .ds_vs2_i(ds_vs2_i),
+      .ds_vstart_i(ds_vstart_i),
+      .flush_i(flush_i),
+      .formed(formed),
+      .ieew_q(ieew_q),
+      .in_base(in_base),
+      .in_deew(in_deew),
+      .in_eew(in_eew),
+      .in_masked(in_masked),
+      .in_mop(in_mop),
+      .in_stride(in_stride),
+      .in_vl(in_vl),
+      .in_vstart(in_vstart),
+      .last_grant_i(last_grant_i),
+      .launch(launch),
+      .ld_stale_i(ld_stale_i),
+      .load_main(load_main),
+      .main_busy(main_busy),
+      .main_hold(main_hold),
+      .masked_q(masked_q),
+      .mop_q(mop_q),
+      .old_done_i(old_done_i),
+      .old_free_i(old_free_i),
+      .old_held_i(old_held_i),
+      .rob_q(rob_q),
+      .rst_ni(rst_ni),
+      .state_run(state_q == S_RUN),
+      .state_cpl(state_q == S_CPL),
+      .store_q(store_q),
+      .stride_q(stride_q),
+      .take_young(take_young),
+      .vl_q(vl_q),
+      .vstart_q(vstart_q),
+      .young_drop(young_drop),
+      .ag_base_q(ag_base_o),
+      .ag_eew_q(ag_eew_o),
+      .ag_ieew_q(ag_ieew_o),
+      .ag_masked_q(ag_masked_o),
+      .ag_mop_q(ag_mop_o),
+      .ag_stride_q(ag_stride_o),
+      .ag_vl_q(ag_vl_o),
+      .ag_vstart_q(ag_vstart_o),
+      .agen_young_q(agen_young_q),
+      .bank_q(bank_q),
+      .old_cpl(old_cpl),
+      .ot_rob_q(ot_rob_q),
+      .ot_stop(ot_stop),
+      .promote(promote),
+      .promote_early(promote_early),
+      .y_base_q(y_base_q),
+      .y_chk_q(y_chk_q),
+      .y_eew_q(y_eew_q),
+      .y_masked_q(y_masked_q),
+      .y_prod_q(y_prod_q),
+      .y_restart_q(y_restart_q),
+      .y_rob_q(y_rob_q),
+      .y_sew_q(y_sew_q),
+      .y_stride_q(y_stride_q),
+      .y_valid_q(y_valid_q),
+      .y_vd_q(y_vd_q),
+      .y_vl_q(y_vl_q),
+      .y_vs2_q(y_vs2_q),
+      .y_vstart_q(y_vstart_q)
+  );
 
-  reg last_granted_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) last_granted_q <= 1'b0;
-    else last_granted_q <= last_grant_i && !flush_i;
-  end
-  wire promote_early = y_valid_q && !y_restart_q && (state_q == S_RUN) && !store_q && formed &&
-                       last_granted_q && !old_held_i && !flush_i;
-  wire promote_late = y_valid_q && !flush_i && (!main_busy || ((state_q == S_CPL) && !main_hold)) &&
-                      !(y_restart_q && ld_stale_i);
-  assign promote = promote_early || promote_late;
-
-  // the older load's stop point and completion
-  reg [RGV_ROB_W-1:0] ot_rob_q;
-  reg [8:0] ot_vstart_q;
-  reg [1:0] ot_deew_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ot_rob_q <= {RGV_ROB_W{1'b0}};
-      ot_vstart_q <= 9'd0;
-      ot_deew_q <= RGV_SEW_8;
-    end else if (promote_early) begin
-      ot_rob_q <= rob_q;
-      ot_vstart_q <= vstart_q;
-      ot_deew_q <= deew_q;
-    end
-  end
-  wire old_cpl = old_done_i && !cpl_hold_i;
-  wire [JW_W-1:0] ot_free_j = {2'd0, old_free_i, 4'd0};
-  wire [JW_W-1:0] ot_free_elem = ot_free_j >> ot_deew_q;
-  wire [EL_W-1:0] ot_stop = (ot_free_elem[EL_W-1:0] < {1'b0, ot_vstart_q}) ? {1'b0, ot_vstart_q}
-                                                                           : ot_free_elem[EL_W-1:0];
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      y_valid_q <= 1'b0;
-      y_restart_q <= 1'b0;
-      y_masked_q <= 1'b0;
-      y_vd_q <= {RGV_REG_W{1'b0}};
-      y_vs2_q <= {RGV_REG_W{1'b0}};
-      y_base_q <= 32'd0;
-      y_stride_q <= 32'd0;
-      y_sew_q <= RGV_SEW_8;
-      y_eew_q <= RGV_SEW_8;
-      y_vl_q <= 10'd0;
-      y_vstart_q <= 9'd0;
-      y_rob_q <= {RGV_ROB_W{1'b0}};
-      y_chk_q <= 4'd0;
-      y_prod_q <= {RGV_NUNIT{1'b0}};
-    end else if (flush_i || promote) begin
-      y_valid_q   <= 1'b0;
-      y_restart_q <= 1'b0;
-    end else if (take_young) begin
-      y_valid_q <= 1'b1;
-      y_restart_q <= 1'b0;
-      y_masked_q <= ds_masked_i;
-      y_vd_q <= ds_vd_i;
-      y_vs2_q <= ds_vs2_i;
-      y_base_q <= ds_scalar_i;
-      y_stride_q <= ds_rs2_i;
-      y_sew_q <= ds_sew_i;
-      y_eew_q <= ds_eew_i;
-      y_vl_q <= ds_vl_i;
-      y_vstart_q <= ds_vstart_i;
-      y_rob_q <= ds_rob_i;
-      y_chk_q <= ds_chk_i;
-      y_prod_q <= ds_prod_i;
-    end else if (young_drop) begin
-      y_restart_q <= 1'b1;
-    end
-  end
-
-  // GENERATOR FIELDS
-  // The generator takes its fields from registers of its own, loaded with those of the
-  // instruction whose reads it forms, so no select sits in front of it.
-  reg [1:0] ag_mop_q;
-  reg ag_masked_q;
-  reg [31:0] ag_base_q;
-  reg [31:0] ag_stride_q;
-  reg [1:0] ag_eew_q;
-  reg [1:0] ag_ieew_q;
-  reg [9:0] ag_vl_q;
-  reg [8:0] ag_vstart_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agen_young_q <= 1'b0;
-      bank_q <= 1'b0;
-      ag_mop_q <= RGV_MOP_UNIT;
-      ag_masked_q <= 1'b0;
-      ag_base_q <= 32'd0;
-      ag_stride_q <= 32'd0;
-      ag_eew_q <= RGV_SEW_8;
-      ag_ieew_q <= RGV_SEW_8;
-      ag_vl_q <= 10'd0;
-      ag_vstart_q <= 9'd0;
-    end else begin
-      if (flush_i || promote || young_drop) agen_young_q <= 1'b0;
-      else if (launch) agen_young_q <= 1'b1;
-      if (promote && !flush_i) bank_q <= !bank_q;
-
-      if (flush_i) begin
-        // the next instruction loads them
-      end else if (load_main) begin
-        ag_mop_q <= in_mop;
-        ag_masked_q <= in_masked;
-        ag_base_q <= in_base;
-        ag_stride_q <= in_stride;
-        ag_eew_q <= in_deew;
-        ag_ieew_q <= in_eew;
-        ag_vl_q <= in_vl;
-        ag_vstart_q <= in_vstart;
-      end else if (launch) begin
-        ag_mop_q <= RGV_MOP_UNIT;
-        ag_masked_q <= ds_masked_i;
-        ag_base_q <= ds_scalar_i;
-        ag_stride_q <= ds_rs2_i;
-        ag_eew_q <= ds_eew_i;
-        ag_ieew_q <= ds_eew_i;
-        ag_vl_q <= ds_vl_i;
-        ag_vstart_q <= ds_vstart_i;
-      end else if (young_drop) begin
-        ag_mop_q <= mop_q;
-        ag_masked_q <= masked_q;
-        ag_base_q <= base_q;
-        ag_stride_q <= stride_q;
-        ag_eew_q <= deew_q;
-        ag_ieew_q <= ieew_q;
-        ag_vl_q <= vl_q;
-        ag_vstart_q <= vstart_q;
-      end
-    end
-  end
 
   wire [JW_W-1:0] y_jstart = {3'd0, y_vstart_q} << y_eew_q;
 
@@ -693,7 +642,6 @@ module rgv_lsu_ctl #(
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],
     load_stop[EL_W-1],
-    ot_free_elem[JW_W-1:EL_W],
     ot_stop[EL_W-1],
     store_stop[EL_W-1]
   };
@@ -720,14 +668,6 @@ module rgv_lsu_ctl #(
   assign dend_o = dend_q;
   assign mask_end_o = mk_end_q;
   assign index_end_o = ix_end_q;
-  assign ag_mop_o = ag_mop_q;
-  assign ag_masked_o = ag_masked_q;
-  assign ag_base_o = ag_base_q;
-  assign ag_stride_o = ag_stride_q;
-  assign ag_eew_o = ag_eew_q;
-  assign ag_ieew_o = ag_ieew_q;
-  assign ag_vl_o = ag_vl_q;
-  assign ag_vstart_o = ag_vstart_q;
   assign ag_young_o = agen_young_q;
   assign launch_o = launch;
   assign launch_beat_o = {ds_first[31:4], 4'd0};
