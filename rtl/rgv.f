@@ -31,6 +31,7 @@ rgv_mul_dp.v
 rgv_mul_req.v
 rgv_mul_stage.v
 rgv_mul_pipe.v
+rgv_mul_seq.v
 rgv_mul.v
 rgv_rdp_dp.v
 rgv_rdp_pipe.v

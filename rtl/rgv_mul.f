@@ -6,4 +6,5 @@ rgv_mul_pipe.v
 rgv_stop.v
 rgv_war.v
 rgv_context.v
+rgv_mul_seq.v
 rgv_mul.v
