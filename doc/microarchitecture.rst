@@ -3,7 +3,7 @@ Raglan-VPU microarchitecture
 
 The datapath is 128 bits wide, split into four 32-bit lanes. One 128-bit slice of a vector register is an element group (EG). EG e of register r holds bits 128e to 128e+127, and its address in the register file is 4r+e (7 bits). Lane l holds bits 32l to 32l+31 of every EG. An LMUL 8 register group holds 32 EGs. Every unit moves at most one EG per cycle.
 
-Shared constants live in ``rtl/rgv_defines.vh``, which every module includes inside its body.
+Shared constants live in ``rtl/rgv_defines.vh``, which every module includes inside its body. Ports are declared in the module header (ANSI style), so the widths they need are macros in ``rtl/rgv_widths.vh``, which every module includes ahead of its header and from which ``rgv_defines.vh`` takes the same values.
 
 Units
 -----
@@ -24,22 +24,22 @@ Units
      - ``rgv_sb``, ``rgv_sb_copy``
      - pending-write count per EG, three voted copies with parity
    * - ALU
-     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_req``, ``rgv_alu_uop``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``, ``rgv_context``, ``rgv_stop``, ``rgv_war``
+     - ``rgv_alu`` (two instances), ``rgv_alu_stage``, ``rgv_alu_seq``, ``rgv_alu_req``, ``rgv_alu_uop``, ``rgv_alu_pipe``, ``rgv_alu_dp``, ``rgv_alu_add``, ``rgv_context``, ``rgv_stop``, ``rgv_war``
      - integer and fixed-point operations, compares, widening and narrowing
    * - multiply
-     - ``rgv_mul``, ``rgv_mul_stage``, ``rgv_mul_req``, ``rgv_mul_pipe``, ``rgv_mul_dp``, ``rgv_context``, ``rgv_stop``, ``rgv_war``
+     - ``rgv_mul``, ``rgv_mul_stage``, ``rgv_mul_seq``, ``rgv_mul_req``, ``rgv_mul_pipe``, ``rgv_mul_dp``, ``rgv_context``, ``rgv_stop``, ``rgv_war``
      - multiply, multiply-high, widening multiply, multiply-accumulate, vsmul
    * - reduction and permute
      - ``rgv_rdp``, ``rgv_rdp_pipe``, ``rgv_rdp_dp``
      - reductions, slides, ``vmv.x.s``, ``vmv.s.x``
    * - load-store
-     - ``rgv_lsu``, ``rgv_lsu_ctl``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_ld``, ``rgv_lsu_st``, ``rgv_lsu_tail``
+     - ``rgv_lsu``, ``rgv_lsu_ctl``, ``rgv_lsu_overlap``, ``rgv_lsu_seq``, ``rgv_lsu_agen``, ``rgv_lsu_axi``, ``rgv_lsu_ld``, ``rgv_lsu_st``, ``rgv_lsu_tail``
      - AXI4 manager, all addressing modes
    * - commit
      - ``rgv_cmt``, ``rgv_undo``
      - reorder buffer, in-order commit, responses, vxsat, traps, undo log
 
-Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the ALU, multiply and reduction units the top module holds the sequencer, a ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The ALUs and the multiply unit share the control of their two contexts in one module, ``rgv_context``: the contexts and the older one, the sequenced context and whether it has micro-ops left, the request and grant of the first micro-op, the rewind, the completion, the published position, the WAR records and the stop point. The unit keeps only its own position within the instruction (element group, half and mask-buffer state) and the request fields that follow from it. Inside ``rgv_context`` the stop point comes from ``rgv_stop``, one instance per context, and the WAR records and the gate they form from ``rgv_war``. The reduction unit uses ``rgv_stop`` directly.
+Each execution unit (ALU 0, ALU 1, multiply, reduction and permute, load-store) sequences one instruction at a time and emits one micro-op per cycle at most. The two ALUs, the multiply unit and, for loads, the load-store unit take their next instruction as soon as the previous one has been granted its last micro-op, so they hold up to two instructions (see Back-to-back instructions). The load-store unit can also hold an older store in its write tail. In the reduction unit the top module holds the sequencer, and in the ALU and multiply units a ``_seq`` module holds it. A ``_pipe`` module holds the read, execute and write-back stages, and in the ALU and multiply units a ``_stage`` module holds the staged first micro-op and a ``_req`` module builds the request fields. Unit indices are 0 to 4 in that order. The ALUs and the multiply unit share the control of their two contexts in one module, ``rgv_context``: the contexts and the older one, the sequenced context and whether it has micro-ops left, the request and grant of the first micro-op, the rewind, the completion, the published position, the WAR records and the stop point. The unit keeps only its own position within the instruction (element group, half and mask-buffer state) and the request fields that follow from it. Inside ``rgv_context`` the stop point comes from ``rgv_stop``, one instance per context, and the WAR records and the gate they form from ``rgv_war``. The reduction unit uses ``rgv_stop`` directly.
 
 Pipeline
 --------
@@ -531,7 +531,7 @@ Load-store unit
 
 ``rgv_lsu`` is the AXI4 manager. It uses one ID, so reads and writes each return in order, and every transaction is a single beat (``AxLEN`` 0, INCR). Up to 8 reads and 8 writes are outstanding. Unit-stride accesses use aligned 16-byte beats with byte strobes for the active elements, so an EG at an unaligned base spans two beats. Strided and indexed accesses use one transaction per active element with ``AxSIZE`` equal to the element width.
 
-``rgv_lsu_ctl`` holds the instruction, the fault-resolution state machine, the completion and the stop point. ``rgv_lsu_tail`` holds a store whose writes have all been sent (see Stores). ``rgv_lsu_agen`` forms the transactions, ``rgv_lsu_ld`` and ``rgv_lsu_st`` hold the read and write channels with their tracking queues and buffers, and ``rgv_lsu_seq`` sequences the micro-ops through RD and EX.
+``rgv_lsu_ctl`` holds the instruction, the fault-resolution state machine, the completion and the stop point. ``rgv_lsu_overlap`` holds the load overlap below: the younger load, the address generator's fields and the older load's stop point. ``rgv_lsu_tail`` holds a store whose writes have all been sent (see Stores). ``rgv_lsu_agen`` forms the transactions, ``rgv_lsu_ld`` and ``rgv_lsu_st`` hold the read and write channels with their tracking queues and buffers, and ``rgv_lsu_axi`` groups the two channels with the write tail. ``rgv_lsu_seq`` sequences the micro-ops through RD and EX.
 
 Besides the common unit ports, the unit takes ``ds_rs2`` (the stride), ``ds_mop`` and ``ds_eew``, and ``ds_scalar`` carries rs1 (the base address). ``rob_head`` tells it when its instruction is the oldest. Its completion carries a fault: ``cpl_trap``, ``cpl_cause``, ``cpl_vstart`` and the element's address in ``cpl_data``.
 
@@ -546,7 +546,7 @@ Loads
 - A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it. The write pointer moves back one cycle after the suppression, so the suppression itself already keeps the load from completing or reporting an access fault.
 - Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
 - A unit-stride load after a load overlaps. The unit takes it once the address generator has formed the last read of the older load and that load is not resolving a fault (in S_RUN). The younger is a unit-stride load, masked or not. A store, a strided or an indexed access after a load, and anything after a store until the hand-off to the write tail, keep ``ex_busy`` high. The unit therefore also looks at ``ds_op`` and ``ds_mop``, which come from the dispatch-stage register, when it forms ``ex_busy``, so the flag is not a pure register output in this unit. A third load is not taken while the older load's last writes are still in the sequencer, so at most two loads are held.
-- The younger load waits in a context of its own (``y_*`` registers in ``rgv_lsu_ctl``). Its first beat is formed from the dispatch bus in the dispatch cycle and loaded straight into the address generator, which takes its fields from registers of its own (``ag_*``), loaded with those of the load whose reads it forms. Its first read is then offered two cycles after the older load's last read, within the 8 reads outstanding. Back-to-back unit-stride loads at LMUL 8 with answers 7 cycles after the request reach 0.985 beats per cycle (``back_to_back_loads`` in ``make test-top-memory``, target 0.95).
+- The younger load waits in a context of its own (``y_*`` registers in ``rgv_lsu_overlap``). Its first beat is formed from the dispatch bus in the dispatch cycle and loaded straight into the address generator, which takes its fields from registers of its own (``ag_*``), loaded with those of the load whose reads it forms. Its first read is then offered two cycles after the older load's last read, within the 8 reads outstanding. Back-to-back unit-stride loads at LMUL 8 with answers 7 cycles after the request reach 0.985 beats per cycle (``back_to_back_loads`` in ``make test-top-memory``, target 0.95).
 - Each read tracking-queue entry carries the load buffer bank of its load, and the in-order answers are taken into that bank. The load buffer has two banks of 8 EGs, and the main context's bank changes when the younger moves up. A beat that starts on an EG boundary needs one free EG of its bank, and any other beat needs two.
 - The younger load requests no micro-op (mask-buffer load or write) until the older load has been granted its last write micro-op, so a younger micro-op that waits for a producer can never hold the request register against the older load's writes (``vle32.v v8``, ``vmsne.vi v0, v8, 0``, ``vle32.v v16, v0.t`` would otherwise hang). In the cycle after that grant the younger moves into the main context and takes the sequencer. The grant is registered first, so it does not reach the context registers. The older's write micro-ops still in RD, EX and write-back keep a context bit, with the older's group pointers, byte-mask fields and buffer bank (``ot_*`` in ``rgv_lsu_seq``). One that is killed or squashed is granted again before the younger requests anything, and the younger rewinds to its first micro-op as usual. The older completes from that record once its last write has passed write-back, ahead of the younger, and offers its stop point while it has writes left. A write-back of the older suppressed for an uncorrectable old word keeps it from completing, and the trap flushes both.
 - A load after a load into the same registers is a same-unit WAW pair: it is per-EG when the two write the same EGs and waits at dispatch otherwise, as the table under Hazards per element group says, and its writes follow the older load's in order.

@@ -163,7 +163,7 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 - The generation table carries a parity bit per field and traps on an upset (cause 25). The WAR records in the units and the in-flight table in the issue unit carry no check: an upset there can let a write go early or hold an instruction until the next flush.
 - The read rule and the write order are checked only to 7 time steps from reset on the 8-register, 2-group configuration, with the trap path; they are not proved without a bound (the unbounded runs did not finish, see the verification plan). The grant side of the read rule is proved without a bound. The formal harness leaves out the WAR records and published positions (their contract is assumed), the load-store unit's overlap and write tail, and upsets.
 - The grant-bound proof and its assertion take a request's readiness from the arbiter's own read and credit lookups, so a fault that kept a ready read looking not ready would escape them and show only as a slower run or the testbench's watchdog. A write that needs an undo-log credit waits outside the bound while the log has none, for as long as the oldest instruction takes to commit.
-- `rgv_top.v` (801 lines) is mostly instance connections and has not been split. `rgv_alu.v` (906 lines), `rgv_lsu_ctl.v` (901), `rgv_mul.v` (800), `rgv_lsu.v` (788), `rgv_issue.v` (766) and `rgv_vrf.v` (729) grew past the 600-line guideline with the two contexts, the load overlap and the per-EG rules, and have not been split yet. The two-context checker `rgv_ctx_chk` sits in the same file as `rgv_unit_chk`.
+- `rgv_top.v` (753 lines, 698 of them logic, that is neither blank nor comment) is mostly instance connections and has not been split. The execution units are not grouped in a wrapper. Five more files are past 600 lines in all but at or near 600 lines of logic: `rgv_lsu_ctl.v` (703 lines, 613 of logic, 132 of those its port list), `rgv_vrf.v` (682, 557), `rgv_issue.v` (667, 587), `rgv_lsu.v` (630, 586) and `rgv_alu_dp.v` (607, 538). `rgv_vrf.v` and `rgv_issue.v` have not been split.
 - A write-back suppressed for an uncorrectable old word still lowers its pending-write count, as the microarchitecture states. Only the grant stop after the detection keeps readers off that EG until the trap.
 - The specification does not say which EGs a `vslideup` writes below its offset. The block checker follows RVV 1.0 (writing starts at the larger of vstart and the offset), and the design agrees with it in every test.
 - The equivalence proof of mutant M05 assumes that dispatch never sends to a busy unit, under which the reduction unit's held-completion path cannot be reached.
