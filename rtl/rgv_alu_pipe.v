@@ -364,10 +364,10 @@ module rgv_alu_pipe #(
   end
 
   // WRITE-BACK STAGE
-  reg [RGV_EG_W-1:0] wb_data_q;
-  reg [RGV_EG_W-1:0] wb_bmask_q;
-  reg                wb_sat_q;
-  wire ex_wb = ex_compute && ex_write_q;
+  reg  [RGV_EG_W-1:0] wb_data_q;
+  reg  [RGV_EG_W-1:0] wb_bmask_q;
+  reg                 wb_sat_q;
+  wire                ex_wb = ex_compute && ex_write_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
