@@ -222,7 +222,9 @@ module rgv_alu #(
       .second_uop_group_o(second_uop_group)
   );
 
-  // PIPELINE STATE
+  // PIPELINE STAGES
+  // Each micro-op carries its context and the sequencer state from before its grant, so
+  // a rewind restores it exactly, mask-buffer bookkeeping included.
   wire                  rd_valid_q;
   wire                  rd_ctx_q;
   wire [     IDX_W-1:0] rd_seq_idx_q;

@@ -284,10 +284,6 @@ module rgv_alu_seq #(
 
   assign grant = seq_grant || first_grant;
 
-  // PIPELINE STAGES
-  // Each micro-op carries its context and the sequencer state from before its grant, so
-  // a rewind restores it exactly, mask-buffer bookkeeping included.
-
   // REWIND
   assign drop_rd = rp_squash_i || rewind_ex || flush_i;
   assign ex_live = ex_valid_q && !rp_kill_i && !flush_i;

@@ -87,10 +87,9 @@ module rgv_lsu_overlap #(
 
   `include "rgv_defines.vh"
 
-  // YOUNGER LOAD
+  // PROMOTION
   // A unit-stride load taken behind a load waits here until the older one completes. Its
   // reads go ahead on the address generator, and it requests no micro-op before then.
-  // PROMOTION
   // The younger normally moves up in the cycle after the older has been granted its last write
   // micro-op, and the older then completes from the sequencer's record of its last writes. The
   // grant is registered first, so it does not reach the context registers. After a fault of

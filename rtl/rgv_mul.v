@@ -196,7 +196,9 @@ module rgv_mul (
       .second_request_o(second_request)
   );
 
-  // PIPELINE STATE
+  // PIPELINE STAGES
+  // The RD and EX1 stages carry each micro-op's context, element group and mask-load
+  // flag, which is all the sequencer state it was granted from.
   wire rd_valid_q;
   wire rd_ctx_q;
   wire rd_mload_q;

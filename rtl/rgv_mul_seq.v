@@ -246,10 +246,7 @@ module rgv_mul_seq #(
   end
 
   // REWIND
-  // The RD and EX1 stages carry each micro-op's context, element group and mask-load
-  // flag, which is all the sequencer state it was granted from. A killed micro-op in EX1
-  // takes the younger one in RD with it.
-
+  // A killed micro-op in EX1 takes the younger one in RD with it.
   wire rd_uop = rd_valid_q & (rd_wr_q | rd_mload_q);
   wire ex1_uop = ex1_wr_q | ex1_mload_q;
   assign rd_drop  = flush_i | (rd_uop & (rp_squash_i | rewind_ex));
