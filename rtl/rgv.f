@@ -18,6 +18,8 @@ rgv_sb_copy.v
 rgv_sb.v
 rgv_stop.v
 rgv_war.v
+rgv_context.v
+rgv_alu_seq.v
 rgv_alu_add.v
 rgv_alu_dp.v
 rgv_alu_uop.v
@@ -29,6 +31,7 @@ rgv_mul_dp.v
 rgv_mul_req.v
 rgv_mul_stage.v
 rgv_mul_pipe.v
+rgv_mul_seq.v
 rgv_mul.v
 rgv_rdp_dp.v
 rgv_rdp_pipe.v
@@ -38,6 +41,8 @@ rgv_lsu_ld.v
 rgv_lsu_st.v
 rgv_lsu_seq.v
 rgv_lsu_tail.v
+rgv_lsu_overlap.v
+rgv_lsu_axi.v
 rgv_lsu_ctl.v
 rgv_lsu.v
 rgv_undo.v

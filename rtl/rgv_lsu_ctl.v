@@ -1,148 +1,159 @@
 // Load-store instruction control: dispatch, fault resolution, completion and stop point.
-module rgv_lsu_ctl (
-    clk_i,
-    rst_ni,
-    ds_valid_i,
-    ex_busy_o,
-    ds_op_i,
-    ds_masked_i,
-    ds_vd_i,
-    ds_vs2_i,
-    ds_scalar_i,
-    ds_rs2_i,
-    ds_sew_i,
-    ds_vl_i,
-    ds_vstart_i,
-    ds_rob_i,
-    ds_chk_i,
-    ds_prod_i,
-    ds_mop_i,
-    ds_eew_i,
-    start_o,
-    start_eg_o,
-    start_mask_o,
-    start_index_o,
-    store_o,
-    mop_o,
-    masked_o,
-    indexed_o,
-    vd_o,
-    vs2_o,
-    base_o,
-    deew_o,
-    rob_o,
-    chk_o,
-    prod_o,
-    jstart_o,
-    jlim_o,
-    wend_o,
-    dend_o,
-    mask_end_o,
-    index_end_o,
-    ag_valid_i,
-    ag_addr_i,
-    ag_jw_i,
-    ag_elem_i,
-    ag_mis_i,
-    ag_pos_eg_i,
-    ag_done_i,
-    ag_retrying_i,
-    ag_sending_i,
-    ag_mop_o,
-    ag_masked_o,
-    ag_base_o,
-    ag_stride_o,
-    ag_eew_o,
-    ag_ieew_o,
-    ag_vl_o,
-    ag_vstart_o,
-    ag_young_o,
-    launch_o,
-    launch_beat_o,
-    launch_jw_o,
-    ag_start_o,
-    ag_stop_o,
-    ag_run_o,
-    ag_take_o,
-    ag_retry_o,
-    retry_addr_o,
-    retry_jw_o,
-    skip_o,
-    data_avail_o,
-    ld_free_i,
-    st_free_i,
-    st_owed_i,
-    st_err_now_i,
-    st_err_seen_i,
-    ld_oldest_valid_i,
-    ld_oldest_eg_i,
-    ld_stale_i,
-    young_err_i,
-    last_grant_i,
-    old_held_i,
-    old_done_i,
-    old_free_i,
-    old_cpl_o,
-    promote_o,
-    bank_o,
-    take_bank_o,
-    young_floor_o,
-    young_drop_o,
-    st_head_valid_i,
-    st_head_elem_i,
-    st_empty_i,
-    st_idle_i,
-    st_queued_i,
-    tail_busy_i,
-    cpl_hold_i,
-    handoff_o,
-    ld_keep_o,
-    ld_drain_o,
-    st_cancel_o,
-    fault_keep_o,
-    rsp_valid_i,
-    rsp_err_i,
-    rsp_addr_i,
-    rsp_jw_i,
-    rsp_elem_i,
-    rsp_single_i,
-    rsp_kept_i,
-    path_empty_i,
-    st_done_i,
-    w_free_i,
-    w_lost_i,
-    seq_quiet_i,
-    data_quiet_i,
-    seq_pipe_busy_i,
-    working_o,
-    fetching_o,
-    data_block_o,
-    done_eg_o,
-    data_floor_o,
-    rewind_o,
-    rewind_eg_o,
-    cpl_valid_o,
-    cpl_rob_o,
-    cpl_data_o,
-    cpl_trap_o,
-    cpl_cause_o,
-    cpl_vstart_o,
-    rob_head_i,
-    flush_i,
-    stop_valid_o,
-    stop_rob_o,
-    stop_vstart_o
+`include "rgv_widths.vh"
+
+module rgv_lsu_ctl #(
+    parameter integer JW_W   = 12,  // signed register byte offset
+    parameter integer EL_W   = 10,  // element index, 0 to 512
+    parameter integer PEG_W  = 8,   // signed element group position
+    parameter integer PTR_W  = 6,   // element group pointer, 0 to 32
+    parameter integer MK_W   = 3,   // mask element groups, 0 to 4
+    parameter integer SKIP_W = 32   // beats after a failed one
+) (
+    input wire clk_i,
+    input wire rst_ni,
+    // dispatch
+    input wire ds_valid_i,
+    output wire ex_busy_o,
+    input wire [`RGV_OP_W-1:0] ds_op_i,
+    input wire ds_masked_i,
+    input wire [`RGV_REG_W-1:0] ds_vd_i,
+    input wire [`RGV_REG_W-1:0] ds_vs2_i,
+    input wire [`RGV_XLEN-1:0] ds_scalar_i,
+    input wire [`RGV_XLEN-1:0] ds_rs2_i,
+    input wire [`RGV_SEW_W-1:0] ds_sew_i,
+    input wire [`RGV_VL_W-1:0] ds_vl_i,
+    input wire [`RGV_VSTART_W-1:0] ds_vstart_i,
+    input wire [`RGV_ROB_W-1:0] ds_rob_i,
+    input wire [`RGV_CHK_W-1:0] ds_chk_i,
+    input wire [`RGV_NUNIT-1:0] ds_prod_i,
+    input wire [`RGV_MOP_W-1:0] ds_mop_i,
+    input wire [`RGV_EEW_W-1:0] ds_eew_i,
+    // instruction
+    output wire start_o,
+    output wire [PTR_W-1:0] start_eg_o,
+    output wire [MK_W-1:0] start_mask_o,
+    output wire [PTR_W-1:0] start_index_o,
+    output wire store_o,
+    output wire [`RGV_MOP_W-1:0] mop_o,
+    output wire masked_o,
+    output wire indexed_o,
+    output wire [`RGV_REG_W-1:0] vd_o,
+    output wire [`RGV_REG_W-1:0] vs2_o,
+    output wire [`RGV_XLEN-1:0] base_o,
+    output wire [`RGV_EEW_W-1:0] deew_o,
+    output wire [`RGV_ROB_W-1:0] rob_o,
+    output wire [`RGV_CHK_W-1:0] chk_o,
+    output wire [`RGV_NUNIT-1:0] prod_o,
+    output wire [JW_W-1:0] jstart_o,
+    output wire [JW_W-1:0] jlim_o,
+    output wire [PTR_W-1:0] wend_o,
+    output wire [PTR_W-1:0] dend_o,
+    output wire [MK_W-1:0] mask_end_o,
+    output wire [PTR_W-1:0] index_end_o,
+    // address generator
+    input wire ag_valid_i,
+    input wire [`RGV_XLEN-1:0] ag_addr_i,
+    input wire [JW_W-1:0] ag_jw_i,
+    input wire [EL_W-1:0] ag_elem_i,
+    input wire ag_mis_i,
+    input wire [PEG_W-1:0] ag_pos_eg_i,
+    input wire ag_done_i,
+    input wire ag_retrying_i,
+    input wire ag_sending_i,
+    output wire [`RGV_MOP_W-1:0] ag_mop_o,
+    output wire ag_masked_o,
+    output wire [`RGV_XLEN-1:0] ag_base_o,
+    output wire [`RGV_XLEN-1:0] ag_stride_o,
+    output wire [`RGV_EEW_W-1:0] ag_eew_o,
+    output wire [`RGV_EEW_W-1:0] ag_ieew_o,
+    output wire [`RGV_VL_W-1:0] ag_vl_o,
+    output wire [`RGV_VSTART_W-1:0] ag_vstart_o,
+    output wire ag_young_o,  // the generator forms the younger load's reads
+    output wire launch_o,
+    output wire [`RGV_XLEN-1:0] launch_beat_o,
+    output wire [JW_W-1:0] launch_jw_o,
+    output wire ag_start_o,
+    output wire ag_stop_o,
+    output wire ag_run_o,
+    output wire ag_take_o,
+    output wire ag_retry_o,
+    output wire [`RGV_XLEN-1:0] retry_addr_o,
+    output wire [JW_W-1:0] retry_jw_o,
+    output wire [SKIP_W-1:0] skip_o,
+    output wire [PTR_W-1:0] data_avail_o,
+    // channels
+    input wire ld_free_i,
+    input wire st_free_i,
+    input wire st_owed_i,
+    input wire st_err_now_i,
+    input wire st_err_seen_i,
+    input wire ld_oldest_valid_i,
+    input wire [PEG_W-1:0] ld_oldest_eg_i,
+    input wire ld_stale_i,  // answers of a dropped younger load are still due
+    input wire young_err_i,  // an error answer of the younger load waits in the response stage
+    input wire last_grant_i,  // the main context's last write micro-op is granted
+    input wire old_held_i,  // an older load's last writes are still in the sequencer
+    input wire old_done_i,
+    input wire [PTR_W-1:0] old_free_i,
+    output wire old_cpl_o,
+    output wire promote_o,
+    output wire bank_o,
+    output wire take_bank_o,
+    output wire [PTR_W-1:0] young_floor_o,
+    output wire young_drop_o,
+    input wire st_head_valid_i,
+    input wire [EL_W-1:0] st_head_elem_i,
+    input wire st_empty_i,
+    input wire st_idle_i,  // every write taken has been accepted
+    input wire st_queued_i,  // a write is unanswered after this cycle
+    input wire tail_busy_i,
+    input wire cpl_hold_i,  // the write tail completes in this cycle
+    output wire handoff_o,
+    output wire ld_keep_o,
+    output wire ld_drain_o,
+    output wire st_cancel_o,
+    output wire fault_keep_o,
+    // answer of the current instruction
+    input wire rsp_valid_i,
+    input wire rsp_err_i,
+    input wire [`RGV_XLEN-1:0] rsp_addr_i,
+    input wire [JW_W-1:0] rsp_jw_i,
+    input wire [EL_W-1:0] rsp_elem_i,
+    input wire rsp_single_i,
+    input wire rsp_kept_i,
+    input wire path_empty_i,
+    // sequencer
+    input wire [PTR_W-1:0] st_done_i,
+    input wire [PTR_W-1:0] w_free_i,
+    input wire w_lost_i,
+    input wire seq_quiet_i,
+    input wire data_quiet_i,
+    input wire seq_pipe_busy_i,
+    output wire working_o,
+    output wire fetching_o,
+    output wire data_block_o,
+    output wire [PEG_W-1:0] done_eg_o,
+    output wire [PTR_W-1:0] data_floor_o,
+    output wire rewind_o,
+    output wire [PTR_W-1:0] rewind_eg_o,
+    // completion
+    output wire cpl_valid_o,
+    output wire [`RGV_ROB_W-1:0] cpl_rob_o,
+    output wire [`RGV_XLEN-1:0] cpl_data_o,
+    output wire cpl_trap_o,
+    output wire [`RGV_CAUSE_W-1:0] cpl_cause_o,
+    output wire [`RGV_VSTART_W-1:0] cpl_vstart_o,
+    // ordering, trap and stop point
+    input wire [`RGV_ROB_W-1:0] rob_head_i,
+    input wire flush_i,
+    output wire stop_valid_o,
+    output wire [`RGV_ROB_W-1:0] stop_rob_o,
+    output wire [`RGV_VSTART_W-1:0] stop_vstart_o
 );
 
   `include "rgv_defines.vh"
 
-  localparam integer JW_W = 12;  // signed register byte offset
-  localparam integer EL_W = 10;  // element index, 0 to 512
-  localparam integer PEG_W = 8;  // signed element group position
-  localparam integer PTR_W = 6;  // element group pointer, 0 to 32
-  localparam integer MK_W = 3;  // mask element groups, 0 to 4
   localparam integer BEATS = 33;  // unit-stride beats of an access at any base
-  localparam integer SKIP_W = 32;  // beats after a failed one
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_RUN = 3'd1;
@@ -152,173 +163,28 @@ module rgv_lsu_ctl (
   localparam [2:0] S_FAULT = 3'd5;
   localparam [2:0] S_CPL = 3'd6;
 
-  input wire clk_i;
-  input wire rst_ni;
-
-  // dispatch
-  input wire ds_valid_i;
-  output wire ex_busy_o;
-  input wire [RGV_OP_W-1:0] ds_op_i;
-  input wire ds_masked_i;
-  input wire [RGV_REG_W-1:0] ds_vd_i;
-  input wire [RGV_REG_W-1:0] ds_vs2_i;
-  input wire [RGV_XLEN-1:0] ds_scalar_i;
-  input wire [RGV_XLEN-1:0] ds_rs2_i;
-  input wire [RGV_SEW_W-1:0] ds_sew_i;
-  input wire [RGV_VL_W-1:0] ds_vl_i;
-  input wire [RGV_VSTART_W-1:0] ds_vstart_i;
-  input wire [RGV_ROB_W-1:0] ds_rob_i;
-  input wire [RGV_CHK_W-1:0] ds_chk_i;
-  input wire [RGV_NUNIT-1:0] ds_prod_i;
-  input wire [RGV_MOP_W-1:0] ds_mop_i;
-  input wire [RGV_EEW_W-1:0] ds_eew_i;
-
-  // instruction
-  output wire start_o;
-  output wire [PTR_W-1:0] start_eg_o;
-  output wire [MK_W-1:0] start_mask_o;
-  output wire [PTR_W-1:0] start_index_o;
-  output wire store_o;
-  output wire [RGV_MOP_W-1:0] mop_o;
-  output wire masked_o;
-  output wire indexed_o;
-  output wire [RGV_REG_W-1:0] vd_o;
-  output wire [RGV_REG_W-1:0] vs2_o;
-  output wire [RGV_XLEN-1:0] base_o;
-  output wire [RGV_EEW_W-1:0] deew_o;
-  output wire [RGV_ROB_W-1:0] rob_o;
-  output wire [RGV_CHK_W-1:0] chk_o;
-  output wire [RGV_NUNIT-1:0] prod_o;
-  output wire [JW_W-1:0] jstart_o;
-  output wire [JW_W-1:0] jlim_o;
-  output wire [PTR_W-1:0] wend_o;
-  output wire [PTR_W-1:0] dend_o;
-  output wire [MK_W-1:0] mask_end_o;
-  output wire [PTR_W-1:0] index_end_o;
-
-  // address generator
-  input wire ag_valid_i;
-  input wire [RGV_XLEN-1:0] ag_addr_i;
-  input wire [JW_W-1:0] ag_jw_i;
-  input wire [EL_W-1:0] ag_elem_i;
-  input wire ag_mis_i;
-  input wire [PEG_W-1:0] ag_pos_eg_i;
-  input wire ag_done_i;
-  input wire ag_retrying_i;
-  input wire ag_sending_i;
-  output wire [RGV_MOP_W-1:0] ag_mop_o;
-  output wire ag_masked_o;
-  output wire [RGV_XLEN-1:0] ag_base_o;
-  output wire [RGV_XLEN-1:0] ag_stride_o;
-  output wire [RGV_EEW_W-1:0] ag_eew_o;
-  output wire [RGV_EEW_W-1:0] ag_ieew_o;
-  output wire [RGV_VL_W-1:0] ag_vl_o;
-  output wire [RGV_VSTART_W-1:0] ag_vstart_o;
-  output wire ag_young_o;  // the generator forms the younger load's reads
-  output wire launch_o;
-  output wire [RGV_XLEN-1:0] launch_beat_o;
-  output wire [JW_W-1:0] launch_jw_o;
-  output wire ag_start_o;
-  output wire ag_stop_o;
-  output wire ag_run_o;
-  output wire ag_take_o;
-  output wire ag_retry_o;
-  output wire [RGV_XLEN-1:0] retry_addr_o;
-  output wire [JW_W-1:0] retry_jw_o;
-  output wire [SKIP_W-1:0] skip_o;
-  output wire [PTR_W-1:0] data_avail_o;
-
-  // channels
-  input wire ld_free_i;
-  input wire st_free_i;
-  input wire st_owed_i;
-  input wire st_err_now_i;
-  input wire st_err_seen_i;
-  input wire ld_oldest_valid_i;
-  input wire [PEG_W-1:0] ld_oldest_eg_i;
-  input wire ld_stale_i;  // answers of a dropped younger load are still due
-  input wire young_err_i;  // an error answer of the younger load waits in the response stage
-  input wire last_grant_i;  // the main context's last write micro-op is granted
-  input wire old_held_i;  // an older load's last writes are still in the sequencer
-  input wire old_done_i;
-  input wire [PTR_W-1:0] old_free_i;
-  output wire old_cpl_o;
-  output wire promote_o;
-  output wire bank_o;
-  output wire take_bank_o;
-  output wire [PTR_W-1:0] young_floor_o;
-  output wire young_drop_o;
-  input wire st_head_valid_i;
-  input wire [EL_W-1:0] st_head_elem_i;
-  input wire st_empty_i;
-  input wire st_idle_i;  // every write taken has been accepted
-  input wire st_queued_i;  // a write is unanswered after this cycle
-  input wire tail_busy_i;
-  input wire cpl_hold_i;  // the write tail completes in this cycle
-  output wire handoff_o;
-  output wire ld_keep_o;
-  output wire ld_drain_o;
-  output wire st_cancel_o;
-  output wire fault_keep_o;
-
-  // answer of the current instruction
-  input wire rsp_valid_i;
-  input wire rsp_err_i;
-  input wire [RGV_XLEN-1:0] rsp_addr_i;
-  input wire [JW_W-1:0] rsp_jw_i;
-  input wire [EL_W-1:0] rsp_elem_i;
-  input wire rsp_single_i;
-  input wire rsp_kept_i;
-  input wire path_empty_i;
-
-  // sequencer
-  input wire [PTR_W-1:0] st_done_i;
-  input wire [PTR_W-1:0] w_free_i;
-  input wire w_lost_i;
-  input wire seq_quiet_i;
-  input wire data_quiet_i;
-  input wire seq_pipe_busy_i;
-  output wire working_o;
-  output wire fetching_o;
-  output wire data_block_o;
-  output wire [PEG_W-1:0] done_eg_o;
-  output wire [PTR_W-1:0] data_floor_o;
-  output wire rewind_o;
-  output wire [PTR_W-1:0] rewind_eg_o;
-
-  // completion
-  output wire cpl_valid_o;
-  output wire [RGV_ROB_W-1:0] cpl_rob_o;
-  output wire [RGV_XLEN-1:0] cpl_data_o;
-  output wire cpl_trap_o;
-  output wire [RGV_CAUSE_W-1:0] cpl_cause_o;
-  output wire [RGV_VSTART_W-1:0] cpl_vstart_o;
-
-  // ordering, trap and stop point
-  input wire [RGV_ROB_W-1:0] rob_head_i;
-  input wire flush_i;
-  output wire stop_valid_o;
-  output wire [RGV_ROB_W-1:0] stop_rob_o;
-  output wire [RGV_VSTART_W-1:0] stop_vstart_o;
-
-  // YOUNGER LOAD
-  // A unit-stride load taken behind a load waits here until the older one completes. Its
-  // reads go ahead on the address generator, and it requests no micro-op before then.
-  reg y_valid_q;
-  reg y_restart_q;  // the older load met an error answer, so the younger reads again
-  reg y_masked_q;
-  reg [RGV_REG_W-1:0] y_vd_q;
-  reg [RGV_REG_W-1:0] y_vs2_q;
-  reg [31:0] y_base_q;
-  reg [31:0] y_stride_q;
-  reg [1:0] y_sew_q;
-  reg [1:0] y_eew_q;
-  reg [9:0] y_vl_q;
-  reg [8:0] y_vstart_q;
-  reg [RGV_ROB_W-1:0] y_rob_q;
-  reg [3:0] y_chk_q;
-  reg [RGV_NUNIT-1:0] y_prod_q;
+  // LOAD OVERLAP
+  wire agen_young_q;
+  wire bank_q;
+  wire old_cpl;
+  wire [RGV_ROB_W-1:0] ot_rob_q;
+  wire [EL_W-1:0] ot_stop;
   wire promote;
+  wire promote_early;
+  wire [31:0] y_base_q;
+  wire [3:0] y_chk_q;
+  wire [1:0] y_eew_q;
+  wire y_masked_q;
+  wire [RGV_NUNIT-1:0] y_prod_q;
+  wire y_restart_q;
+  wire [RGV_ROB_W-1:0] y_rob_q;
+  wire [1:0] y_sew_q;
+  wire [31:0] y_stride_q;
+  wire y_valid_q;
+  wire [RGV_REG_W-1:0] y_vd_q;
+  wire [9:0] y_vl_q;
+  wire [RGV_REG_W-1:0] y_vs2_q;
+  wire [8:0] y_vstart_q;
   wire main_hold = cpl_hold_i || old_held_i;  // an older completion goes first
 
   // DISPATCH DECODE
@@ -399,8 +265,6 @@ module rgv_lsu_ctl (
   // OVERLAP
   // The next unit-stride load is taken once every read of a load has been formed and that
   // load is not resolving a fault. The address generator then forms the younger's reads.
-  reg agen_young_q;
-  reg bank_q;  // load buffer bank of the main context
   wire overlap_ok = (state_q == S_RUN) && !store_q && !y_valid_q && !agen_young_q && ag_done_i &&
                     !old_held_i;
   wire take_young = ds_valid_i && overlap_ok && ds_unit_load;
@@ -618,144 +482,91 @@ module rgv_lsu_ctl (
     end
   end
 
-  // YOUNGER CONTEXT
-  // The younger normally moves up in the cycle after the older has been granted its last write
-  // micro-op, and the older then completes from the sequencer's record of its last writes. The
-  // grant is registered first, so it does not reach the context registers. After a fault of
-  // the older the younger waits for the older's completion, and one that must read again also
-  // waits until the answers of its dropped reads have gone, so that none is taken as its own.
+  // LOAD OVERLAP
+  rgv_lsu_overlap #(
+      .JW_W (JW_W),
+      .EL_W (EL_W),
+      .PTR_W(PTR_W)
+  ) u_overlap (
+      .base_q(base_q),
+      .clk_i(clk_i),
+      .cpl_hold_i(cpl_hold_i),
+      .deew_q(deew_q),
+      .ds_chk_i(ds_chk_i),
+      .ds_eew_i(ds_eew_i),
+      .ds_masked_i(ds_masked_i),
+      .ds_prod_i(ds_prod_i),
+      .ds_rob_i(ds_rob_i),
+      .ds_rs2_i(ds_rs2_i),
+      .ds_scalar_i(ds_scalar_i),
+      .ds_sew_i(ds_sew_i),
+      .ds_vd_i(ds_vd_i),
+      .ds_vl_i(ds_vl_i),
+      .ds_vs2_i(ds_vs2_i),
+      .ds_vstart_i(ds_vstart_i),
+      .flush_i(flush_i),
+      .formed(formed),
+      .ieew_q(ieew_q),
+      .in_base(in_base),
+      .in_deew(in_deew),
+      .in_eew(in_eew),
+      .in_masked(in_masked),
+      .in_mop(in_mop),
+      .in_stride(in_stride),
+      .in_vl(in_vl),
+      .in_vstart(in_vstart),
+      .last_grant_i(last_grant_i),
+      .launch(launch),
+      .ld_stale_i(ld_stale_i),
+      .load_main(load_main),
+      .main_busy(main_busy),
+      .main_hold(main_hold),
+      .masked_q(masked_q),
+      .mop_q(mop_q),
+      .old_done_i(old_done_i),
+      .old_free_i(old_free_i),
+      .old_held_i(old_held_i),
+      .rob_q(rob_q),
+      .rst_ni(rst_ni),
+      .state_run(state_q == S_RUN),
+      .state_cpl(state_q == S_CPL),
+      .store_q(store_q),
+      .stride_q(stride_q),
+      .take_young(take_young),
+      .vl_q(vl_q),
+      .vstart_q(vstart_q),
+      .young_drop(young_drop),
+      .ag_base_q(ag_base_o),
+      .ag_eew_q(ag_eew_o),
+      .ag_ieew_q(ag_ieew_o),
+      .ag_masked_q(ag_masked_o),
+      .ag_mop_q(ag_mop_o),
+      .ag_stride_q(ag_stride_o),
+      .ag_vl_q(ag_vl_o),
+      .ag_vstart_q(ag_vstart_o),
+      .agen_young_q(agen_young_q),
+      .bank_q(bank_q),
+      .old_cpl(old_cpl),
+      .ot_rob_q(ot_rob_q),
+      .ot_stop(ot_stop),
+      .promote(promote),
+      .promote_early(promote_early),
+      .y_base_q(y_base_q),
+      .y_chk_q(y_chk_q),
+      .y_eew_q(y_eew_q),
+      .y_masked_q(y_masked_q),
+      .y_prod_q(y_prod_q),
+      .y_restart_q(y_restart_q),
+      .y_rob_q(y_rob_q),
+      .y_sew_q(y_sew_q),
+      .y_stride_q(y_stride_q),
+      .y_valid_q(y_valid_q),
+      .y_vd_q(y_vd_q),
+      .y_vl_q(y_vl_q),
+      .y_vs2_q(y_vs2_q),
+      .y_vstart_q(y_vstart_q)
+  );
 
-  reg last_granted_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) last_granted_q <= 1'b0;
-    else last_granted_q <= last_grant_i && !flush_i;
-  end
-  wire promote_early = y_valid_q && !y_restart_q && (state_q == S_RUN) && !store_q && formed &&
-                       last_granted_q && !old_held_i && !flush_i;
-  wire promote_late = y_valid_q && !flush_i && (!main_busy || ((state_q == S_CPL) && !main_hold)) &&
-                      !(y_restart_q && ld_stale_i);
-  assign promote = promote_early || promote_late;
-
-  // the older load's stop point and completion
-  reg [RGV_ROB_W-1:0] ot_rob_q;
-  reg [8:0] ot_vstart_q;
-  reg [1:0] ot_deew_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ot_rob_q <= {RGV_ROB_W{1'b0}};
-      ot_vstart_q <= 9'd0;
-      ot_deew_q <= RGV_SEW_8;
-    end else if (promote_early) begin
-      ot_rob_q <= rob_q;
-      ot_vstart_q <= vstart_q;
-      ot_deew_q <= deew_q;
-    end
-  end
-  wire old_cpl = old_done_i && !cpl_hold_i;
-  wire [JW_W-1:0] ot_free_j = {2'd0, old_free_i, 4'd0};
-  wire [JW_W-1:0] ot_free_elem = ot_free_j >> ot_deew_q;
-  wire [EL_W-1:0] ot_stop = (ot_free_elem[EL_W-1:0] < {1'b0, ot_vstart_q}) ? {1'b0, ot_vstart_q}
-                                                                           : ot_free_elem[EL_W-1:0];
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      y_valid_q <= 1'b0;
-      y_restart_q <= 1'b0;
-      y_masked_q <= 1'b0;
-      y_vd_q <= {RGV_REG_W{1'b0}};
-      y_vs2_q <= {RGV_REG_W{1'b0}};
-      y_base_q <= 32'd0;
-      y_stride_q <= 32'd0;
-      y_sew_q <= RGV_SEW_8;
-      y_eew_q <= RGV_SEW_8;
-      y_vl_q <= 10'd0;
-      y_vstart_q <= 9'd0;
-      y_rob_q <= {RGV_ROB_W{1'b0}};
-      y_chk_q <= 4'd0;
-      y_prod_q <= {RGV_NUNIT{1'b0}};
-    end else if (flush_i || promote) begin
-      y_valid_q   <= 1'b0;
-      y_restart_q <= 1'b0;
-    end else if (take_young) begin
-      y_valid_q <= 1'b1;
-      y_restart_q <= 1'b0;
-      y_masked_q <= ds_masked_i;
-      y_vd_q <= ds_vd_i;
-      y_vs2_q <= ds_vs2_i;
-      y_base_q <= ds_scalar_i;
-      y_stride_q <= ds_rs2_i;
-      y_sew_q <= ds_sew_i;
-      y_eew_q <= ds_eew_i;
-      y_vl_q <= ds_vl_i;
-      y_vstart_q <= ds_vstart_i;
-      y_rob_q <= ds_rob_i;
-      y_chk_q <= ds_chk_i;
-      y_prod_q <= ds_prod_i;
-    end else if (young_drop) begin
-      y_restart_q <= 1'b1;
-    end
-  end
-
-  // GENERATOR FIELDS
-  // The generator takes its fields from registers of its own, loaded with those of the
-  // instruction whose reads it forms, so no select sits in front of it.
-  reg [1:0] ag_mop_q;
-  reg ag_masked_q;
-  reg [31:0] ag_base_q;
-  reg [31:0] ag_stride_q;
-  reg [1:0] ag_eew_q;
-  reg [1:0] ag_ieew_q;
-  reg [9:0] ag_vl_q;
-  reg [8:0] ag_vstart_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agen_young_q <= 1'b0;
-      bank_q <= 1'b0;
-      ag_mop_q <= RGV_MOP_UNIT;
-      ag_masked_q <= 1'b0;
-      ag_base_q <= 32'd0;
-      ag_stride_q <= 32'd0;
-      ag_eew_q <= RGV_SEW_8;
-      ag_ieew_q <= RGV_SEW_8;
-      ag_vl_q <= 10'd0;
-      ag_vstart_q <= 9'd0;
-    end else begin
-      if (flush_i || promote || young_drop) agen_young_q <= 1'b0;
-      else if (launch) agen_young_q <= 1'b1;
-      if (promote && !flush_i) bank_q <= !bank_q;
-
-      if (flush_i) begin
-        // the next instruction loads them
-      end else if (load_main) begin
-        ag_mop_q <= in_mop;
-        ag_masked_q <= in_masked;
-        ag_base_q <= in_base;
-        ag_stride_q <= in_stride;
-        ag_eew_q <= in_deew;
-        ag_ieew_q <= in_eew;
-        ag_vl_q <= in_vl;
-        ag_vstart_q <= in_vstart;
-      end else if (launch) begin
-        ag_mop_q <= RGV_MOP_UNIT;
-        ag_masked_q <= ds_masked_i;
-        ag_base_q <= ds_scalar_i;
-        ag_stride_q <= ds_rs2_i;
-        ag_eew_q <= ds_eew_i;
-        ag_ieew_q <= ds_eew_i;
-        ag_vl_q <= ds_vl_i;
-        ag_vstart_q <= ds_vstart_i;
-      end else if (young_drop) begin
-        ag_mop_q <= mop_q;
-        ag_masked_q <= masked_q;
-        ag_base_q <= base_q;
-        ag_stride_q <= stride_q;
-        ag_eew_q <= deew_q;
-        ag_ieew_q <= ieew_q;
-        ag_vl_q <= vl_q;
-        ag_vstart_q <= vstart_q;
-      end
-    end
-  end
 
   wire [JW_W-1:0] y_jstart = {3'd0, y_vstart_q} << y_eew_q;
 
@@ -831,7 +642,6 @@ module rgv_lsu_ctl (
     fault_jlast[3:0],
     wfree_elem[JW_W-1:EL_W],
     load_stop[EL_W-1],
-    ot_free_elem[JW_W-1:EL_W],
     ot_stop[EL_W-1],
     store_stop[EL_W-1]
   };
@@ -858,14 +668,6 @@ module rgv_lsu_ctl (
   assign dend_o = dend_q;
   assign mask_end_o = mk_end_q;
   assign index_end_o = ix_end_q;
-  assign ag_mop_o = ag_mop_q;
-  assign ag_masked_o = ag_masked_q;
-  assign ag_base_o = ag_base_q;
-  assign ag_stride_o = ag_stride_q;
-  assign ag_eew_o = ag_eew_q;
-  assign ag_ieew_o = ag_ieew_q;
-  assign ag_vl_o = ag_vl_q;
-  assign ag_vstart_o = ag_vstart_q;
   assign ag_young_o = agen_young_q;
   assign launch_o = launch;
   assign launch_beat_o = {ds_first[31:4], 4'd0};
