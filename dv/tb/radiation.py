@@ -789,7 +789,8 @@ class WarRecords:
             scope = dut.u_mul
         else:
             scope = VrfAccess._child(dut, "g_alu", ALIGNED_UNITS.index(unit)).u_alu
-        self.copies = [VrfAccess._child(scope.u_war, "g_copy", c) for c in range(SB_COPIES)]
+        war = scope.u_seq.u_context.u_war
+        self.copies = [VrfAccess._child(war, "g_copy", c) for c in range(SB_COPIES)]
 
     def values(self):
         return [(int(c.rec_valid_q.value), int(c.rec_rob_q.value)) for c in self.copies]
