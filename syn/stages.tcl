@@ -32,8 +32,8 @@ path_report "grant from arbiter state" u_vrf.u_arb.* u_vrf.u_arb.*
 path_report "grant from scoreboard" u_sb.* u_vrf.u_arb.*
 path_report "grant from ROB" u_cmt.* u_vrf.u_arb.*
 path_report "grant to units" u_vrf.u_arb.* {g_alu* u_mul.* u_rdp.* u_lsu.*}
-path_report "grant from WAR records" {g_alu*.u_alu.u_war.* u_mul.u_war.*} u_vrf.u_arb.*
-path_report "WAR records" {g_alu* u_mul.*} {g_alu*.u_alu.u_war.* u_mul.u_war.*}
+path_report "grant from WAR records" {g_alu*.u_alu.u_seq.u_context.u_war.* u_mul.u_seq.u_context.u_war.*} u_vrf.u_arb.*
+path_report "WAR records" {g_alu* u_mul.*} {g_alu*.u_alu.u_seq.u_context.u_war.* u_mul.u_seq.u_context.u_war.*}
 stage_report "read stage (RD)" u_vrf.opd_q*
 stage_report "ALU execute (EX)" g_alu*
 stage_report "ALU result (EX to WB)" g_alu*.u_pipe.wb_data_q*
