@@ -127,34 +127,34 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 | Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `make pnr-top` | 339,797 | 46,824 | 54.4% | 192.7 ps | 49.7 ps | 1036.4 ps | 85.6 ps | 830.8 ps | 22.1 ps | 1564.1 ps | 141.0 ps | 0 | 0 | `issue_insn_i[29]` to `g_alu[1].u_alu.u_stage.stg_wr_addr_q[0]` | pass |
+| `make pnr-top` | 337,841 | 46,829 | 54.3% | 165.4 ps | 48.2 ps | 743.3 ps | 178.0 ps | 814.4 ps | 18.6 ps | 1393.8 ps | 190.8 ps | 0 | 0 | `issue_insn_i[29]` to `u_issue.ds_clr_first_q[4]` | pass |
 
-Synthesis gave 293,540 cells and 49,015 flops, and repair and the clock tree add the rest. The layout took 29 minutes on 2 threads of a shared machine, and synthesis 4 more. The RTL before the WAR-record vote and the in-flight table's parity gave 121.4 ps of setup slack at WC with the reset timed and 158.2 ps with it untimed, and a layout of the RTL one commit before that, which differed only in the generation table's flush, gave 88.7 ps, so runs of nearly the same RTL spread by about 100 ps. A layout of the present RTL with the reset untimed, before the reset timing was merged, gave 133.1 ps at WC. The worst path at WC runs from the issue port into an ALU's staged first micro-op, and the dispatch stage follows at 213.7 ps.
+Synthesis gave 294,163 cells and 49,015 flops, and repair and the clock tree add the rest. The layout took 25 minutes on 4 threads of a shared machine, and synthesis 4 more. The same logic before the restructuring of the ALU, multiply and load-store files gave 192.7 ps of setup slack at WC, the RTL before the WAR-record vote and the in-flight table's parity 121.4 ps with the reset timed and 158.2 ps with it untimed, and a layout one commit before that 88.7 ps, so runs of nearly the same RTL spread by about 100 ps. The worst path at WC runs from the issue port into the dispatch stage.
 
-The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the load-store unit, the scoreboard and the ROB into the register file's arbiter, has 233 ps to spare. The paths from the WAR record copies through the vote into the grant have 900 ps.
+The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group that was reported meets. The grant, whose paths cross from the units, the scoreboard and the ROB into the register file's arbiter, has 299 ps to spare. The two WAR-record groups were not reported on this layout, because their instance names in `syn/stages.tcl` still named the units' top modules after the WAR records moved into the shared context module; the names are fixed, and the figures in those rows are from the layout before the restructuring.
 
 | Stage (endpoint registers) | Setup WC | Path |
 | --- | --- | --- |
-| dispatch (DS) | 213.7 ps | `issue_insn_i` into the dispatch stage's legality |
-| dispatch from the in-flight table | 369.4 ps | in-flight table into the arbiter's read selects |
-| issue table fault | 1459.5 ps | in-flight table into the registered fault |
-| grant (GR) | 232.5 ps | load-store read pointer into the arbiter's read selects |
-| grant from arbiter state | 248.7 ps | reservations into the read selects |
-| grant from scoreboard | 320.2 ps | a scoreboard copy into the read selects |
-| grant from ROB | 284.3 ps | ROB tail into the read selects |
-| grant to units | 285.5 ps | reservations into the reduction unit's request |
-| grant from WAR records | 900.2 ps | a WAR record copy through the vote and `gr_wr_ok` into the read selects |
-| WAR records | 1060.7 ps | ALU sequencer state into the WAR record copies |
-| read stage (RD) | 636.5 ps | |
-| ALU execute (EX) | 192.7 ps | `issue_insn_i` into an ALU's staged write address |
-| ALU result (EX to WB) | 222.1 ps | ALU datapath into the result |
-| multiply (EX1 to EX3), and its datapath | 223.8 ps | multiply EX1 to EX2 |
-| reduction and permute | 245.3 ps | load-store read pointer into the reduction unit's request |
-| load-store | 211.2 ps | load-store element width into the address generator's address |
-| write-back (WB) | 270.9 ps | |
-| write ports | 255.8 ps | reservations into the write port's old word |
-| scoreboard | 388.2 ps | |
-| commit | 511.9 ps | |
+| dispatch (DS) | 165.4 ps | `issue_insn_i` into the dispatch stage's first-EG decode |
+| dispatch from the in-flight table | 458.8 ps | in-flight table into the arbiter's read selects |
+| issue table fault | 1348.4 ps | in-flight table into the registered fault |
+| grant (GR) | 299.1 ps | an ALU's sequenced context into the arbiter's read selects |
+| grant from arbiter state | 332.5 ps | reservations into the read selects |
+| grant from scoreboard | 383.7 ps | a scoreboard copy into the read selects |
+| grant from ROB | 344.9 ps | ROB tail into the read addresses |
+| grant to units | 361.9 ps | reservations into the reduction unit's request |
+| grant from WAR records | 900.2 ps (before the restructuring) | a WAR record copy through the vote and `gr_wr_ok` into the read selects |
+| WAR records | 1060.7 ps (before the restructuring) | ALU sequencer state into the WAR record copies |
+| read stage (RD) | 805.4 ps | |
+| ALU execute (EX) | 245.3 ps | `issue_insn_i` into an ALU's staged write address |
+| ALU result (EX to WB) | 305.8 ps | ALU datapath into the result |
+| multiply (EX1 to EX3), and its datapath | 326.6 ps | multiply EX1 to EX2 |
+| reduction and permute | 318.5 ps | load-store read pointer into the reduction unit's request |
+| load-store | 336.6 ps | load-store element width into the address generator's address |
+| write-back (WB) | 468.3 ps | |
+| write ports | 281.6 ps | reservations into the write port's old word |
+| scoreboard | 575.4 ps | |
+| commit | 605.1 ps | |
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
@@ -164,12 +164,12 @@ The units are no longer laid out one at a time. A quick check per unit would nee
 
 The reset input is a false path in synthesis, where it is one net with 10,595 loads, and in the layout up to the clock tree. After clock tree synthesis the layout lifts that exception (`pnr/reset_timing.tcl`), so the repair after global routing and the final report check recovery and removal at every register pin of the reset, at both corners. The release is taken to come from a flop on the same clock tree, 132 ps after its clock edge at WC and 42 ps at BC (the synchronizer's clock to output, given in `syn/rgv_top.sdc`). Every register with an asynchronous reset or set maps to DFFASRHQNx1_ASAP7_75t_R, and the SS and FF Liberty files of the platform have `recovery_rising` and `removal_rising` arcs against CLK on both its RESETN and SETN pins. `make pnr-top-summary` fails if recovery or removal is missing at a corner, or covers fewer than the reset pins that are not tied off (10,595 here, 10,416 before the WAR-record vote).
 
-The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In the layout of the RTL before the WAR-record vote it had 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets), and five of them were hold buffers, two in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). These counts were not taken again on the present layout. There, from the port to a register pin, the reset takes 287 ps to 1,340 ps at WC and 142 ps to 635 ps at BC (`make pnr-top-summary`), and recovery at WC has 1036 ps to spare, so the tree needs no balancing at this clock.
+The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In the layout of the RTL before the WAR-record vote it had 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets), and five of them were hold buffers, two in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). These counts were not taken again on the present layout. There, from the port to a register pin, the reset takes 371 ps to 1,642 ps at WC and 186 ps to 810 ps at BC (`make pnr-top-summary`), and recovery at WC has 743 ps to spare, so the tree needs no balancing at this clock.
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 517 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 192.7 ps of setup slack at WC), and five layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those five.
-- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 1036 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 517 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 165.4 ps of setup slack at WC), and six layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those six.
+- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 743 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
