@@ -10,6 +10,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 include tools/tools.mk
+include lockstep.mk
 
 TOP := rgv_top
 RTL_F := $(RTL_DIR)/rgv.f

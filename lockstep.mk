@@ -1,0 +1,68 @@
+# Lockstep controller targets, included by the Makefile. The block builds and tests without
+# Raglan-VPU's RTL.
+
+LKS_TOP := rgv_lks_top
+LKS_RTL_DIR := $(RTL_DIR)/lks
+LKS_RTL_F := $(LKS_RTL_DIR)/rgv_lks.f
+LKS_CHECKERS_F := dv/lks/checkers/checkers.f
+LKS_PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/lks/tests
+LKS_CASES_BUILD := $(CURDIR)/$(BUILD)/lks-cases
+
+.PHONY: lks-lint lks-elab lks-test lks-test-model lks-test-unit lks-test-top lks-cases \
+	lks-model lks-mutants lks-synth
+
+# LINT
+lks-lint:
+	verilator --lint-only -Wall -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) --top-module $(LKS_TOP)
+	verilator --lint-only -Wall -Wno-MULTITOP -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) -F $(LKS_CHECKERS_F) --top-module $(LKS_TOP)
+	slang -q -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) --top $(LKS_TOP)
+	slang -q -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) -F $(LKS_CHECKERS_F) --top $(LKS_TOP)
+
+# ELABORATION RULES
+lks-elab:
+	$(call elab_check,$(LKS_TOP),$(LKS_RTL_F))
+
+# TESTS
+lks-test: lks-test-model lks-test-unit lks-test-top
+
+lks-cases:
+	$(PYTHON) -m dv.lks.model.build_cases --build $(LKS_CASES_BUILD)
+
+# the core model against the reference simulator, then the models' own tests
+lks-test-model: lks-cases
+	$(PYTHON) -m dv.lks.model.qemu_compare --build $(LKS_CASES_BUILD)
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/lks/model
+
+LKS_UNITS := stb
+
+lks-test-unit: $(addprefix lks-test-unit-,$(LKS_UNITS))
+
+lks-test-unit-stb:
+	$(call cocotb_run,$(BUILD)/lks-unit/stb,rgv_lks_stb,test_lks_stb,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,)
+
+LKS_TOP_TESTS := smoke programs memory recovery upsets io regs reset review random targets
+
+lks-test-top: lks-cases $(addprefix lks-test-top-,$(LKS_TOP_TESTS))
+
+lks-test-top-%: lks-cases
+	LKS_CASES_BUILD=$(LKS_CASES_BUILD) SEED=$(SEED) \
+	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
+
+# deposits into voted copies and check words break the checkers' no-upset invariants on purpose
+lks-test-top-upsets: LKS_TOP_OPTIONS = +lks_upsets
+
+# PROTOCOL MODELS
+# The release and rollback rules in Murphi, outside CI.
+lks-model:
+	$(PYTHON) dv/lks/murphi/run.py --build $(BUILD)/lks-model
+
+# MUTANTS
+LKS_MUTANT_TABLE := dv/lks/mutants/mutants.tsv
+
+lks-mutants:
+	$(PYTHON) dv/mutants/run.py --table $(LKS_MUTANT_TABLE) --build $(BUILD)/lks-mutants --jobs $(JOBS)
+
+# SYNTHESIS
+lks-synth:
+	$(TOOLS_DIR)synth-block $(LKS_TOP) $(LKS_RTL_F) 2500 $(BUILD)/lks-synth syn/rgv_lks_top.sdc syn/lks_stages.tcl
+	grep -A2 "^== stage" $(BUILD)/lks-synth/$(LKS_TOP).log
