@@ -555,7 +555,7 @@ Registers are 32 bits wide at word addresses. Fields not listed read as zero and
      - 0
      - bits 2:0 fatal cause code
 
-RW0 counters saturate at 0xFFFFFFFF, and a write of any value clears them. ``IRQ_STATUS`` bits are set by their events: ``ROLLBACK`` at each rollback start, ``CORRECTED`` at each corrected word, ``BUS_ERROR`` at each B bus error, ``FATAL`` with the fatal error. A write of 1 clears a bit, and an event in the same cycle wins over the clear. A counter event in the cycle of a write to its counter is lost. ``MISMATCH_ADDR`` and ``MISMATCH_INFO`` are written at every rollback start and with the I/O read lost and retry limit causes, and ``FATAL_INFO`` once, with the fatal error. Register reads show the effect of events up to the previous cycle.
+RW0 counters saturate at 0xFFFFFFFF, and a write of any value clears them. ``IRQ_STATUS`` bits are set by their events: ``ROLLBACK`` at each rollback start, ``CORRECTED`` at each corrected word, ``BUS_ERROR`` at each B bus error, ``FATAL`` with the fatal error. A write of 1 clears a bit, and an event in the same cycle wins over the clear. A counter event in the cycle of a write to its counter is lost. ``MISMATCH_ADDR`` and ``MISMATCH_INFO`` are written at every rollback start and with the I/O read lost and retry limit causes, and ``FATAL_INFO`` once, with the fatal error. When several rollback sources are flagged in one cycle, the lowest code is the one recorded, and only its counter counts. ``CNT_FETCH``, ``CNT_DATA`` and ``CNT_RETIRE`` count the recorded source at every write of ``MISMATCH_INFO``, so a source that raises the fatal error is counted too. Register reads show the effect of events up to the previous cycle.
 
 Reset
 -----
