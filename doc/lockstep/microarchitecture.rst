@@ -62,10 +62,14 @@ Events from the compare are valid in the cycle named in the interface specificat
      - cmp
      - axi
      - a fetch handshake of the current epoch compared equal
-   * - ``cmp_data_ev``, ``cmp_data_we``
+   * - ``cmp_data_ev``
      - cmp
      - axi, stb
-     - a data handshake of the current epoch compared equal, and whether it was a store
+     - a data handshake of the current epoch compared equal
+   * - ``cmp_data_we``
+     - cmp
+     - stb
+     - the data handshake of ``cmp_data_ev`` was a store
    * - ``cmp_retire_ev`` and ``cmp_rt_*``
      - cmp
      - ckpt, stb, rec
@@ -133,27 +137,39 @@ Events from the compare are valid in the cycle named in the interface specificat
    * - ``axi_io_open``
      - axi
      - rec
-     - an I/O read's AR transfer was accepted
+     - one cycle, the first cycle in which an I/O read is offered on AR, from which the I/O read is open
    * - ``stb_empty``, ``stb_used``
      - stb
      - axi, regs
      - the store buffer is empty, and its entries in use
+   * - ``stb_full``, ``stb_busy``
+     - stb
+     - axi
+     - every entry is in use, and the entries in use as a mask of the eight entries
    * - ``axi_st_*``
      - axi
      - stb
-     - a store accepted on the data port this cycle: word address, byte enables, data
+     - a store accepted on the data port this cycle: word address, byte enables, data and their parity
+   * - ``stb_parity_err``
+     - stb
+     - axi
+     - the store's parity failed at the check-bit encoder, reported on with ``axi_parity_err``
    * - ``axi_lu_*``, ``stb_lu_*``
      - axi, stb
      - stb, axi
-     - lookup of the read offered on AR this cycle, and its registered result (miss, forward with data, or partial with the overlapping entries)
+     - lookup of the read offered on AR this cycle with the entries allocated before the read was accepted (``axi_lu_older``), and its registered result (miss, forward with corrected data, or partial with the overlapping entries)
    * - ``stb_wr_*``, ``axi_wr_take``
      - stb, axi
      - axi, stb
      - the oldest committed entry offered for sending, and its hand-over into the AW and W payload registers
-   * - ``axi_b_valid``, ``axi_b_resp``
+   * - ``axi_b_valid``
      - axi
      - stb, regs
      - a B response, which frees the oldest sent entry
+   * - ``axi_b_resp``
+     - axi
+     - regs
+     - its ``BRESP``
    * - ``stb_b_addr``
      - stb
      - regs
@@ -165,4 +181,4 @@ Events from the compare are valid in the cycle named in the interface specificat
    * - ``regs_io_en``, ``regs_io_base``, ``regs_io_mask``, ``regs_retry_limit``
      - regs
      - axi, rec
-     - configuration
+     - configuration, with the window's base and mask as word addresses (bits 31:2)
