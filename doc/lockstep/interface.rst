@@ -305,7 +305,7 @@ Stores go into an 8-entry store buffer in the order accepted, one entry per stor
    * - committed
      - the equal retirement event of its store instruction (the k-th record with ``rt_store_i`` set in the current epoch, for the k-th entry not yet committed)
    * - sent
-     - its AW and W transfers were both accepted
+     - it was taken into the AW and W payload registers, which offer it until both transfers are accepted
    * - freed
      - its B response arrived
 
@@ -318,10 +318,10 @@ A rollback discards every pending and confirmed entry and keeps the committed an
 Forwarding
 ~~~~~~~~~~
 
-Every fetch and every load of the main core looks up the store buffer in the cycle its read is offered on AR, whatever the state of the entries. A fetch looks up with byte enables 4'b1111. The entries that overlap the read are those whose word address is equal and whose byte enables share a byte with it. Then:
+Every fetch and every load of the main core looks up the store buffer in the cycle its read is offered on AR, whatever the state of the entries. A fetch looks up with byte enables 4'b1111. Only entries allocated before the read was accepted take part, so a younger store of the same port is never seen. The entries that overlap the read are those of them whose word address is equal and whose byte enables share a byte with it. Then:
 
 - no overlap: the data comes from memory;
-- the youngest overlapping entry has every byte of the read: the response is offered with that entry's bytes in the read's lanes and zero in the others, without error, two cycles after acceptance (once every older response of its port has been offered), and the R beat is dropped when it arrives;
+- the youngest overlapping entry has every byte of the read: the response is offered with that entry's bytes, corrected by its check bits, in the read's lanes and zero in the others, without error, two cycles after acceptance (once every older response of its port has been offered), and the R beat is dropped when it arrives;
 - otherwise (a partial overlap): the R beat is dropped when it arrives, and the read is offered on AR again once every entry that overlapped it has been freed or discarded, and looked up again then.
 
 An entry whose stored address word does not pass its check in the lookup cycle counts as a partial overlap of every read, whatever its address, until the scrub has corrected it. So an upset address can delay a read but never hide a store.
@@ -337,7 +337,7 @@ Addresses a with ``(a & IO_MASK) == (IO_BASE & IO_MASK)`` are in the I/O window 
 - An I/O store is a store-buffer entry like any other and is performed when committed.
 - A request of a port is never offered on AR ahead of an older request of the same port, so an I/O request holds the younger requests of its port.
 
-A rollback must never make an I/O read happen twice. The I/O read of a request is open from the cycle its AR transfer is accepted until the next equal retirement event of the current epoch. A mismatch flagged while an I/O read is open is not rolled back: the controller stops both cores and raises the fatal error with cause I/O read lost. Because the core issues the I/O request only once every older instruction has retired, the next retirement is the I/O instruction itself, so the window lasts L + 1 + r + D + 2 cycles, where L is the memory's latency from AR to R and r is the core's delay from the response to the retirement.
+A rollback must never make an I/O read happen twice. The I/O read of a request is open from the first cycle in which it is offered on AR, because ARVALID cannot be taken back once raised, until the next equal retirement event of the current epoch. A mismatch flagged while an I/O read is open is not rolled back: the controller stops both cores and raises the fatal error with cause I/O read lost. Because the core issues the I/O request only once every older instruction has retired, the next retirement is the I/O instruction itself, so the window lasts L + 1 + r + D + 2 cycles, where L is the memory's latency from the first cycle the read is offered on AR to R and r is the core's delay from the response to the retirement.
 
 Recovery
 --------
@@ -397,7 +397,7 @@ The fatal error
      - a golden word with an uncorrectable error is found by the scrub or a restore read
    * - store-buffer word
      - 3
-     - a store-buffer word with an uncorrectable error is found by the scrub or by the send
+     - a store-buffer word with an uncorrectable error is found by the scrub, by the send or in a forwarded word
    * - I/O read lost
      - 4
      - a rollback source is flagged while an I/O read is open
@@ -429,7 +429,7 @@ Where requests meet
      - the lookup in the next cycle no longer sees it, and the data comes from memory, which already holds the store
    * - I/O load with stores in the buffer
      - waits until the buffer is empty and its data event has arrived
-   * - I/O load when a rollback starts before its AR transfer
+   * - I/O load when a rollback starts before it is offered on AR
      - discarded with the other waiting requests, never performed
    * - Mismatch while an I/O read is open
      - fatal error, cause I/O read lost
@@ -567,7 +567,7 @@ Upset protection
 
 The golden state and the store buffer's data and address words carry SECDED check bits. The code is an extended Hamming code over a k-bit data word: positions of the Hamming codeword are numbered from 1, positions 1, 2, 4, 8, 16 and 32 hold check bits c0 to c5, data bits d0 to d(k-1) fill the other positions in increasing order, and check bit ci is the XOR of the data bits whose position has bit i set. The stored word holds the data in bits k-1:0, c5 to c0 in bits k+5:k and, in bit k+6, the XOR of all data and check bits. A golden word and a store-buffer data word have k = 32. A store-buffer address word has k = 34 and holds the word address (address bits 31:2) in bits 29:0 and the byte enables in bits 33:30.
 
-A background scrub in each of the golden state and the store buffer reads one word in every cycle in which that array is not written, corrects a single-bit error in place and counts it in ``CNT_CORRECTED``. A double-bit error raises the fatal error. The golden state's restore reads and the store buffer's send correct a single-bit error on the way too.
+A background scrub in each of the golden state and the store buffer reads one word in every cycle in which that array is not written, corrects a single-bit error in place and counts it in ``CNT_CORRECTED``. A double-bit error raises the fatal error. The golden state's restore reads and the store buffer's send and forwarding correct a single-bit error on the way too. The send also writes the corrected words back and counts the correction, while a forwarded word is corrected without a count. The store buffer's scrub passes over free entries, whose words are rewritten when they are next allocated.
 
 The controller's control state whose upset could release a store early or twice, discard a committed store, or write the golden state from an unmatched record is held in three copies, each voted on every read and rewritten with the vote every cycle: the recovery sequencer's state, the epoch, the retry count, the store buffer's entry states and pointers, and the AR, AW and W payload registers, which drive the port from their vote. A single upset of one copy is outvoted in the cycle it appears and repaired at the next edge.
 
