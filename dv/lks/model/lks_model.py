@@ -313,6 +313,7 @@ class LockstepModel:
         self.force_at = None
         self.restore_source = self.golden.copy()
         self.compares = deque()        # (event cycle, main cycle, main side, shadow outputs)
+        self.observer = None           # observer(cycle, record, golden) after each equal retirement
 
     # CONFIGURATION
 
@@ -440,6 +441,8 @@ class LockstepModel:
                 self.committed.append(entry)
             self.golden.retire(main)
             self.retired.append((cycle, main))
+            if self.observer is not None:
+                self.observer(cycle, main, self.golden)
             self.retry = 0
             if self.io_open_since is not None and self.io_open_since < cycle:
                 self.io_open_since = None

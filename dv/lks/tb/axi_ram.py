@@ -1,0 +1,561 @@
+import random
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.constants import AxiResp
+
+WORD_BYTES = 4
+PAGE_BITS = 12
+PAGE_SIZE = 1 << PAGE_BITS
+MAX_READS = 8
+MAX_READS_PER_ID = 4
+MAX_WRITES = 4
+RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
+
+CLINT_BASE = 0x02000000
+CLINT_SIZE = 0x10000
+CLINT_MTIMECMP = CLINT_BASE + 0x4000
+CLINT_MTIME = CLINT_BASE + 0xBFF8
+
+ID_FETCH = 0
+ID_DATA = 1
+PROT_FETCH = 0b100
+PROT_DATA = 0b000
+
+
+class AxiRuleError(AssertionError):
+    pass
+
+
+def _pauses(rng, rate):
+    while True:
+        yield rng.random() < rate
+
+
+# MEMORY CONTENTS
+
+class SparseMemory:
+    """Byte memory over the 32-bit address space; unwritten bytes read as zero."""
+
+    def __init__(self):
+        self.pages = {}
+
+    def read(self, addr, count):
+        out = bytearray()
+        for offset in range(count):
+            byte = (addr + offset) & 0xFFFFFFFF
+            page = self.pages.get(byte >> PAGE_BITS)
+            out.append(page[byte & (PAGE_SIZE - 1)] if page is not None else 0)
+        return bytes(out)
+
+    def write(self, addr, data):
+        for offset, value in enumerate(bytes(data)):
+            byte = (addr + offset) & 0xFFFFFFFF
+            page = self.pages.setdefault(byte >> PAGE_BITS, bytearray(PAGE_SIZE))
+            page[byte & (PAGE_SIZE - 1)] = value
+
+    def read_word(self, addr):
+        return int.from_bytes(self.read(addr & ~3, 4), "little")
+
+    def write_word(self, addr, data, strobe=0xF):
+        for lane in range(4):
+            if strobe >> lane & 1:
+                self.write((addr & ~3) + lane, bytes([data >> (8 * lane) & 0xFF]))
+
+    def copy(self):
+        other = SparseMemory()
+        other.pages = {page: bytearray(data) for page, data in self.pages.items()}
+        return other
+
+    def differences(self, other, limit=8, skip=()):
+        """Words in which self differs from other: (addr, self word, other word)."""
+        found = []
+        zero = bytes(PAGE_SIZE)
+        for page in sorted(set(self.pages) | set(other.pages)):
+            mine, theirs = self.pages.get(page, zero), other.pages.get(page, zero)
+            if mine == theirs:
+                continue
+            for offset in range(0, PAGE_SIZE, 4):
+                addr = page << PAGE_BITS | offset
+                if mine[offset:offset + 4] != theirs[offset:offset + 4] and addr not in skip:
+                    found.append((addr, int.from_bytes(mine[offset:offset + 4], "little"),
+                                  int.from_bytes(theirs[offset:offset + 4], "little")))
+                    if len(found) >= limit:
+                        return found
+        return found
+
+
+class _ByteView:
+    """The slice interface that cocotbext-axi's Memory expects, over a SparseMemory."""
+
+    def __init__(self, memory):
+        self.memory = memory
+
+    def __len__(self):
+        return 1 << 32
+
+    def __getitem__(self, key):
+        return self.memory.read(key.start, key.stop - key.start)
+
+    def __setitem__(self, key, data):
+        self.memory.write(key.start, bytes(data))
+
+
+# I/O DEVICE
+
+IO_COUNTER = 0x0      # read returns the count and advances it
+IO_FIFO = 0x4         # read pops the next value, zero once empty
+IO_LOG = 0x8          # writes are logged, read returns their number
+IO_IRQ = 0xC          # bit 0 drives the external interrupt line
+IO_SCRATCH = 0x10
+
+
+class IoDevice:
+    """A device whose reads have side effects, so a repeated or lost read changes what the program sees."""
+
+    def __init__(self, fifo=(), irq_line=None):
+        self.counter = 0
+        self.fifo = deque(fifo)
+        self.log = []
+        self.irq = 0
+        self.scratch = 0
+        self.reads = []            # (offset, value) in the order performed
+        self.irq_line = irq_line   # callable taking the new line level
+
+    def read(self, offset):
+        offset &= 0xFFC
+        if offset == IO_COUNTER:
+            value = self.counter
+            self.counter = (self.counter + 1) & 0xFFFFFFFF
+        elif offset == IO_FIFO:
+            value = self.fifo.popleft() if self.fifo else 0
+        elif offset == IO_LOG:
+            value = len(self.log)
+        elif offset == IO_IRQ:
+            value = self.irq
+        elif offset == IO_SCRATCH:
+            value = self.scratch
+        else:
+            value = 0
+        self.reads.append((offset, value))
+        return value
+
+    def write(self, offset, data, strobe=0xF):
+        offset &= 0xFFC
+        mask = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+        if offset == IO_LOG:
+            self.log.append(data & mask)
+        elif offset == IO_IRQ:
+            self.irq = data & 1
+            if self.irq_line is not None:
+                self.irq_line(self.irq)
+        elif offset == IO_SCRATCH:
+            self.scratch = (self.scratch & ~mask) | (data & mask)
+        elif offset == IO_COUNTER:
+            self.counter = data & 0xFFFFFFFF
+
+
+@dataclass
+class Window:
+    base: int = 0
+    mask: int = 0
+    enabled: bool = False
+
+    def contains(self, addr):
+        return self.enabled and (addr & self.mask & ~3) == (self.base & self.mask & ~3)
+
+
+# SUBORDINATE
+
+class _ReadPort(AxiRamRead):
+    def __init__(self, owner, bus, clock, reset, mem):
+        self.owner = owner
+        self.delayed = deque()
+        self.wake = Event()
+        self._respond_cr = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._respond_cr is not None:
+                self._respond_cr.cancel()
+                self._respond_cr = None
+            self.delayed.clear()
+        elif self._respond_cr is None:
+            self._respond_cr = cocotb.start_soon(self._respond())
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            r = self.r_channel._transaction_obj()
+            r.rid = int(ar.arid)
+            r.rlast = 1
+            r.rresp, r.rdata = self.owner.read(int(ar.araddr))
+            self.delayed.append((self.owner.edges + self.owner.latency(), r))
+            self.wake.set()
+
+    async def _respond(self):
+        while True:
+            while not self.delayed:
+                self.wake.clear()
+                await self.wake.wait()
+            due, r = self.delayed[0]
+            while self.owner.edges < due:
+                await RisingEdge(self.clock)
+            self.delayed.popleft()
+            await self.r_channel.send(r)
+
+
+class _WritePort(AxiRamWrite):
+    def __init__(self, owner, bus, clock, reset, mem):
+        self.owner = owner
+        self.delayed = deque()
+        self.wake = Event()
+        self._respond_cr = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._respond_cr is not None:
+                self._respond_cr.cancel()
+                self._respond_cr = None
+            self.delayed.clear()
+        elif self._respond_cr is None:
+            self._respond_cr = cocotb.start_soon(self._respond())
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            w = await self.w_channel.recv()
+            b = self.b_channel._transaction_obj()
+            b.bid = int(aw.awid)
+            b.bresp = self.owner.write(int(aw.awaddr), int(w.wdata), int(w.wstrb))
+            self.delayed.append((self.owner.edges + self.owner.latency(write=True), b))
+            self.wake.set()
+
+    async def _respond(self):
+        while True:
+            while not self.delayed:
+                self.wake.clear()
+                await self.wake.wait()
+            due, b = self.delayed[0]
+            while self.owner.edges < due:
+                await RisingEdge(self.clock)
+            self.delayed.popleft()
+            await self.b_channel.send(b)
+
+
+class AxiRam:
+    """RAM and I/O device on the m_axi port, with latency, backpressure and error responses."""
+
+    def __init__(self, dut, seed=1, latency=(0, 0), write_latency=None, pause_rate=0.0):
+        self.dut = dut
+        self.rng = random.Random(f"ram-{seed}")
+        self.memory = SparseMemory()
+        self.window = Window()
+        self.io = IoDevice()
+        self.slverr = set()        # word addresses answered with SLVERR
+        self.decerr = set()        # word addresses answered with DECERR
+        self.read_latency = latency
+        self.write_latency = write_latency
+        self.pause_rate = pause_rate
+        self.edges = 0
+        self.msip = 0
+        self.msip_line = None      # callable taking the software interrupt level
+        self.mtimecmp = 0
+        self.read_port = None
+        self.write_port = None
+
+    def attach(self):
+        """Starts the subordinate; call with the block in reset."""
+        bus = AxiBus.from_prefix(self.dut, "m_axi")
+        view = _ByteView(self.memory)
+        self.write_port = _WritePort(self, bus.write, self.dut.clk_i, self.dut.rst_ni, view)
+        self.read_port = _ReadPort(self, bus.read, self.dut.clk_i, self.dut.rst_ni, view)
+        for port in (self.write_port, self.read_port):
+            port.log.setLevel("WARNING")
+        for channel in self.channels():
+            channel.log.setLevel("WARNING")
+        self.set_traffic(self.read_latency, self.pause_rate, self.write_latency)
+        cocotb.start_soon(self._count_edges())
+
+    def channels(self):
+        return (self.write_port.aw_channel, self.write_port.w_channel, self.write_port.b_channel,
+                self.read_port.ar_channel, self.read_port.r_channel)
+
+    def set_traffic(self, latency=(0, 0), pause_rate=0.0, write_latency=None, channels=None):
+        """Latency bounds in cycles beyond the shortest answer, and the chance of a pause on each
+        channel in each cycle (channels: names among aw, w, b, ar, r, default all)."""
+        self.read_latency = latency
+        self.write_latency = write_latency
+        self.pause_rate = pause_rate
+        if self.read_port is None:
+            return
+        names = ("aw", "w", "b", "ar", "r")
+        for number, (name, channel) in enumerate(zip(names, self.channels())):
+            if pause_rate > 0 and (channels is None or name in channels):
+                channel.set_pause_generator(_pauses(random.Random(self.rng.getrandbits(32) + number), pause_rate))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+
+    def hold(self, name, held=True):
+        """Holds one channel's ready (AR, AW, W) or valid (R, B) low until released."""
+        channel = dict(zip(("aw", "w", "b", "ar", "r"), self.channels()))[name]
+        channel.clear_pause_generator()
+        channel.pause = held
+
+    def latency(self, write=False):
+        bounds = self.write_latency if write and self.write_latency is not None else self.read_latency
+        return self.rng.randint(*bounds)
+
+    async def _count_edges(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.edges += 1
+
+    # ACCESSES
+
+    def error_of(self, addr):
+        word = addr & ~3
+        if word in self.decerr:
+            return AxiResp.DECERR
+        if word in self.slverr:
+            return AxiResp.SLVERR
+        return AxiResp.OKAY
+
+    def read(self, addr):
+        resp = self.error_of(addr)
+        if resp != AxiResp.OKAY:
+            return resp, 0
+        if CLINT_BASE <= addr < CLINT_BASE + CLINT_SIZE:
+            return resp, self._clint_read(addr & ~3)
+        if self.window.contains(addr):
+            return resp, self.io.read(addr & ~self.window.mask)
+        return resp, self.memory.read_word(addr)
+
+    def write(self, addr, data, strobe):
+        resp = self.error_of(addr)
+        if resp != AxiResp.OKAY:
+            return resp
+        if CLINT_BASE <= addr < CLINT_BASE + CLINT_SIZE:
+            self._clint_write(addr & ~3, data, strobe)
+        elif self.window.contains(addr):
+            self.io.write(addr & ~self.window.mask, data, strobe)
+        else:
+            self.memory.write_word(addr, data, strobe)
+        return resp
+
+
+    # CLINT: msip drives the software interrupt line, mtime counts clock cycles
+
+    def _clint_read(self, addr):
+        if addr == CLINT_BASE:
+            return self.msip
+        if addr in (CLINT_MTIMECMP, CLINT_MTIMECMP + 4):
+            return self.mtimecmp >> (8 * (addr - CLINT_MTIMECMP)) & 0xFFFFFFFF
+        if addr in (CLINT_MTIME, CLINT_MTIME + 4):
+            return self.edges >> (8 * (addr - CLINT_MTIME)) & 0xFFFFFFFF
+        return 0
+
+    def _clint_write(self, addr, data, strobe):
+        if strobe & 1 and addr == CLINT_BASE:
+            self.msip = data & 1
+            if self.msip_line is not None:
+                self.msip_line(self.msip)
+        elif addr in (CLINT_MTIMECMP, CLINT_MTIMECMP + 4):
+            shift = 8 * (addr - CLINT_MTIMECMP)
+            self.mtimecmp = (self.mtimecmp & ~(0xFFFFFFFF << shift)) | (data & 0xFFFFFFFF) << shift
+
+
+# MONITOR
+
+@dataclass
+class Read:
+    cycle: int
+    id: int
+    addr: int
+    io: bool
+    r_cycle: int = None
+    resp: int = None
+
+
+@dataclass
+class Store:
+    addr: int
+    strobe: int
+    data: int
+    aw_cycle: int
+    w_cycle: int
+    b_cycle: int = None
+    resp: int = None
+
+    def key(self):
+        mask = sum(0xFF << (8 * lane) for lane in range(4) if self.strobe >> lane & 1)
+        return (self.addr, self.strobe, self.data & mask)
+
+
+class AxiMonitor:
+    """Checks the manager side of m_axi and records reads and the ordered list of stores."""
+
+    def __init__(self, dut, window, fail):
+        self.dut = dut
+        self.window = window
+        self.fail = fail
+        self.on_io_read = None
+        self.on_bus_error = None
+        self.reset()
+
+    def reset(self):
+        self.reads = []
+        self.outstanding = {ID_FETCH: deque(), ID_DATA: deque()}
+        self.stores = []
+        self.aw_queue = deque()
+        self.w_queue = deque()
+        self.unanswered = deque()
+        self.held = {}             # channel -> payload offered and not yet taken
+        self.ar_busy = 0           # cycles with an AR handshake
+        self.ar_cycles = []
+        self.ar_offers = []
+        self.r_cycles = []
+
+    def _value(self, name):
+        value = getattr(self.dut, name).value
+        if not value.is_resolvable:
+            return None
+        return int(value)
+
+    def _payload(self, channel, names):
+        return tuple(self._value(f"m_axi_{channel}{name}") for name in names)
+
+    def sample(self, cycle, in_reset):
+        if in_reset:
+            for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
+                if self._value(f"m_axi_{name}") != 0:
+                    self.fail(f"cycle {cycle}: m_axi_{name} not low during reset")
+            self.held.clear()
+            return
+        for name in ("rready", "bready"):
+            if self._value(f"m_axi_{name}") != 1:
+                self.fail(f"cycle {cycle}: m_axi_{name} low out of reset")
+
+        fire = {}
+        payloads = {"ar": ("id", "addr", "len", "size", "burst", "prot"),
+                    "aw": ("id", "addr", "len", "size", "burst", "prot"),
+                    "w": ("data", "strb", "last")}
+        for channel, names in payloads.items():
+            valid = self._value(f"m_axi_{channel}valid")
+            ready = self._value(f"m_axi_{channel}ready")
+            if valid is None:
+                self.fail(f"cycle {cycle}: m_axi_{channel}valid is not resolvable")
+            payload = self._payload(channel, names) if valid else None
+            if channel in self.held:
+                if not valid:
+                    self.fail(f"cycle {cycle}: {channel.upper()} withdrawn before its handshake")
+                if payload != self.held[channel]:
+                    self.fail(f"cycle {cycle}: {channel.upper()} payload changed from {self.held[channel]} to "
+                              f"{payload} while waiting for ready")
+            fire[channel] = bool(valid and ready)
+            if channel == "ar" and valid and "ar" not in self.held:
+                self._on_ar_offer(cycle, payload[1])
+            if valid and not ready:
+                self.held[channel] = payload
+            else:
+                self.held.pop(channel, None)
+            if valid and None in payload:
+                self.fail(f"cycle {cycle}: {channel.upper()} payload not resolvable: {payload}")
+
+        for channel in ("r", "b"):
+            fire[channel] = bool(self._value(f"m_axi_{channel}valid") and self._value(f"m_axi_{channel}ready"))
+        if fire["r"]:
+            self._on_r(cycle)
+        if fire["b"]:
+            self._on_b(cycle)
+        if fire["ar"]:
+            self._on_ar(cycle, dict(zip(payloads["ar"], self._payload("ar", payloads["ar"]))))
+        if fire["aw"]:
+            self._on_aw(cycle, dict(zip(payloads["aw"], self._payload("aw", payloads["aw"]))))
+        if fire["w"]:
+            self._on_w(cycle, dict(zip(payloads["w"], self._payload("w", payloads["w"]))))
+        self._pair(cycle)
+
+    def _check_single_beat(self, cycle, channel, fields):
+        if fields["len"] != 0 or fields["size"] != 2 or fields["burst"] != 1 or fields["addr"] & 3:
+            self.fail(f"cycle {cycle}: {channel.upper()} is not a single aligned word beat: {fields}")
+
+    def _on_ar(self, cycle, fields):
+        self._check_single_beat(cycle, "ar", fields)
+        expected_prot = {ID_FETCH: PROT_FETCH, ID_DATA: PROT_DATA}[fields["id"]]
+        if fields["prot"] != expected_prot:
+            self.fail(f"cycle {cycle}: ARPROT {fields['prot']:#o} with ARID {fields['id']}")
+        read = Read(cycle, fields["id"], fields["addr"], self.window.contains(fields["addr"]))
+        self.reads.append(read)
+        self.ar_cycles.append(cycle)
+        queue = self.outstanding[read.id]
+        queue.append(read)
+        if len(queue) > MAX_READS_PER_ID:
+            self.fail(f"cycle {cycle}: {len(queue)} reads outstanding with ARID {read.id}")
+        if sum(len(q) for q in self.outstanding.values()) > MAX_READS:
+            self.fail(f"cycle {cycle}: more than {MAX_READS} reads outstanding")
+
+    def _on_ar_offer(self, cycle, addr):
+        # an I/O read is open from its first cycle on AR, since ARVALID cannot be taken back
+        self.ar_offers.append(cycle)
+        if self.window.contains(addr) and self.on_io_read is not None:
+            self.on_io_read(cycle, addr)
+
+    def _on_r(self, cycle):
+        rid = self._value("m_axi_rid")
+        if rid not in self.outstanding or not self.outstanding[rid]:
+            self.fail(f"cycle {cycle}: R beat with RID {rid} and no read outstanding")
+        if self._value("m_axi_rlast") != 1:
+            self.fail(f"cycle {cycle}: RLAST low on a single-beat read")
+        read = self.outstanding[rid].popleft()
+        read.r_cycle = cycle
+        read.resp = self._value("m_axi_rresp")
+        self.r_cycles.append(cycle)
+
+    def _on_aw(self, cycle, fields):
+        self._check_single_beat(cycle, "aw", fields)
+        if fields["id"] != 0 or fields["prot"] != 0:
+            self.fail(f"cycle {cycle}: AWID {fields['id']} AWPROT {fields['prot']}")
+        self.aw_queue.append((cycle, fields["addr"]))
+
+    def _on_w(self, cycle, fields):
+        if fields["last"] != 1 or fields["strb"] == 0:
+            self.fail(f"cycle {cycle}: W beat with WLAST {fields['last']} WSTRB {fields['strb']:#x}")
+        self.w_queue.append((cycle, fields["data"], fields["strb"]))
+
+    def _pair(self, cycle):
+        while self.aw_queue and self.w_queue:
+            aw_cycle, addr = self.aw_queue.popleft()
+            w_cycle, data, strobe = self.w_queue.popleft()
+            store = Store(addr, strobe, data, aw_cycle, w_cycle)
+            self.stores.append(store)
+            self.unanswered.append(store)
+        if len(self.unanswered) + max(len(self.aw_queue), len(self.w_queue)) > MAX_WRITES:
+            self.fail(f"cycle {cycle}: more than {MAX_WRITES} writes outstanding")
+
+    def _on_b(self, cycle):
+        if not self.unanswered:
+            self.fail(f"cycle {cycle}: B response with no write outstanding")
+        store = self.unanswered.popleft()
+        store.b_cycle = cycle
+        store.resp = self._value("m_axi_bresp")
+        if self._value("m_axi_bid") != 0:
+            self.fail(f"cycle {cycle}: BID {self._value('m_axi_bid')}")
+        if store.resp and self.on_bus_error is not None:
+            self.on_bus_error(cycle, store)
+
+    def idle(self):
+        return not (self.unanswered or self.aw_queue or self.w_queue
+                    or any(self.outstanding.values()))
+
+    def store_keys(self):
+        return [store.key() for store in self.stores]

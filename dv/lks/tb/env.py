@@ -1,0 +1,581 @@
+import os
+import random
+from collections import deque
+from dataclasses import fields
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from ..model import CoreInputs, CoreModel
+from ..model import lks_model as ref
+from ..model.isa import load_program, run_program
+from . import access
+from .apb import ApbDriver
+from .axi_ram import AxiMonitor, AxiRam
+
+CLOCK_PERIOD_NS = 2.5
+DELAY = ref.DELAY
+BOOT_ADDR = 0x80000000
+FINISHER = 0x00100000
+FINISH_PASS = 0x5555
+CLINT_MSIP = 0x02000000
+
+INPUT_PORTS = {   # CoreInputs field -> port name after the core prefix
+    "ireq_ready": "ireq_ready_o", "irsp_valid": "irsp_valid_o", "irsp_data": "irsp_data_o",
+    "irsp_err": "irsp_err_o", "dreq_ready": "dreq_ready_o", "drsp_valid": "drsp_valid_o",
+    "drsp_data": "drsp_data_o", "drsp_err": "drsp_err_o", "irq_external": "irq_external_o",
+    "irq_timer": "irq_timer_o", "irq_software": "irq_software_o", "rs_restart": "rs_restart_o",
+    "rs_wr_valid": "rs_wr_valid_o", "rs_wr_csr": "rs_wr_csr_o", "rs_wr_addr": "rs_wr_addr_o",
+    "rs_wr_data": "rs_wr_data_o", "rs_resume": "rs_resume_o", "rs_pc": "rs_pc_o",
+}
+OUTPUT_FIELDS = tuple(field.name for field in fields(ref.CoreOutputs))
+
+
+class LksFailure(AssertionError):
+    pass
+
+
+class WatchdogError(AssertionError):
+    pass
+
+
+def seed_from_environment(default=1):
+    text = os.environ.get("SEED", "")
+    return int(text) if text.strip() else default
+
+
+def to_reference(outputs):
+    return ref.CoreOutputs(**{name: int(getattr(outputs, name)) for name in OUTPUT_FIELDS})
+
+
+class Side:
+    """One core of the pair: the model instance and what it drives."""
+
+    def __init__(self, env, prefix):
+        self.env = env
+        self.prefix = prefix
+        self.core = None
+        self.start = None              # env cycle of the core's cycle 0
+        self.driven = None             # CoreOutputs driven in the current cycle
+        self.next = None
+        self.inputs = None
+        self.handles = {}
+
+    def port(self, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(self.env.dut, f"{self.prefix}_{name}")
+        return handle
+
+    def sample_inputs(self, cycle):
+        values = {}
+        for field, port in INPUT_PORTS.items():
+            value = self.port(port).value
+            if not value.is_resolvable:
+                self.env.fail(f"cycle {cycle}: {self.prefix}_{port} is not resolvable: {value}")
+            values[field] = int(value)
+        self.inputs = CoreInputs(**{name: (bool(value) if name not in ("irsp_data", "drsp_data", "rs_wr_addr",
+                                                                      "rs_wr_data", "rs_pc") else value)
+                                    for name, value in values.items()})
+        return values
+
+    def drive(self, outputs):
+        self.driven = outputs
+        for name in OUTPUT_FIELDS:
+            self.port(f"{name}_i").value = int(getattr(outputs, name))
+
+    def core_cycle(self, env_cycle):
+        return env_cycle - self.start
+
+
+class LksEnv:
+    """Clock, reset, both core models, the AXI RAM, the APB driver and the reference model of
+    rgv_lks_top, with the checks made in every cycle."""
+
+    def __init__(self, dut, seed=1, program=None, boot_addr=BOOT_ADDR, timing=None, latency=(0, 0),
+                 write_latency=None, pause_rate=0.0, max_cycles=200_000, stall_cycles=3_000):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(f"env-{seed}")
+        self.program = program
+        self.boot_addr = boot_addr
+        self.timing = timing
+        self.max_cycles = max_cycles
+        self.stall_cycles = stall_cycles
+        self.model = ref.LockstepModel(boot_addr)
+        self.model.observer = self._retired
+        self.ram = AxiRam(dut, seed, latency, write_latency, pause_rate)
+        self.monitor = AxiMonitor(dut, self.ram.window, self.fail)
+        self.monitor.on_io_read = self._io_read
+        self.monitor.on_bus_error = self._bus_error
+        self.apb = ApbDriver(dut, self.fail)
+        self.apb.on_complete = self._apb_complete
+        self.main = Side(self, "main")
+        self.shadow = Side(self, "shadow")
+        self.io_window = (0, 0, False)   # for the core models, as CTRL, IO_BASE and IO_MASK
+
+        self.cycle = 0
+        self.in_reset = True
+        self.errors = []
+        self.history = deque(maxlen=DELAY + 1)   # main core's inputs of the last cycles
+        self.irq_lines = deque([(0, 0, 0)] * 2, maxlen=2)
+        self.irq_pins = [0, 0, 0]
+        self.io_read_now = False
+        self.last_progress = 0
+        self.restore_seen = []
+        self.restart_started = None
+        self.restarts = []              # (cycle restart rose, cycle of resume)
+        self.resumes = []
+        self.expect_restart_at = None
+        self.allowed_fatal = set()      # fatal causes the test provokes inside the controller
+        self.fatal_seen = None
+        self.finished = None            # cycle the finisher store reached AXI
+        self.finish_golden = None       # golden state at the finisher store's retirement event
+        self.image = None
+        self.previous = []              # (reference model, AXI stores) of each run cut by a reset
+        self.check_golden_at = None     # cycle in which the design's golden words are compared
+        self.edge_hooks = []            # called with the cycle after the checks of its edge
+        self.drive_hooks = []           # called with the cycle before the next cycle is driven
+        self._loop = None
+
+    def fail(self, message):
+        raise LksFailure(f"seed {self.seed}: {message}")
+
+    # START AND RESET
+
+    async def start(self, reset_cycles=5):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.boot_addr_i.value = self.boot_addr
+        for name in ("irq_external_i", "irq_timer_i", "irq_software_i"):
+            getattr(dut, name).value = 0
+        for side in (self.main, self.shadow):
+            side.drive(ref.CoreOutputs())
+        Clock(dut.clk_i, CLOCK_PERIOD_NS, unit="ns").start()
+        self.ram.attach()
+        self.ram.io.irq_line = lambda level: self.set_irq(0, level)
+        self.ram.msip_line = lambda level: self.set_irq(2, level)
+        self._loop = cocotb.start_soon(self._clocked())
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=5):
+        """Asserts rst_ni away from the clock edge and releases it just after an edge."""
+        await RisingEdge(self.dut.clk_i)
+        await Timer(CLOCK_PERIOD_NS * 0.3, unit="ns")
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        await Timer(1, unit="ps")
+        self.dut.rst_ni.value = 1
+        self.release_cycle = self.cycle + 1
+
+    def _enter_reset(self):
+        if self.model.flags or self.model.retired or self.monitor.stores:
+            self.previous.append((self.model, list(self.monitor.stores)))
+        self.model = ref.LockstepModel(self.boot_addr, retry_limit=ref.RETRY_LIMIT_RESET)
+        self.model.observer = self._retired
+        self.main.core = self.shadow.core = None
+        self.main.start = self.shadow.start = None
+        self.monitor.reset()
+        self.apb.abandon()
+        self.history.clear()
+        self.restore_seen = []
+        self.restart_started = None
+        self.expect_restart_at = None
+        self.ram.window.enabled = False
+        self.io_window = (0, 0, False)
+        for side in (self.main, self.shadow):
+            side.drive(ref.CoreOutputs())
+            side.next = None
+
+    def set_irq(self, line, level):
+        self.irq_pins[line] = int(level)
+        name = ("irq_external_i", "irq_timer_i", "irq_software_i")[line]
+        getattr(self.dut, name).value = int(level)
+
+    # CLOCKED LOOP
+
+    async def _clocked(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            cycle = self.cycle
+            if cycle > self.max_cycles:
+                self.fail(f"cycle watchdog: the test ran past {self.max_cycles} cycles")
+            try:
+                rst = dut.rst_ni.value
+                if not rst.is_resolvable or not int(rst):
+                    if not self.in_reset or self.main.core is not None:
+                        self._enter_reset()
+                    self.in_reset = True
+                    self._check_reset(cycle)
+                    continue
+                self.in_reset = False
+                self._edge(cycle)
+            except AssertionError as error:
+                self.errors.append(error)
+                raise
+            await ReadOnly()
+            restart = {side.prefix: int(side.port("rs_restart_o").value) for side in (self.main, self.shadow)}
+            await Timer(1, unit="ps")
+            for side in (self.main, self.shadow):
+                outputs = side.next if side.next is not None else ref.CoreOutputs()
+                if side.core is not None and hasattr(outputs, "gated"):
+                    outputs = outputs.gated(restart[side.prefix])
+                side.drive(outputs)
+            self.apb.drive(cycle)
+            for hook in list(self.drive_hooks):
+                hook(cycle)
+
+    def _check_reset(self, cycle):
+        for name in ("main_rst_no", "shadow_rst_no", "irq_o", "fatal_o", "s_apb_pready",
+                     "main_ireq_ready_o", "main_dreq_ready_o", "shadow_ireq_ready_o", "shadow_dreq_ready_o"):
+            value = getattr(self.dut, name).value
+            if not value.is_resolvable or int(value):
+                self.fail(f"cycle {cycle}: {name} is {value} while rst_ni is low")
+        self.monitor.sample(cycle, in_reset=True)
+
+    def _edge(self, cycle):
+        dut = self.dut
+        main, shadow = self.main, self.shadow
+
+        # CORE RESETS
+        main_rst = int(dut.main_rst_no.value)
+        shadow_rst = int(dut.shadow_rst_no.value)
+        if main_rst and main.core is None:
+            main.core = self._new_core()
+            main.start = cycle
+        if shadow_rst and shadow.core is None:
+            shadow.core = self._new_core()
+            shadow.start = cycle
+            if main.start is None or shadow.start - main.start != DELAY:
+                self.fail(f"cycle {cycle}: shadow core out of reset {shadow.start - (main.start or 0)} "
+                          f"cycles after the main core, expected {DELAY}")
+
+        # SHADOW SEES THE MAIN CORE'S INPUTS D CYCLES LATER
+        main_values = main.sample_inputs(cycle)
+        shadow_values = shadow.sample_inputs(cycle)
+        if len(self.history) == DELAY + 1 or len(self.history) >= DELAY:
+            older = self.history[-DELAY] if len(self.history) >= DELAY else None
+            if older is not None and older != shadow_values:
+                differ = [name for name in shadow_values if older[name] != shadow_values[name]]
+                self.fail(f"cycle {cycle}: shadow core inputs differ from the main core's of cycle "
+                          f"{cycle - DELAY} in {differ}")
+        self.history.append(main_values)
+
+        # INTERRUPT OUTPUTS
+        if self.model.running and self.model.run_from is not None and cycle >= self.model.run_from:
+            expected = self.irq_lines[-1]
+        else:
+            expected = (0, 0, 0)
+        seen = (main_values["irq_external"], main_values["irq_timer"], main_values["irq_software"])
+        if seen != expected and self.model.fatal is None:
+            self.fail(f"cycle {cycle}: main core interrupt outputs {seen}, expected {expected}")
+        self.irq_lines.append(tuple(int(getattr(dut, name).value)
+                                    for name in ("irq_external_i", "irq_timer_i", "irq_software_i")))
+
+        # RESTART, RESTORE AND RESUME
+        self._check_restore(cycle, main_values)
+
+        # APB, AXI AND THE REFERENCE MODEL
+        self.io_read_now = False
+        access = self.apb.sample(cycle)
+        self.monitor.sample(cycle, in_reset=False)
+        if self.check_golden_at == cycle:
+            self._compare_golden(cycle)
+        main_out = main.driven
+        shadow_out = shadow.driven
+        flags = len(self.model.flags)
+        fatal = self.model.fatal
+        self.model.step(cycle, to_reference(main_out), to_reference(shadow_out),
+                        fetch_accepted=main_out.ireq_valid and main_values["ireq_ready"],
+                        data_accepted=main_out.dreq_valid and main_values["dreq_ready"],
+                        io_read=self.io_read_now)
+        if len(self.model.flags) > flags or (fatal is None and self.model.fatal is not None):
+            self.expect_restart_at = cycle + 1
+        if access is not None:
+            self.apb.finish(access)
+        self._check_events(cycle)
+        if self.finished is None and any(store.addr == FINISHER for store in self.monitor.stores):
+            self.finished = cycle
+
+        # CORES
+        for side in (main, shadow):
+            if side.core is None:
+                side.next = None
+                continue
+            side.next = side.core.cycle(side.inputs)
+
+        if main_out.rt_valid or self.model.fatal is not None:
+            self.last_progress = cycle
+        elif cycle - self.last_progress > self.stall_cycles:
+            raise WatchdogError(f"seed {self.seed}: cycle watchdog: no retirement for {self.stall_cycles} cycles "
+                                f"at cycle {cycle}")
+        for hook in list(self.edge_hooks):
+            hook(cycle)
+
+    def _new_core(self):
+        base, mask, enabled = self.io_window
+        return CoreModel(seed=self.seed, timing=self.timing, io_base=base, io_mask=mask, io_enable=enabled)
+
+    def _check_restore(self, cycle, values):
+        restart = values["rs_restart"]
+        if restart and self.restart_started is None:
+            boot = not self.restarts and not self.model.flags
+            if not boot and self.expect_restart_at != cycle:
+                self.fail(f"cycle {cycle}: rs_restart_o rose with no rollback source flagged in the "
+                          f"reference model in cycle {cycle - 1}")
+            self.restart_started = cycle
+            self.restore_seen = []
+        if self.expect_restart_at == cycle:
+            if not restart:
+                flag = self.model.flags[-1] if self.model.flags else None
+                self.fail(f"cycle {cycle}: rs_restart_o low, but the reference model flagged "
+                          f"{'source ' + str(flag.code) if flag else 'the fatal error'} in cycle {cycle - 1}")
+            self.restore_seen = []
+            if self.model.fatal is not None:
+                self.fatal_seen = self.fatal_seen or cycle
+        if not restart:
+            if values["rs_wr_valid"] or values["rs_resume"]:
+                self.fail(f"cycle {cycle}: restore write or resume without restart")
+            return
+        if self.model.fatal is not None:
+            if values["rs_wr_valid"] or values["rs_resume"]:
+                self.fail(f"cycle {cycle}: restore write or resume after the fatal error")
+            return
+        expected_writes, expected_pc = self.model.expected_restore()
+        if values["rs_wr_valid"]:
+            write = (values["rs_wr_csr"], values["rs_wr_addr"] if values["rs_wr_csr"] else values["rs_wr_addr"] & 31,
+                     values["rs_wr_data"])
+            index = len(self.restore_seen)
+            if index >= len(expected_writes) or expected_writes[index] != write:
+                want = expected_writes[index] if index < len(expected_writes) else "none"
+                self.fail(f"cycle {cycle}: restore write {index} is {write}, expected {want}")
+            self.restore_seen.append(write)
+        if values["rs_resume"]:
+            if len(self.restore_seen) != len(expected_writes):
+                self.fail(f"cycle {cycle}: resume after {len(self.restore_seen)} restore writes, expected "
+                          f"{len(expected_writes)}")
+            if values["rs_pc"] != expected_pc:
+                self.fail(f"cycle {cycle}: resume pc {values['rs_pc']:#010x}, expected the golden next pc "
+                          f"{expected_pc:#010x}")
+            self.restarts.append((self.restart_started, cycle))
+            self.resumes.append(cycle)
+            self.restart_started = None
+            self.model.resumed(cycle)
+
+    def _check_events(self, cycle):
+        fatal = self.dut.fatal_o.value
+        if not fatal.is_resolvable:
+            self.fail(f"cycle {cycle}: fatal_o is not resolvable")
+        if int(fatal) and self.fatal_seen is None:
+            self.fatal_seen = cycle
+        if int(fatal) and self.model.fatal is None:
+            if not self.allowed_fatal:
+                self.fail(f"cycle {cycle}: fatal_o raised with no fatal cause in the reference model")
+            self.model.raise_fatal(min(self.allowed_fatal), cycle - 1)
+        if not int(fatal) and self.model.fatal is not None and cycle > self.model.fatal_cycle + 1:
+            self.fail(f"cycle {cycle}: fatal_o low, the fatal error was raised in cycle {self.model.fatal_cycle}")
+        irq = int(self.dut.irq_o.value)
+        if irq != self.model.irq():
+            self.fail(f"cycle {cycle}: irq_o {irq}, expected {self.model.irq()} from IRQ_STATUS and IRQ_ENABLE")
+
+    # HOOKS FROM THE AXI MONITOR AND THE APB DRIVER
+
+    def _io_read(self, cycle, read):
+        self.io_read_now = True
+
+    def _bus_error(self, cycle, store):
+        self.model.bus_error(store.addr, store.resp)
+
+    def _apb_complete(self, access):
+        if access.write:
+            error = self.model.apb_write(access.end, access.addr, access.data, access.strobe)
+            if access.slverr != error:
+                self.fail(f"cycle {access.end}: PSLVERR {int(access.slverr)} on a write of {access.addr:#05x}, "
+                          f"expected {int(error)}")
+            if not error:
+                self._configure(access.addr)
+        else:
+            known = access.addr in ref.REGISTER_MAP
+            if access.slverr != (not known):
+                self.fail(f"cycle {access.end}: PSLVERR {int(access.slverr)} on a read of {access.addr:#05x}")
+            access.expected = self.model.register(access.addr) if known else None
+
+    def _configure(self, addr):
+        values = self.model.registers.values
+        if addr in (ref.REG_CTRL, ref.REG_IO_BASE, ref.REG_IO_MASK):
+            window = self.ram.window
+            window.base = values[ref.REG_IO_BASE]
+            window.mask = values[ref.REG_IO_MASK]
+            window.enabled = bool(values[ref.REG_CTRL] & 2)
+            self.io_window = (window.base, window.mask, window.enabled)
+            for side in (self.main, self.shadow):
+                if side.core is not None:
+                    side.core.io_base, side.core.io_mask, side.core.io_enable = self.io_window
+
+    def _retired(self, cycle, record, golden):
+        if record.rt_store and self.model.committed and self.model.committed[-1].addr == FINISHER \
+                and self.finish_golden is None:
+            self.finish_golden = golden.copy()
+
+    def _compare_golden(self, cycle):
+        seen = access.golden_values(self.dut)
+        expected = self.model.golden.words()
+        for word, ((value, status), want) in enumerate(zip(seen, expected)):
+            if status != "ok" or value != want:
+                self.fail(f"cycle {cycle}: golden word {word} holds {value:#010x} ({status}), the reference "
+                          f"model has {want:#010x}")
+        self.golden_compared = cycle
+
+    # TEST HELPERS
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+
+    async def until(self, condition, limit, what):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk_i)
+            if self.errors:
+                raise self.errors[0]
+            if condition():
+                return self.cycle
+        self.fail(f"cycle {self.cycle}: {what} not reached within {limit} cycles")
+
+    async def running(self, limit=200):
+        return await self.until(lambda: self.model.running and self.main.core is not None, limit,
+                                "first resume")
+
+    async def write(self, addr, data, strobe=0xF):
+        return await self.apb.write(addr, data, strobe)
+
+    async def read(self, addr):
+        return await self.apb.read(addr)
+
+    async def read_checked(self, addr):
+        access = await self.apb.read(addr)
+        if access.slverr:
+            self.fail(f"cycle {access.end}: PSLVERR on a read of {addr:#05x}")
+        if addr != ref.REG_STATUS and access.rdata != access.expected:
+            name = ref.REGISTER_MAP[addr][0]
+            self.fail(f"cycle {access.end}: {name} reads {access.rdata:#010x}, expected {access.expected:#010x}")
+        return access.rdata
+
+    async def set_io_window(self, base, mask):
+        await self.write(ref.REG_IO_BASE, base)
+        await self.write(ref.REG_IO_MASK, mask)
+        await self.write(ref.REG_CTRL, 2)
+
+    # PROGRAMS
+
+    def load(self, path):
+        """Loads a program image into the RAM; call before start()."""
+        memory, self.image = load_program(path)
+        self.program = path
+        self.ram.memory.pages = {page: bytearray(data) for page, data in memory.pages.items()}
+        self.initial = self.ram.memory.copy()
+
+    def quiet(self):
+        return (not self.model.entries and self.monitor.idle() and self.model.running
+                and self.restart_started is None)
+
+    async def run_to_finish(self, limit=100_000):
+        await self.until(lambda: self.finished is not None, limit, "the finisher store")
+        await self.until(self.quiet, 500, "an empty store buffer and idle AXI after the finisher store")
+        self.check_golden_at = self.cycle + 2
+        await self.until(lambda: getattr(self, "golden_compared", None) is not None, 10,
+                         "the golden word comparison")
+
+    def isa_reference(self):
+        """The program on the instruction-set model alone, with every interrupt that the pair took
+        replayed before the same retirement."""
+        taken = {}
+        for number, (_, record) in enumerate(self.model.retired):
+            if record.rt_trap and record.rt_cause >> 31:
+                taken[number] = record.rt_cause & 0x1F
+        def lines(number):
+            cause = taken.get(number)
+            return (cause == 11, cause == 7, cause == 3)
+        return run_program(self.program, boot_addr=self.boot_addr, lines=lines if taken else None)
+
+    def check_program(self, reference=None, stores_from=None):
+        """Final registers, golden state, memory and AXI store list against the instruction-set run."""
+        reference = reference or self.isa_reference()
+        if not reference.finished:
+            self.fail(f"the instruction-set run of {self.program} did not reach the finisher")
+        problems = []
+
+        # stores on AXI
+        def key(store):
+            mask = sum(0xFF << (8 * lane) for lane in range(4) if store.be >> lane & 1)
+            return (store.addr, store.be, store.data & mask)
+        expected = [key(store) for store in reference.stores]
+        seen = self.monitor.store_keys() if stores_from is None else stores_from
+        if seen != expected:
+            problems.append(_list_difference("AXI store list", seen, expected))
+        committed = self.model.committed_stores()
+        if committed != seen[:len(committed)] or len(committed) != len(self.monitor.stores):
+            problems.append(_list_difference("reference model's committed stores against AXI",
+                                             committed, self.monitor.store_keys()))
+
+        # golden state at the finisher store, and the main core now
+        golden = self.finish_golden
+        if golden is None:
+            problems.append("the finisher store never retired as an equal retirement event")
+        else:
+            for index in range(1, 32):
+                if golden.gprs[index] != reference.x[index]:
+                    problems.append(f"golden x{index} {golden.gprs[index]:#010x}, instruction-set model "
+                                    f"{reference.x[index]:#010x}")
+            for csr, value in reference.csr.items():
+                if golden.csrs[csr] != value:
+                    problems.append(f"golden CSR {csr:#05x} {golden.csrs[csr]:#010x}, instruction-set model "
+                                    f"{value:#010x}")
+            if golden.npc != reference.pc:
+                problems.append(f"golden next pc {golden.npc:#010x}, instruction-set model {reference.pc:#010x}")
+        state = self.main.core.arch_state()
+        for index in range(1, 32):
+            if state.x[index] != reference.x[index]:
+                problems.append(f"main core x{index} {state.x[index]:#010x}, instruction-set model "
+                                f"{reference.x[index]:#010x}")
+
+        # memory
+        skip = {FINISHER}
+        for start, end in reference.timing_ranges:
+            skip.update(range(start & ~3, end, 4))
+        theirs = reference.memory
+        mine = self.ram.memory
+        other = type(mine)()
+        other.pages = {page: bytearray(data) for page, data in theirs.pages.items()}
+        for addr, seen_word, want in mine.differences(other, skip=skip):
+            problems.append(f"memory {addr:#010x} holds {seen_word:#010x}, instruction-set model {want:#010x}")
+        if problems:
+            self.fail(f"{self.program} at cycle {self.cycle}:\n  " + "\n  ".join(problems[:20]))
+
+    async def check_registers(self, skip=()):
+        """Reads every register and compares it with the reference model."""
+        for addr in sorted(ref.REGISTER_MAP):
+            if addr in skip:
+                continue
+            value = await self.read_checked(addr)
+            if addr == ref.REG_STATUS:
+                expected = self.model.status()
+                if value != expected:
+                    self.fail(f"cycle {self.cycle}: STATUS reads {value:#x}, expected {expected:#x}")
+
+
+def _list_difference(what, seen, expected):
+    for index, (mine, theirs) in enumerate(zip(seen, expected)):
+        if mine != theirs:
+            return (f"{what}: entry {index} is {_store_text(mine)}, expected {_store_text(theirs)} "
+                    f"({len(seen)} seen, {len(expected)} expected)")
+    return f"{what}: {len(seen)} seen, {len(expected)} expected"
+
+
+def _store_text(key):
+    addr, strobe, data = key
+    return f"{addr:#010x}/{strobe:#x}/{data:#010x}"
