@@ -16,6 +16,8 @@ MAX_READS_PER_ID = 4
 MAX_WRITES = 4
 RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 
+IO_BASE = 0x02100000       # the I/O device, always decoded
+IO_SIZE = 0x1000
 CLINT_BASE = 0x02000000
 CLINT_SIZE = 0x10000
 CLINT_MTIMECMP = CLINT_BASE + 0x4000
@@ -117,9 +119,9 @@ IO_SCRATCH = 0x10
 class IoDevice:
     """A device whose reads have side effects, so a repeated or lost read changes what the program sees."""
 
-    def __init__(self, fifo=(), irq_line=None):
+    def __init__(self, fifo=None, irq_line=None):
         self.counter = 0
-        self.fifo = deque(fifo)
+        self.fifo = deque(fifo if fifo is not None else (0x1000 + 7 * k for k in range(64)))
         self.log = []
         self.irq = 0
         self.scratch = 0
@@ -336,8 +338,8 @@ class AxiRam:
             return resp, 0
         if CLINT_BASE <= addr < CLINT_BASE + CLINT_SIZE:
             return resp, self._clint_read(addr & ~3)
-        if self.window.contains(addr):
-            return resp, self.io.read(addr & ~self.window.mask)
+        if IO_BASE <= addr < IO_BASE + IO_SIZE:
+            return resp, self.io.read(addr - IO_BASE)
         return resp, self.memory.read_word(addr)
 
     def write(self, addr, data, strobe):
@@ -346,8 +348,8 @@ class AxiRam:
             return resp
         if CLINT_BASE <= addr < CLINT_BASE + CLINT_SIZE:
             self._clint_write(addr & ~3, data, strobe)
-        elif self.window.contains(addr):
-            self.io.write(addr & ~self.window.mask, data, strobe)
+        elif IO_BASE <= addr < IO_BASE + IO_SIZE:
+            self.io.write(addr - IO_BASE, data, strobe)
         else:
             self.memory.write_word(addr, data, strobe)
         return resp
