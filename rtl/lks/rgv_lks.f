@@ -7,6 +7,7 @@ rgv_lks_delay.v
 rgv_lks_cmp.v
 rgv_lks_ckpt.v
 rgv_lks_stb.v
+rgv_lks_axi_port.v
 rgv_lks_axi.v
 rgv_lks_rec.v
 rgv_lks_regs.v

@@ -95,4 +95,399 @@ module rgv_lks_stb (
   input wire axi_b_valid_i;
   output wire [LKS_XLEN-1:0] b_addr_o;
 
+  // VOTED STATE LAYOUT
+  // Entry E's state in bits 3E+2:3E, then the head, send, commit, confirm
+  // and tail pointers, three bits each.
+  localparam integer STATES_W = LKS_STB_DEPTH * LKS_STB_STATE_W;
+  localparam integer HEAD_LSB = STATES_W;
+  localparam integer SEND_LSB = HEAD_LSB + LKS_STB_IDX_W;
+  localparam integer COMMIT_LSB = SEND_LSB + LKS_STB_IDX_W;
+  localparam integer CONFIRM_LSB = COMMIT_LSB + LKS_STB_IDX_W;
+  localparam integer TAIL_LSB = CONFIRM_LSB + LKS_STB_IDX_W;
+  localparam integer CONTROL_W = TAIL_LSB + LKS_STB_IDX_W;
+  localparam integer SCRUB_W = LKS_STB_IDX_W + 1;  // entry, then data (0) or address (1)
+  localparam [LKS_STB_IDX_W-1:0] ONE = 1;
+
+  wire [CONTROL_W-1:0] stb_control;
+  wire [CONTROL_W-1:0] stb_control_d;
+  // Read by the checker, which reports copies that disagree outside upset tests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stb_control_differ;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rgv_lks_tmr #(
+      .W(CONTROL_W)
+  ) u_state (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .d_i(stb_control_d),
+      .q_o(stb_control),
+      .differ_o(stb_control_differ)
+  );
+
+  wire [LKS_STB_IDX_W-1:0] stb_head = stb_control[HEAD_LSB+:LKS_STB_IDX_W];
+  wire [LKS_STB_IDX_W-1:0] stb_send = stb_control[SEND_LSB+:LKS_STB_IDX_W];
+  wire [LKS_STB_IDX_W-1:0] stb_commit = stb_control[COMMIT_LSB+:LKS_STB_IDX_W];
+  wire [LKS_STB_IDX_W-1:0] stb_confirm = stb_control[CONFIRM_LSB+:LKS_STB_IDX_W];
+  wire [LKS_STB_IDX_W-1:0] stb_tail = stb_control[TAIL_LSB+:LKS_STB_IDX_W];
+
+  wire [LKS_STB_STATE_W-1:0] stb_state[0:LKS_STB_DEPTH-1];
+  wire [LKS_WORD_W-1:0] stb_data[0:LKS_STB_DEPTH-1];
+  wire [LKS_SADDR_W-1:0] stb_addr[0:LKS_STB_DEPTH-1];
+  wire [LKS_STB_DEPTH-1:0] stb_addr_bad;
+  wire [LKS_STB_DEPTH-1:0] stb_busy;
+
+  // STORE ENCODE
+  wire [LKS_WORD_W-1:0] st_data_word;
+  wire [LKS_SADDR_W-1:0] st_addr_word;
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_st_data_enc (
+      .data_i(axi_st_data_i),
+      .word_o(st_data_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_SADDR_DATA_W)
+  ) u_st_addr_enc (
+      .data_i({axi_st_be_i, axi_st_waddr_i}),
+      .word_o(st_addr_word)
+  );
+
+  assign parity_err_o = axi_st_valid_i && (^{axi_st_parity_i, axi_st_be_i, axi_st_waddr_i, axi_st_data_i});
+
+  // STATUS
+  reg [LKS_STB_CNT_W-1:0] stb_used;
+  integer count_index;
+  always @* begin
+    stb_used = {LKS_STB_CNT_W{1'b0}};
+    for (count_index = 0; count_index < LKS_STB_DEPTH; count_index = count_index + 1) begin
+      stb_used = stb_used + {{LKS_STB_CNT_W - 1{1'b0}}, stb_busy[count_index]};
+    end
+  end
+
+  assign busy_o  = stb_busy;
+  assign used_o  = stb_used;
+  assign empty_o = stb_busy == {LKS_STB_DEPTH{1'b0}};
+  assign full_o  = &stb_busy;
+
+  // SEND
+  wire [LKS_XLEN-1:0] send_data;
+  wire [LKS_SADDR_DATA_W-1:0] send_addr;
+  wire send_data_single;
+  wire send_data_double;
+  wire send_addr_single;
+  wire send_addr_double;
+
+  rgv_lks_secded_dec #(
+      .DATA_W(LKS_XLEN)
+  ) u_send_data_dec (
+      .word_i  (stb_data[stb_send]),
+      .data_o  (send_data),
+      .single_o(send_data_single),
+      .double_o(send_data_double)
+  );
+
+  rgv_lks_secded_dec #(
+      .DATA_W(LKS_SADDR_DATA_W)
+  ) u_send_addr_dec (
+      .word_i  (stb_addr[stb_send]),
+      .data_o  (send_addr),
+      .single_o(send_addr_single),
+      .double_o(send_addr_double)
+  );
+
+  wire send_committed = stb_state[stb_send] == LKS_STB_COMMITTED;
+  wire send_double = send_data_double || send_addr_double;
+  wire [LKS_STB_IDX_W-1:0] sent_count = stb_send - stb_head;
+  wire sent_room = sent_count < LKS_WR_OUTSTANDING[LKS_STB_IDX_W-1:0];
+
+  assign wr_valid_o = send_committed && !send_double && sent_room && !rec_fatal_i;
+  assign wr_waddr_o = send_addr[LKS_WADDR_W-1:0];
+  assign wr_be_o = send_addr[LKS_SADDR_DATA_W-1:LKS_WADDR_W];
+  assign wr_data_o = send_data;
+
+  // Corrected words of a taken entry are written back, so the scrub does not count them again.
+  wire send_take = axi_wr_take_i && wr_valid_o;
+  wire send_fix = send_take && (send_data_single || send_addr_single);
+  wire [LKS_WORD_W-1:0] send_data_word;
+  wire [LKS_SADDR_W-1:0] send_addr_word;
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_send_data_enc (
+      .data_i(send_data),
+      .word_o(send_data_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_SADDR_DATA_W)
+  ) u_send_addr_enc (
+      .data_i(send_addr),
+      .word_o(send_addr_word)
+  );
+
+  // EVENTS
+  // A store retirement needs its entry confirmed, now or in this cycle. The
+  // check takes the data event before the rollback gate, because the gate
+  // itself depends on the result.
+  wire events_on = !rec_src_any_i && !rec_stop_i;
+  wire confirm_pending = stb_state[stb_confirm] == LKS_STB_PENDING;
+  wire confirm_raw = cmp_data_ev_i && cmp_data_we_i && confirm_pending;
+  wire commit_ready = (stb_state[stb_commit] == LKS_STB_CONFIRMED) ||
+      (confirm_raw && stb_confirm == stb_commit);
+  wire commit_raw = cmp_retire_ev_i && cmp_rt_store_i;
+
+  wire confirm_now = confirm_raw && events_on;
+  wire commit_now = commit_raw && commit_ready && events_on;
+  wire alloc_now = axi_st_valid_i && rec_run_i && !full_o;
+  wire free_now = axi_b_valid_i && stb_state[stb_head] == LKS_STB_SENT;
+
+  assign order_err_o = commit_raw && !commit_ready;
+
+  // NEXT CONTROL STATE
+  reg [STATES_W-1:0] states_d;
+  integer next_index;
+  always @* begin
+    for (next_index = 0; next_index < LKS_STB_DEPTH; next_index = next_index + 1) begin
+      states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = stb_state[next_index];
+      if (alloc_now && stb_tail == next_index[LKS_STB_IDX_W-1:0]) begin
+        states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = LKS_STB_PENDING;
+      end
+      if (confirm_now && stb_confirm == next_index[LKS_STB_IDX_W-1:0]) begin
+        states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = LKS_STB_CONFIRMED;
+      end
+      if (commit_now && stb_commit == next_index[LKS_STB_IDX_W-1:0]) begin
+        states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = LKS_STB_COMMITTED;
+      end
+      if (send_take && stb_send == next_index[LKS_STB_IDX_W-1:0]) begin
+        states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = LKS_STB_SENT;
+      end
+      if (free_now && stb_head == next_index[LKS_STB_IDX_W-1:0]) begin
+        states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = LKS_STB_FREE;
+      end
+      if (rec_stop_i && (stb_state[next_index] == LKS_STB_PENDING ||
+                         stb_state[next_index] == LKS_STB_CONFIRMED)) begin
+        states_d[next_index*LKS_STB_STATE_W+:LKS_STB_STATE_W] = LKS_STB_FREE;
+      end
+    end
+  end
+
+  // A stop rewinds allocation to the oldest uncommitted entry.
+  wire [LKS_STB_IDX_W-1:0] commit_d = stb_commit + (commit_now ? ONE : {LKS_STB_IDX_W{1'b0}});
+  wire [LKS_STB_IDX_W-1:0] confirm_d = rec_stop_i ? commit_d :
+      stb_confirm + (confirm_now ? ONE : {LKS_STB_IDX_W{1'b0}});
+  wire [LKS_STB_IDX_W-1:0] tail_d = rec_stop_i ? commit_d :
+      stb_tail + (alloc_now ? ONE : {LKS_STB_IDX_W{1'b0}});
+  wire [LKS_STB_IDX_W-1:0] head_d = stb_head + (free_now ? ONE : {LKS_STB_IDX_W{1'b0}});
+  wire [LKS_STB_IDX_W-1:0] send_d = stb_send + (send_take ? ONE : {LKS_STB_IDX_W{1'b0}});
+
+  assign stb_control_d = {tail_d, confirm_d, commit_d, send_d, head_d, states_d};
+
+  // SCRUB
+  // One word a cycle while the array is not written. Free entries are passed
+  // over, since allocation rewrites both of their words.
+  reg [SCRUB_W-1:0] scrub_q;
+  wire scrub_on = !alloc_now && !send_fix;
+  wire [LKS_STB_IDX_W-1:0] scrub_entry = scrub_q[SCRUB_W-1:1];
+  wire scrub_addr_side = scrub_q[0];
+  wire [LKS_XLEN-1:0] scrub_data;
+  wire [LKS_SADDR_DATA_W-1:0] scrub_addr;
+  wire scrub_data_single;
+  wire scrub_data_double;
+  wire scrub_addr_single;
+  wire scrub_addr_double;
+  wire [LKS_WORD_W-1:0] scrub_data_word;
+  wire [LKS_SADDR_W-1:0] scrub_addr_word;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= {SCRUB_W{1'b0}};
+    end else if (scrub_on) begin
+      scrub_q <= scrub_q + {{SCRUB_W - 1{1'b0}}, 1'b1};
+    end
+  end
+
+  rgv_lks_secded_dec #(
+      .DATA_W(LKS_XLEN)
+  ) u_scrub_data_dec (
+      .word_i  (stb_data[scrub_entry]),
+      .data_o  (scrub_data),
+      .single_o(scrub_data_single),
+      .double_o(scrub_data_double)
+  );
+
+  rgv_lks_secded_dec #(
+      .DATA_W(LKS_SADDR_DATA_W)
+  ) u_scrub_addr_dec (
+      .word_i  (stb_addr[scrub_entry]),
+      .data_o  (scrub_addr),
+      .single_o(scrub_addr_single),
+      .double_o(scrub_addr_double)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_scrub_data_enc (
+      .data_i(scrub_data),
+      .word_o(scrub_data_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_SADDR_DATA_W)
+  ) u_scrub_addr_enc (
+      .data_i(scrub_addr),
+      .word_o(scrub_addr_word)
+  );
+
+  wire scrub_live = scrub_on && stb_busy[scrub_entry];
+  wire scrub_fix_data = scrub_live && !scrub_addr_side && scrub_data_single;
+  wire scrub_fix_addr = scrub_live && scrub_addr_side && scrub_addr_single;
+  wire scrub_double = scrub_live && (scrub_addr_side ? scrub_addr_double : scrub_data_double);
+
+  // ENTRIES
+  genvar entry;
+  generate
+    for (entry = 0; entry < LKS_STB_DEPTH; entry = entry + 1) begin : g_entry
+      localparam [LKS_STB_IDX_W-1:0] INDEX = entry;
+
+      reg  [ LKS_WORD_W-1:0] data_q;
+      reg  [LKS_SADDR_W-1:0] addr_q;
+      wire [LKS_SADDR_W-1:0] addr_check;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          data_q <= {LKS_WORD_W{1'b0}};
+          addr_q <= {LKS_SADDR_W{1'b0}};
+        end else if (alloc_now && stb_tail == INDEX) begin
+          data_q <= st_data_word;
+          addr_q <= st_addr_word;
+        end else if (send_fix && stb_send == INDEX) begin
+          data_q <= send_data_word;
+          addr_q <= send_addr_word;
+        end else if (scrub_entry == INDEX) begin
+          if (scrub_fix_data) data_q <= scrub_data_word;
+          if (scrub_fix_addr) addr_q <= scrub_addr_word;
+        end
+      end
+
+      // The lookup compares raw address bits, so any check failure counts.
+      rgv_lks_secded_enc #(
+          .DATA_W(LKS_SADDR_DATA_W)
+      ) u_addr_check (
+          .data_i(addr_q[LKS_SADDR_DATA_W-1:0]),
+          .word_o(addr_check)
+      );
+
+      assign stb_state[entry] = stb_control[entry*LKS_STB_STATE_W+:LKS_STB_STATE_W];
+      assign stb_busy[entry] = stb_state[entry] != LKS_STB_FREE;
+      assign stb_data[entry] = data_q;
+      assign stb_addr[entry] = addr_q;
+      assign stb_addr_bad[entry] = addr_check != addr_q;
+    end
+  endgenerate
+
+  // LOOKUP
+  // Only entries allocated before the read take part. An entry whose address
+  // word fails its check hits every read as a partial overlap.
+  reg [LKS_STB_DEPTH-1:0] lu_overlap;
+  reg [LKS_STB_DEPTH-1:0] lu_bad;
+  integer hit_index;
+  always @* begin
+    for (hit_index = 0; hit_index < LKS_STB_DEPTH; hit_index = hit_index + 1) begin
+      lu_overlap[hit_index] = axi_lu_older_i[hit_index] && stb_busy[hit_index] &&
+          stb_addr[hit_index][LKS_WADDR_W-1:0] == axi_lu_waddr_i &&
+          (stb_addr[hit_index][LKS_SADDR_DATA_W-1:LKS_WADDR_W] & axi_lu_be_i) != {LKS_BE_W{1'b0}};
+      lu_bad[hit_index] = axi_lu_older_i[hit_index] && stb_busy[hit_index] && stb_addr_bad[hit_index];
+    end
+  end
+
+  // youngest overlap: the scan runs from the oldest slot to the one below the tail
+  reg [LKS_STB_IDX_W-1:0] lu_youngest;
+  integer age;
+  always @* begin
+    lu_youngest = {LKS_STB_IDX_W{1'b0}};
+    for (age = LKS_STB_DEPTH; age >= 1; age = age - 1) begin
+      if (lu_overlap[stb_tail-age[LKS_STB_IDX_W-1:0]]) begin
+        lu_youngest = stb_tail - age[LKS_STB_IDX_W-1:0];
+      end
+    end
+  end
+
+  wire [LKS_BE_W-1:0] lu_youngest_be = stb_addr[lu_youngest][LKS_SADDR_DATA_W-1:LKS_WADDR_W];
+  wire lu_cover = (lu_youngest_be & axi_lu_be_i) == axi_lu_be_i;
+  wire [LKS_STB_DEPTH-1:0] lu_hits = lu_overlap | lu_bad;
+
+  reg [LKS_LOOKUP_W-1:0] lu_kind;
+  always @* begin
+    if (lu_hits == {LKS_STB_DEPTH{1'b0}}) begin
+      lu_kind = LKS_LOOKUP_MISS;
+    end else if (lu_bad == {LKS_STB_DEPTH{1'b0}} && lu_cover) begin
+      lu_kind = LKS_LOOKUP_FORWARD;
+    end else begin
+      lu_kind = LKS_LOOKUP_PARTIAL;
+    end
+  end
+
+  reg lu_valid_q;
+  reg [LKS_LOOKUP_W-1:0] lu_kind_q;
+  reg [LKS_STB_DEPTH-1:0] lu_hits_q;
+  reg [LKS_WORD_W-1:0] lu_word_q;
+  reg [LKS_BE_W-1:0] lu_be_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lu_valid_q <= 1'b0;
+      lu_kind_q <= LKS_LOOKUP_MISS;
+      lu_hits_q <= {LKS_STB_DEPTH{1'b0}};
+      lu_word_q <= {LKS_WORD_W{1'b0}};
+      lu_be_q <= {LKS_BE_W{1'b0}};
+    end else begin
+      lu_valid_q <= axi_lu_valid_i;
+      lu_kind_q <= axi_lu_valid_i ? lu_kind : LKS_LOOKUP_MISS;
+      lu_hits_q <= axi_lu_valid_i ? lu_hits : {LKS_STB_DEPTH{1'b0}};
+      lu_word_q <= stb_data[lu_youngest];
+      lu_be_q <= axi_lu_be_i;
+    end
+  end
+
+  // forwarded bytes in the read's lanes, corrected after the register
+  wire [LKS_XLEN-1:0] lu_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lu_data_single;  // corrected without a count
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lu_data_double;
+  wire lu_forward = lu_valid_q && lu_kind_q == LKS_LOOKUP_FORWARD;
+  reg [LKS_XLEN-1:0] lu_lanes;
+  integer lane;
+
+  rgv_lks_secded_dec #(
+      .DATA_W(LKS_XLEN)
+  ) u_lu_data_dec (
+      .word_i  (lu_word_q),
+      .data_o  (lu_data),
+      .single_o(lu_data_single),
+      .double_o(lu_data_double)
+  );
+
+  always @* begin
+    for (lane = 0; lane < LKS_BE_W; lane = lane + 1) begin
+      lu_lanes[lane*8+:8] = {8{lu_be_q[lane]}};
+    end
+  end
+
+  assign lu_valid_o = lu_valid_q;
+  assign lu_kind_o = lu_kind_q;
+  assign lu_hits_o = lu_hits_q;
+  assign lu_data_o = lu_data & lu_lanes;
+
+  // ERRORS
+  assign ue_o = scrub_double || (send_committed && send_double) || (lu_forward && lu_data_double);
+  assign corrected_o = scrub_fix_data || scrub_fix_addr || send_fix;
+
+  // WRITE RESPONSE
+  assign b_addr_o = {stb_addr[stb_head][LKS_WADDR_W-1:0], 2'b00};
+
 endmodule
