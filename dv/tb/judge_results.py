@@ -1,9 +1,12 @@
 """Judges a cocotb results file: every test must have run and passed, or be a listed known failure."""
+import os
 import pathlib
 import sys
 import xml.etree.ElementTree as ET
 
-KNOWN_FAILURES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "known_failures.txt"
+# a block with its own list names it in KNOWN_FAILURES
+KNOWN_FAILURES = pathlib.Path(os.environ.get("KNOWN_FAILURES")
+                              or pathlib.Path(__file__).resolve().parents[1] / "tests" / "known_failures.txt")
 
 
 def known_failures():
