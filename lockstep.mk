@@ -44,9 +44,12 @@ LKS_TOP_TESTS := smoke programs memory recovery upsets io regs reset review rand
 
 lks-test-top: lks-cases $(addprefix lks-test-top-,$(LKS_TOP_TESTS))
 
+LKS_KNOWN_FAILURES := $(CURDIR)/dv/lks/tests/known_failures.txt
+
+# the core model's reference runner imports the ELF loader from the repository root
 lks-test-top-%: lks-cases
-	LKS_CASES_BUILD=$(LKS_CASES_BUILD) SEED=$(SEED) \
-	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
+	LKS_CASES_BUILD=$(LKS_CASES_BUILD) SEED=$(SEED) KNOWN_FAILURES=$(LKS_KNOWN_FAILURES) \
+	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(CURDIR):$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
 
 # deposits into voted copies and check words break the checkers' no-upset invariants on purpose
 lks-test-top-upsets: LKS_TOP_OPTIONS = +lks_upsets

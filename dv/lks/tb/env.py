@@ -117,6 +117,7 @@ class LksEnv:
 
         self.cycle = 0
         self.in_reset = True
+        self.reset_edges = 0
         self.errors = []
         self.history = deque(maxlen=DELAY + 1)   # main core's inputs of the last cycles
         self.irq_lines = deque([(0, 0, 0)] * 2, maxlen=2)
@@ -211,9 +212,13 @@ class LksEnv:
                     if not self.in_reset or self.main.core is not None:
                         self._enter_reset()
                     self.in_reset = True
-                    self._check_reset(cycle)
+                    # the first edge after rst_ni falls may still show the outputs from before
+                    self.reset_edges += 1
+                    if self.reset_edges > 1:
+                        self._check_reset(cycle)
                     continue
                 self.in_reset = False
+                self.reset_edges = 0
                 self._edge(cycle)
             except AssertionError as error:
                 self.errors.append(error)
@@ -555,6 +560,13 @@ class LksEnv:
             problems.append(f"memory {addr:#010x} holds {seen_word:#010x}, instruction-set model {want:#010x}")
         if problems:
             self.fail(f"{self.program} at cycle {self.cycle}:\n  " + "\n  ".join(problems[:20]))
+        self.dut._log.info(self.summary())
+
+    def summary(self):
+        model = self.model
+        return (f"seed {self.seed}: {self.cycle} cycles, {len(model.retired)} equal retirements, "
+                f"{len(self.monitor.stores)} stores and {len(self.monitor.reads)} reads on AXI, "
+                f"{len(model.rollbacks())} rollbacks, fatal {model.fatal}")
 
     async def check_registers(self, skip=()):
         """Reads every register and compares it with the reference model."""

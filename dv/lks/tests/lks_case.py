@@ -1,0 +1,41 @@
+import os
+from pathlib import Path
+
+import cocotb
+
+from lks.tb.env import LksEnv, seed_from_environment
+
+REPOSITORY = Path(__file__).resolve().parents[3]
+
+
+def case_path(name):
+    build = os.environ.get("LKS_CASES_BUILD") or str(REPOSITORY / "build" / "lks-cases")
+    path = Path(build) / f"{name}.elf"
+    if not path.exists():
+        raise FileNotFoundError(f"{path} is missing: build the programs with make lks-cases")
+    return str(path)
+
+
+def seed_for(salt, default=1):
+    return seed_from_environment(default) * 7919 + salt
+
+
+async def started(dut, name=None, seed=1, io=False, **options):
+    """An environment with the program loaded, out of reset; the I/O window covers the CLINT and
+    the I/O device when io is set, written during the boot restore."""
+    env = LksEnv(dut, seed=seed, **options)
+    if name is not None:
+        env.load(case_path(name))
+    await env.start()
+    if io:
+        await env.set_io_window(0x02000000, 0xFF000000)
+    return env
+
+
+async def run_case(dut, name, seed=1, io=False, registers=True, **options):
+    env = await started(dut, name, seed=seed, io=io, **options)
+    await env.run_to_finish()
+    env.check_program()
+    if registers:
+        await env.check_registers()
+    return env
