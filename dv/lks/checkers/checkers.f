@@ -1,0 +1,5 @@
+rgv_lks_top_chk.sv
+rgv_lks_cmp_chk.sv
+rgv_lks_ckpt_chk.sv
+rgv_lks_rec_chk.sv
+rgv_lks_regs_chk.sv
