@@ -62,7 +62,16 @@ module rgv_lks_ckpt (
   output wire ue_o;
   output wire corrected_o;
 
-  wire [LKS_WORD_W-1:0] word[0:LKS_GOLD_WORDS-1];
+  // Read ports index a power-of-two array, and the slots past the last word read as zero.
+  localparam integer SLOTS = 1 << LKS_GOLD_IDX_W;
+  wire [LKS_WORD_W-1:0] word[0:SLOTS-1];
+
+  genvar spare;
+  generate
+    for (spare = LKS_GOLD_WORDS; spare < SLOTS; spare = spare + 1) begin : g_spare
+      assign word[spare] = {LKS_WORD_W{1'b0}};
+    end
+  endgenerate
 
   // EVENT DECODE
   wire ckpt_write = retire_ev_i && !src_any_i;
