@@ -31,7 +31,7 @@ lks-cases:
 # the core model against the reference simulator, then the models' own tests
 lks-test-model: lks-cases
 	$(PYTHON) -m dv.lks.model.qemu_compare --build $(LKS_CASES_BUILD)
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/lks/model
+	LKS_CASES_BUILD=$(LKS_CASES_BUILD) $(PYTHON) -m pytest -q -p no:cacheprovider dv/lks/model
 
 LKS_UNITS := stb
 

@@ -327,7 +327,7 @@ def main():
         print(f"no such program: {', '.join(sorted(unknown)) or '(none found)'}")
         return 1
 
-    passed = failed = 0
+    passed = failed = skipped = 0
     for source in sources:
         try:
             elf = build_case(source, build_dir)
@@ -337,6 +337,7 @@ def main():
             continue
         if source.stem in NOT_COMPARED:
             print(f"NOT COMPARED {source.stem}: {NOT_COMPARED[source.stem]}")
+            skipped += 1
             continue
         result = compare_case(elf, build_dir)
         if result.passed:
@@ -348,7 +349,7 @@ def main():
         else:
             failed += 1
             print(f"FAIL {result.name}: {result.message}")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed, {skipped} skipped")
     return 1 if failed or not passed else 0
 
 

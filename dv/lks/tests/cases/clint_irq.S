@@ -38,6 +38,8 @@ round:
 
   csrci mstatus, MSTATUS_MIE
   csrw mie, zero
+  // where the last interrupt was taken depends on timing
+  csrw mepc, zero
   la t0, spins
   sw s3, 0(t0)
   li s3, 0
