@@ -144,6 +144,7 @@ class CoreModel:
         self._stream = 0  # fetches of an older stream are dropped when they return
         self._fetch_pc = 0  # next address to request in the current stream
         self._ireq = None  # _Fetch presented and not yet accepted
+        self._io_fetch = False  # the next instruction was fetched from the I/O window
         self._data = deque()  # accepted data requests: True for a load that is wanted
         self._dreq = None  # Access presented and not yet accepted
         self._step = None
@@ -232,6 +233,7 @@ class CoreModel:
             self.hart.pc = inputs.rs_pc & MASK32
             self._fetch_pc = (self.hart.pc + 4) & MASK32
             self._ireq = _Fetch(self.hart.pc, self._stream)
+            self._io_fetch = self.in_io_window(self.hart.pc)
 
     def _handshakes(self, inputs):
         out = self._out
@@ -304,7 +306,8 @@ class CoreModel:
         hart.pc ^= self._pc_flip
         self._pc_flip = 0
         hart.mcycle = self.cycle_number + 1
-        cause = hart.pending_interrupt()
+        # an instruction fetched from the I/O window must retire, so it goes before any interrupt
+        cause = None if self._io_fetch else hart.pending_interrupt()
         if cause is not None:
             pc = hart.pc
             self._complete(hart.take_trap(pc, 0, cause, 0))
@@ -317,6 +320,7 @@ class CoreModel:
         if not self._buffer:
             return
         addr, word, err = self._buffer.popleft()
+        self._io_fetch = False
         if err:
             self._complete(hart.take_trap(addr, 0, CAUSE_FETCH_FAULT, addr))
             return
@@ -351,6 +355,7 @@ class CoreModel:
             return
         self._ireq = _Fetch(addr, self._stream)
         self._fetch_pc = (addr + 4) & MASK32
+        self._io_fetch = self.in_io_window(addr)
 
     def _drive(self):
         out = CoreOutputs()
