@@ -44,12 +44,15 @@ module rgv_lks_top_chk #(
     else if (out_of_reset < 1000) out_of_reset <= out_of_reset + 1;
   end
 
+  // Both resets are checked from the first edge at which the block reset is driven.
   a_main_reset :
-  assert property (@(posedge clk_i) main_rst_no == rst_ni)
+  assert property (@(posedge clk_i) !$isunknown(rst_ni) |-> main_rst_no == rst_ni)
   else $error("main core reset does not follow the block reset");
 
   a_shadow_reset :
-  assert property (@(posedge clk_i) shadow_rst_no == (rst_ni && out_of_reset >= DELAY))
+  assert property (@(posedge clk_i) !$isunknown(
+      rst_ni
+  ) |-> shadow_rst_no == (rst_ni && out_of_reset >= DELAY))
   else $error("shadow core reset not released D edges after the main core's");
 
   // CONTROLLER TO MAIN CORE
@@ -80,11 +83,24 @@ module rgv_lks_top_chk #(
   ))
   else $error("restart fell without a resume");
 
+  // PAST VALUES
+  // Kept here as explicit registers, sampled at every edge, reset or not.
+  logic [2:0] irq_late;
+  logic [TO_CORE_W-1:0] to_main_late[DELAY];
+  logic [34:0] main_late[DELAY];
+  always_ff @(posedge clk_i) begin
+    irq_late <= irq_i;
+    to_main_late[0] <= to_main;
+    main_late[0] <= {main_ireq_valid_i, main_dreq_valid_i, main_rt_valid_i, main_ireq_addr_i};
+    for (int stage = 1; stage < DELAY; stage++) begin
+      to_main_late[stage] <= to_main_late[stage-1];
+      main_late[stage] <= main_late[stage-1];
+    end
+  end
+
   a_irq_follow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || out_of_reset < 1)
-      main_irq == (rec_run ? $past(
-      irq_i
-  ) : 3'b000))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset >= 1 |-> main_irq == (rec_run ? irq_late : 3'b000))
   else $error("core interrupt lines do not follow the inputs a cycle later while running");
 
   a_fatal_held :
@@ -93,21 +109,13 @@ module rgv_lks_top_chk #(
 
   // SHADOW CORE
   a_shadow_delayed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || out_of_reset < DELAY)
-      to_shadow == $past(
-      to_main, DELAY
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset >= DELAY |-> to_shadow == to_main_late[DELAY-1])
   else $error("shadow core inputs differ from the main core's D cycles earlier");
 
   // DETECTION TIME
   // A difference of the valid bits, or of the fetch address, presented by the
   // main core in cycle t is flagged in cycle t + D + 2.
-  logic [34:0] main_late[DELAY];
-  always_ff @(posedge clk_i) begin
-    main_late[0] <= {main_ireq_valid_i, main_dreq_valid_i, main_rt_valid_i, main_ireq_addr_i};
-    for (int stage = 1; stage < DELAY; stage++) main_late[stage] <= main_late[stage-1];
-  end
-
   logic differ;
   assign differ = shadow_ireq_valid_i != main_late[DELAY-1][34]
       || shadow_dreq_valid_i != main_late[DELAY-1][33]
@@ -115,8 +123,8 @@ module rgv_lks_top_chk #(
       || (shadow_ireq_valid_i && shadow_ireq_addr_i != main_late[DELAY-1][31:0]);
 
   a_detection_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || out_of_reset < DELAY)
-      differ |-> ##2 cmp_mismatch_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset >= DELAY && differ |-> ##2 cmp_mismatch_q)
   else $error("difference not flagged D + 2 cycles after the main core presented it");
 
   // GOLDEN WRITES
