@@ -274,6 +274,8 @@ An equal retirement event of the current epoch updates it, so the golden state o
 - a record that is not a trap and writes neither minstret nor minstreth increments the 64-bit minstret;
 - a trap record also sets mepc to ``rt_pc_i``, mcause to ``rt_cause_i`` and mtval to ``rt_tval_i``.
 
+The one exception is minstret after a corrected upset. An increment that finds a single-bit error in minstret or minstreth rewrites both words corrected and adds the increment one cycle later, so the count can lag by one for one cycle.
+
 The reset checkpoint is the golden state after reset: every GPR zero, mstatus 0x00001800, every other listed CSR zero, and the next pc ``boot_addr_i``.
 
 Memory side
@@ -378,7 +380,7 @@ The rollback runs these steps. Cycle m is the cycle in which the mismatch is fla
 
 With memory answering within 8 cycles, the main core's first fetch after the restore is presented at most 64 cycles after the mismatch is flagged. A mismatch in any step starts the sequence again from step 1 with a new epoch.
 
-The retry count is the number of rollbacks since the last equal retirement event. A rollback source flagged when the count equals ``RETRY_LIMIT`` does not roll back. Instead both cores stay in restart, the fatal error is raised with cause retry limit, and only a reset ends it. With the reset value 3, the fourth rollback in a row without progress is fatal.
+The retry count is the number of rollbacks since the last equal retirement event. A rollback source flagged when the count is equal to or above ``RETRY_LIMIT`` does not roll back, so lowering the limit below the count takes effect at the next source. Instead both cores stay in restart, the fatal error is raised with cause retry limit, and only a reset ends it. With the reset value 3, the fourth rollback in a row without progress is fatal.
 
 The fatal error
 ~~~~~~~~~~~~~~~
@@ -391,7 +393,7 @@ The fatal error
      - Raised when
    * - retry limit
      - 1
-     - a rollback source is flagged with the retry count at ``RETRY_LIMIT``
+     - a rollback source is flagged with the retry count at or above ``RETRY_LIMIT``
    * - golden word
      - 2
      - a golden word with an uncorrectable error is found by the scrub or a restore read
@@ -472,7 +474,7 @@ Registers are 32 bits wide at word addresses. Fields not listed read as zero and
    * - 0x008
      - ``STATUS``
      - RO
-     - 
+     - 0x00000001
      - bits 1:0 ``STATE`` (0 run, 1 restore, 2 fatal). Bits 7:4 ``RETRY`` (retry count). Bits 11:8 ``STB_USED`` (store-buffer entries in use, 0 to 8)
    * - 0x00C
      - ``RETRY_LIMIT``
@@ -555,7 +557,7 @@ Registers are 32 bits wide at word addresses. Fields not listed read as zero and
      - 0
      - bits 2:0 fatal cause code
 
-RW0 counters saturate at 0xFFFFFFFF, and a write of any value clears them. ``IRQ_STATUS`` bits are set by their events: ``ROLLBACK`` at each rollback start, ``CORRECTED`` at each corrected word, ``BUS_ERROR`` at each B bus error, ``FATAL`` with the fatal error. A write of 1 clears a bit, and an event in the same cycle wins over the clear. A counter event in the cycle of a write to its counter is lost. ``MISMATCH_ADDR`` and ``MISMATCH_INFO`` are written at every rollback start and with the I/O read lost and retry limit causes, and ``FATAL_INFO`` once, with the fatal error. When several rollback sources are flagged in one cycle, the lowest code is the one recorded, and only its counter counts. ``CNT_FETCH``, ``CNT_DATA`` and ``CNT_RETIRE`` count the recorded source at every write of ``MISMATCH_INFO``, so a source that raises the fatal error is counted too. Register reads show the effect of events up to the previous cycle.
+RW0 counters saturate at 0xFFFFFFFF, and a write of any value clears them. ``IRQ_STATUS`` bits are set by their events: ``ROLLBACK`` at each rollback start, ``CORRECTED`` at each corrected word, ``BUS_ERROR`` at each B bus error, ``FATAL`` with the fatal error. A write of 1 clears a bit, and an event in the same cycle wins over the clear. A counter event in the cycle of a write to its counter is lost. ``MISMATCH_ADDR`` and ``MISMATCH_INFO`` are written at every rollback start and with the I/O read lost and retry limit causes, and ``FATAL_INFO`` once, with the fatal error. When several rollback sources are flagged in one cycle, the lowest code is the one recorded, and only its counter counts. ``CNT_FETCH``, ``CNT_DATA`` and ``CNT_RETIRE`` count the recorded source at every write of ``MISMATCH_INFO``, so a source that raises the fatal error is counted too. Register reads show the effect of events up to the previous cycle. ``STATUS`` reads 0x00000001 out of reset, because the boot restore is then running.
 
 Reset
 -----
@@ -567,9 +569,9 @@ Upset protection
 
 The golden state and the store buffer's data and address words carry SECDED check bits. The code is an extended Hamming code over a k-bit data word: positions of the Hamming codeword are numbered from 1, positions 1, 2, 4, 8, 16 and 32 hold check bits c0 to c5, data bits d0 to d(k-1) fill the other positions in increasing order, and check bit ci is the XOR of the data bits whose position has bit i set. The stored word holds the data in bits k-1:0, c5 to c0 in bits k+5:k and, in bit k+6, the XOR of all data and check bits. A golden word and a store-buffer data word have k = 32. A store-buffer address word has k = 34 and holds the word address (address bits 31:2) in bits 29:0 and the byte enables in bits 33:30.
 
-A background scrub in each of the golden state and the store buffer reads one word in every cycle in which that array is not written, corrects a single-bit error in place and counts it in ``CNT_CORRECTED``. A double-bit error raises the fatal error. The golden state's restore reads and the store buffer's send and forwarding correct a single-bit error on the way too. The send also writes the corrected words back and counts the correction, while a forwarded word is corrected without a count. The store buffer's scrub passes over free entries, whose words are rewritten when they are next allocated.
+A background scrub in each of the golden state and the store buffer reads one word in every cycle in which that array is not written, corrects a single-bit error in place and counts it in ``CNT_CORRECTED``. A double-bit error raises the fatal error. The golden state's restore reads and the store buffer's send and forwarding correct a single-bit error on the way too. A restore read does not count the correction, because the scrub finds and counts the same word later, while the rewrite of minstret and minstreth described under Golden state counts it. The send also writes the corrected words back and counts the correction, while a forwarded word is corrected without a count. The store buffer's scrub passes over free entries, whose words are rewritten when they are next allocated.
 
-The controller's control state whose upset could release a store early or twice, discard a committed store, or write the golden state from an unmatched record is held in three copies, each voted on every read and rewritten with the vote every cycle: the recovery sequencer's state, the epoch, the retry count, the store buffer's entry states and pointers, and the AR, AW and W payload registers, which drive the port from their vote. A single upset of one copy is outvoted in the cycle it appears and repaired at the next edge.
+The controller's control state whose upset could release a store early or twice, discard a committed store, or write the golden state from an unmatched record is held in three copies, each voted on every read and rewritten with the vote every cycle: the recovery sequencer's state with its restore position, the epoch, the retry count, the open I/O read, the fatal cause, the count of held-back minstret increments, the store buffer's entry states and pointers, and the AR, AW and W payload registers, which drive the port from their vote. A single upset of one copy is outvoted in the cycle it appears and repaired at the next edge.
 
 The main core's request path from its port to the AR payload and to the store buffer's check-bit encoder, and the response path from R to the main core's response port, carry parity, checked at the far end. A parity error is a rollback source (code 5).
 
@@ -592,7 +594,9 @@ Tests reach internal state through the following hierarchical names below the in
    * - ``u_stb.u_state.g_copy[C].copy_q``
      - copy C (0 to 2) of the store buffer's voted control state
    * - ``u_rec.u_state.g_copy[C].copy_q``
-     - copy C of the recovery sequencer's voted state (sequencer state, epoch, retry count)
+     - copy C of the recovery sequencer's voted state (sequencer state, restore position, epoch, retry count, fatal cause, open I/O read)
+   * - ``u_ckpt.u_pend.g_copy[C].copy_q``
+     - copy C of the count of held-back minstret increments (2 bits)
    * - ``u_axi.u_ar.g_copy[C].copy_q``, ``u_axi.u_aw.g_copy[C].copy_q``, ``u_axi.u_w.g_copy[C].copy_q``
      - copy C of the AR, AW and W payload registers
 
