@@ -265,3 +265,16 @@ def test_interrupt_is_taken_at_a_boundary_before_any_request():
     assert out.rt_valid and out.rt_trap and out.rt_cause == 0x8000000B and out.rt_insn == 0
     assert out.rt_pc == 0x200 and out.rt_npc == 0x400 and out.rt_csr_val == 0x1880
     assert not out.dreq_valid
+
+
+def test_comparison_fails_on_a_memory_difference(elves, monkeypatch):
+    from .hart import Access
+    original = Access.lane_data
+
+    def wrong(access):
+        value = original.fget(access)
+        return value ^ 0x1 if access.size == 1 and access.addr & 3 == 0 else value
+
+    monkeypatch.setattr(Access, "lane_data", property(wrong))
+    result = qemu_compare.compare_case(elves["store_copy"], BUILD)
+    assert not result.passed and "differ" in result.message
