@@ -37,8 +37,10 @@ LKS_UNITS := stb
 
 lks-test-unit: $(addprefix lks-test-unit-,$(LKS_UNITS))
 
+# the upset cases deposit into check words and voted copies, which the checkers' no-upset invariants refuse
 lks-test-unit-stb:
 	$(call cocotb_run,$(BUILD)/lks-unit/stb,rgv_lks_stb,test_lks_stb,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,)
+	$(call cocotb_run,$(BUILD)/lks-unit/stb-upsets,rgv_lks_stb,test_lks_stb_upsets,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,+lks_upsets)
 
 LKS_TOP_TESTS := smoke programs memory recovery upsets io regs reset review random targets
 

@@ -1,0 +1,143 @@
+"""Upsets in the store buffer: single-bit errors corrected by the scrub and the send, double-bit
+errors reported, an upset address treated as a partial overlap of every read, and an upset copy
+of the voted state outvoted. Runs with +lks_upsets."""
+import random
+
+import cocotb
+from cocotb.triggers import Timer
+
+from stb_bench import StbBench, address_pool, random_store
+from stb_model import FORWARD, PARTIAL, SENT
+
+FULL = 0xF
+SCRUB_LIMIT = 40     # cycles for the scrub to pass every word with margin
+
+
+async def committed_store(bench, store):
+    await bench.cycle(store=store)
+    await bench.cycle(data_store=True)
+    await bench.cycle(retire_store=True, take=False)
+    return bench.model.entries[-1].slot
+
+
+def flip(handle, *bits):
+    value = int(handle.value)
+    for bit in bits:
+        value ^= 1 << bit
+    handle.value = value
+
+
+async def wait_corrected(bench, count, **inputs):
+    for _ in range(SCRUB_LIMIT):
+        if bench.corrected >= count:
+            return
+        await bench.cycle(**inputs)
+    bench.fail(f"{bench.corrected} corrections seen, {count} expected")
+
+
+@cocotb.test()
+async def test_scrub_corrects_data(dut):
+    """A flipped data bit of a held committed entry is corrected in place and counted once,
+    and the send offers the original word throughout."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    slot = await committed_store(bench, (0x800, FULL, 0xCAFE_F00D))
+    flip(dut.g_entry[slot].data_q, 13)
+    await wait_corrected(bench, 1, take=False)
+    await bench.idle(SCRUB_LIMIT, take=False)
+    assert bench.corrected == 1
+    await bench.drain()
+    assert bench.released == [(0x800, FULL, 0xCAFE_F00D)]
+
+
+@cocotb.test()
+async def test_send_corrects_address(dut):
+    """A flipped address bit is corrected by the send, written back and counted once."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    slot = await committed_store(bench, (0x1234, 0x6, 0x0BAD_BEEF))
+    flip(dut.g_entry[slot].addr_q, 4)
+    await bench.cycle(take=True)
+    await bench.idle(SCRUB_LIMIT)
+    assert bench.corrected == 1
+    assert bench.released == [(0x1234, 0x6, 0x0BAD_BEEF)]
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_double_error(dut):
+    """Two flipped bits in a committed entry's data are uncorrectable: the entry is not
+    offered and the error is reported."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    slot = await committed_store(bench, (0x900, FULL, 0x5555_AAAA))
+    flip(dut.g_entry[slot].data_q, 2, 30)
+    await Timer(1, "ns")
+    assert int(dut.ue_o.value) == 1, "double error not reported"
+    assert int(dut.wr_valid_o.value) == 0, "uncorrectable entry offered for sending"
+
+
+@cocotb.test()
+async def test_upset_address_is_partial(dut):
+    """An entry whose address word fails its check overlaps every read partly until the scrub
+    corrects it, so it can delay a read but never be missed."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    await bench.cycle(store=(0xA00, FULL, 0x1111_2222))
+    await bench.cycle(store=(0xB00, FULL, 0x3333_4444))
+    upset = bench.model.entries[0].slot
+    every = bench.model.busy
+    flip(dut.g_entry[upset].addr_q, 8)    # now reads as word 0xB00
+    bench.model.bad_address.add(upset)
+    await bench.cycle(lookup=(0xB00, FULL, every))
+    await bench.cycle()
+    assert bench.seen_lookup == (PARTIAL, every), bench.seen_lookup
+    bench.model.bad_address.clear()
+    await wait_corrected(bench, 1)
+    await bench.cycle(lookup=(0xB00, FULL, every))
+    await bench.cycle()
+    assert bench.seen_lookup[0] == FORWARD
+    await bench.cycle(lookup=(0xA00, 0x1, every))
+    await bench.cycle()
+    assert bench.seen_lookup[0] == FORWARD
+
+
+@cocotb.test()
+async def test_state_copy_upset(dut):
+    """Random values deposited into one copy of the voted state, in random traffic, change no
+    output and are repaired at the next edge."""
+    rng = random.Random(29)
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    pool = address_pool(rng, 4)
+    copies = [dut.u_state.g_copy[index].copy_q for index in range(3)]
+    width = len(copies[0])
+    data_due = []
+    retire_due = []
+    deposits = 0
+    for cycle in range(1500):
+        inputs = {}
+        if not bench.model.full and rng.random() < 0.4:
+            inputs["store"] = random_store(rng, pool)
+            data_due.append(cycle + 4)
+        if data_due and data_due[0] <= cycle:
+            data_due.pop(0)
+            inputs["data_store"] = True
+            retire_due.append(cycle + rng.randint(0, 4))
+        if retire_due and retire_due[0] <= cycle:
+            retire_due.pop(0)
+            inputs["retire_store"] = True
+        inputs["take"] = rng.random() < 0.6
+        inputs["b_valid"] = bench.model.first(SENT) is not None and rng.random() < 0.5
+        if rng.random() < 0.5:
+            inputs["lookup"] = (rng.choice(pool), rng.randint(1, 15), bench.model.busy)
+        if cycle % 7 == 3:
+            copy = rng.choice(copies)
+            copy.value = int(copy.value) ^ (rng.getrandbits(width) or 1)
+            deposits += 1
+            await Timer(1, "ns")
+            assert int(dut.u_state.differ_o.value) == 1, "deposit not seen in the copies"
+        await bench.cycle(**inputs)
+        assert int(dut.u_state.differ_o.value) == 0, "upset copy not repaired at the edge"
+    dut._log.info("%d deposits, %d stores released", deposits, len(bench.released))
+    assert len(bench.released) > 200
