@@ -182,3 +182,134 @@ Events from the compare are valid in the cycle named in the interface specificat
      - regs
      - axi, rec
      - configuration, with the window's base and mask as word addresses (bits 31:2)
+
+Store buffer
+------------
+
+The store buffer (``rgv_lks_stb``) holds eight entries in flip-flops. Each entry has a data word of 39 bits and an address word of 41 bits, both in the SECDED code of the interface specification, written by the check-bit encoders in the cycle the store is accepted. Entries are used as a ring: the tail allocates, the head frees on B, and a stop moves the tail back to the oldest discarded entry, so the entries in use always run from the head to the tail in age order.
+
+Entry states and the five ring pointers form one voted register, ``u_state``. Every cycle it is rewritten from the vote with that cycle's changes applied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3E+2:3E
+     - state of entry E (0 free, 1 pending, 2 confirmed, 3 committed, 4 sent)
+   * - 26:24
+     - head, the oldest entry in use
+   * - 29:27
+     - send, the next entry to send
+   * - 32:30
+     - commit, the next entry to commit
+   * - 35:33
+     - confirm, the next entry to confirm
+   * - 38:36
+     - tail, the next entry to allocate
+
+Walking from the head, the states never rise: sent entries first, then committed, confirmed and pending ones. The pointers mark the boundaries, so a data event with a store confirms the entry at the confirm pointer and a store retirement commits the entry at the commit pointer without a search. A retirement whose entry is neither confirmed nor confirmed in the same cycle raises ``stb_order_err``. That check uses the data event before the ``rec_src_any`` gate, because the gate depends on the check.
+
+An entry is sent when the AXI manager takes it into the AW and W payload registers. The send decodes the entry at the send pointer on the way out, offers it only while it is committed, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made.
+
+The scrub steps through the 16 words (entry, then data or address) one per cycle while neither an allocation nor a send write-back touches the array. It skips free entries. A single-bit error in an entry in use is written back corrected and counted, and a double-bit error raises ``stb_ue``. A double-bit error at the send pointer or in a forwarded word raises ``stb_ue`` as well.
+
+Lookup
+~~~~~~
+
+The lookup runs in the first cycle that a read is offered on AR, on the voted AR payload's word address and byte enables. The AXI manager also passes ``axi_lu_older``, the entries that were in use when the read was accepted, with every entry freed since then removed. Only those entries take part, so a store accepted after a load on the same port is never forwarded to it. For each entry we compare the raw address bits and check the address word. An entry whose address word fails its check hits every read. The youngest overlapping entry is found by scanning the ring back from the tail.
+
+The result is registered: kind (miss, forward or partial), the overlapping entries, the youngest entry's raw data word and the read's byte enables. The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. We estimate the lookup cycle at about 20 logic levels (vote, 30-bit compare, overlap, youngest select, cover test and the result multiplexer). This is an estimate, not a synthesis result.
+
+The store's request parity (over word address, byte enables and data, even) is checked at the encoder's inputs and reported as ``stb_parity_err``.
+
+AXI manager
+-----------
+
+The AXI manager (``rgv_lks_axi``) contains one ``rgv_lks_axi_port`` per core port (``u_fetch`` for ARID 0, ``u_data`` for ARID 1), the voted AR, AW and W payload registers, the read tracking and the path parity.
+
+Each port keeps four request slots in acceptance order. A slot lives from acceptance to response and is free, waiting for AR, issued, holding (a partial overlap waiting for its entries to be freed) or ready with its response. The port is ready while it runs, fewer than four slots are used, fewer than two wait or hold, and, for the data port, the store buffer has a free entry. All of these are registered, so ``ireq_ready_o`` and ``dreq_ready_o`` do not depend on the request. A store is written into the store buffer in the cycle it is accepted and its slot is ready at once, with zero data.
+
+The AR candidate of a port is its oldest slot that waits or holds. If that slot holds, or is an I/O read not yet allowed, the port has no candidate, so no younger read passes it. An I/O read is allowed once its compare event has come, the store buffer is empty, no rollback source is flagged in the cycle and its request parity is good. The event is counted per slot: at acceptance the slot records how many of the port's accepted requests still owe their event, itself included, and every event of the port counts it down. With no slot waiting, a read accepted in this cycle that is not in the I/O window goes straight to AR. Its window check is the only logic between the request port and the AR payload register.
+
+AR takes the eligible candidates in turn, starting with the port not taken last, whenever the AR payload register is empty or handing over, and the port's ID has fewer than four reads loaded or outstanding. A load pushes the slot into that ID's in-flight queue, which keeps AR order and one drop flag per read. R beats pop the queue of their ID. A beat is dropped when its flag is set, or when the lookup result of the same read arrives in the same cycle and is not a miss. Otherwise it is written into its slot and offered in the next cycle. A stop frees every slot and sets every drop flag, and ``axi_drained`` is high once both queues are empty.
+
+The response of a port comes from its head slot when it is ready. A forward result for the head slot is offered in the cycle it arrives, which gives the response two cycles after acceptance. A partial result puts the slot on hold with the overlapping entries, and the slot waits again once all of them are free.
+
+A committed store is taken when the store buffer offers one and both the AW and W payload registers are empty or handing over. Both then offer it in the next cycle and each holds until accepted. ``RREADY`` and ``BREADY`` follow ``rst_ni``.
+
+Voted payloads
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Bits
+   * - ``u_ar``
+     - 37
+     - 36 valid, 35 ID, 34 request parity, 33:30 byte enables, 29:0 word address
+   * - ``u_aw``
+     - 31
+     - 30 valid, 29:0 word address
+   * - ``u_w``
+     - 37
+     - 36 valid, 35:32 strobes, 31:0 data
+
+Path parity
+~~~~~~~~~~~
+
+Request parity is made at the port over the word address and byte enables and travels with the slot into ``u_ar``. It is checked from the slot before an I/O read is loaded, and from the voted payload in every read's first AR cycle. Response parity is made at R over data and error and travels with the slot. A forwarded word gets its parity as it enters the port. Both response parities are checked at the port output. Every error is registered into ``axi_parity_err`` together with ``stb_parity_err``.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycle
+   * - read offered on AR
+     - a + 1 after acceptance in cycle a, unless older reads or the other port go first
+   * - lookup result, forwarded response
+     - a + 2
+   * - response from R
+     - r + 1 after the R beat in cycle r
+   * - store response
+     - a + 1
+   * - ``axi_io_open``
+     - the I/O read's first cycle on AR
+
+The unit test of the store buffer checks the lookup result in the cycle after the lookup. The other rows are the intended design and are left to the top-level tests.
+
+Upsets in the memory side
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - One upset
+     - Test
+   * - store-buffer data word
+     - corrected by the scrub, the send or forwarding; two flipped bits raise the fatal error (store-buffer word)
+     - ``test_scrub_corrects_data``, ``test_double_error`` (``make lks-test-unit-stb``)
+   * - store-buffer address word
+     - the entry overlaps every read partly until the scrub or the send corrects it
+     - ``test_upset_address_is_partial``, ``test_send_corrects_address`` (``make lks-test-unit-stb``)
+   * - one copy of ``u_stb.u_state``
+     - outvoted in the cycle it appears, repaired at the next edge
+     - ``test_state_copy_upset`` (``make lks-test-unit-stb``)
+   * - one copy of ``u_axi.u_ar``, ``u_aw`` or ``u_w``
+     - outvoted, the port keeps its payload
+     - top-level upset tests (not run for this note)
+   * - slot address and byte enables, response data
+     - parity error, rollback with code 5
+     - none yet
+   * - scrub position
+     - the scrub visits words in another order
+     - none
+   * - lookup kind and overlap mask, slot states, older and hold masks, in-flight queues, the lookup tag registers
+     - not protected. An upset can hide a store from a read, drop or misroute a response, or hold a read. A hidden store gives both cores the same wrong load, which the compare cannot see
+     - known weakness, outside the protection that the interface specification asks for
