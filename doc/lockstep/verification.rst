@@ -33,8 +33,8 @@ Cycle 0 is the first cycle after the core's reset is released, and the construct
      - Meaning
    * - ``CoreModel(seed=None, timing=None, io_base=0, io_mask=0, io_enable=False)``
      - a core out of reset. ``timing`` (a ``Timing``) overrides the seed's draw
-   * - ``cycle(inputs)``
-     - ``inputs`` is a ``CoreInputs``. Returns a ``CoreOutputs`` for the next cycle
+   * - ``cycle(inputs, driven=None)``
+     - ``inputs`` is a ``CoreInputs``. Returns a ``CoreOutputs`` for the next cycle. ``driven`` gives the outputs that were actually driven in the current cycle when the testbench changed them itself, so that the model's handshakes follow the port
    * - ``outputs``
      - the outputs of the current cycle
    * - ``CoreOutputs.gated(restart)``

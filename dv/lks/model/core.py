@@ -195,10 +195,13 @@ class CoreModel:
             self.hart.x[target] ^= 1 << bit
 
     # CYCLE
-    def cycle(self, inputs):
+    def cycle(self, inputs, driven=None):
         """Takes the controller's outputs of the current cycle and returns the core's outputs for
-        the next one."""
+        the next one. driven gives the outputs actually driven in the current cycle when the
+        testbench changed them, so that handshakes follow the port."""
         current = self.cycle_number
+        if driven is not None:
+            self._out = driven
         for flip in [flip for flip in self._flips if flip[0] == current]:
             self._apply_flip(flip[1], flip[2])
             self._flips.remove(flip)

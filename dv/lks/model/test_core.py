@@ -6,7 +6,7 @@ import pytest
 from . import qemu_compare
 from .bench import run_timed
 from .build_cases import DEFAULT_BUILD, BuildError, build_case, case_sources
-from .core import MAX_OUTSTANDING, CoreInputs, CoreModel, ProtocolError, Timing
+from .core import MAX_OUTSTANDING, CoreInputs, CoreModel, CoreOutputs, ProtocolError, Timing
 from .hart import Hart
 from .isa import CLINT_BASE, run_program
 
@@ -278,3 +278,11 @@ def test_comparison_fails_on_a_memory_difference(elves, monkeypatch):
     monkeypatch.setattr(Access, "lane_data", property(wrong))
     result = qemu_compare.compare_case(elves["store_copy"], BUILD)
     assert not result.passed and "differ" in result.message
+
+
+def test_handshake_follows_the_driven_outputs():
+    core = CoreModel()
+    out = boot(core, 0x3000)
+    dropped = CoreOutputs()
+    out = core.cycle(CoreInputs(ireq_ready=True), driven=dropped)
+    assert out.ireq_valid and out.ireq_addr == 0x3000
