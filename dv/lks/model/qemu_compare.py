@@ -21,6 +21,7 @@ QEMU_CPU = ("rv32,c=false,f=false,d=false,a=false,v=false,h=false,s=false,u=fals
             "zve32f=false,zve32x=false,zve64f=false,zve64d=false,sscofpmf=false,svadu=false,smstateen=false")
 QEMU_TIMEOUT = 120
 MAX_STEPS = 200000
+MAX_LOG_BYTES = 128 << 20
 
 # programs that the simulator cannot judge
 TESTBENCH_DEVICE = "uses the testbench's I/O device, which the simulator's machine lacks"
@@ -95,12 +96,19 @@ class GdbClient:
                 if time.monotonic() > deadline:
                     raise CompareError("could not connect to the simulator's debug socket")
                 time.sleep(0.05)
-        self.socket.settimeout(timeout)
+        self.socket.settimeout(1)
         self.buffer = b""
+        self.watch = None  # called every second while a reply is awaited
 
     def _read_byte(self):
         while not self.buffer:
-            chunk = self.socket.recv(65536)
+            try:
+                chunk = self.socket.recv(65536)
+            except socket.timeout:
+                if self.watch is not None:
+                    self.watch()
+                    continue
+                raise
             if not chunk:
                 raise CompareError("the simulator closed the debug connection")
             self.buffer += chunk
@@ -160,7 +168,18 @@ def run_qemu(elf, build_dir, symbols, image_range):
             try:
                 if client.command(f"Z0,{symbols['finish']:x},4") != "OK":
                     raise CompareError("the simulator refused the breakpoint")
+                deadline = time.monotonic() + QEMU_TIMEOUT
+
+                # one-instruction logging grows fast, so a run that never finishes is cut short
+                def watch():
+                    if time.monotonic() > deadline:
+                        raise CompareError(f"no finish within {QEMU_TIMEOUT} s")
+                    if log.exists() and log.stat().st_size > MAX_LOG_BYTES:
+                        raise CompareError(f"no finish within {MAX_LOG_BYTES >> 20} MiB of log")
+
+                client.watch = watch
                 reply = client.command("c")
+                client.watch = None
                 if not reply.startswith(("T05", "S05")):
                     raise CompareError(f"the program did not reach its finish store ({reply!r})")
                 image = client.read_memory(image_range[0], image_range[1] - image_range[0])
