@@ -15,11 +15,11 @@ Timing
 
 We execute in order, one instruction at a time. The fetch unit runs up to ``fetch_depth`` sequential fetches (1 to 4) ahead of execution, counting the requests outstanding and the words buffered. A taken branch, a jump, a trap, ``mret`` and ``FENCE.I`` start a new fetch stream: responses of older fetches are taken and dropped. A request that is presented stays unchanged until it is accepted, so a redirect never withdraws one.
 
-A load or store presents its data request once the instruction before it has presented its record, so no load is speculative and an I/O load is issued only once every older instruction has retired. A store retires in the cycle after its request is accepted or later, and a load in the cycle after its response or later. Both ports keep at most four requests outstanding. An instruction without a data request can retire in the cycle after it starts, so the model reaches one record a cycle on straight-line code with fetch answered every cycle.
+A load or store presents its data request once the instruction before it has presented its record, so an I/O load is issued only once every older instruction has retired. While a load waits for its data, up to ``load_ahead`` (0 to 3) of the loads that follow it in the fetch buffer are issued speculatively, as long as their base register is written by none of the loads before them and their address is aligned and outside the I/O window. Their data is used when they start, and dropped if the stream is redirected or an interrupt comes first. A store retires in the cycle after its request is accepted or later, and a load in the cycle after its response or later. Both ports keep at most four requests outstanding, and runs of loads reach four on the data port. An instruction without a data request can retire in the cycle after it starts, so the model reaches one record a cycle on straight-line code with fetch answered every cycle.
 
 Interrupts are checked at every boundary, before the next instruction presents any request. mip follows the interrupt inputs of the current cycle. Fetches in the I/O window (given to the constructor) are never made ahead of execution.
 
-With a seed, ``Timing.from_seed`` draws the fetch depth, a chance of 1 to 4 extra cycles before an instruction retires, and a chance of 1 to 3 extra cycles between a load response and its retirement. The draws come from a generator seeded by the seed alone and advanced only by the instruction stream, so two instances with the same seed and the same inputs still agree.
+With a seed, ``Timing.from_seed`` draws the fetch depth, the number of loads issued ahead, a chance of 1 to 4 extra cycles before an instruction retires, and a chance of 1 to 3 extra cycles between a load response and its retirement. Without a seed the model fetches four ahead, issues three loads ahead and never stalls. The draws come from a generator seeded by the seed alone and advanced only by the instruction stream, so two instances with the same seed and the same inputs still agree.
 
 Cycle API
 ~~~~~~~~~
@@ -113,10 +113,10 @@ These parts depend on timing and are taken from the emulator or left out:
 
 Three programs are not compared. ``misaligned`` needs traps that the emulator does not raise, because it performs misaligned loads and stores, so its handler checks each mcause and mtval itself and the model's tests run it. ``io_traffic`` and ``irq_loop`` use the testbench's I/O device, which the virt machine lacks.
 
-The model's own tests (``test_hart.py``, ``test_core.py``) check the instruction semantics from the RISC-V specification (divide and multiply corners, shifts, sign extension, CSR write rules and legal values, trap and ``mret`` CSR updates, minstret rules) and the timing against the core contract: at most four outstanding per port, requests held until accepted, responses taken in order, no valid output during restart, the first fetch after resume, I/O requests only for the next retirement, and an interrupt before any request. They also run every program that does not need the testbench's device on the timed core with four timing seeds, random backpressure and latency, compare registers, listed CSRs, memory and the ordered stores with the instruction-set run, restart and restore the core from a golden state rebuilt from its records alone, and check that a second instance fed the same inputs presents the same outputs.
+The model's own tests (``test_hart.py``, ``test_core.py``) check the instruction semantics from the RISC-V specification (divide and multiply corners, shifts, sign extension, CSR write rules and legal values, trap and ``mret`` CSR updates, minstret rules) and the timing against the core contract: at most four outstanding per port and four loads reached, requests held until accepted, responses taken in order, no valid output during restart, the first fetch after resume, I/O requests only for the next retirement, and an interrupt before any request. They also run every program that does not need the testbench's device on the timed core with four timing seeds, random backpressure and latency, compare registers, listed CSRs, memory and the ordered stores with the instruction-set run, restart and restore the core from a golden state rebuilt from its records alone, and check that a second instance fed the same inputs presents the same outputs.
 
 Limits of the model:
 
-- Execution is one instruction at a time, so at most one load is outstanding. The data port reaches four outstanding requests only with stores.
+- Execution is one instruction at a time. Only loads are issued ahead, and never behind a store, so a load and a younger store are never outstanding in the wrong order.
 - A fetch from the I/O window is made only for the next instruction and holds off interrupts until that instruction starts. Nothing else stops the first fetch after a resume at an I/O address.
 - The instruction-set run gives the CLINT's mtime the record count and raises no timer interrupt from mtimecmp.

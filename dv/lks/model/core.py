@@ -2,7 +2,7 @@ import random
 from collections import deque
 from dataclasses import dataclass, fields, replace
 
-from .hart import CAUSE_FETCH_FAULT, CAUSE_FETCH_MISALIGNED, LISTED_CSRS, MASK32, Hart
+from .hart import CAUSE_FETCH_FAULT, CAUSE_FETCH_MISALIGNED, LISTED_CSRS, MASK32, Access, Hart, sext
 
 MAX_OUTSTANDING = 4
 
@@ -91,19 +91,30 @@ class Timing:
     max_stall: int = 3
     load_rate: float = 0.0  # chance of extra cycles between a load response and its retirement
     max_load_delay: int = 2
+    load_ahead: int = MAX_OUTSTANDING - 1  # loads issued behind a load that waits for its data
 
     @classmethod
     def from_seed(cls, seed):
         draw = random.Random(f"timing-{seed}")
         return cls(fetch_depth=draw.randint(1, MAX_OUTSTANDING), stall_rate=draw.choice((0.0, 0.1, 0.3)),
                    max_stall=draw.randint(1, 4), load_rate=draw.choice((0.0, 0.3, 0.7)),
-                   max_load_delay=draw.randint(1, 3))
+                   max_load_delay=draw.randint(1, 3), load_ahead=draw.randint(0, MAX_OUTSTANDING - 1))
 
 
 class _Fetch:
     def __init__(self, addr, stream):
         self.addr = addr
         self.stream = stream
+
+
+class _Slot:
+    """A data request from presentation to response."""
+
+    def __init__(self, access):
+        self.access = access
+        self.wanted = access is not None and not access.we  # a load whose data is still used
+        self.accepted = False
+        self.result = None  # (data, err) of a load
 
 
 class CoreModel:
@@ -113,9 +124,10 @@ class CoreModel:
     The model is a pure function of the inputs passed to cycle() and of its seed, so two
     instances fed the same inputs, one of them D cycles later, give the same outputs D cycles
     apart. Execution is in order, one instruction at a time, with up to fetch_depth sequential
-    fetches ahead of it. Loads are issued only when every older instruction has retired, so no
-    load is speculative, and a store is issued only for an instruction that will retire, which
-    then retires in the cycle after its request is accepted or later.
+    fetches ahead of it. A load or store is issued when every older instruction has retired.
+    While a load waits for its data, up to load_ahead of the loads that follow it in the fetch
+    buffer are issued speculatively, except I/O loads. A store is issued only for an instruction
+    that will retire, which then retires in the cycle after its request is accepted or later.
 
     Cycle 0 is the first cycle after the core's reset is released. Out of reset the core waits
     for a restart and resume (the boot restore). Call cycle() once per rising edge with the
@@ -145,10 +157,12 @@ class CoreModel:
         self._fetch_pc = 0  # next address to request in the current stream
         self._ireq = None  # _Fetch presented and not yet accepted
         self._io_fetch = False  # the next instruction was fetched from the I/O window
-        self._data = deque()  # accepted data requests: True for a load that is wanted
-        self._dreq = None  # Access presented and not yet accepted
+        self._data = deque()  # accepted _Slots awaiting their response
+        self._requests = deque()  # _Slots not yet accepted, the first one presented
+        self._presented = None  # the _Slot presented in the current cycle
+        self._head = None  # _Slot of the current instruction
+        self._ahead = deque()  # (pc, word, _Slot) of loads issued ahead, in program order
         self._step = None
-        self._load_data = None  # (word, err) of the current load
         self._wait = 0
         self._record = None  # record to present in the next cycle
 
@@ -216,6 +230,7 @@ class CoreModel:
                 self._handshakes(inputs)
                 self._responses(inputs)
                 self._execute()
+                self._issue_ahead()
                 self._issue_fetch()
             elif inputs.irsp_valid or inputs.drsp_valid:
                 raise ProtocolError(f"cycle {current}: response while the core waits for resume")
@@ -247,12 +262,11 @@ class CoreModel:
             self._fetches.append(fetch)
             self._ireq = None
         if out.dreq_valid and inputs.dreq_ready:
-            access = self._dreq
-            if access is None or out.dreq_addr != access.word_addr or out.dreq_we != access.we:
-                self._data.append(False)
+            if self._presented is None:
+                self._data.append(_Slot(None))  # raised by an output corruption
             else:
-                self._data.append(not access.we)
-            self._dreq = None
+                self._presented.accepted = True
+                self._data.append(self._requests.popleft())
 
     def _responses(self, inputs):
         if inputs.irsp_valid:
@@ -264,16 +278,24 @@ class CoreModel:
         if inputs.drsp_valid:
             if not self._data:
                 raise ProtocolError(f"cycle {self.cycle_number}: data response with none outstanding")
-            if self._data.popleft() and self._step is not None and self._step.access is not None \
-                    and not self._step.access.we:
-                self._load_data = (inputs.drsp_data & MASK32, bool(inputs.drsp_err))
-                if self.timing.load_rate and self._draw.random() < self.timing.load_rate:
+            slot = self._data.popleft()
+            if slot.wanted:
+                slot.result = (inputs.drsp_data & MASK32, bool(inputs.drsp_err))
+                if slot is self._head and self.timing.load_rate and self._draw.random() < self.timing.load_rate:
                     self._wait += self._draw.randint(1, self.timing.max_load_delay)
 
     def _flush(self, pc):
         self._stream += 1
         self._buffer.clear()
         self._fetch_pc = pc
+        self._drop_ahead()
+
+    def _drop_ahead(self):
+        for _, _, slot in self._ahead:
+            slot.wanted = False
+        self._ahead.clear()
+        # a presented request stays until accepted
+        self._requests = deque(slot for slot in self._requests if slot.wanted or slot is self._presented)
 
     def _stream_head(self):
         """The address that the fetch stream delivers next."""
@@ -294,14 +316,10 @@ class CoreModel:
         if self._wait:
             self._wait -= 1
             return
-        access = step.access
-        if access is not None and access.we:
-            if self._dreq is not None:
-                return
-        elif access is not None:
-            if self._dreq is not None or self._load_data is None:
-                return
-        data, err = self._load_data or (0, False)
+        slot = self._head
+        if slot is not None and (not slot.accepted or (not slot.access.we and slot.result is None)):
+            return
+        data, err = slot.result if slot is not None and slot.result else (0, False)
         self._complete(self.hart.finish(step, data, err))
 
     def _start(self):
@@ -329,22 +347,53 @@ class CoreModel:
             return
         step = hart.begin(addr, word)
         self._step = step
-        self._load_data = None
+        self._head = None
+        if self._ahead:
+            ahead_pc, ahead_word, slot = self._ahead.popleft()
+            access = step.access
+            if ahead_pc == addr and ahead_word == word and access is not None and not access.we \
+                    and (slot.access.word_addr, slot.access.be) == (access.word_addr, access.be):
+                self._head = slot
+            else:
+                slot.wanted = False
+                self._drop_ahead()
         if self.timing.stall_rate and self._draw.random() < self.timing.stall_rate:
             self._wait = self._draw.randint(1, self.timing.max_stall)
-        if step.access is not None:
-            self._dreq = step.access
+        if step.access is not None and self._head is None:
+            self._head = _Slot(step.access)
+            self._requests.append(self._head)
         if step.record is not None and step.record.trap or step.access is None:
             self._execute()
 
     def _complete(self, record):
         self._record = record
         self._step = None
-        self._dreq = None
-        self._load_data = None
+        self._head = None
         self._wait = 0
         if record.npc != record.pc + 4 or record.trap or (record.insn & 0x707F) == 0x100F:
             self._flush(self.hart.pc)
+
+    def _issue_ahead(self):
+        """Issues the next load of the fetch buffer while the current load waits, if its base
+        register is written by none of the loads before it."""
+        step = self._step
+        if step is None or step.access is None or step.access.we or len(self._ahead) >= self.timing.load_ahead:
+            return
+        if len(self._ahead) >= len(self._buffer):
+            return
+        written = {(step.insn >> 7) & 31} | {(word >> 7) & 31 for _, word, _ in self._ahead}
+        addr, word, err = self._buffer[len(self._ahead)]
+        funct3 = (word >> 12) & 7
+        base = (word >> 15) & 31
+        if err or word & 0x7F != 0x03 or funct3 not in (0, 1, 2, 4, 5) or (base and base in written):
+            return
+        size = 1 << (funct3 & 3)
+        address = (self.hart.x[base] + sext(word >> 20, 12)) & MASK32
+        if address & (size - 1) or self.in_io_window(address):
+            return
+        slot = _Slot(Access(address, False, size, load_signed=funct3 < 4))
+        self._ahead.append((addr, word, slot))
+        self._requests.append(slot)
 
     def _issue_fetch(self):
         if self._ireq is not None:
@@ -365,8 +414,10 @@ class CoreModel:
         if self._ireq is not None:
             out.ireq_valid = True
             out.ireq_addr = self._ireq.addr
-        access = self._dreq
-        if access is not None and len(self._data) < MAX_OUTSTANDING:
+        self._presented = None
+        if self._requests and len(self._data) < MAX_OUTSTANDING:
+            self._presented = self._requests[0]
+            access = self._presented.access
             out.dreq_valid = True
             out.dreq_addr = access.word_addr
             out.dreq_we = access.we

@@ -286,3 +286,28 @@ def test_handshake_follows_the_driven_outputs():
     dropped = CoreOutputs()
     out = core.cycle(CoreInputs(ireq_ready=True), driven=dropped)
     assert out.ireq_valid and out.ireq_addr == 0x3000
+
+
+def outstanding_loads(timed):
+    """The largest number of load requests outstanding at once."""
+    kinds, largest = [], 0
+    for out, inputs in zip(timed.outputs, timed.inputs):
+        if inputs.rs_restart:
+            kinds.clear()
+            continue
+        if inputs.drsp_valid:
+            kinds.pop(0)
+        if out.dreq_valid and inputs.dreq_ready:
+            kinds.append(out.dreq_we)
+        largest = max(largest, kinds.count(False))
+    return largest
+
+
+def test_loads_reach_four_outstanding(elves):
+    timed = run_timed(elves["mem_widths"], latency=(4, 4))
+    assert outstanding_loads(timed) == MAX_OUTSTANDING
+
+
+def test_no_loads_ahead_without_run_ahead(elves):
+    timed = run_timed(elves["mem_widths"], timing=Timing(load_ahead=0), latency=(4, 4))
+    assert outstanding_loads(timed) == 1
