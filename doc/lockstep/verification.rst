@@ -117,6 +117,6 @@ The model's own tests (``test_hart.py``, ``test_core.py``) check the instruction
 
 Limits of the model:
 
-- Execution is one instruction at a time. Only loads are issued ahead, and never behind a store, so a load and a younger store are never outstanding in the wrong order.
+- Execution is one instruction at a time. Only loads are issued ahead and only behind loads, so no request ever passes a store, and a speculative load is never followed by a speculative store.
 - A fetch from the I/O window is made only for the next instruction and holds off interrupts until that instruction starts. Nothing else stops the first fetch after a resume at an I/O address.
 - The instruction-set run gives the CLINT's mtime the record count and raises no timer interrupt from mtimecmp.
