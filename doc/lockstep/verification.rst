@@ -13,13 +13,13 @@ The testbench pairs two instances of a Python core model (``dv/lks/model``) with
 Timing
 ~~~~~~
 
-We execute in order, one instruction at a time. The fetch unit runs up to ``fetch_depth`` sequential fetches (1 to 4) ahead of execution, counting the requests outstanding and the words buffered. A taken branch, a jump, a trap, ``mret`` and ``FENCE.I`` start a new fetch stream: responses of older fetches are taken and dropped. A request that is presented stays unchanged until it is accepted, so a redirect never withdraws one.
+We execute in order, one instruction at a time. The fetch unit runs up to ``fetch_depth`` sequential fetches (1 to 4) ahead of execution, counting the requests outstanding and the words buffered. A taken branch, a jump, a trap, ``mret`` and ``FENCE.I`` start a new fetch stream, and the responses of older fetches are taken and dropped. A request that is presented stays unchanged until it is accepted, so a redirect never withdraws one.
 
 A load or store presents its data request once the instruction before it has presented its record, so an I/O load is issued only once every older instruction has retired. While a load waits for its data, up to ``load_ahead`` (0 to 3) of the loads that follow it in the fetch buffer are issued speculatively, as long as their base register is written by none of the loads before them and their address is aligned and outside the I/O window. Their data is used when they start, and dropped if the stream is redirected or an interrupt comes first. A store retires in the cycle after its request is accepted or later, and a load in the cycle after its response or later. Both ports keep at most four requests outstanding, and runs of loads reach four on the data port. An instruction without a data request can retire in the cycle after it starts, so the model reaches one record a cycle on straight-line code with fetch answered every cycle.
 
 Interrupts are checked at every boundary, before the next instruction presents any request. mip follows the interrupt inputs of the current cycle. Fetches in the I/O window (given to the constructor) are never made ahead of execution.
 
-With a seed, ``Timing.from_seed`` draws the fetch depth, the number of loads issued ahead, a chance of 1 to 4 extra cycles before an instruction retires, and a chance of 1 to 3 extra cycles between a load response and its retirement. Without a seed the model fetches four ahead, issues three loads ahead and never stalls. The draws come from a generator seeded by the seed alone and advanced only by the instruction stream, so two instances with the same seed and the same inputs still agree.
+With a seed, ``Timing.from_seed`` draws the fetch depth, the number of loads issued ahead, a chance of 1 to 4 extra cycles before an instruction retires, and a chance of 1 to 3 extra cycles between a load response and its retirement. Without a seed the model fetches four ahead, issues three loads ahead and never stalls. The draws come from a generator seeded by the seed alone and advanced only by the model's own steps, so two instances with the same seed and the same inputs still agree.
 
 Cycle API
 ~~~~~~~~~
