@@ -134,6 +134,7 @@ module rgv_lks_axi_port (
   reg [LKS_XLEN-1:0] slot_data_q[0:SLOTS-1];
   reg slot_err_q[0:SLOTS-1];
   reg slot_rparity_q[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_bad_q;  // request parity of the stored fields failed in the last cycle
   reg [SLOT_W-1:0] head_q;
   reg [SLOT_W-1:0] tail_q;
   reg [LKS_OUT_CNT_W-1:0] owed_q;  // accepted requests whose compare event has not come
@@ -192,9 +193,9 @@ module rgv_lks_axi_port (
   // it cannot be taken back.
   wire first_wait = first_found && slot_state_q[first_slot] == SLOT_WAIT;
   wire first_io = slot_io_q[first_slot];
-  wire first_parity_bad = ^{slot_waddr_q[first_slot], slot_be_q[first_slot], slot_parity_q[first_slot]};
-  wire first_io_ready = slot_io_wait_q[first_slot] == {LKS_OUT_CNT_W{1'b0}} && stb_empty_i &&
-      !rec_src_any_i && !first_parity_bad;
+  wire first_parity_bad = slot_bad_q[first_slot];
+  wire first_io_seen = slot_io_wait_q[first_slot] == {LKS_OUT_CNT_W{1'b0}};
+  wire first_io_ready = first_io_seen && stb_empty_i && !rec_src_any_i && !first_parity_bad;
   wire first_ready = first_wait && (!first_io || first_io_ready);
   wire bypass = !first_found && accept && !req_we_i && !req_io;
 
@@ -206,7 +207,20 @@ module rgv_lks_axi_port (
   assign cand_parity_o = first_found ? slot_parity_q[first_slot] : req_parity;
   assign cand_older_o = first_found ? slot_older_q[first_slot] & stb_busy_i : stb_busy_i;
 
-  wire io_parity_err = first_wait && first_io && first_parity_bad;
+  wire io_parity_err = first_wait && first_io && first_io_seen && first_parity_bad;
+
+  // The request parity of every slot is checked into a register, which is
+  // early enough because an I/O read waits for its compare event anyway.
+  integer check_slot;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_bad_q <= {SLOTS{1'b0}};
+    end else begin
+      for (check_slot = 0; check_slot < SLOTS; check_slot = check_slot + 1) begin
+        slot_bad_q[check_slot] <= ^{slot_waddr_q[check_slot], slot_be_q[check_slot], slot_parity_q[check_slot]};
+      end
+    end
+  end
 
   // RESPONSE
   // A forwarded result for the head slot is offered in the cycle it arrives.
@@ -219,9 +233,31 @@ module rgv_lks_axi_port (
   wire offer_parity = head_ready ? slot_rparity_q[head_q] : ^lu_data_i;
 
   assign rsp_valid_o = offer;
-  assign rsp_data_o = offer_data;
-  assign rsp_err_o = offer_err;
-  assign parity_err_o = io_parity_err || (offer && (^{offer_data, offer_err, offer_parity}));
+  assign rsp_data_o  = offer_data;
+  assign rsp_err_o   = offer_err;
+
+  // The offered response is checked in the next cycle, to keep the parity
+  // tree off the path from the head slot to the port.
+  reg check_valid_q;
+  reg [LKS_XLEN-1:0] check_data_q;
+  reg check_err_q;
+  reg check_parity_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_data_q <= {LKS_XLEN{1'b0}};
+      check_err_q <= 1'b0;
+      check_parity_q <= 1'b0;
+    end else begin
+      check_valid_q <= offer;
+      check_data_q <= offer_data;
+      check_err_q <= offer_err;
+      check_parity_q <= offer_parity;
+    end
+  end
+
+  assign parity_err_o = io_parity_err || (check_valid_q && (^{check_data_q, check_err_q, check_parity_q}));
 
   // SLOT UPDATE
   integer slot;
