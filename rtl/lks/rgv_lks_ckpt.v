@@ -6,17 +6,17 @@ module rgv_lks_ckpt (
     boot_addr_i,
     retire_ev_i,
     src_any_i,
-    rt_pc_i,
-    rt_npc_i,
     rt_rd_we_i,
     rt_rd_idx_i,
-    rt_rd_val_i,
     rt_csr_we_i,
     rt_csr_addr_i,
-    rt_csr_val_i,
     rt_trap_i,
-    rt_cause_i,
-    rt_tval_i,
+    rt_pc_word_i,
+    rt_npc_word_i,
+    rt_rd_word_i,
+    rt_csr_word_i,
+    rt_cause_word_i,
+    rt_tval_word_i,
     rd_valid_i,
     rd_idx_i,
     rd_data_o,
@@ -38,20 +38,20 @@ module rgv_lks_ckpt (
   input wire boot_i;  // first cycle after reset: load the boot address as next pc
   input wire [LKS_XLEN-1:0] boot_addr_i;
 
-  // retirement event and its record
+  // retirement event and its record, the values already with their check bits
   input wire retire_ev_i;
   input wire src_any_i;
-  input wire [LKS_XLEN-1:0] rt_pc_i;
-  input wire [LKS_XLEN-1:0] rt_npc_i;
   input wire rt_rd_we_i;
   input wire [LKS_REG_IDX_W-1:0] rt_rd_idx_i;
-  input wire [LKS_XLEN-1:0] rt_rd_val_i;
   input wire rt_csr_we_i;
   input wire [LKS_CSR_ADDR_W-1:0] rt_csr_addr_i;
-  input wire [LKS_XLEN-1:0] rt_csr_val_i;
   input wire rt_trap_i;
-  input wire [LKS_XLEN-1:0] rt_cause_i;
-  input wire [LKS_XLEN-1:0] rt_tval_i;
+  input wire [LKS_WORD_W-1:0] rt_pc_word_i;
+  input wire [LKS_WORD_W-1:0] rt_npc_word_i;
+  input wire [LKS_WORD_W-1:0] rt_rd_word_i;
+  input wire [LKS_WORD_W-1:0] rt_csr_word_i;
+  input wire [LKS_WORD_W-1:0] rt_cause_word_i;
+  input wire [LKS_WORD_W-1:0] rt_tval_word_i;
 
   // restore read, answered in the next cycle
   input wire rd_valid_i;
@@ -100,56 +100,8 @@ module rgv_lks_ckpt (
     end
   endfunction
 
-  // ENCODERS
-  wire [LKS_WORD_W-1:0] ckpt_rd_word;
-  wire [LKS_WORD_W-1:0] ckpt_csr_word;
-  wire [LKS_WORD_W-1:0] ckpt_pc_word;
-  wire [LKS_WORD_W-1:0] ckpt_cause_word;
-  wire [LKS_WORD_W-1:0] ckpt_tval_word;
-  wire [LKS_WORD_W-1:0] ckpt_npc_word;
+  // BOOT ADDRESS
   wire [LKS_WORD_W-1:0] ckpt_boot_word;
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_enc_rd (
-      .data_i(rt_rd_val_i),
-      .word_o(ckpt_rd_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_enc_csr (
-      .data_i(rt_csr_val_i),
-      .word_o(ckpt_csr_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_enc_pc (
-      .data_i(rt_pc_i),
-      .word_o(ckpt_pc_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_enc_cause (
-      .data_i(rt_cause_i),
-      .word_o(ckpt_cause_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_enc_tval (
-      .data_i(rt_tval_i),
-      .word_o(ckpt_tval_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_enc_npc (
-      .data_i(rt_npc_i),
-      .word_o(ckpt_npc_word)
-  );
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
@@ -202,9 +154,8 @@ module rgv_lks_ckpt (
       + {{(2 * LKS_XLEN - PEND_W - 1) {1'b0}}, ckpt_step};
   wire [2*LKS_XLEN-1:0] ckpt_count_base = ckpt_count_bad ?
       {ckpt_hi_fixed, ckpt_lo_fixed} : ckpt_count_sum;
-  wire [LKS_XLEN-1:0] ckpt_lo_next = ckpt_set_lo ? rt_csr_val_i : ckpt_count_base[LKS_XLEN-1:0];
-  wire [LKS_XLEN-1:0] ckpt_hi_next = ckpt_set_hi ? rt_csr_val_i
-      : ckpt_count_base[2*LKS_XLEN-1:LKS_XLEN];
+  wire [LKS_XLEN-1:0] ckpt_lo_next = ckpt_count_base[LKS_XLEN-1:0];
+  wire [LKS_XLEN-1:0] ckpt_hi_next = ckpt_count_base[2*LKS_XLEN-1:LKS_XLEN];
 
   // held-back increments saturate, which only a second upset can reach
   wire [PEND_W-1:0] ckpt_pend_next = !ckpt_count_bad ? {PEND_W{1'b0}}
@@ -223,22 +174,26 @@ module rgv_lks_ckpt (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [LKS_WORD_W-1:0] ckpt_lo_word;
-  wire [LKS_WORD_W-1:0] ckpt_hi_word;
+  wire [LKS_WORD_W-1:0] ckpt_lo_count_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_count_word;
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
   ) u_enc_lo (
       .data_i(ckpt_lo_next),
-      .word_o(ckpt_lo_word)
+      .word_o(ckpt_lo_count_word)
   );
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
   ) u_enc_hi (
       .data_i(ckpt_hi_next),
-      .word_o(ckpt_hi_word)
+      .word_o(ckpt_hi_count_word)
   );
+
+  // A CSR write of either half stores the written word as it came from the compare.
+  wire [LKS_WORD_W-1:0] ckpt_lo_word = ckpt_set_lo ? rt_csr_word_i : ckpt_lo_count_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_word = ckpt_set_hi ? rt_csr_word_i : ckpt_hi_count_word;
 
   // SCRUB
   // A word is read in a cycle without a write and its correction is written
@@ -304,19 +259,19 @@ module rgv_lks_ckpt (
       if (index < LKS_GOLD_GPRS) begin : g_gpr
         localparam [LKS_REG_IDX_W-1:0] GPR = index + 1;
         assign ckpt_event_we[index] = ckpt_rd_write && rt_rd_idx_i == GPR;
-        assign word_d = ckpt_rd_word;
+        assign word_d = rt_rd_word_i;
       end else if (index == LKS_GOLD_MEPC) begin : g_mepc
         assign ckpt_event_we[index] = ckpt_trap_write
             || (ckpt_csr_write && rt_csr_addr_i == LKS_CSR_MEPC);
-        assign word_d = rt_trap_i ? ckpt_pc_word : ckpt_csr_word;
+        assign word_d = rt_trap_i ? rt_pc_word_i : rt_csr_word_i;
       end else if (index == LKS_GOLD_MCAUSE) begin : g_mcause
         assign ckpt_event_we[index] = ckpt_trap_write
             || (ckpt_csr_write && rt_csr_addr_i == LKS_CSR_MCAUSE);
-        assign word_d = rt_trap_i ? ckpt_cause_word : ckpt_csr_word;
+        assign word_d = rt_trap_i ? rt_cause_word_i : rt_csr_word_i;
       end else if (index == LKS_GOLD_MTVAL) begin : g_mtval
         assign ckpt_event_we[index] = ckpt_trap_write
             || (ckpt_csr_write && rt_csr_addr_i == LKS_CSR_MTVAL);
-        assign word_d = rt_trap_i ? ckpt_tval_word : ckpt_csr_word;
+        assign word_d = rt_trap_i ? rt_tval_word_i : rt_csr_word_i;
       end else if (index == LKS_GOLD_MINSTRET) begin : g_minstret
         assign ckpt_event_we[index] = ckpt_count_write;
         assign word_d = ckpt_lo_word;
@@ -325,11 +280,11 @@ module rgv_lks_ckpt (
         assign word_d = ckpt_hi_word;
       end else if (index == LKS_GOLD_NPC) begin : g_npc
         assign ckpt_event_we[index] = ckpt_write || boot_i;
-        assign word_d = boot_i ? ckpt_boot_word : ckpt_npc_word;
+        assign word_d = boot_i ? ckpt_boot_word : rt_npc_word_i;
       end else begin : g_csr
         localparam [LKS_CSR_ADDR_W-1:0] CSR = csr_of_word(index);
         assign ckpt_event_we[index] = ckpt_csr_write && rt_csr_addr_i == CSR;
-        assign word_d = ckpt_csr_word;
+        assign word_d = rt_csr_word_i;
       end
 
       assign ckpt_scrub_we[index] = ckpt_scrub_fix && ckpt_scrub_idx_q == index

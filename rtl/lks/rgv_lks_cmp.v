@@ -53,17 +53,18 @@ module rgv_lks_cmp (
     data_we_o,
     retire_ev_o,
     rt_pc_o,
-    rt_npc_o,
     rt_rd_we_o,
     rt_rd_idx_o,
-    rt_rd_val_o,
     rt_csr_we_o,
     rt_csr_addr_o,
-    rt_csr_val_o,
     rt_store_o,
     rt_trap_o,
-    rt_cause_o,
-    rt_tval_o,
+    rt_pc_word_o,
+    rt_npc_word_o,
+    rt_rd_word_o,
+    rt_csr_word_o,
+    rt_cause_word_o,
+    rt_tval_word_o,
     mismatch_o,
     mismatch_src_o,
     mismatch_addr_o
@@ -71,17 +72,19 @@ module rgv_lks_cmp (
 
   `include "rgv_lks_defs.vh"
 
+  localparam integer COPIES = 3;
+
   input wire clk_i;
   input wire rst_ni;
   input wire rec_epoch_i;
 
-  // main core, D cycles late, with its handshakes and epoch
-  input wire main_epoch_i;
+  // main core, D cycles late, with its handshakes and epoch in three copies each
+  input wire [COPIES-1:0] main_epoch_i;
   input wire main_ireq_valid_i;
-  input wire main_ireq_fire_i;
+  input wire [COPIES-1:0] main_ireq_fire_i;
   input wire [LKS_XLEN-1:0] main_ireq_addr_i;
   input wire main_dreq_valid_i;
-  input wire main_dreq_fire_i;
+  input wire [COPIES-1:0] main_dreq_fire_i;
   input wire [LKS_XLEN-1:0] main_dreq_addr_i;
   input wire main_dreq_we_i;
   input wire [LKS_BE_W-1:0] main_dreq_be_i;
@@ -129,18 +132,19 @@ module rgv_lks_cmp (
   output wire data_ev_o;
   output wire data_we_o;
   output wire retire_ev_o;
-  output wire [LKS_XLEN-1:0] rt_pc_o;
-  output wire [LKS_XLEN-1:0] rt_npc_o;
+  output wire [LKS_XLEN-1:0] rt_pc_o;  // for the record of the last source only
   output wire rt_rd_we_o;
   output wire [LKS_REG_IDX_W-1:0] rt_rd_idx_o;
-  output wire [LKS_XLEN-1:0] rt_rd_val_o;
   output wire rt_csr_we_o;
   output wire [LKS_CSR_ADDR_W-1:0] rt_csr_addr_o;
-  output wire [LKS_XLEN-1:0] rt_csr_val_o;
   output wire rt_store_o;
   output wire rt_trap_o;
-  output wire [LKS_XLEN-1:0] rt_cause_o;
-  output wire [LKS_XLEN-1:0] rt_tval_o;
+  output wire [LKS_WORD_W-1:0] rt_pc_word_o;
+  output wire [LKS_WORD_W-1:0] rt_npc_word_o;
+  output wire [LKS_WORD_W-1:0] rt_rd_word_o;
+  output wire [LKS_WORD_W-1:0] rt_csr_word_o;
+  output wire [LKS_WORD_W-1:0] rt_cause_word_o;
+  output wire [LKS_WORD_W-1:0] rt_tval_word_o;
   output wire mismatch_o;
   output wire [LKS_SRC_W-1:0] mismatch_src_o;
   output wire [LKS_XLEN-1:0] mismatch_addr_o;
@@ -148,13 +152,12 @@ module rgv_lks_cmp (
   // RECORD LAYOUT
   // One retirement record as compared, in a fixed order so that both sides pack alike.
   localparam integer RT_W = 7 * LKS_XLEN + LKS_REG_IDX_W + LKS_CSR_ADDR_W + 4;
-  localparam integer EVENT_W = RT_W - LKS_XLEN;  // the record without its instruction word
   localparam integer DATA_W = 2 * LKS_XLEN + LKS_BE_W + 1;
 
   // INPUT REGISTERS
-  reg cmp_main_epoch_q;
-  reg cmp_main_ifire_q;
-  reg cmp_main_dfire_q;
+  reg [COPIES-1:0] cmp_main_epoch_q;
+  reg [COPIES-1:0] cmp_main_ifire_q;
+  reg [COPIES-1:0] cmp_main_dfire_q;
   reg cmp_main_ivalid_q;
   reg cmp_main_dvalid_q;
   reg cmp_main_rvalid_q;
@@ -207,9 +210,9 @@ module rgv_lks_cmp (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_main_epoch_q <= 1'b0;
-      cmp_main_ifire_q <= 1'b0;
-      cmp_main_dfire_q <= 1'b0;
+      cmp_main_epoch_q <= {COPIES{1'b0}};
+      cmp_main_ifire_q <= {COPIES{1'b0}};
+      cmp_main_dfire_q <= {COPIES{1'b0}};
       cmp_main_ivalid_q <= 1'b0;
       cmp_main_dvalid_q <= 1'b0;
       cmp_main_rvalid_q <= 1'b0;
@@ -299,66 +302,173 @@ module rgv_lks_cmp (
     end
   end
 
-  // RESULT REGISTERS
-  reg cmp_epoch_q;
-  reg cmp_fetch_ev_q;
-  reg cmp_data_ev_q;
-  reg cmp_data_we_q;
-  reg cmp_retire_ev_q;
-  reg cmp_mismatch_q;
-  reg [LKS_SRC_W-1:0] cmp_src_q;
-  reg [LKS_XLEN-1:0] cmp_addr_q;
-  reg [EVENT_W-1:0] cmp_rt_q;
+  // VOTED HANDSHAKES AND EPOCH
+  function automatic vote;
+    input [COPIES-1:0] copies;
+    begin
+      vote = (copies[0] & copies[1]) | (copies[0] & copies[2]) | (copies[1] & copies[2]);
+    end
+  endfunction
+
+  wire cmp_ifire = vote(cmp_main_ifire_q);
+  wire cmp_dfire = vote(cmp_main_dfire_q);
+  wire cmp_epoch = vote(cmp_main_epoch_q);
+
+  // RESULT CONTROL
+  // Everything after the compare that decides what an event does is voted, and
+  // the record's words are registered with their check bits. One upset here can
+  // then neither make an event nor change what it writes.
+  localparam integer EV_TRAP = 0;
+  localparam integer EV_STORE = EV_TRAP + 1;
+  localparam integer EV_CSR_ADDR = EV_STORE + 1;
+  localparam integer EV_CSR_WE = EV_CSR_ADDR + LKS_CSR_ADDR_W;
+  localparam integer EV_RD_IDX = EV_CSR_WE + 1;
+  localparam integer EV_RD_WE = EV_RD_IDX + LKS_REG_IDX_W;
+  localparam integer EV_SRC = EV_RD_WE + 1;
+  localparam integer EV_MISMATCH = EV_SRC + LKS_SRC_W;
+  localparam integer EV_RETIRE = EV_MISMATCH + 1;
+  localparam integer EV_DATA_WE = EV_RETIRE + 1;
+  localparam integer EV_DATA = EV_DATA_WE + 1;
+  localparam integer EV_FETCH = EV_DATA + 1;
+  localparam integer EV_EPOCH = EV_FETCH + 1;
+  localparam integer EV_W = EV_EPOCH + 1;
+
+  wire [EV_W-1:0] cmp_event_d = {
+    cmp_epoch,
+    cmp_ifire && !cmp_fetch_differ,
+    cmp_dfire && !cmp_data_differ,
+    cmp_dreq_we,
+    cmp_main_rvalid_q && !cmp_retire_differ,
+    cmp_fetch_differ || cmp_data_differ || cmp_retire_differ,
+    cmp_src,
+    cmp_rd_we,
+    cmp_main_rt_q[RD_LSB+LKS_XLEN+:LKS_REG_IDX_W],
+    cmp_csr_we,
+    cmp_main_rt_q[CSR_LSB+LKS_XLEN+:LKS_CSR_ADDR_W],
+    cmp_main_rt_q[RT_W-3],
+    cmp_trap
+  };
+  wire [EV_W-1:0] cmp_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rgv_lks_tmr #(
+      .W(EV_W)
+  ) u_event (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .d_i(cmp_event_d),
+      .q_o(cmp_event),
+      .differ_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // RESULT WORDS
+  wire [LKS_WORD_W-1:0] cmp_pc_word;
+  wire [LKS_WORD_W-1:0] cmp_npc_word;
+  wire [LKS_WORD_W-1:0] cmp_rd_word;
+  wire [LKS_WORD_W-1:0] cmp_csr_word;
+  wire [LKS_WORD_W-1:0] cmp_cause_word;
+  wire [LKS_WORD_W-1:0] cmp_tval_word;
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_pc (
+      .data_i(cmp_rt_pc),
+      .word_o(cmp_pc_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_npc (
+      .data_i(cmp_main_rt_q[BASE_LSB+:LKS_XLEN]),
+      .word_o(cmp_npc_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_rd (
+      .data_i(cmp_main_rt_q[RD_LSB+:LKS_XLEN]),
+      .word_o(cmp_rd_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_csr (
+      .data_i(cmp_main_rt_q[CSR_LSB+:LKS_XLEN]),
+      .word_o(cmp_csr_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_cause (
+      .data_i(cmp_main_rt_q[CAUSE_LSB+:LKS_XLEN]),
+      .word_o(cmp_cause_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_tval (
+      .data_i(cmp_main_rt_q[TVAL_LSB+:LKS_XLEN]),
+      .word_o(cmp_tval_word)
+  );
+
+  reg [LKS_WORD_W-1:0] cmp_pc_word_q;
+  reg [LKS_WORD_W-1:0] cmp_npc_word_q;
+  reg [LKS_WORD_W-1:0] cmp_rd_word_q;
+  reg [LKS_WORD_W-1:0] cmp_csr_word_q;
+  reg [LKS_WORD_W-1:0] cmp_cause_word_q;
+  reg [LKS_WORD_W-1:0] cmp_tval_word_q;
+  reg [  LKS_XLEN-1:0] cmp_addr_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_epoch_q <= 1'b0;
-      cmp_fetch_ev_q <= 1'b0;
-      cmp_data_ev_q <= 1'b0;
-      cmp_data_we_q <= 1'b0;
-      cmp_retire_ev_q <= 1'b0;
-      cmp_mismatch_q <= 1'b0;
-      cmp_src_q <= LKS_SRC_NONE;
+      cmp_pc_word_q <= {LKS_WORD_W{1'b0}};
+      cmp_npc_word_q <= {LKS_WORD_W{1'b0}};
+      cmp_rd_word_q <= {LKS_WORD_W{1'b0}};
+      cmp_csr_word_q <= {LKS_WORD_W{1'b0}};
+      cmp_cause_word_q <= {LKS_WORD_W{1'b0}};
+      cmp_tval_word_q <= {LKS_WORD_W{1'b0}};
       cmp_addr_q <= {LKS_XLEN{1'b0}};
-      cmp_rt_q <= {EVENT_W{1'b0}};
     end else begin
-      cmp_epoch_q <= cmp_main_epoch_q;
-      cmp_fetch_ev_q <= cmp_main_ifire_q && !cmp_fetch_differ;
-      cmp_data_ev_q <= cmp_main_dfire_q && !cmp_data_differ;
-      cmp_data_we_q <= cmp_dreq_we;
-      cmp_retire_ev_q <= cmp_main_rvalid_q && !cmp_retire_differ;
-      cmp_mismatch_q <= cmp_fetch_differ || cmp_data_differ || cmp_retire_differ;
-      cmp_src_q <= cmp_src;
+      cmp_pc_word_q <= cmp_pc_word;
+      cmp_npc_word_q <= cmp_npc_word;
+      cmp_rd_word_q <= cmp_rd_word;
+      cmp_csr_word_q <= cmp_csr_word;
+      cmp_cause_word_q <= cmp_cause_word;
+      cmp_tval_word_q <= cmp_tval_word;
       cmp_addr_q <= cmp_addr;
-      cmp_rt_q <= {cmp_main_rt_q[RT_W-1:BASE_LSB+2*LKS_XLEN], cmp_main_rt_q[BASE_LSB+LKS_XLEN-1:0]};
     end
   end
 
   // EPOCH FILTER
-  // The epoch can change at the edge that loads the result registers, so the
-  // filter sits after them.
-  wire cmp_current = cmp_epoch_q == rec_epoch_i;
+  // The epoch can change at the edge that loads the result, so the filter sits after it.
+  wire cmp_ev_epoch = cmp_event[EV_EPOCH];
+  wire cmp_ev_mismatch = cmp_event[EV_MISMATCH];
+  wire cmp_ev_retire = cmp_event[EV_RETIRE];
+  wire cmp_current = cmp_ev_epoch == rec_epoch_i;
 
-  assign fetch_ev_o = cmp_fetch_ev_q && cmp_current;
-  assign data_ev_o = cmp_data_ev_q && cmp_current;
-  assign data_we_o = cmp_data_we_q;
-  assign retire_ev_o = cmp_retire_ev_q && cmp_current;
-  assign mismatch_o = cmp_mismatch_q && cmp_current;
-  assign mismatch_src_o = cmp_src_q;
+  assign fetch_ev_o = cmp_event[EV_FETCH] && cmp_current;
+  assign data_ev_o = cmp_event[EV_DATA] && cmp_current;
+  assign data_we_o = cmp_event[EV_DATA_WE];
+  assign retire_ev_o = cmp_ev_retire && cmp_current;
+  assign mismatch_o = cmp_ev_mismatch && cmp_current;
+  assign mismatch_src_o = cmp_event[EV_SRC+:LKS_SRC_W];
   assign mismatch_addr_o = cmp_addr_q;
 
   // RECORD OF THE EVENT
-  assign rt_rd_we_o = cmp_rt_q[EVENT_W-1];
-  assign rt_csr_we_o = cmp_rt_q[EVENT_W-2];
-  assign rt_store_o = cmp_rt_q[EVENT_W-3];
-  assign rt_trap_o = cmp_rt_q[EVENT_W-4];
-  assign rt_pc_o = cmp_rt_q[EVENT_W-5-:LKS_XLEN];
-  assign rt_npc_o = cmp_rt_q[BASE_LSB+:LKS_XLEN];
-  assign rt_rd_idx_o = cmp_rt_q[RD_LSB+LKS_XLEN+:LKS_REG_IDX_W];
-  assign rt_rd_val_o = cmp_rt_q[RD_LSB+:LKS_XLEN];
-  assign rt_csr_addr_o = cmp_rt_q[CSR_LSB+LKS_XLEN+:LKS_CSR_ADDR_W];
-  assign rt_csr_val_o = cmp_rt_q[CSR_LSB+:LKS_XLEN];
-  assign rt_cause_o = cmp_rt_q[CAUSE_LSB+:LKS_XLEN];
-  assign rt_tval_o = cmp_rt_q[TVAL_LSB+:LKS_XLEN];
+  assign rt_rd_we_o = cmp_event[EV_RD_WE];
+  assign rt_rd_idx_o = cmp_event[EV_RD_IDX+:LKS_REG_IDX_W];
+  assign rt_csr_we_o = cmp_event[EV_CSR_WE];
+  assign rt_csr_addr_o = cmp_event[EV_CSR_ADDR+:LKS_CSR_ADDR_W];
+  assign rt_store_o = cmp_event[EV_STORE];
+  assign rt_trap_o = cmp_event[EV_TRAP];
+  assign rt_pc_o = cmp_pc_word_q[LKS_XLEN-1:0];
+  assign rt_pc_word_o = cmp_pc_word_q;
+  assign rt_npc_word_o = cmp_npc_word_q;
+  assign rt_rd_word_o = cmp_rd_word_q;
+  assign rt_csr_word_o = cmp_csr_word_q;
+  assign rt_cause_word_o = cmp_cause_word_q;
+  assign rt_tval_word_o = cmp_tval_word_q;
 
 endmodule

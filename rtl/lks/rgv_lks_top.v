@@ -277,7 +277,8 @@ module rgv_lks_top (
   // BUNDLE WIDTHS
   localparam integer TO_CORE_W = 4 * LKS_XLEN + LKS_RS_ADDR_W + 13;  // controller outputs to a core
   localparam integer FROM_CORE_W = 10 * LKS_XLEN + LKS_BE_W + LKS_REG_IDX_W + LKS_CSR_ADDR_W + 8;
-  localparam integer COMPARED_W = FROM_CORE_W + 3;  // with the epoch and both handshakes
+  localparam integer COPIES = 3;
+  localparam integer COMPARED_W = FROM_CORE_W + 3 * COPIES;  // with the epoch and both handshakes
 
   // UNIT SIGNALS
   wire cmp_fetch_ev;
@@ -285,17 +286,18 @@ module rgv_lks_top (
   wire cmp_data_we;
   wire cmp_retire_ev;
   wire [LKS_XLEN-1:0] cmp_rt_pc;
-  wire [LKS_XLEN-1:0] cmp_rt_npc;
   wire cmp_rt_rd_we;
   wire [LKS_REG_IDX_W-1:0] cmp_rt_rd_idx;
-  wire [LKS_XLEN-1:0] cmp_rt_rd_val;
   wire cmp_rt_csr_we;
   wire [LKS_CSR_ADDR_W-1:0] cmp_rt_csr_addr;
-  wire [LKS_XLEN-1:0] cmp_rt_csr_val;
   wire cmp_rt_store;
   wire cmp_rt_trap;
-  wire [LKS_XLEN-1:0] cmp_rt_cause;
-  wire [LKS_XLEN-1:0] cmp_rt_tval;
+  wire [LKS_WORD_W-1:0] cmp_rt_pc_word;
+  wire [LKS_WORD_W-1:0] cmp_rt_npc_word;
+  wire [LKS_WORD_W-1:0] cmp_rt_rd_word;
+  wire [LKS_WORD_W-1:0] cmp_rt_csr_word;
+  wire [LKS_WORD_W-1:0] cmp_rt_cause_word;
+  wire [LKS_WORD_W-1:0] cmp_rt_tval_word;
   wire cmp_mismatch;
   wire [LKS_SRC_W-1:0] cmp_mismatch_src;
   wire [LKS_XLEN-1:0] cmp_mismatch_addr;
@@ -425,12 +427,13 @@ module rgv_lks_top (
   } = top_to_shadow;
 
   // MAIN CORE OUTPUTS TO THE COMPARE
+  // The epoch and the handshakes decide what an event does, so they travel in three copies.
   wire top_ireq_fire = main_ireq_valid_i && main_ireq_ready_o;
   wire top_dreq_fire = main_dreq_valid_i && main_dreq_ready_o;
   wire [COMPARED_W-1:0] top_from_main = {
-    rec_epoch,
-    top_ireq_fire,
-    top_dreq_fire,
+    {COPIES{rec_epoch}},
+    {COPIES{top_ireq_fire}},
+    {COPIES{top_dreq_fire}},
     main_ireq_valid_i,
     main_ireq_addr_i,
     main_dreq_valid_i,
@@ -464,9 +467,9 @@ module rgv_lks_top (
       .data_o(top_from_main_late)
   );
 
-  wire late_epoch;
-  wire late_ireq_fire;
-  wire late_dreq_fire;
+  wire [COPIES-1:0] late_epoch;
+  wire [COPIES-1:0] late_ireq_fire;
+  wire [COPIES-1:0] late_dreq_fire;
   wire late_ireq_valid;
   wire [LKS_XLEN-1:0] late_ireq_addr;
   wire late_dreq_valid;
@@ -571,17 +574,18 @@ module rgv_lks_top (
       .data_we_o(cmp_data_we),
       .retire_ev_o(cmp_retire_ev),
       .rt_pc_o(cmp_rt_pc),
-      .rt_npc_o(cmp_rt_npc),
       .rt_rd_we_o(cmp_rt_rd_we),
       .rt_rd_idx_o(cmp_rt_rd_idx),
-      .rt_rd_val_o(cmp_rt_rd_val),
       .rt_csr_we_o(cmp_rt_csr_we),
       .rt_csr_addr_o(cmp_rt_csr_addr),
-      .rt_csr_val_o(cmp_rt_csr_val),
       .rt_store_o(cmp_rt_store),
       .rt_trap_o(cmp_rt_trap),
-      .rt_cause_o(cmp_rt_cause),
-      .rt_tval_o(cmp_rt_tval),
+      .rt_pc_word_o(cmp_rt_pc_word),
+      .rt_npc_word_o(cmp_rt_npc_word),
+      .rt_rd_word_o(cmp_rt_rd_word),
+      .rt_csr_word_o(cmp_rt_csr_word),
+      .rt_cause_word_o(cmp_rt_cause_word),
+      .rt_tval_word_o(cmp_rt_tval_word),
       .mismatch_o(cmp_mismatch),
       .mismatch_src_o(cmp_mismatch_src),
       .mismatch_addr_o(cmp_mismatch_addr)
@@ -595,17 +599,17 @@ module rgv_lks_top (
       .boot_addr_i(boot_addr_i),
       .retire_ev_i(cmp_retire_ev),
       .src_any_i(rec_src_any),
-      .rt_pc_i(cmp_rt_pc),
-      .rt_npc_i(cmp_rt_npc),
       .rt_rd_we_i(cmp_rt_rd_we),
       .rt_rd_idx_i(cmp_rt_rd_idx),
-      .rt_rd_val_i(cmp_rt_rd_val),
       .rt_csr_we_i(cmp_rt_csr_we),
       .rt_csr_addr_i(cmp_rt_csr_addr),
-      .rt_csr_val_i(cmp_rt_csr_val),
       .rt_trap_i(cmp_rt_trap),
-      .rt_cause_i(cmp_rt_cause),
-      .rt_tval_i(cmp_rt_tval),
+      .rt_pc_word_i(cmp_rt_pc_word),
+      .rt_npc_word_i(cmp_rt_npc_word),
+      .rt_rd_word_i(cmp_rt_rd_word),
+      .rt_csr_word_i(cmp_rt_csr_word),
+      .rt_cause_word_i(cmp_rt_cause_word),
+      .rt_tval_word_i(cmp_rt_tval_word),
       .rd_valid_i(rec_rd_valid),
       .rd_idx_i(rec_rd_idx),
       .rd_data_o(ckpt_rd_data),

@@ -1,12 +1,15 @@
 // Compare events: each comes from a main-core handshake two cycles earlier and from the current epoch.
 /* verilator lint_off SYNCASYNCNET */
-module rgv_lks_cmp_chk (
+module rgv_lks_cmp_chk #(
+    parameter int EV_W = 30
+) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [3*EV_W-1:0] event_copies,
     input logic rec_epoch_i,
-    input logic cmp_epoch_q,
-    input logic main_ireq_fire_i,
-    input logic main_dreq_fire_i,
+    input logic cmp_ev_epoch,
+    input logic [2:0] main_ireq_fire_i,
+    input logic [2:0] main_dreq_fire_i,
     input logic main_dreq_we_i,
     input logic main_rt_valid_i,
     input logic fetch_ev_o,
@@ -17,14 +20,38 @@ module rgv_lks_cmp_chk (
     input logic [2:0] mismatch_src_o
 );
 
+  bit upsets_allowed;
+  initial upsets_allowed = $test$plusargs("lks_upsets");
+
+  // VOTED RESULT
+  a_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
+      event_copies[0+:EV_W] == event_copies[EV_W+:EV_W]
+      && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
+  else $error("compare result copies disagree");
+
+  a_repaired :
+  assert property (@(negedge clk_i) disable iff (!rst_ni)
+      event_copies[0+:EV_W] == event_copies[EV_W+:EV_W]
+      && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
+  else $error("compare result copies still differ one edge after an upset");
+
+  // HANDSHAKES
+  logic ifire;
+  logic dfire;
+  assign ifire = (main_ireq_fire_i[0] && main_ireq_fire_i[1]) || (main_ireq_fire_i[0] && main_ireq_fire_i[2])
+      || (main_ireq_fire_i[1] && main_ireq_fire_i[2]);
+  assign dfire = (main_dreq_fire_i[0] && main_dreq_fire_i[1]) || (main_dreq_fire_i[0] && main_dreq_fire_i[2])
+      || (main_dreq_fire_i[1] && main_dreq_fire_i[2]);
+
   // EVENTS FROM HANDSHAKES
   a_fetch_from_fire :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ev_o |-> $past(main_ireq_fire_i, 2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ev_o |-> $past(ifire, 2))
   else $error("fetch event without a main-core fetch handshake");
 
   a_data_from_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_ev_o |-> $past(
-      main_dreq_fire_i, 2
+      dfire, 2
   ) && data_we_o == $past(
       main_dreq_we_i, 2
   ))
@@ -37,7 +64,7 @@ module rgv_lks_cmp_chk (
   // EPOCH
   a_current_epoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (fetch_ev_o || data_ev_o || retire_ev_o || mismatch_o) |-> cmp_epoch_q == rec_epoch_i)
+      (fetch_ev_o || data_ev_o || retire_ev_o || mismatch_o) |-> cmp_ev_epoch == rec_epoch_i)
   else $error("event or mismatch of an older epoch passed the filter");
 
   a_mismatch_source :
@@ -47,11 +74,14 @@ module rgv_lks_cmp_chk (
 
 endmodule
 
-bind rgv_lks_cmp rgv_lks_cmp_chk u_cmp_chk (
+bind rgv_lks_cmp rgv_lks_cmp_chk #(
+    .EV_W(EV_W)
+) u_cmp_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .event_copies({u_event.g_copy[2].copy_q, u_event.g_copy[1].copy_q, u_event.g_copy[0].copy_q}),
     .rec_epoch_i(rec_epoch_i),
-    .cmp_epoch_q(cmp_epoch_q),
+    .cmp_ev_epoch(cmp_ev_epoch),
     .main_ireq_fire_i(main_ireq_fire_i),
     .main_dreq_fire_i(main_dreq_fire_i),
     .main_dreq_we_i(main_dreq_we_i),
