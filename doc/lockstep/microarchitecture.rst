@@ -260,7 +260,7 @@ Voted payloads
 Path parity
 ~~~~~~~~~~~
 
-Request parity is made at the port over the word address and byte enables and travels with the slot into ``u_ar``. It is checked from the slot before an I/O read is loaded, and from the voted payload in every read's first AR cycle. Response parity is made at R over data and error and travels with the slot. A forwarded word gets its parity as it enters the port. Both response parities are checked at the port output. Every error is registered into ``axi_parity_err`` together with ``stb_parity_err``.
+Request parity is made at the port over the word address and byte enables and travels with the slot into ``u_ar``. Each slot's stored fields are checked into a register every cycle, and an I/O read is loaded only while that check passes. Every read's payload is checked again from the vote of ``u_ar`` in its first AR cycle. Response parity is made at R over data and error and travels with the slot. A forwarded word gets its parity as it enters the port. The offered response is registered and checked in the next cycle, which keeps the parity tree off the path to the port. Every error is registered into ``axi_parity_err`` together with ``stb_parity_err``.
 
 Timing
 ~~~~~~
