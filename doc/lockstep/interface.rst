@@ -373,7 +373,7 @@ These start a rollback, in the cycle after they are flagged:
 
 The rollback runs these steps. Cycle m is the cycle in which the mismatch is flagged.
 
-1. Stop, from cycle m + 1: ``ireq_ready_o`` and ``dreq_ready_o`` are low, the interrupt outputs are low, ``rs_restart_o`` is high, and every pending and confirmed store entry is gone. Requests waiting for AR are discarded, and so are responses not yet offered.
+1. Stop, from cycle m + 1: ``ireq_ready_o`` and ``dreq_ready_o`` are low, the interrupt outputs are low, ``rs_restart_o`` is high, and every pending and confirmed store entry is gone. Requests not yet offered on AR are discarded, and so are responses not yet offered. A read already offered on AR stays offered until it is accepted, because ARVALID cannot be taken back, and is then dropped like the reads of step 2.
 2. Drain: every read already accepted on AR is counted and its R beat dropped when it arrives. Committed and sent stores keep draining.
 3. Restore, from cycle m + 2 at the latest and alongside the drain: restore writes of x1 to x31 in increasing order, then mstatus, mie, mtvec, mscratch, mepc, mcause, mtval, minstret and minstreth, one a cycle, from the golden state.
 4. Resume: in the cycle after the last restore write, or once the last dropped read has returned if that is later, ``rs_resume_o`` is high with ``rs_pc_o`` the golden next pc. The controller runs again from the next cycle, when the ports accept requests and the interrupt outputs follow the inputs.
@@ -404,7 +404,7 @@ The fatal error
      - 4
      - a rollback source is flagged while an I/O read is open
 
-From the cycle after the fatal error is raised, ``fatal_o`` is high, ``rs_restart_o`` is high to both cores, the core ports accept nothing and offer no response, and no store is sent. Stores already sent complete on AXI. ``FATAL_INFO`` holds the cause and ``IRQ_STATUS.FATAL`` is set. An uncorrectable word raises the fatal error within 8 cycles of the cycle in which it is found.
+From the cycle after the fatal error is raised, ``fatal_o`` is high, ``rs_restart_o`` is high to both cores, the core ports accept nothing and offer no response, and no store is sent. Stores already sent complete on AXI, and a read already offered on AR stays offered until it is accepted and its R beat is dropped. ``FATAL_INFO`` holds the cause and ``IRQ_STATUS.FATAL`` is set. An uncorrectable word raises the fatal error within 8 cycles of the cycle in which it is found.
 
 Boot
 ~~~~
