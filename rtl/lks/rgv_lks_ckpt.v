@@ -161,6 +161,7 @@ module rgv_lks_ckpt (
   wire [PEND_W-1:0] ckpt_pend_next = !ckpt_count_bad ? {PEND_W{1'b0}}
       : ckpt_step[PEND_W] ? {PEND_W{1'b1}} : ckpt_step[PEND_W-1:0];
 
+  // The checkers compare the copies themselves, so the disagreement flag is left open.
   /* verilator lint_off PINCONNECTEMPTY */
   rgv_lks_tmr #(
       .W(PEND_W)

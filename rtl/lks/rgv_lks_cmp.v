@@ -350,6 +350,7 @@ module rgv_lks_cmp (
   };
   wire [EV_W-1:0] cmp_event;
 
+  // The checkers compare the copies themselves, so the disagreement flag is left open.
   /* verilator lint_off PINCONNECTEMPTY */
   rgv_lks_tmr #(
       .W(EV_W)

@@ -156,6 +156,7 @@ module rgv_lks_rec (
   wire rec_restore = rec_phase == LKS_STATE_RESTORE;
   wire rec_fatal = rec_phase == LKS_STATE_FATAL;
 
+  // The checkers compare the copies themselves, so the disagreement flag is left open.
   /* verilator lint_off PINCONNECTEMPTY */
   rgv_lks_tmr #(
       .W    (STATE_W),
