@@ -217,6 +217,7 @@ Requests and responses:
 - At most four requests are outstanding per port, counted from acceptance to response. Responses come in the order of the requests on each port, and the core takes a response in the cycle it is offered.
 - Every data request address and every fetch address is a multiple of 4. The core places store bytes at their lanes and raises the byte enables of the bytes it loads or stores. A misaligned access traps in the core and makes no request.
 - A load or fetch request may be speculative, except one of the I/O window (see I/O window), which the core issues only once every older instruction has retired and the instruction will retire.
+- Data requests are presented in program order, so a load is presented only once the store requests of every older store have been accepted.
 - A store request is issued only for an instruction that will retire. The k-th store request belongs to the k-th retirement record with ``rt_store_i`` set, and is accepted no later than the cycle in which that record is presented.
 
 Retirement:
@@ -303,7 +304,7 @@ Stores go into an 8-entry store buffer in the order accepted, one entry per stor
    * - pending
      - the main core's store request is accepted
    * - confirmed
-     - the shadow's store request compared equal (the data event of the store, D + 2 cycles after acceptance)
+     - the shadow's store request compared equal (the data event of the store, D + 2 cycles after acceptance, which confirms the oldest pending entry)
    * - committed
      - the equal retirement event of its store instruction (the k-th record with ``rt_store_i`` set in the current epoch, for the k-th entry not yet committed)
    * - sent
@@ -320,7 +321,7 @@ A rollback discards every pending and confirmed entry and keeps the committed an
 Forwarding
 ~~~~~~~~~~
 
-Every fetch and every load of the main core looks up the store buffer in the cycle its read is offered on AR, whatever the state of the entries. A fetch looks up with byte enables 4'b1111. Only entries allocated before the read was accepted take part, so a younger store of the same port is never seen. The entries that overlap the read are those of them whose word address is equal and whose byte enables share a byte with it. Then:
+Every fetch and every load of the main core looks up the store buffer in the first cycle its read is offered on AR, whatever the state of the entries, and the result holds while the read waits for ARREADY. A fetch looks up with byte enables 4'b1111. Only entries allocated before the read was accepted take part, so a younger store of the same port is never seen. The entries that overlap the read are those of them whose word address is equal and whose byte enables share a byte with it. Then:
 
 - no overlap: the data comes from memory;
 - the youngest overlapping entry has every byte of the read: the response is offered with that entry's bytes, corrected by its check bits, in the read's lanes and zero in the others, without error, two cycles after acceptance (once every older response of its port has been offered), and the R beat is dropped when it arrives;
