@@ -37,6 +37,8 @@ Cycle 0 is the first cycle after the core's reset is released, and the construct
      - ``inputs`` is a ``CoreInputs``. Returns a ``CoreOutputs`` for the next cycle. ``driven`` gives the outputs that were actually driven in the current cycle when the testbench changed them itself, so that the model's handshakes follow the port
    * - ``outputs``
      - the outputs of the current cycle
+   * - ``set_io_window(base, mask, enable)``
+     - the I/O window, as ``IO_BASE``, ``IO_MASK`` and ``CTRL.IO_EN``, that speculative fetches and loads stay out of. The shadow instance must get the change D cycles after the main one
    * - ``CoreOutputs.gated(restart)``
      - the outputs as driven, with every valid low while ``rs_restart_o`` is high
    * - ``arch_state()``

@@ -166,6 +166,13 @@ class CoreModel:
         self._wait = 0
         self._record = None  # record to present in the next cycle
 
+    def set_io_window(self, base, mask, enable):
+        """Changes the I/O window that the core keeps its speculative requests out of. The shadow
+        instance must get the same change D cycles later, or the two stop being copies."""
+        self.io_base = base
+        self.io_mask = mask
+        self.io_enable = enable
+
     def in_io_window(self, addr):
         return self.io_enable and (addr & self.io_mask & ~3) == (self.io_base & self.io_mask & ~3)
 

@@ -311,3 +311,10 @@ def test_loads_reach_four_outstanding(elves):
 def test_no_loads_ahead_without_run_ahead(elves):
     timed = run_timed(elves["mem_widths"], timing=Timing(load_ahead=0), latency=(4, 4))
     assert outstanding_loads(timed) == 1
+
+
+def test_no_speculative_load_into_the_io_window(elves):
+    # the same run with the window over the program's data: no load is issued ahead
+    from .isa import BOOT_ADDR
+    timed = run_timed(elves["mem_widths"], latency=(4, 4), io=(BOOT_ADDR, 0xFFFF0000))
+    assert outstanding_loads(timed) == 1
