@@ -73,7 +73,7 @@ Events from the compare are valid in the cycle named in the interface specificat
    * - ``cmp_retire_ev`` and ``cmp_rt_*``
      - cmp
      - ckpt, stb, rec
-     - a retirement of the current epoch compared equal, with the main core's record (pc, next pc, GPR write, CSR write, store, trap, cause, tval)
+     - a retirement of the current epoch compared equal, with the main core's record: write enables, register and CSR numbers, store and trap flags, and the values (pc, next pc, GPR value, CSR value, cause, tval) as SECDED words ``cmp_rt_*_word``
    * - ``cmp_mismatch``, ``cmp_mismatch_src``, ``cmp_mismatch_addr``
      - cmp
      - rec, regs
@@ -92,7 +92,7 @@ Events from the compare are valid in the cycle named in the interface specificat
      - one cycle, the cycle after a write of 1 to ``CTRL.FORCE``
    * - ``rec_src_any``
      - rec
-     - cmp, ckpt, stb, axi
+     - ckpt, stb, axi
      - a rollback source is flagged in this cycle
    * - ``rec_run``
      - rec
@@ -174,14 +174,127 @@ Events from the compare are valid in the cycle named in the interface specificat
      - stb
      - regs
      - the address of the entry freed by the B response
-   * - ``rec_state``, ``rec_retry``, ``rec_rollback``, ``rec_src``, ``rec_src_addr``, ``rec_fatal_cause``
+   * - ``rec_state``, ``rec_retry``, ``rec_rollback``, ``rec_src_log``, ``rec_src``, ``rec_src_addr``, ``rec_fatal_set``, ``rec_fatal_cause``
      - rec
      - regs
-     - status, and the rollback start with its source and address
+     - status, the rollback start, the taking of a source (rollback, retry limit or I/O read lost) with its code and address, and the cycle the fatal error is raised with its cause
+   * - ``rec_boot``
+     - rec
+     - ckpt
+     - the first cycle out of reset, in which the golden next pc takes ``boot_addr_i``
    * - ``regs_io_en``, ``regs_io_base``, ``regs_io_mask``, ``regs_retry_limit``
      - regs
      - axi, rec
      - configuration, with the window's base and mask as word addresses (bits 31:2)
+
+Core resets and delay lines
+---------------------------
+
+``rgv_lks_rstdly`` passes ``rst_ni`` to the main core and releases the shadow core's reset on the D-th edge after ``rst_ni`` rises, from a chain of D flops that is cleared with the block reset. Both resets are asserted asynchronously.
+
+``rgv_lks_delay`` is a chain of D registers of any width, cleared by the reset. ``u_delay_in`` carries every controller output of the main core (153 bits) to the shadow core. ``u_delay_out`` carries every compared output of the main core with its two handshakes (valid and ready) and the epoch at the time it was presented. The handshakes and the epoch decide what an event does, so each travels in three copies (9 bits), which the compare votes.
+
+Compare
+-------
+
+The compare (``rgv_lks_cmp``) registers both sides, the main core's from ``u_delay_out`` and the shadow core's straight from its ports, so the cores' port delays and the delay line never reach the compare logic. The three groups are compared in the next cycle under the masks of the interface specification, and the result is registered again. For a main-core output of cycle t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - t
+     - the main core presents, ``u_delay_out`` samples
+   * - t + D
+     - the shadow core presents the same output, the delay line holds the main core's
+   * - t + D + 1
+     - both sides registered, groups compared
+   * - t + D + 2
+     - result registered, epoch filter, event or mismatch to the units
+
+The result is in two parts. What decides an event (the three events, the store flag of a data event, the mismatch and its source code, the record's write enables, GPR index, CSR number, store and trap flags, and the epoch) is one voted register, ``u_cmp.u_event``. The record's six values are encoded in the compare cycle and registered with their check bits, so the golden state stores them without another encoder and one flipped bit there is corrected later like any golden word. The mismatch address is a plain register, used only for ``MISMATCH_ADDR``.
+
+The epoch filter compares the voted epoch with ``rec_epoch`` after the result register, because the epoch changes at the same edge that loads the result of the cycle in which a rollback source is flagged. The compare does not use ``rec_src_any``, since every unit gates its events itself. When several groups differ in one cycle the lowest code is recorded.
+
+Golden state
+------------
+
+The golden state (``rgv_lks_ckpt``) holds 41 words of 39 bits in flip-flops, ``g_word[W].word_q``, in the order of the test access table: x1 to x31, the listed CSRs in restore order, then the next pc. Out of reset every word is zero except mstatus, which holds 0x00001800 with its check bits. The read ports index a 64-entry array whose spare slots read as zero.
+
+An equal retirement event with no rollback source in its cycle writes, in the same cycle, the next pc, the GPR of its GPR write, the CSR of a listed CSR write, and on a trap mepc, mcause and mtval from the record's pc, cause and tval words. Every word comes from the compare with its check bits.
+
+minstret and minstreth are incremented from their stored bits, so the decoder is not in the loop from the words through the 64-bit adder and encoder back to the words. A decoder checks both words beside it. When either word has a flipped bit in a cycle that needs an update, both words are rewritten corrected without the increment, the correction is counted, and the increment is held in a 2-bit voted count, ``u_ckpt.u_pend``, which is added in the next cycle. A CSR write of either half stores the written word, and the held increments and this cycle's increment are added to the 64-bit value first, so the other half gets their carry.
+
+The scrub reads one word, at its own pointer, in every cycle without an event write or the boot load, and registers the raw word and its index. In the next cycle the word is decoded. A single-bit error is written back corrected and counted, unless an event writes that word in the same cycle. A double-bit error raises ``ckpt_ue``.
+
+A restore read registers the raw word selected by ``rec_rd_idx``, and the decoder sits after that register, so ``ckpt_rd_data`` is corrected in the cycle after the read and an upset in the read register is corrected too. A double-bit error in the read word raises ``ckpt_ue`` in that cycle. Restore reads do not count corrections, because the scrub finds the same word later. ``ckpt_npc`` is the corrected next pc, decoded from the word every cycle, and is used only for ``MISMATCH_ADDR``.
+
+Recovery sequencer
+------------------
+
+The recovery sequencer (``rgv_lks_rec``) keeps all of its state in one voted register, ``u_rec.u_state``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 25:24
+     - phase, in the ``STATUS.STATE`` codes (0 run, 1 restore, 2 fatal)
+   * - 23
+     - stop, the first cycle of a rollback
+   * - 22
+     - boot, the first cycle out of reset
+   * - 21:16
+     - golden word read in this cycle, 0 to 40
+   * - 15
+     - a restore write is presented in this cycle
+   * - 14:9
+     - golden word of that write
+   * - 8
+     - epoch
+   * - 7:4
+     - retry count
+   * - 3:1
+     - fatal cause
+   * - 0
+     - an I/O read is open
+
+The reset value is the restore phase at word 0 with the boot bit set. A rollback source taken in cycle m sets the restore phase at word 0 with the stop bit, flips the epoch and raises the retry count, saturating at 15. The restore then runs one word a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Rollback
+     - Boot
+   * - stop, golden word 0 read
+     - m + 1
+     - 0
+   * - restore writes of x1 to x31 and the listed CSRs
+     - m + 2 to m + 41
+     - 1 to 40
+   * - next pc read
+     - m + 41
+     - 40
+   * - earliest resume
+     - m + 42
+     - 41
+   * - run, first fetch
+     - m + 43
+     - 42
+
+The next pc is read through the same port as the other words, so an uncorrectable next pc is found before the resume. The resume waits while ``axi_drained`` is low, re-reading the next pc every cycle, and is held back in a cycle in which a rollback source is flagged or a fatal error is raised, so that it is always the last cycle of the restart. ``rs_wr_data_o`` and ``rs_pc_o`` are both the corrected restore read, and ``rs_wr_addr_o`` is decoded from the voted write index. With memory answering within 8 cycles the drain ends long before m + 42, so the first fetch comes 43 cycles after the mismatch is flagged.
+
+Any rollback source is taken unless the fatal error is already raised. Taken with the retry count at or above ``RETRY_LIMIT``, or while an I/O read is open (from the cycle ``axi_io_open`` pulses until the next equal retirement event without a source in its cycle), it raises the fatal error instead. ``ckpt_ue`` and ``stb_ue`` raise it too. The fatal error sets the fatal phase and its cause from the next cycle, the lowest code winning, and flips the epoch so that no older event takes effect. An equal retirement event without a source in its cycle clears the retry count.
+
+The interrupt lines are registered once and passed to the main core only in the run phase.
+
+Registers
+---------
+
+``rgv_lks_regs`` answers every access in its access phase, with ``PREADY`` from a flop that rises in the first cycle after reset. Read data is selected in the access phase from the registers as they are after the previous edge, so a read shows the events up to the previous cycle. An unmapped word, an address that is not a multiple of 4 or a write with ``PSTRB`` other than 4'b1111 gets ``PSLVERR`` and changes nothing. ``CTRL.FORCE`` is a one-cycle pulse, ``regs_force``, in the cycle after the write, and only when ``STATUS.STATE`` is run in the cycle of the write. ``FATAL_INFO`` reads the cause held in the sequencer's voted state. The configuration, counters and interrupt bits are plain registers.
 
 Store buffer
 ------------
@@ -313,3 +426,49 @@ Upsets in the memory side
    * - lookup kind and overlap mask, slot states, older and hold masks, in-flight queues, the lookup tag registers
      - not protected. An upset can hide a store from a read, drop or misroute a response, or hold a read. A hidden store gives both cores the same wrong load, which the compare cannot see
      - known weakness, outside the protection that the interface specification asks for
+
+Upsets in the control side
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - One upset
+     - Test
+   * - golden word (``u_ckpt.g_word[W].word_q``)
+     - corrected by the scrub and counted, or corrected on the restore read; two flipped bits in one word raise the fatal error (golden word)
+     - top-level upset tests (``make lks-test-top-upsets``, not present when this was written)
+   * - one copy of ``u_rec.u_state``
+     - outvoted in the cycle it appears, repaired at the next edge
+     - top-level upset tests, as above
+   * - one copy of ``u_ckpt.u_pend`` or ``u_cmp.u_event``
+     - outvoted, repaired at the next edge
+     - none (not in the test access table)
+   * - compare values with check bits (``cmp_*_word_q``)
+     - written into the golden state with one flipped bit, corrected there like a golden word
+     - none
+   * - restore read register (``ckpt_rd_word_q``)
+     - corrected by the decoder after it
+     - none
+   * - minstret words during an increment
+     - both words rewritten corrected, the increment added one cycle later
+     - none
+   * - delay lines, compare input registers, mismatch address
+     - a difference that is flagged as a mismatch and rolled back, or a wrong ``MISMATCH_ADDR``. The epoch and handshake copies are outvoted
+     - ``output_corrupted`` in ``make lks-test-top-recovery`` corrupts a core output for one cycle, which reaches the same registers
+   * - core reset chain (``u_rstdly``)
+     - the shadow core is reset for one cycle in mid-run. Its outputs differ and the pair rolls back, but its mcycle now differs from the main core's, so a program that reads mcycle rolls back until the retry limit raises the fatal error
+     - none
+   * - golden scrub pointer, index and word copy
+     - the scrub visits words in another order, or writes back the word it read with one spurious count
+     - none
+   * - interrupt line register (``rec_irq_q``)
+     - not caught: both cores see a one-cycle interrupt level that the inputs did not have, and may take it
+     - known weakness
+   * - configuration registers (``IO_EN``, ``IO_BASE``, ``IO_MASK``, ``RETRY_LIMIT``, ``IRQ_ENABLE``)
+     - not caught: a changed I/O window can let an I/O read be performed speculatively on the main core's word alone, and a changed limit changes when the fatal error is raised
+     - known weakness
+   * - counters, interrupt status, last mismatch and bus error registers
+     - not caught: a wrong value is read by software
+     - known weakness
