@@ -122,3 +122,162 @@ Limits of the model:
 - Execution is one instruction at a time. Only loads are issued ahead and only behind loads, so no request ever passes a store, and a speculative load is never followed by a speculative store.
 - A fetch from the I/O window is made only for the next instruction and holds off interrupts until that instruction starts. Nothing else stops the first fetch after a resume at an I/O address.
 - The instruction-set run gives the CLINT's mtime the record count and raises no timer interrupt from mtimecmp.
+
+Protocol models
+---------------
+
+The release and rollback rules were model-checked in Murphi before the RTL of the store buffer and the recovery sequencer was written. There are two models in ``dv/lks/murphi``, both at the smallest size at which requests collide. ``make lks-model`` translates each with Rumur (Debian package ``rumur``), compiles the C with ``-O2 -mcx16``, runs it on two threads with a limit of five minutes, and fails on an invariant or assertion failure, a deadlock, a translation or compile error or a time-out. It runs outside CI.
+
+The program is the same in both:
+
+- S0 stores the whole of word A, then S1 stores its low half.
+- A load of word A reads its low half, its high half or the whole word, chosen at the start. The whole word is also what a fetch looks up.
+- An I/O load ends the program.
+
+So the load forwards from S1, forwards from S0 or meets a partial overlap and reads again. Up to two faults are injected at any point: a store request with a bad payload, a retirement that differs, or a rollback source of its own (a forced mismatch, a parity error or a difference of the shadow alone). ``RETRY_LIMIT`` is 0 or 1, so the retry-limit fatal error is reached too.
+
+Message model
+~~~~~~~~~~~~~
+
+``messages.m`` has no clock. The main core presents store and load requests and retirement records under the core contract, and the compare delivers their events later, in the order of the outputs. A store request and its record in one cycle give a single event that confirms and commits. After a rollback the events of the old epoch still arrive and must take no effect. Memory accepts AR, AW and W after any delay and returns R and B in order, also after any delay. Any event or beat that a state does not expect fails an assertion: a data event without its pending entry, a retirement out of program order, an R beat that no read waits for.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``pipeline.m`` fires one rule per clock cycle and computes every register from the values of the cycle before. It holds the store buffer's 8-entry table with its head, send, commit, confirm and tail pointers, both reads with their AR state and lookup result, the R beats outstanding, the AW and W payload registers, the compare pipeline of D + 2 stages with its epoch tags, and the recovery sequencer. The timing is that of the interface specification:
+
+- Events arrive D + 2 cycles after the main core's output, and a store's confirm and commit may fall in one cycle.
+- A rollback source suppresses every event of its own cycle.
+- The stop comes in cycle m + 1, with the epoch changed and every pending and confirmed entry gone, the one accepted in cycle m included.
+- Restore writes run from m + 2. The resume follows once every dropped read has returned, and the controller runs from the next cycle.
+
+Each cycle the core and the memory choose whether to present a request or a record, and whether ARREADY, AWREADY with WREADY, an R beat and a B response come.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - no store of an unmatched instruction performed: a store written to memory is not bad and is below the golden next pc
+     - W accepted
+   * - every golden store performed exactly once and in program order, and memory holds the program's stores at the end
+     - W accepted, end
+   * - a load sees the core's latest store, and the golden state never takes a load that forwarded a bad store
+     - response offered, retirement event
+   * - no I/O read repeated, and none ahead of an older store
+     - invariant, AR accepted
+   * - ARVALID never falls before ARREADY (pipeline model)
+     - every cycle
+   * - the entry states lie in order from the head (sent, committed, confirmed, pending) and agree with the pointers (pipeline model)
+     - invariant
+   * - no rollback without a fault, and the fatal error only with an I/O read open or at the retry limit
+     - rollback start, invariant
+   * - no deadlock: from every state the program can finish, or the fatal error can settle with nothing left on AXI
+     - liveness
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Run time
+   * - messages
+     - 211899
+     - 537317
+     - 4.1 s
+   * - pipeline
+     - 220072
+     - 891627
+     - 104.7 s
+
+Measured by ``make lks-model`` on two threads. Each check was shown to fail on a deliberate test bug applied to a copy of a model, never to the models themselves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Model
+     - First failure
+   * - events of an old epoch take effect
+     - both
+     - a store's data event without its pending entry
+   * - the I/O read opens only when AR is accepted
+     - both
+     - I/O read repeated
+   * - the I/O load is offered with stores in the buffer
+     - messages
+     - an I/O read ahead of an older store
+   * - forwarding from the oldest overlapping entry
+     - messages
+     - a load missed the core's latest store
+   * - the resume never comes
+     - messages
+     - deadlock
+   * - the events of a source's cycle take effect
+     - pipeline
+     - entry states disagree with the pointers
+   * - a confirm and a commit in one cycle are refused
+     - pipeline
+     - a rollback without a fault
+   * - an offered read is discarded at the stop
+     - pipeline
+     - ARVALID fell before ARREADY
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The fetch port and the AR arbitration between the ports. The whole-word load stands in for a fetch's lookup.
+- The restore is cut to 2 writes in the pipeline model and to one step in the message model, so the bound of 64 cycles to the first fetch is not checked.
+- Upsets inside the controller (voted copies, check bits, the scrub, path parity) appear only as a rollback source. Uncorrectable words and bus errors on R and B are not modelled.
+- Store responses to the core, interrupts, the I/O store and the register interface. The forced source is treated as any source, also while not running.
+- The buffer never fills and its pointers never wrap, because the program has two stores. At most two faults, and ``RETRY_LIMIT`` of 0 or 1, not its reset value 3.
+- The message model's compare holds at most six events, and the core waits while it is full.
+- Memory is one word of two halves, standing for byte enables.
+
+Cases from the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every counterexample met while the models were written is a directed case for the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sequence
+     - Expected
+   * - Read offered on AR at a rollback
+     - ``sw`` to A, ``sh`` to the low half of A, then a load of word B (a miss). Hold ARREADY low from the load's first cycle on AR, and write 1 to ``CTRL.FORCE`` while ARVALID is high.
+     - ARVALID, ARADDR and ARID stay unchanged until ARREADY. No response reaches the core for that read, and ``rs_resume_o`` comes only after its R beat. Both stores reach AXI once each, in order, after the resume.
+   * - I/O read offered at a rollback
+     - Stores to A and the low half of A, a load of A, then an I/O load. Hold ARREADY low once the I/O read is on AR, and write 1 to ``CTRL.FORCE`` so that the forced source is flagged in its first cycle there, and in a second run a few cycles later.
+     - Fatal error with cause I/O read lost (``FATAL_INFO`` 4). Exactly one AR to the I/O address, whose R beat is dropped. No further request is accepted.
+   * - Store on AW and W at the fatal error
+     - ``RETRY_LIMIT`` written to 0. A store retires and is taken into the AW and W registers with AWREADY and WREADY held low, then ``CTRL.FORCE`` is written.
+     - Fatal error with cause retry limit. AW and W stay valid and unchanged until accepted, the store is written once, and its B response is taken. No other store is offered.
+   * - Two stores before the first one's events
+     - ``sw`` and ``sh`` to word A presented on consecutive cycles, with the first one's record after the second one's request.
+     - Each data event confirms the oldest pending entry. No store-order rollback, and both stores reach AXI once each, in order.
+   * - Two committed stores with AW held off
+     - Two stores committed back to back with AWREADY low for several cycles.
+     - The second store is offered on AW and W only after both transfers of the first were accepted, and memory ends with the second store's bytes over the first.
+
+The first three are rule changes in the interface specification. The read offered at a rollback or at the fatal error now stays on AR until accepted and is then dropped (Recovery, The fatal error). The I/O read is open from its first cycle on AR (I/O window), and a store in the AW and W registers counts as sent, so it completes after the fatal error (Store buffer). The fourth was an error in a model on a point that the specification left open, and the rule is now stated under Store buffer. The fifth was an error in a model alone.
+
+Decisions the models forced
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Data requests are presented in program order. Without it a load could look up before an older store of its word is in the buffer and read stale memory. The core contract now says so.
+- A store's data event confirms the oldest pending entry, and its retirement event commits the oldest entry not yet committed.
+- The lookup is made in the first cycle a read is offered on AR, and its result holds while ARREADY is low. Older stores cannot arrive later, because data requests are in order, and younger ones cannot be presented before the load's response, because the load may still fail.
+- A read offered on AR when the stop comes is dropped once accepted, and the resume waits for its R beat as for the other dropped reads.
+- The I/O load is offered at the earliest in the cycle after its data event, once the buffer is empty. A rollback source in that first cycle already raises the fatal error.
+- The stop discards a store accepted in cycle m together with the other pending entries.
+- The I/O request is presented in a cycle after the record of the instruction before it.
+- The models hold one store at a time in the AW and W registers.
