@@ -33,6 +33,9 @@ Units
    * - ``rgv_lks_axi``
      - ``u_axi``
      - both core ports' request buffers and response order, AR arbitration, read tracking and drop, I/O release, voted AR, AW and W payloads, path parity
+   * - ``rgv_lks_axi_port``
+     - ``u_axi.u_fetch``, ``u_axi.u_data``
+     - one core port's request slots, AR candidate and ordered response
    * - ``rgv_lks_rec``
      - ``u_rec``
      - recovery sequencer: rollback sources, stop, restore, resume, epoch, retry count, I/O read window, fatal causes, boot restore
@@ -325,7 +328,7 @@ Walking from the head, the states never rise: sent entries first, then committed
 
 An entry is sent when the AXI manager takes it into the AW and W payload registers. The send decodes the entry at the send pointer on the way out, offers it only while it is committed, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made.
 
-The scrub steps through the 16 words (entry, then data or address) one per cycle while neither an allocation nor a send write-back touches the array. It skips free entries. A single-bit error in an entry in use is written back corrected and counted, and a double-bit error raises ``stb_ue``. A double-bit error at the send pointer or in a forwarded word raises ``stb_ue`` as well.
+The scrub steps through the 16 words (entry, then data or address) one per cycle while neither an allocation nor a send write-back touches the array. The word read is registered and checked in the next cycle, which keeps the read multiplexer off the decoder's path. Free entries are skipped. A single-bit error in an entry in use is written back corrected and counted, unless a send write-back of the same entry in that cycle has already done so, and a double-bit error raises ``stb_ue``. A double-bit error at the send pointer or in a forwarded word raises ``stb_ue`` as well.
 
 Lookup
 ~~~~~~

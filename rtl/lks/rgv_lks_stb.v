@@ -287,12 +287,17 @@ module rgv_lks_stb (
   assign stb_control_d = {tail_d, confirm_d, commit_d, send_d, head_d, states_d};
 
   // SCRUB
-  // One word a cycle while the array is not written. Free entries are passed
-  // over, since allocation rewrites both of their words.
+  // One word a cycle is read while the array is not written, and checked
+  // from a register in the next cycle. Free entries are passed over, since
+  // allocation rewrites both of their words.
   reg [SCRUB_W-1:0] scrub_q;
+  reg scrub_check_q;  // the word read in the last cycle is checked in this one
+  reg [SCRUB_W-1:0] scrub_check_at_q;
+  reg [LKS_SADDR_W-1:0] scrub_word_q;  // a data word sits in the low bits
   wire scrub_on = !alloc_now && !send_fix;
-  wire [LKS_STB_IDX_W-1:0] scrub_entry = scrub_q[SCRUB_W-1:1];
-  wire scrub_addr_side = scrub_q[0];
+  wire [LKS_STB_IDX_W-1:0] scrub_read_entry = scrub_q[SCRUB_W-1:1];
+  wire [LKS_STB_IDX_W-1:0] scrub_entry = scrub_check_at_q[SCRUB_W-1:1];
+  wire scrub_addr_side = scrub_check_at_q[0];
   wire [LKS_XLEN-1:0] scrub_data;
   wire [LKS_SADDR_DATA_W-1:0] scrub_addr;
   wire scrub_data_single;
@@ -305,15 +310,24 @@ module rgv_lks_stb (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_q <= {SCRUB_W{1'b0}};
-    end else if (scrub_on) begin
-      scrub_q <= scrub_q + {{SCRUB_W - 1{1'b0}}, 1'b1};
+      scrub_check_q <= 1'b0;
+      scrub_check_at_q <= {SCRUB_W{1'b0}};
+      scrub_word_q <= {LKS_SADDR_W{1'b0}};
+    end else begin
+      scrub_check_q <= scrub_on;
+      if (scrub_on) begin
+        scrub_q <= scrub_q + {{SCRUB_W - 1{1'b0}}, 1'b1};
+        scrub_check_at_q <= scrub_q;
+        scrub_word_q <= scrub_q[0] ? stb_addr[scrub_read_entry] :
+            {{LKS_SADDR_W - LKS_WORD_W{1'b0}}, stb_data[scrub_read_entry]};
+      end
     end
   end
 
   rgv_lks_secded_dec #(
       .DATA_W(LKS_XLEN)
   ) u_scrub_data_dec (
-      .word_i  (stb_data[scrub_entry]),
+      .word_i  (scrub_word_q[LKS_WORD_W-1:0]),
       .data_o  (scrub_data),
       .single_o(scrub_data_single),
       .double_o(scrub_data_double)
@@ -322,7 +336,7 @@ module rgv_lks_stb (
   rgv_lks_secded_dec #(
       .DATA_W(LKS_SADDR_DATA_W)
   ) u_scrub_addr_dec (
-      .word_i  (stb_addr[scrub_entry]),
+      .word_i  (scrub_word_q),
       .data_o  (scrub_addr),
       .single_o(scrub_addr_single),
       .double_o(scrub_addr_double)
@@ -342,7 +356,8 @@ module rgv_lks_stb (
       .word_o(scrub_addr_word)
   );
 
-  wire scrub_live = scrub_on && stb_busy[scrub_entry];
+  // A send write-back of the same entry in this cycle wins and counts the correction.
+  wire scrub_live = scrub_check_q && stb_busy[scrub_entry] && !(send_fix && stb_send == scrub_entry);
   wire scrub_fix_data = scrub_live && !scrub_addr_side && scrub_data_single;
   wire scrub_fix_addr = scrub_live && scrub_addr_side && scrub_addr_single;
   wire scrub_double = scrub_live && (scrub_addr_side ? scrub_addr_double : scrub_data_double);
