@@ -555,6 +555,11 @@ class AxiMonitor:
         if store.resp and self.on_bus_error is not None:
             self.on_bus_error(cycle, store)
 
+    def describe(self):
+        reads = {rid: [(hex(read.addr), read.cycle) for read in queue] for rid, queue in self.outstanding.items()}
+        return (f"reads outstanding {reads}, writes unanswered {[(hex(s.addr), s.aw_cycle) for s in self.unanswered]}, "
+                f"AW {len(self.aw_queue)} W {len(self.w_queue)} unpaired")
+
     def idle(self):
         return not (self.unanswered or self.aw_queue or self.w_queue
                     or any(self.outstanding.values()))

@@ -1,7 +1,7 @@
 import os
 import random
 from collections import deque
-from dataclasses import fields
+from dataclasses import fields, replace
 
 import cocotb
 from cocotb.clock import Clock
@@ -9,10 +9,11 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from ..model import CoreInputs, CoreModel
 from ..model import lks_model as ref
-from ..model.isa import load_program, run_program
+from ..model.isa import load_program
 from . import access
 from .apb import ApbDriver
 from .axi_ram import AxiMonitor, AxiRam
+from .reference import run_reference
 
 CLOCK_PERIOD_NS = 2.5
 DELAY = ref.DELAY
@@ -136,6 +137,8 @@ class LksEnv:
         self.image = None
         self.previous = []              # (reference model, AXI stores) of each run cut by a reset
         self.check_golden_at = None     # cycle in which the design's golden words are compared
+        self.corruptions = []
+        self.latent_upsets = False      # a core register was upset, so only the golden state is judged
         self.edge_hooks = []            # called with the cycle after the checks of its edge
         self.drive_hooks = []           # called with the cycle before the next cycle is driven
         self._loop = None
@@ -230,7 +233,7 @@ class LksEnv:
                 outputs = side.next if side.next is not None else ref.CoreOutputs()
                 if side.core is not None and hasattr(outputs, "gated"):
                     outputs = outputs.gated(restart[side.prefix])
-                side.drive(outputs)
+                side.drive(self._corrupted(side, cycle + 1, outputs, restart[side.prefix]))
             self.apb.drive(cycle)
             for hook in list(self.drive_hooks):
                 hook(cycle)
@@ -388,6 +391,33 @@ class LksEnv:
         if irq != self.model.irq():
             self.fail(f"cycle {cycle}: irq_o {irq}, expected {self.model.irq()} from IRQ_STATUS and IRQ_ENABLE")
 
+    # OUTPUT CORRUPTION
+
+    def corrupt(self, side, name, mask, when):
+        """XORs mask into one output of the main or shadow core in the first driven cycle for
+        which when(cycle, outputs, restart) holds; a valid is inverted. Payloads only while the
+        core runs, since the core model keeps its own handshakes. Returns the record, whose
+        cycle is set when it is applied."""
+        record = {"side": side, "name": name, "mask": mask, "when": when, "cycle": None, "before": None}
+        self.corruptions.append(record)
+        return record
+
+    def _corrupted(self, side, cycle, outputs, restart):
+        for record in self.corruptions:
+            if record["cycle"] is not None or record["side"] != side.prefix:
+                continue
+            if not record["when"](cycle, outputs, restart):
+                continue
+            outputs = replace(outputs)
+            value = getattr(outputs, record["name"])
+            record["before"] = value
+            if isinstance(value, bool):
+                setattr(outputs, record["name"], not value)
+            else:
+                setattr(outputs, record["name"], value ^ record["mask"])
+            record["cycle"] = cycle
+        return outputs
+
     # HOOKS FROM THE AXI MONITOR AND THE APB DRIVER
 
     def _io_read(self, cycle, read):
@@ -485,27 +515,31 @@ class LksEnv:
         self.initial = self.ram.memory.copy()
 
     def quiet(self):
-        return (not self.model.entries and self.monitor.idle() and self.model.running
-                and self.restart_started is None)
+        monitor = self.monitor
+        writes_idle = not (monitor.unanswered or monitor.aw_queue or monitor.w_queue)
+        return not self.model.entries and writes_idle and self.model.running and self.restart_started is None
 
     async def run_to_finish(self, limit=100_000):
-        await self.until(lambda: self.finished is not None, limit, "the finisher store")
-        await self.until(self.quiet, 500, "an empty store buffer and idle AXI after the finisher store")
+        try:
+            await self.until(lambda: self.finished is not None, limit, "the finisher store")
+        except LksFailure as error:
+            self.fail(f"{error}: {self.summary()}, last equal retirement "
+                      f"{self.model.retired[-1][1].rt_pc if self.model.retired else None:#x}")
+        try:
+            await self.until(self.quiet, 500, "an empty store buffer and idle AXI after the finisher store")
+        except LksFailure as error:
+            model = self.model
+            entries = [(hex(e.addr), e.accepted, e.confirmed) for e in list(model.entries)[:4]]
+            self.fail(f"{error}: reference model running {model.running}, uncommitted entries {entries}, "
+                      f"AXI {self.monitor.describe()}, restart from {self.restart_started}, "
+                      f"flags {[(f.cycle, f.code) for f in model.flags]}")
         self.check_golden_at = self.cycle + 2
         await self.until(lambda: getattr(self, "golden_compared", None) is not None, 10,
                          "the golden word comparison")
 
     def isa_reference(self):
-        """The program on the instruction-set model alone, with every interrupt that the pair took
-        replayed before the same retirement."""
-        taken = {}
-        for number, (_, record) in enumerate(self.model.retired):
-            if record.rt_trap and record.rt_cause >> 31:
-                taken[number] = record.rt_cause & 0x1F
-        def lines(number):
-            cause = taken.get(number)
-            return (cause == 11, cause == 7, cause == 3)
-        return run_program(self.program, boot_addr=self.boot_addr, lines=lines if taken else None)
+        """The program on the instruction-set model alone, with a fresh I/O device."""
+        return run_reference(self.program, self.boot_addr)
 
     def check_program(self, reference=None, stores_from=None):
         """Final registers, golden state, memory and AXI store list against the instruction-set run."""
@@ -514,16 +548,21 @@ class LksEnv:
             self.fail(f"the instruction-set run of {self.program} did not reach the finisher")
         problems = []
 
-        # stores on AXI
+        # stores on AXI; data that depends on timing is compared by address and strobe alone
+        timed = set()
+        for start, end in reference.timing_ranges:
+            timed.update(range(start & ~3, end, 4))
+
         def key(store):
             mask = sum(0xFF << (8 * lane) for lane in range(4) if store.be >> lane & 1)
-            return (store.addr, store.be, store.data & mask)
+            return (store.addr, store.be, None if store.addr in timed else store.data & mask)
         expected = [key(store) for store in reference.stores]
         seen = self.monitor.store_keys() if stores_from is None else stores_from
+        seen = [(addr, strobe, None if addr in timed else data) for addr, strobe, data in seen]
         if seen != expected:
             problems.append(_list_difference("AXI store list", seen, expected))
         committed = self.model.committed_stores()
-        if committed != seen[:len(committed)] or len(committed) != len(self.monitor.stores):
+        if committed != self.monitor.store_keys():
             problems.append(_list_difference("reference model's committed stores against AXI",
                                              committed, self.monitor.store_keys()))
 
@@ -537,21 +576,22 @@ class LksEnv:
                     problems.append(f"golden x{index} {golden.gprs[index]:#010x}, instruction-set model "
                                     f"{reference.x[index]:#010x}")
             for csr, value in reference.csr.items():
+                # a program with timing-dependent results may also retire a timing-dependent count
+                if reference.timing_ranges and csr in (ref.CSR_MINSTRET, ref.CSR_MINSTRETH):
+                    continue
                 if golden.csrs[csr] != value:
                     problems.append(f"golden CSR {csr:#05x} {golden.csrs[csr]:#010x}, instruction-set model "
                                     f"{value:#010x}")
             if golden.npc != reference.pc:
                 problems.append(f"golden next pc {golden.npc:#010x}, instruction-set model {reference.pc:#010x}")
         state = self.main.core.arch_state()
-        for index in range(1, 32):
+        for index in range(1, 32 if not self.latent_upsets else 1):
             if state.x[index] != reference.x[index]:
                 problems.append(f"main core x{index} {state.x[index]:#010x}, instruction-set model "
                                 f"{reference.x[index]:#010x}")
 
         # memory
-        skip = {FINISHER}
-        for start, end in reference.timing_ranges:
-            skip.update(range(start & ~3, end, 4))
+        skip = {FINISHER} | timed
         theirs = reference.memory
         mine = self.ram.memory
         other = type(mine)()
@@ -566,7 +606,23 @@ class LksEnv:
         model = self.model
         return (f"seed {self.seed}: {self.cycle} cycles, {len(model.retired)} equal retirements, "
                 f"{len(self.monitor.stores)} stores and {len(self.monitor.reads)} reads on AXI, "
-                f"{len(model.rollbacks())} rollbacks, fatal {model.fatal}")
+                f"{len(model.rollbacks())} rollbacks, fatal {model.fatal}, sources "
+                f"{[(flag.cycle, flag.code, hex(flag.addr)) for flag in model.flags[:8]]}, resumes {self.resumes[:8]}")
+
+    def check_store_prefix(self, reference=None):
+        """After a fatal error: the stores on AXI are the committed ones in order, and a prefix
+        of the program's stores."""
+        reference = reference or self.isa_reference()
+        seen = self.monitor.store_keys()
+        committed = self.model.committed_stores()
+        program = []
+        for store in reference.stores:
+            mask = sum(0xFF << (8 * lane) for lane in range(4) if store.be >> lane & 1)
+            program.append((store.addr, store.be, store.data & mask))
+        if seen != committed[:len(seen)]:
+            self.fail(_list_difference("AXI stores against the committed stores", seen, committed))
+        if seen != program[:len(seen)]:
+            self.fail(_list_difference("AXI stores against the program's stores", seen, program))
 
     async def check_registers(self, skip=()):
         """Reads every register and compares it with the reference model."""
@@ -590,4 +646,4 @@ def _list_difference(what, seen, expected):
 
 def _store_text(key):
     addr, strobe, data = key
-    return f"{addr:#010x}/{strobe:#x}/{data:#010x}"
+    return f"{addr:#010x}/{strobe:#x}/" + ("timed" if data is None else f"{data:#010x}")

@@ -1,8 +1,8 @@
 import os
+import random
 from pathlib import Path
 
-import cocotb
-
+from lks.model import Timing
 from lks.tb.env import LksEnv, seed_from_environment
 
 REPOSITORY = Path(__file__).resolve().parents[3]
@@ -18,6 +18,13 @@ def case_path(name):
 
 def seed_for(salt, default=1):
     return seed_from_environment(default) * 7919 + salt
+
+
+def steady(seed):
+    """Core timing without random stalls. The core model draws its stalls from the instruction
+    stream, so after an upset the two cores' draws part and the pair would never agree again;
+    upset tests use this timing."""
+    return Timing(fetch_depth=random.Random(f"depth-{seed}").randint(1, 4))
 
 
 async def started(dut, name=None, seed=1, io=False, **options):
