@@ -21,6 +21,7 @@ module rgv_lks_ckpt (
     rd_idx_i,
     rd_data_o,
     npc_o,
+    rd_ue_o,
     ue_o,
     corrected_o
 );
@@ -59,6 +60,7 @@ module rgv_lks_ckpt (
   output wire [LKS_XLEN-1:0] rd_data_o;
 
   output wire [LKS_XLEN-1:0] npc_o;
+  output wire rd_ue_o;  // the restore read of this cycle is uncorrectable
   output wire ue_o;
   output wire corrected_o;
 
@@ -142,24 +144,26 @@ module rgv_lks_ckpt (
 
   wire [PEND_W-1:0] ckpt_pend;
   wire ckpt_count_bad = ckpt_lo_single || ckpt_lo_double || ckpt_hi_single || ckpt_hi_double;
-  wire [PEND_W:0] ckpt_step = {1'b0, ckpt_pend} + {{PEND_W{1'b0}}, ckpt_count};
   wire ckpt_set_lo = ckpt_csr_write && ckpt_csr_minstret;
   wire ckpt_set_hi = ckpt_csr_write && ckpt_csr_minstreth;
-  wire ckpt_count_write = (ckpt_step != {(PEND_W + 1) {1'b0}}) || ckpt_set_lo || ckpt_set_hi;
+  wire ckpt_count_write = ckpt_pend != {PEND_W{1'b0}} || ckpt_count || ckpt_set_lo || ckpt_set_hi;
 
+  // The count of this cycle's event arrives late, so both sums are built from the
+  // stored words and the held count, encoded, and only then selected by it.
   wire [2*LKS_XLEN-1:0] ckpt_count_raw = {
     word[LKS_GOLD_MINSTRETH][LKS_XLEN-1:0], word[LKS_GOLD_MINSTRET][LKS_XLEN-1:0]
   };
-  wire [2*LKS_XLEN-1:0] ckpt_count_sum = ckpt_count_raw
-      + {{(2 * LKS_XLEN - PEND_W - 1) {1'b0}}, ckpt_step};
-  wire [2*LKS_XLEN-1:0] ckpt_count_base = ckpt_count_bad ?
-      {ckpt_hi_fixed, ckpt_lo_fixed} : ckpt_count_sum;
-  wire [LKS_XLEN-1:0] ckpt_lo_next = ckpt_count_base[LKS_XLEN-1:0];
-  wire [LKS_XLEN-1:0] ckpt_hi_next = ckpt_count_base[2*LKS_XLEN-1:LKS_XLEN];
+  wire [PEND_W:0] ckpt_step_held = {1'b0, ckpt_pend};
+  wire [PEND_W:0] ckpt_step_more = {1'b0, ckpt_pend} + 1'b1;
+  wire [2*LKS_XLEN-1:0] ckpt_sum_held = ckpt_count_raw
+      + {{(2 * LKS_XLEN - PEND_W - 1) {1'b0}}, ckpt_step_held};
+  wire [2*LKS_XLEN-1:0] ckpt_sum_more = ckpt_count_raw
+      + {{(2 * LKS_XLEN - PEND_W - 1) {1'b0}}, ckpt_step_more};
 
   // held-back increments saturate, which only a second upset can reach
   wire [PEND_W-1:0] ckpt_pend_next = !ckpt_count_bad ? {PEND_W{1'b0}}
-      : ckpt_step[PEND_W] ? {PEND_W{1'b1}} : ckpt_step[PEND_W-1:0];
+      : !ckpt_count ? ckpt_pend
+      : ckpt_step_more[PEND_W] ? {PEND_W{1'b1}} : ckpt_step_more[PEND_W-1:0];
 
   // The checkers compare the copies themselves, so the disagreement flag is left open.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -175,26 +179,61 @@ module rgv_lks_ckpt (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [LKS_WORD_W-1:0] ckpt_lo_count_word;
-  wire [LKS_WORD_W-1:0] ckpt_hi_count_word;
+  wire [LKS_WORD_W-1:0] ckpt_lo_held_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_held_word;
+  wire [LKS_WORD_W-1:0] ckpt_lo_more_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_more_word;
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
-  ) u_enc_lo (
-      .data_i(ckpt_lo_next),
-      .word_o(ckpt_lo_count_word)
+  ) u_enc_lo_held (
+      .data_i(ckpt_sum_held[LKS_XLEN-1:0]),
+      .word_o(ckpt_lo_held_word)
   );
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
-  ) u_enc_hi (
-      .data_i(ckpt_hi_next),
-      .word_o(ckpt_hi_count_word)
+  ) u_enc_hi_held (
+      .data_i(ckpt_sum_held[2*LKS_XLEN-1:LKS_XLEN]),
+      .word_o(ckpt_hi_held_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_lo_more (
+      .data_i(ckpt_sum_more[LKS_XLEN-1:0]),
+      .word_o(ckpt_lo_more_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_hi_more (
+      .data_i(ckpt_sum_more[2*LKS_XLEN-1:LKS_XLEN]),
+      .word_o(ckpt_hi_more_word)
+  );
+
+  wire [LKS_WORD_W-1:0] ckpt_lo_fixed_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_fixed_word;
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_lo_fixed (
+      .data_i(ckpt_lo_fixed),
+      .word_o(ckpt_lo_fixed_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_hi_fixed (
+      .data_i(ckpt_hi_fixed),
+      .word_o(ckpt_hi_fixed_word)
   );
 
   // A CSR write of either half stores the written word as it came from the compare.
-  wire [LKS_WORD_W-1:0] ckpt_lo_word = ckpt_set_lo ? rt_csr_word_i : ckpt_lo_count_word;
-  wire [LKS_WORD_W-1:0] ckpt_hi_word = ckpt_set_hi ? rt_csr_word_i : ckpt_hi_count_word;
+  wire [LKS_WORD_W-1:0] ckpt_lo_word = ckpt_set_lo ? rt_csr_word_i
+      : ckpt_count_bad ? ckpt_lo_fixed_word : ckpt_count ? ckpt_lo_more_word : ckpt_lo_held_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_word = ckpt_set_hi ? rt_csr_word_i
+      : ckpt_count_bad ? ckpt_hi_fixed_word : ckpt_count ? ckpt_hi_more_word : ckpt_hi_held_word;
 
   // SCRUB
   // A word is read in a cycle without a write and its correction is written
@@ -354,6 +393,7 @@ module rgv_lks_ckpt (
 
   assign ue_o = (ckpt_scrub_valid_q && ckpt_scrub_double) || (ckpt_rd_valid_q && ckpt_rd_double)
       || ckpt_count_double;
+  assign rd_ue_o = ckpt_rd_valid_q && ckpt_rd_double;
   assign corrected_o = |ckpt_scrub_we || ckpt_count_fixed;
 
 endmodule

@@ -16,6 +16,7 @@ module rgv_lks_rec (
     regs_retry_limit_i,
     ckpt_npc_i,
     ckpt_rd_data_i,
+    ckpt_rd_ue_i,
     ckpt_ue_i,
     stb_ue_i,
     axi_drained_i,
@@ -74,6 +75,7 @@ module rgv_lks_rec (
   // golden state and memory side
   input wire [LKS_XLEN-1:0] ckpt_npc_i;
   input wire [LKS_XLEN-1:0] ckpt_rd_data_i;
+  input wire ckpt_rd_ue_i;
   input wire ckpt_ue_i;
   input wire stb_ue_i;
   input wire axi_drained_i;
@@ -197,8 +199,22 @@ module rgv_lks_rec (
   wire rec_retry_out = rec_retry >= regs_retry_limit_i;
   wire rec_fatal_retry = rec_take && rec_retry_out;
   wire rec_fatal_io = rec_take && rec_io_window;
-  wire rec_fatal_golden = ckpt_ue_i && !rec_fatal;
-  wire rec_fatal_stb = stb_ue_i && !rec_fatal;
+  // Uncorrectable words come out of deep decoders, so they are registered before
+  // they raise the fatal error, one cycle later. A word that stays bad is found again.
+  reg  rec_golden_ue_q;
+  reg  rec_stb_ue_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_golden_ue_q <= 1'b0;
+      rec_stb_ue_q <= 1'b0;
+    end else begin
+      rec_golden_ue_q <= ckpt_ue_i;
+      rec_stb_ue_q <= stb_ue_i;
+    end
+  end
+
+  wire rec_fatal_golden = rec_golden_ue_q && !rec_fatal;
+  wire rec_fatal_stb = rec_stb_ue_q && !rec_fatal;
   wire rec_raise = rec_fatal_retry || rec_fatal_io || rec_fatal_golden || rec_fatal_stb;
   wire rec_rollback = rec_take && !rec_raise;
 
@@ -216,8 +232,13 @@ module rgv_lks_rec (
 
   // RESTORE PROGRESS
   wire rec_reading_last = rec_idx >= LAST_WORD;
-  wire rec_resume = rec_restore && rec_reading_last && !rec_wr_valid && axi_drained_i
-      && !rec_take && !rec_raise;
+  // The resume drives a port, so only sources that leave a register are allowed to
+  // hold it back: a mismatch, a parity error, a forced mismatch and an uncorrectable
+  // next pc. The store-order check and the other uncorrectable words need a
+  // retirement or a deep decode, and none of them can arise in the resume cycle
+  // without a fault beside the one being recovered.
+  wire rec_hold = cmp_mismatch_i || axi_parity_err_i || regs_force_i || ckpt_rd_ue_i;
+  wire rec_resume = rec_restore && rec_reading_last && !rec_wr_valid && axi_drained_i && !rec_hold;
 
   // NEXT STATE
   always @* begin

@@ -37,6 +37,8 @@ module rgv_lks_regs (
 
   localparam integer CNT_W = 32;
   localparam [CNT_W-1:0] CNT_TOP = {CNT_W{1'b1}};
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam [CNT_W-1:0] CNT_TWO = 2;
 
   input wire clk_i;
   input wire rst_ni;
@@ -176,13 +178,19 @@ module rgv_lks_regs (
   wire regs_src_retire = rec_src_log_i
       && (rec_src_i == LKS_SRC_RETIRE || rec_src_i == LKS_SRC_STORE_ORDER);
 
-  function automatic [CNT_W-1:0] saturate_add;
+  // Increments are built from the counters alone and the late events only
+  // select them, so an event does not ride the carry chain.
+  function automatic [CNT_W-1:0] plus_one;
     input [CNT_W-1:0] count;
-    input [1:0] step;
-    reg [CNT_W:0] sum;
     begin
-      sum = {1'b0, count} + {{(CNT_W - 1) {1'b0}}, step};
-      saturate_add = sum[CNT_W] ? CNT_TOP : sum[CNT_W-1:0];
+      plus_one = (count == CNT_TOP) ? CNT_TOP : count + CNT_ONE;
+    end
+  endfunction
+
+  function automatic [CNT_W-1:0] plus_two;
+    input [CNT_W-1:0] count;
+    begin
+      plus_two = (count >= CNT_TOP - CNT_ONE) ? CNT_TOP : count + CNT_TWO;
     end
   endfunction
 
@@ -205,32 +213,34 @@ module rgv_lks_regs (
       if (regs_write && hit_cnt_fetch) begin
         regs_cnt_fetch_q <= {CNT_W{1'b0}};
       end else begin
-        regs_cnt_fetch_q <= saturate_add(regs_cnt_fetch_q, {1'b0, regs_src_fetch});
+        regs_cnt_fetch_q <= regs_src_fetch ? plus_one(regs_cnt_fetch_q) : regs_cnt_fetch_q;
       end
       if (regs_write && hit_cnt_data) begin
         regs_cnt_data_q <= {CNT_W{1'b0}};
       end else begin
-        regs_cnt_data_q <= saturate_add(regs_cnt_data_q, {1'b0, regs_src_data});
+        regs_cnt_data_q <= regs_src_data ? plus_one(regs_cnt_data_q) : regs_cnt_data_q;
       end
       if (regs_write && hit_cnt_retire) begin
         regs_cnt_retire_q <= {CNT_W{1'b0}};
       end else begin
-        regs_cnt_retire_q <= saturate_add(regs_cnt_retire_q, {1'b0, regs_src_retire});
+        regs_cnt_retire_q <= regs_src_retire ? plus_one(regs_cnt_retire_q) : regs_cnt_retire_q;
       end
       if (regs_write && hit_cnt_rollback) begin
         regs_cnt_rollback_q <= {CNT_W{1'b0}};
       end else begin
-        regs_cnt_rollback_q <= saturate_add(regs_cnt_rollback_q, {1'b0, rec_rollback_i});
+        regs_cnt_rollback_q <= rec_rollback_i ? plus_one(regs_cnt_rollback_q) : regs_cnt_rollback_q;
       end
       if (regs_write && hit_cnt_corrected) begin
         regs_cnt_corrected_q <= {CNT_W{1'b0}};
       end else begin
-        regs_cnt_corrected_q <= saturate_add(regs_cnt_corrected_q, regs_corrected_count);
+        regs_cnt_corrected_q <= (regs_corrected_count == 2'd2) ? plus_two(regs_cnt_corrected_q) :
+            (regs_corrected_count == 2'd1) ? plus_one(regs_cnt_corrected_q) : regs_cnt_corrected_q;
       end
       if (regs_write && hit_cnt_bus_error) begin
         regs_cnt_bus_error_q <= {CNT_W{1'b0}};
       end else begin
-        regs_cnt_bus_error_q <= saturate_add(regs_cnt_bus_error_q, {1'b0, regs_bus_error});
+        regs_cnt_bus_error_q <= regs_bus_error ? plus_one(regs_cnt_bus_error_q) :
+            regs_cnt_bus_error_q;
       end
     end
   end

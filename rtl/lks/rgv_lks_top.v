@@ -321,6 +321,7 @@ module rgv_lks_top (
 
   wire [LKS_XLEN-1:0] ckpt_rd_data;
   wire [LKS_XLEN-1:0] ckpt_npc;
+  wire ckpt_rd_ue;
   wire ckpt_ue;
   wire ckpt_corrected;
 
@@ -614,6 +615,7 @@ module rgv_lks_top (
       .rd_idx_i(rec_rd_idx),
       .rd_data_o(ckpt_rd_data),
       .npc_o(ckpt_npc),
+      .rd_ue_o(ckpt_rd_ue),
       .ue_o(ckpt_ue),
       .corrected_o(ckpt_corrected)
   );
@@ -636,6 +638,7 @@ module rgv_lks_top (
       .regs_retry_limit_i(regs_retry_limit),
       .ckpt_npc_i(ckpt_npc),
       .ckpt_rd_data_i(ckpt_rd_data),
+      .ckpt_rd_ue_i(ckpt_rd_ue),
       .ckpt_ue_i(ckpt_ue),
       .stb_ue_i(stb_ue),
       .axi_drained_i(axi_drained),
