@@ -16,30 +16,31 @@ set port_max [expr {0.3 * $clock_period}]
 set input_min 50
 set output_min -50
 
-proc port_delays {ports max min_in min_out} {
-  set inputs [get_ports -quiet -filter "direction == in" $ports]
-  set outputs [get_ports -quiet -filter "direction == out" $ports]
-  if {[llength $inputs] > 0} {
-    set_input_delay -max $max -clock core_clk $inputs
-    set_input_delay -min $min_in -clock core_clk $inputs
-  }
-  if {[llength $outputs] > 0} {
-    set_output_delay -max $max -clock core_clk $outputs
-    set_output_delay -min $min_out -clock core_clk $outputs
-  }
+proc port_delays {inputs outputs max min_in min_out} {
+  set_input_delay -max $max -clock core_clk $inputs
+  set_input_delay -min $min_in -clock core_clk $inputs
+  set_output_delay -max $max -clock core_clk $outputs
+  set_output_delay -min $min_out -clock core_clk $outputs
 }
 
 # cores
-port_delays [get_ports {main_* shadow_*}] $port_max $input_min $output_min
+port_delays [get_ports {main_*_i shadow_*_i}] [get_ports {main_*_o shadow_*_o main_rst_no shadow_rst_no}] \
+  $port_max $input_min $output_min
 
 # AXI4 manager
-port_delays [get_ports {m_axi_*}] $port_max $input_min $output_min
+set axi_inputs [get_ports {m_axi_awready m_axi_wready m_axi_bid m_axi_bresp m_axi_bvalid m_axi_arready
+  m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid}]
+set axi_outputs [get_ports {m_axi_aw* m_axi_wdata m_axi_wstrb m_axi_wlast m_axi_wvalid m_axi_bready m_axi_ar*
+  m_axi_rready}]
+port_delays $axi_inputs [delete_from_list $axi_outputs [get_ports {m_axi_awready m_axi_arready}]] \
+  $port_max $input_min $output_min
 
 # APB4 subordinate
-port_delays [get_ports {s_apb_*}] $port_max $input_min $output_min
+port_delays [get_ports {s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata s_apb_pstrb s_apb_pprot}] \
+  [get_ports {s_apb_pready s_apb_prdata s_apb_pslverr}] $port_max $input_min $output_min
 
 # interrupt lines, boot address and the block's own event outputs
-port_delays [get_ports {irq_* boot_addr_i fatal_o}] $port_max $input_min $output_min
+port_delays [get_ports {irq_*_i boot_addr_i}] [get_ports {irq_o fatal_o}] $port_max $input_min $output_min
 
 # RESET
 # The integrator releases rst_ni from a synchronizer flop on this clock, so it arrives as that
