@@ -185,6 +185,10 @@ Events from the compare are valid in the cycle named in the interface specificat
      - rec
      - ckpt
      - the first cycle out of reset, in which the golden next pc takes ``boot_addr_i``
+   * - ``ckpt_rd_ue``
+     - ckpt
+     - rec
+     - the restore read of this cycle is uncorrectable, which holds back the resume
    * - ``regs_io_en``, ``regs_io_base``, ``regs_io_mask``, ``regs_retry_limit``
      - regs
      - axi, rec
@@ -288,9 +292,9 @@ The reset value is the restore phase at word 0 with the boot bit set. A rollback
      - m + 43
      - 42
 
-The next pc is read through the same port as the other words, so an uncorrectable next pc is found before the resume. The resume waits while ``axi_drained`` is low, re-reading the next pc every cycle, and is held back in a cycle in which a rollback source is flagged or a fatal error is raised, so that it is always the last cycle of the restart. ``rs_wr_data_o`` and ``rs_pc_o`` are both the corrected restore read, and ``rs_wr_addr_o`` is decoded from the voted write index. With memory answering within 8 cycles the drain ends long before m + 42, so the first fetch comes 43 cycles after the mismatch is flagged.
+The next pc is read through the same port as the other words, so an uncorrectable next pc is found before the resume (``ckpt_rd_ue``). The resume waits while ``axi_drained`` is low, re-reading the next pc every cycle. It drives a port, so it is held back only by the sources that leave a register: a mismatch, a parity error, a forced mismatch and ``ckpt_rd_ue``. A store-order error or another uncorrectable word in the resume cycle would need a fault beside the one being recovered, and then the core sees its restart continue after the resume. ``rs_wr_data_o`` and ``rs_pc_o`` are both the corrected restore read, and ``rs_wr_addr_o`` is decoded from the voted write index. With memory answering within 8 cycles the drain ends long before m + 42, so the first fetch comes 43 cycles after the mismatch is flagged.
 
-Any rollback source is taken unless the fatal error is already raised. Taken with the retry count at or above ``RETRY_LIMIT``, or while an I/O read is open (from the cycle ``axi_io_open`` pulses until the next equal retirement event without a source in its cycle), it raises the fatal error instead. ``ckpt_ue`` and ``stb_ue`` raise it too. The fatal error sets the fatal phase and its cause from the next cycle, the lowest code winning, and flips the epoch so that no older event takes effect. An equal retirement event without a source in its cycle clears the retry count.
+Any rollback source is taken unless the fatal error is already raised. Taken with the retry count at or above ``RETRY_LIMIT``, or while an I/O read is open (from the cycle ``axi_io_open`` pulses until the next equal retirement event without a source in its cycle), it raises the fatal error instead. ``ckpt_ue`` and ``stb_ue`` come from deep decoders and are registered first, so they raise it one cycle after they are found and the fatal error is seen two cycles after. The fatal error sets the fatal phase and its cause from the next cycle, the lowest code winning, and flips the epoch so that no older event takes effect. An equal retirement event without a source in its cycle clears the retry count.
 
 The interrupt lines are registered once and passed to the main core only in the run phase.
 
@@ -462,6 +466,9 @@ Upsets in the control side
      - ``output_corrupted`` in ``make lks-test-top-recovery`` corrupts a core output for one cycle, which reaches the same registers
    * - core reset chain (``u_rstdly``)
      - the shadow core is reset for one cycle in mid-run. Its outputs differ and the pair rolls back, but its mcycle now differs from the main core's, so a program that reads mcycle rolls back until the retry limit raises the fatal error
+     - none
+   * - registered uncorrectable flags in the sequencer
+     - a spurious fatal error, or a fatal error one scrub round later, when the bad word is found again
      - none
    * - golden scrub pointer, index and word copy
      - the scrub visits words in another order, or writes back the word it read with one spurious count
