@@ -12,6 +12,7 @@ LKS_CASES_BUILD := $(CURDIR)/$(BUILD)/lks-cases
 	lks-model lks-mutants lks-synth
 
 # LINT
+# The bound checkers are modules of their own, which Verilator counts as further tops (MULTITOP).
 lks-lint:
 	verilator --lint-only -Wall -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) --top-module $(LKS_TOP)
 	verilator --lint-only -Wall -Wno-MULTITOP -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) -F $(LKS_CHECKERS_F) --top-module $(LKS_TOP)
