@@ -232,12 +232,15 @@ module rgv_lks_stb (
   // EVENTS
   // A store retirement needs its entry confirmed, now or in this cycle. The
   // check takes the data event before the rollback gate, because the gate
-  // itself depends on the result.
+  // itself depends on the result. States fall in age order, so a pending
+  // entry at the commit pointer is also the one that a data event confirms,
+  // which keeps the pointer compare off this path into the recovery unit.
   wire events_on = !rec_src_any_i && !rec_stop_i;
   wire confirm_pending = stb_state[stb_confirm] == LKS_STB_PENDING;
   wire confirm_raw = cmp_data_ev_i && cmp_data_we_i && confirm_pending;
-  wire commit_ready = (stb_state[stb_commit] == LKS_STB_CONFIRMED) ||
-      (confirm_raw && stb_confirm == stb_commit);
+  wire [LKS_STB_STATE_W-1:0] commit_state = stb_state[stb_commit];
+  wire commit_ready = commit_state == LKS_STB_CONFIRMED ||
+      (cmp_data_ev_i && cmp_data_we_i && commit_state == LKS_STB_PENDING);
   wire commit_raw = cmp_retire_ev_i && cmp_rt_store_i;
 
   wire confirm_now = confirm_raw && events_on;
