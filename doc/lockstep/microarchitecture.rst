@@ -339,7 +339,7 @@ Lookup
 
 The lookup runs in the first cycle that a read is offered on AR, on the voted AR payload's word address and byte enables. The AXI manager also passes ``axi_lu_older``, the entries that were in use when the read was accepted, with every entry freed since then removed. Only those entries take part, so a store accepted after a load on the same port is never forwarded to it. For each entry we compare the raw address bits and check the address word. An entry whose address word fails its check hits every read. The youngest overlapping entry is found by scanning the ring back from the tail.
 
-The result is registered: kind (miss, forward or partial), the overlapping entries, the youngest entry's raw data word and the read's byte enables. The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. We estimate the lookup cycle at about 20 logic levels (vote, 30-bit compare, overlap, youngest select, cover test and the result multiplexer). This is an estimate, not a synthesis result.
+The result is registered: kind (miss, forward or partial), the overlapping entries, the youngest entry's raw data word and the read's byte enables. The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. The lookup cycle holds the vote, the 30-bit compare, the overlap, the youngest select, the cover test and the result multiplexer. In the synthesis of the top (``make lks-synth``, stage store buffer) it is not the store buffer's worst path, which is the send's write-back.
 
 The store's request parity (over word address, byte enables and data, even) is checked at the encoder's inputs and reported as ``stb_parity_err``.
 
