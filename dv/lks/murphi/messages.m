@@ -1,11 +1,3 @@
--- Release and rollback rules of the lockstep controller, at the level of messages.
---
--- The program is four instructions: S0 stores both lanes of word A, S1 stores its low lane,
--- then a load of word A (its lanes are chosen at the start) and an I/O load. The compare
--- delivers its events in the order of the main core's outputs. Up to NFAULT faults: a bad
--- store request, a bad retirement or a rollback source of its own at any time. The retry
--- limit is 0 or 1.
-
 const
   NINSN: 4;
   NSTORE: 2;
@@ -13,7 +5,7 @@ const
   NEVENT: 6;
   NBEAT: 3;
   NFAULT: 2;
-  LOAD: 2;
+  LOAD: 2;                                -- S0, S1, the load, the I/O load
   IO: 3;
 
 type

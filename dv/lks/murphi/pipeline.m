@@ -1,9 +1,3 @@
--- The store buffer, the read path and the recovery sequencer, one rule firing a clock cycle.
---
--- Same program as the message model: S0 stores both lanes of word A, S1 its low lane, a load
--- of word A with lanes chosen at the start, and an I/O load. Every register is computed from
--- the values of the cycle before (o), as in the RTL. The restore is cut to NRESTORE writes.
-
 const
   D: 2;
   NSTAGE: 4;                              -- D + 2 cycles from output to event
@@ -11,9 +5,9 @@ const
   NSTORE: 2;
   NENTRY: 8;
   NBEAT: 3;
-  NRESTORE: 2;
+  NRESTORE: 2;                            -- restore writes, 40 in the design
   NFAULT: 2;
-  LOAD: 2;
+  LOAD: 2;                                -- S0, S1, the load, the I/O load
   IO: 3;
 
 type
@@ -262,6 +256,7 @@ var p: ptr_t;
 var k: store_t;
 var who: read_t;
 begin
+  -- every register is computed from the values of the cycle before
   o := s;
   running := o.rec = S_RUN;
 

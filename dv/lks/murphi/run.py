@@ -41,7 +41,8 @@ def check(model, source, build):
     explored = re.search(r"(\d+) states, (\d+) rules fired", step.stdout)
     clean = re.search(r"^\s*No error found\.", step.stdout, re.MULTILINE)
     if step.returncode != 0 or not clean or not explored:
-        failure = re.search(r"error trace for the error:\s*\n\s*\n\s*(.+)", step.stdout)
+        failure = re.search(r"error trace for the error:\s*\n\s*\n\s*(.+)", step.stdout) or re.search(
+            r"(liveness property .* violated)", step.stdout)
         reason = failure.group(1).strip() if failure else f"exit code {step.returncode}, no summary"
         return False, f"{reason} (trace in {log})"
     return True, f"{explored.group(1)} states, {explored.group(2)} rules fired, {seconds:.1f} s"
