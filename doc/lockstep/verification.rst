@@ -178,6 +178,8 @@ Checks
    * - no deadlock: from every state the program can finish, or the fatal error can settle with nothing left on AXI
      - liveness
 
+The check at the end applies to runs that finish. After the fatal error, committed stores that were not yet sent are never written, as the interface specification requires.
+
 Results
 ~~~~~~~
 
@@ -191,11 +193,11 @@ Results
    * - messages
      - 211899
      - 537317
-     - 4.1 s
+     - 4.6 s
    * - pipeline
      - 220072
      - 891627
-     - 104.7 s
+     - 112.3 s
 
 Measured by ``make lks-model`` on two threads. Each check was shown to fail on a deliberate test bug applied to a copy of a model, never to the models themselves:
 
@@ -218,8 +220,8 @@ Measured by ``make lks-model`` on two threads. Each check was shown to fail on a
      - messages
      - a load missed the core's latest store
    * - the resume never comes
-     - messages
-     - deadlock
+     - both
+     - deadlock (messages), the liveness check (pipeline)
    * - the events of a source's cycle take effect
      - pipeline
      - entry states disagree with the pointers
