@@ -55,7 +55,7 @@ lks-test-top-%: lks-cases
 	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(CURDIR):$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
 
 # deposits into voted copies and check words break the checkers' no-upset invariants on purpose
-lks-test-top-upsets: LKS_TOP_OPTIONS = +lks_upsets
+lks-test-top-upsets lks-test-top-targets: LKS_TOP_OPTIONS = +lks_upsets
 
 # PROTOCOL MODELS
 # The release and rollback rules in Murphi, outside CI.

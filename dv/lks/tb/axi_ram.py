@@ -411,6 +411,7 @@ class AxiMonitor:
         self.window = window
         self.fail = fail
         self.on_io_read = None
+        self.on_io_read_checks = []
         self.on_bus_error = None
         self.reset()
 
@@ -509,8 +510,11 @@ class AxiMonitor:
     def _on_ar_offer(self, cycle, addr):
         # an I/O read is open from its first cycle on AR, since ARVALID cannot be taken back
         self.ar_offers.append(cycle)
-        if self.window.contains(addr) and self.on_io_read is not None:
-            self.on_io_read(cycle, addr)
+        if self.window.contains(addr):
+            if self.on_io_read is not None:
+                self.on_io_read(cycle, addr)
+            for check in self.on_io_read_checks:
+                check(cycle, addr)
 
     def _on_r(self, cycle):
         rid = self._value("m_axi_rid")

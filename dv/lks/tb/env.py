@@ -95,7 +95,7 @@ class LksEnv:
     rgv_lks_top, with the checks made in every cycle."""
 
     def __init__(self, dut, seed=1, program=None, boot_addr=BOOT_ADDR, timing=None, latency=(0, 0),
-                 write_latency=None, pause_rate=0.0, max_cycles=200_000, stall_cycles=3_000):
+                 write_latency=None, pause_rate=0.0, max_cycles=200_000, stall_cycles=3_000, core_factory=None):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(f"env-{seed}")
@@ -104,6 +104,7 @@ class LksEnv:
         self.timing = timing
         self.max_cycles = max_cycles
         self.stall_cycles = stall_cycles
+        self.core_factory = core_factory
         self.model = ref.LockstepModel(boot_addr)
         self.model.observer = self._retired
         self.ram = AxiRam(dut, seed, latency, write_latency, pause_rate)
@@ -137,6 +138,7 @@ class LksEnv:
         self.image = None
         self.previous = []              # (reference model, AXI stores) of each run cut by a reset
         self.check_golden_at = None     # cycle in which the design's golden words are compared
+        self.reset_apb = []             # APB accesses that start in the first cycle after reset release
         self.corruptions = []
         self.latent_upsets = False      # a core register was upset, so only the golden state is judged
         self.edge_hooks = []            # called with the cycle after the checks of its edge
@@ -174,6 +176,10 @@ class LksEnv:
         await Timer(1, unit="ps")
         self.dut.rst_ni.value = 1
         self.release_cycle = self.cycle + 1
+        if self.reset_apb:
+            self.apb.queue.extend(self.reset_apb)
+            self.reset_apb = []
+            self.apb.drive(self.cycle)
 
     def _enter_reset(self):
         if self.model.flags or self.model.retired or self.monitor.stores:
@@ -285,6 +291,11 @@ class LksEnv:
         self.irq_lines.append(tuple(int(getattr(dut, name).value)
                                     for name in ("irq_external_i", "irq_timer_i", "irq_software_i")))
 
+        # PORTS ACCEPT ONLY WHILE RUNNING
+        running = self.model.running and self.model.run_from is not None and cycle >= self.model.run_from
+        if not running and (main_values["ireq_ready"] or main_values["dreq_ready"]):
+            self.fail(f"cycle {cycle}: a main core port is ready while the controller is not running")
+
         # RESTART, RESTORE AND RESUME
         self._check_restore(cycle, main_values)
 
@@ -326,6 +337,8 @@ class LksEnv:
             hook(cycle)
 
     def _new_core(self):
+        if self.core_factory is not None:
+            return self.core_factory()
         base, mask, enabled = self.io_window
         return CoreModel(seed=self.seed, timing=self.timing, io_base=base, io_mask=mask, io_enable=enabled)
 
@@ -390,6 +403,19 @@ class LksEnv:
         irq = int(self.dut.irq_o.value)
         if irq != self.model.irq():
             self.fail(f"cycle {cycle}: irq_o {irq}, expected {self.model.irq()} from IRQ_STATUS and IRQ_ENABLE")
+
+    # PORT TRACKING
+
+    def track_data_port(self):
+        return self._track("dreq", "drsp")
+
+    def track_fetch_port(self):
+        return self._track("ireq", "irsp")
+
+    def _track(self, request, response):
+        tracker = PortTracker(self, request, response)
+        self.edge_hooks.append(tracker.sample)
+        return tracker
 
     # OUTPUT CORRUPTION
 
@@ -488,6 +514,11 @@ class LksEnv:
     async def write(self, addr, data, strobe=0xF):
         return await self.apb.write(addr, data, strobe)
 
+    def apb_access(self, write, addr, data=0, strobe=0xF):
+        """An access to append to the APB queue from a hook, without waiting for it."""
+        from .apb import ApbAccess
+        return ApbAccess(write, addr, data & 0xFFFFFFFF, strobe)
+
     async def read(self, addr):
         return await self.apb.read(addr)
 
@@ -539,7 +570,7 @@ class LksEnv:
 
     def isa_reference(self):
         """The program on the instruction-set model alone, with a fresh I/O device."""
-        return run_reference(self.program, self.boot_addr)
+        return run_reference(self.program, self.boot_addr, errors=self.ram.slverr | self.ram.decerr)
 
     def check_program(self, reference=None, stores_from=None):
         """Final registers, golden state, memory and AXI store list against the instruction-set run."""
@@ -590,7 +621,7 @@ class LksEnv:
                 problems.append(f"main core x{index} {state.x[index]:#010x}, instruction-set model "
                                 f"{reference.x[index]:#010x}")
 
-        # memory
+        # memory; a store answered with an error wrote nothing in either
         skip = {FINISHER} | timed
         theirs = reference.memory
         mine = self.ram.memory
@@ -647,3 +678,42 @@ def _list_difference(what, seen, expected):
 def _store_text(key):
     addr, strobe, data = key
     return f"{addr:#010x}/{strobe:#x}/" + ("timed" if data is None else f"{data:#010x}")
+
+
+class Access:
+    def __init__(self, accepted, addr, store):
+        self.accepted = accepted
+        self.addr = addr
+        self.store = store
+        self.response = None
+
+
+class PortTracker:
+    """Acceptance and response cycles of the main core's requests on one port."""
+
+    def __init__(self, env, request, response):
+        self.env = env
+        self.request = request
+        self.response = response
+        self.outstanding = deque()
+        self.accesses = []
+
+    @property
+    def loads(self):
+        return [access for access in self.accesses if not access.store and access.response is not None]
+
+    def sample(self, cycle):
+        main = self.env.main
+        inputs, outputs = main.inputs, main.driven
+        if inputs is None or outputs is None:
+            return
+        if inputs.rs_restart:
+            self.outstanding.clear()
+            return
+        if getattr(inputs, f"{self.response}_valid") and self.outstanding:
+            self.outstanding.popleft().response = cycle
+        if getattr(outputs, f"{self.request}_valid") and getattr(inputs, f"{self.request}_ready"):
+            access = Access(cycle, getattr(outputs, f"{self.request}_addr"),
+                            bool(getattr(outputs, "dreq_we", False)) if self.request == "dreq" else False)
+            self.outstanding.append(access)
+            self.accesses.append(access)

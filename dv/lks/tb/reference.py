@@ -1,6 +1,5 @@
-from ..model.hart import Hart, LISTED_CSRS
-from ..model.isa import (FINISH_PASS, MAX_INSTRUCTIONS, IdealMemory, IsaResult, load_program, step,
-                         timing_ranges)
+from ..model.hart import CAUSE_FETCH_FAULT, CAUSE_FETCH_MISALIGNED, Hart, LISTED_CSRS
+from ..model.isa import FINISH_PASS, MAX_INSTRUCTIONS, IdealMemory, IsaResult, Store, load_program, timing_ranges
 from .axi_ram import IO_BASE, IO_SIZE, IoDevice
 
 
@@ -23,7 +22,32 @@ class DeviceMemory(IdealMemory):
         super().write_word(addr, be, data)
 
 
-def run_reference(path, boot_addr, device=None, lines=None, max_instructions=MAX_INSTRUCTIONS):
+def step(hart, ideal, stores, errors):
+    """The core model's instruction-set step, with bus errors on the word addresses in errors:
+    a fetch or load there traps, and a store is reported but leaves memory unchanged."""
+    cause = hart.pending_interrupt()
+    if cause is not None:
+        return hart.take_trap(hart.pc, 0, cause, 0)
+    if hart.pc & 3:
+        return hart.take_trap(hart.pc, 0, CAUSE_FETCH_MISALIGNED, hart.pc)
+    if hart.pc in errors:
+        return hart.take_trap(hart.pc, 0, CAUSE_FETCH_FAULT, hart.pc)
+    current = hart.begin(hart.pc, ideal.read_word(hart.pc))
+    access = current.access
+    data, err = 0, False
+    if access is not None:
+        if access.we:
+            stores.append(Store(access.word_addr, access.be, access.lane_data))
+            if access.word_addr not in errors:
+                ideal.write_word(access.word_addr, access.be, access.lane_data)
+        elif access.word_addr in errors:
+            err = True
+        else:
+            data = ideal.read_word(access.word_addr)
+    return hart.finish(current, data, err)
+
+
+def run_reference(path, boot_addr, device=None, lines=None, errors=(), max_instructions=MAX_INSTRUCTIONS):
     """The program on the instruction-set model alone, as the core model's run_program, with the
     I/O device in its memory: the device's interrupt drives the external line at once.
     lines(n) adds (external, timer, software) levels before record n."""
@@ -38,7 +62,7 @@ def run_reference(path, boot_addr, device=None, lines=None, max_instructions=MAX
         hart.mcycle = count
         external, timer, software = lines(count) if lines else (False, False, False)
         hart.set_lines(external or device.irq, timer, software or ideal.msip)
-        record = step(hart, ideal, result.stores)
+        record = step(hart, ideal, result.stores, set(errors))
         result.records.append(record)
         if ideal.finish is not None:
             result.finished = True

@@ -27,12 +27,15 @@ def steady(seed):
     return Timing(fetch_depth=random.Random(f"depth-{seed}").randint(1, 4))
 
 
-async def started(dut, name=None, seed=1, io=False, **options):
+async def started(dut, name=None, seed=1, io=False, prepare=None, **options):
     """An environment with the program loaded, out of reset; the I/O window covers the CLINT and
-    the I/O device when io is set, written during the boot restore."""
+    the I/O device when io is set, written during the boot restore. prepare(env) runs after the
+    program is loaded and before reset."""
     env = LksEnv(dut, seed=seed, **options)
     if name is not None:
         env.load(case_path(name))
+    if prepare is not None:
+        prepare(env)
     await env.start()
     if io:
         await env.set_io_window(0x02000000, 0xFF000000)

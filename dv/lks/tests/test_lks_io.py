@@ -1,0 +1,97 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from lks.model import lks_model as ref
+from lks_case import seed_for, started, steady
+
+
+async def finish(env):
+    await env.run_to_finish()
+    env.check_program()
+    await env.check_registers()
+
+
+def io_read_order(env):
+    """Every I/O read is first offered on AR with the store buffer empty and after its data event."""
+    problems = []
+
+    def check(cycle, addr):
+        monitor = env.monitor
+        if env.model.entries or monitor.unanswered or len(env.model.committed) != len(monitor.stores):
+            problems.append(f"cycle {cycle}: I/O read of {addr:#010x} offered with stores in the buffer")
+    env.monitor.on_io_read_checks.append(check)
+    return problems
+
+
+@cocotb.test()
+@cocotb.parametrize(traffic=("fast", "slow"))
+async def io_window_traffic(dut, traffic):
+    options = {"latency": (0, 0)} if traffic == "fast" else {"latency": (1, 8), "pause_rate": 0.3}
+    env = await started(dut, "io_traffic", seed=seed_for(400 + len(traffic)), io=True, **options)
+    problems = io_read_order(env)
+    await finish(env)
+    if problems:
+        env.fail("; ".join(problems[:3]))
+    reference = env.isa_reference()
+    if env.ram.io.reads != reference.device.reads or env.ram.io.log != reference.device.log:
+        env.fail("the device's reads or log differ from the program's")
+
+
+@cocotb.test()
+async def io_read_meets_rollback(dut):
+    """A forced mismatch while an I/O read is held on AR: the fatal error, never a second read."""
+    seed = seed_for(410)
+    env = await started(dut, "io_traffic", seed=seed, io=True, timing=steady(seed), latency=(0, 1))
+    await env.running()
+    await env.cycles(100)
+    env.ram.hold("ar")
+    window = env.ram.window
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if int(dut.m_axi_arvalid.value) and window.contains(int(dut.m_axi_araddr.value)):
+            break
+        env.ram.hold("ar", False)
+        await RisingEdge(dut.clk_i)
+        env.ram.hold("ar")
+    else:
+        env.fail("no I/O read reached AR")
+    reads = len(env.ram.io.reads)
+    await env.write(ref.REG_CTRL, 1)
+    env.ram.hold("ar", False)
+    await env.until(lambda: env.model.fatal is not None, 20, "the fatal error")
+    await env.cycles(60)
+    if env.model.fatal != ref.FATAL_IO_LOST or not int(dut.fatal_o.value):
+        env.fail(f"fatal cause {env.model.fatal}, expected I/O read lost")
+    if len(env.ram.io.reads) > reads + 1:
+        env.fail(f"{len(env.ram.io.reads) - reads} device reads after the held one was offered")
+    env.check_store_prefix()
+    await env.check_registers()
+
+
+@cocotb.test()
+async def io_load_rolled_back_before_ar(dut):
+    """A forced mismatch written while an I/O load waits for its data event: the load is
+    discarded before AR and performed once after the restore."""
+    seed = seed_for(420)
+    env = await started(dut, "io_traffic", seed=seed, io=True, timing=steady(seed), latency=(0, 1))
+    await env.running()
+    await env.cycles(120)
+    fired = []
+
+    def hook(cycle):
+        main = env.main
+        outputs = main.driven
+        if fired or not outputs.dreq_valid or outputs.dreq_we or not main.inputs.dreq_ready:
+            return
+        if env.ram.window.contains(outputs.dreq_addr):
+            fired.append(cycle)
+            env.apb.queue.append(env.apb_access(True, ref.REG_CTRL, 1))
+    env.edge_hooks.append(hook)
+    await env.until(lambda: fired and env.model.flags, 200, "the forced mismatch after an I/O load")
+    env.edge_hooks.remove(hook)
+    await finish(env)
+    if env.model.fatal is not None or len(env.model.rollbacks()) != 1:
+        env.fail(f"rollbacks {env.model.rollbacks()}, fatal {env.model.fatal}")
+    reference = env.isa_reference()
+    if env.ram.io.reads != reference.device.reads:
+        env.fail("the device's reads differ from the program's")

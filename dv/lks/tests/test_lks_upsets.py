@@ -1,0 +1,237 @@
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from lks.model import lks_model as ref
+from lks.tb import access
+from lks_case import seed_for, started, steady
+
+# words no program here writes after its start: gp, tp, mscratch
+QUIET_WORDS = (2, 3, ref.GPR_WORDS + 3)
+
+
+async def after_edge(env):
+    await RisingEdge(env.dut.clk_i)
+    await Timer(1, unit="ps")
+
+
+async def finish(env, skip=()):
+    await env.run_to_finish()
+    env.check_program()
+    await env.check_registers(skip=skip)
+
+
+async def watch(env, name, limit):
+    """Cycle in which the named unit signal of the top is first high."""
+    signal = getattr(env.dut, name)
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk_i)
+        await ReadOnly()
+        if int(signal.value):
+            return env.cycle + 1
+    return None
+
+
+async def fatal_after(env, cause, detector, limit=400):
+    """Waits for the detection signal and the fatal error; returns (detected, raised) cycles,
+    the raised cycle being the one before fatal_o rises."""
+    env.allowed_fatal.add(cause)
+    detected = await watch(env, detector, limit)
+    if detected is None:
+        env.fail(f"{detector} never rose")
+    await env.until(lambda: env.fatal_seen is not None, 40, "fatal_o")
+    await env.cycles(20)
+    info = await env.read(ref.REG_FATAL_INFO)
+    if info.rdata != cause:
+        env.fail(f"FATAL_INFO {info.rdata}, expected {cause}")
+    return detected, env.fatal_seen - 1
+
+
+# GOLDEN STATE
+
+@cocotb.test()
+@cocotb.parametrize(word=QUIET_WORDS)
+async def golden_single_bit(dut, word):
+    seed = seed_for(300 + word)
+    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
+    await env.running()
+    await env.cycles(200)
+    await after_edge(env)
+    bit = random.Random(seed).randrange(access.GOLDEN_BITS)
+    access.flip(access.golden_word(dut, word), bit)
+    await env.cycles(100)
+    value, status = access.secded_decode(access.peek(access.golden_word(dut, word)), 32)
+    if status != "ok":
+        env.fail(f"golden word {word} still {status} 100 cycles after a flip of bit {bit}")
+    env.model.corrected()
+    await finish(env)
+
+
+@cocotb.test()
+@cocotb.parametrize(word=(0, 9, ref.WORD_NPC))
+async def golden_single_bit_restored(dut, word):
+    """A flipped golden word read by a restore before the scrub reaches it."""
+    seed = seed_for(310 + word)
+    env = await started(dut, "muldiv", seed=seed, timing=steady(seed), latency=(0, 2))
+    await env.running()
+    await env.cycles(200)
+    await env.write(ref.REG_CTRL, 1)
+    await after_edge(env)
+    access.flip(access.golden_word(dut, word), random.Random(seed).randrange(access.GOLDEN_BITS))
+    await env.run_to_finish()
+    env.check_program()
+    # the restore read corrects on the way and the scrub may count it later, or not at all
+    await env.check_registers(skip=(ref.REG_CNT_CORRECTED, ref.REG_IRQ_STATUS))
+
+
+@cocotb.test()
+@cocotb.parametrize(word=(4, ref.GPR_WORDS + 1, ref.WORD_NPC))
+async def golden_double_bit(dut, word):
+    seed = seed_for(320 + word)
+    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
+    await env.running()
+    await env.cycles(150)
+    await after_edge(env)
+    first, second = random.Random(seed).sample(range(access.GOLDEN_BITS), 2)
+    access.flip(access.golden_word(dut, word), first, second)
+    detected, raised = await fatal_after(env, ref.FATAL_GOLDEN, "ckpt_ue")
+    dut._log.info(f"golden word {word}: double-bit error found in cycle {detected}, fatal error raised "
+                  f"{raised - detected} cycles later")
+    if raised - detected > 8:
+        env.fail(f"fatal error raised {raised - detected} cycles after the double-bit word was found")
+    env.check_store_prefix()
+    await env.check_registers()
+
+
+# STORE BUFFER
+
+async def full_buffer(env):
+    """Holds AW until every store-buffer entry is in use."""
+    env.ram.hold("aw")
+    for _ in range(200):
+        status = await env.read(ref.REG_STATUS)
+        if status.rdata >> 8 & 0xF == 8:
+            return
+    env.fail("the store buffer never filled with AW held")
+
+
+@cocotb.test()
+@cocotb.parametrize(field=("data", "addr"))
+async def stb_single_bit(dut, field):
+    seed = seed_for(330 + len(field))
+    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    await env.running()
+    await env.cycles(60)
+    await full_buffer(env)
+    await after_edge(env)
+    draw = random.Random(seed)
+    width = access.STB_DATA_BITS if field == "data" else access.STB_ADDR_BITS
+    for entry in range(8):
+        handle = access.stb_data(dut, entry) if field == "data" else access.stb_addr(dut, entry)
+        access.flip(handle, draw.randrange(width))
+    await env.cycles(30)
+    env.ram.hold("aw", False)
+    # every entry is in use, so each word is corrected exactly once, by the scrub or the send
+    env.model.corrected(8)
+    await finish(env)
+
+
+@cocotb.test()
+@cocotb.parametrize(field=("data", "addr"))
+async def stb_double_bit(dut, field):
+    seed = seed_for(340 + len(field))
+    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    await env.running()
+    await env.cycles(60)
+    await full_buffer(env)
+    await after_edge(env)
+    width = access.STB_DATA_BITS if field == "data" else access.STB_ADDR_BITS
+    entry = random.Random(seed).randrange(8)
+    handle = access.stb_data(dut, entry) if field == "data" else access.stb_addr(dut, entry)
+    access.flip(handle, *random.Random(seed).sample(range(width), 2))
+    env.ram.hold("aw", False)
+    detected, raised = await fatal_after(env, ref.FATAL_STB, "stb_ue")
+    dut._log.info(f"store-buffer {field} word {entry}: double-bit error found in cycle {detected}, fatal "
+                  f"error raised {raised - detected} cycles later")
+    if raised - detected > 8:
+        env.fail(f"fatal error raised {raised - detected} cycles after the double-bit word was found")
+    env.check_store_prefix()
+    await env.check_registers()
+
+
+# ONE COPY OF VOTED STATE
+
+@cocotb.test()
+@cocotb.parametrize(name=tuple(access.VOTED), copy=(0, 2))
+async def voted_copy_upset(dut, name, copy):
+    seed = seed_for(350 + len(name) * 3 + copy)
+    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 3), pause_rate=0.3)
+    await env.running()
+    draw = random.Random(seed)
+    for _ in range(6):
+        await env.cycles(draw.randint(40, 200))
+        await after_edge(env)
+        handle = access.voted_copy(dut, name, copy)
+        access.flip(handle, draw.randrange(len(handle)))
+    await finish(env)
+    if env.model.flags:
+        env.fail(f"a single upset copy of {name} caused rollback sources {env.model.flags[:3]}")
+
+
+async def held_with(env, channel, condition, limit=3000):
+    env.ram.hold(channel)
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk_i)
+        await ReadOnly()
+        if condition():
+            return
+        await Timer(1, unit="ps")
+        env.ram.hold(channel, False)
+        await RisingEdge(env.dut.clk_i)
+        env.ram.hold(channel)
+    env.fail(f"no {channel.upper()} payload to upset within {limit} cycles")
+
+
+@cocotb.test()
+@cocotb.parametrize(copy=(0, 1, 2))
+async def w_payload_upset_under_backpressure(dut, copy):
+    """The W data of a committed store upset in one copy while WREADY is low."""
+    seed = seed_for(360 + copy)
+    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    await env.running()
+    await env.cycles(100)
+    await held_with(env, "w", lambda: int(env.dut.m_axi_wvalid.value))
+    await Timer(1, unit="ps")
+    handle = access.voted_copy(dut, "w", copy)
+    bits = random.Random(seed).sample(range(len(handle)), 3)
+    for bit in bits:
+        access.flip(handle, bit)
+        await after_edge(env)
+    await env.cycles(5)
+    env.ram.hold("w", False)
+    await finish(env)
+
+
+@cocotb.test()
+@cocotb.parametrize(copy=(0, 2))
+async def ar_payload_upset_io_read(dut, copy):
+    """The ARADDR of an I/O read upset in one copy while ARREADY is low: the device must see
+    each read once, at its own address."""
+    seed = seed_for(370 + copy)
+    env = await started(dut, "io_traffic", seed=seed, io=True, timing=steady(seed), latency=(0, 1))
+    await env.running()
+    await env.cycles(80)
+    window = env.ram.window
+    await held_with(env, "ar", lambda: int(env.dut.m_axi_arvalid.value)
+                    and window.contains(int(env.dut.m_axi_araddr.value)))
+    await Timer(1, unit="ps")
+    handle = access.voted_copy(dut, "ar", copy)
+    for bit in random.Random(seed).sample(range(len(handle)), 3):
+        access.flip(handle, bit)
+        await after_edge(env)
+    env.ram.hold("ar", False)
+    await finish(env)
+    reference = env.isa_reference()
+    if env.ram.io.reads != reference.device.reads:
+        env.fail(f"device reads {env.ram.io.reads[:6]}..., the program's {reference.device.reads[:6]}...")
