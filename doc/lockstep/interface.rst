@@ -191,6 +191,10 @@ Each core has the ports below. The main core's carry the prefix ``main_`` and th
      - out
      - 32
      - resume pc
+   * - ``io_en_o``, ``io_base_o``, ``io_mask_o``
+     - out
+     - 1, 32, 32
+     - the I/O window: ``CTRL.IO_EN``, ``IO_BASE`` and ``IO_MASK`` as the registers hold them
 
 The shadow core's outputs of the controller are the main core's outputs delayed by D cycles, every bit of them. The shadow core's inputs to the controller are only compared.
 
@@ -199,7 +203,7 @@ AXI4 manager
 
 The AXI4 manager uses the names of the AXI4 specification with the prefix ``m_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awprot``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arprot``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``. Data is 32 bits, addresses 32 bits and IDs 1 bit.
 
-Every transaction is a single beat: ``AxLEN`` 0, ``AxSIZE`` 2, ``AxBURST`` INCR, ``WLAST`` high, and a word-aligned address. Fetches use ARID 0 and ``ARPROT`` 3'b100. Loads use ARID 1 and ``ARPROT`` 3'b000. Writes use AWID 0 and ``AWPROT`` 3'b000, and ``WSTRB`` is the store's byte enables. Up to 8 reads (at most 4 of each ID) and 4 writes are outstanding. ``RREADY`` and ``BREADY`` are high in every cycle out of reset. ``SLVERR`` and ``DECERR`` are both bus errors.
+Every transaction is a single beat: ``AxLEN`` 0, ``AxBURST`` INCR and ``WLAST`` high. Fetches, loads of memory and every write use ``AxSIZE`` 2 and a word-aligned address. An I/O load uses the address of its lowest enabled byte and ``ARSIZE`` 0, 1 or 2 for one, two or four enabled bytes, because a device register may have a side effect on a read of its neighbours. Fetches use ARID 0 and ``ARPROT`` 3'b100. Loads use ARID 1 and ``ARPROT`` 3'b000. Writes use AWID 0 and ``AWPROT`` 3'b000, and ``WSTRB`` is the store's byte enables. Up to 8 reads (at most 4 of each ID) and 4 writes are outstanding. ``RREADY`` and ``BREADY`` are high in every cycle out of reset. ``SLVERR`` and ``DECERR`` are both bus errors.
 
 APB4 subordinate
 ~~~~~~~~~~~~~~~~
@@ -215,8 +219,8 @@ Requests and responses:
 
 - Both ports use valid/ready requests. Once ``valid`` is raised, the request stays stable until it is accepted, unless ``rs_restart_o`` rises. A request is accepted in a cycle in which ``valid`` and ``ready`` are high at the rising edge.
 - At most four requests are outstanding per port, counted from acceptance to response. Responses come in the order of the requests on each port, and the core takes a response in the cycle it is offered.
-- Every data request address and every fetch address is a multiple of 4. The core places store bytes at their lanes and raises the byte enables of the bytes it loads or stores. A misaligned access traps in the core and makes no request.
-- A load or fetch request may be speculative, except one of the I/O window (see I/O window), which the core issues only once every older instruction has retired and the instruction will retire.
+- Every data request address and every fetch address is a multiple of 4. The core places store bytes at their lanes and raises the byte enables of the bytes it loads or stores, a naturally aligned group of one, two or four bytes. A misaligned access traps in the core and makes no request.
+- A load or fetch request may be speculative, except one of the I/O window, which the core knows from its ``io_en_o``, ``io_base_o`` and ``io_mask_o`` inputs in the cycle it presents the request. The core presents an I/O request only once the record of every older instruction has been presented in an earlier cycle, and the next record it presents is that of the I/O request's own instruction, a retirement or a trap.
 - Data requests are presented in program order, so a load is presented only once the store requests of every older store have been accepted.
 - A store request is issued only for an instruction that will retire. The k-th store request belongs to the k-th retirement record with ``rt_store_i`` set, and is accepted no later than the cycle in which that record is presented.
 
@@ -227,6 +231,8 @@ Retirement:
 - ``mret`` retires with its new mstatus as its CSR write. A CSR instruction reports the value the CSR holds after it, and no CSR write if it does not write one. Other implicit CSR changes are not allowed.
 - Only these CSRs are writable and keep state (the listed CSRs): mstatus (0x300), mie (0x304), mtvec (0x305), mscratch (0x340), mepc (0x341), mcause (0x342), mtval (0x343), minstret (0xB02) and minstreth (0xB82). mcycle and mcycleh (0xB00, 0xB80) count every clock cycle out of reset, are read-only to software and are never restored. mip reflects the interrupt inputs. Other CSRs are constants.
 - minstret counts retired instructions. A retirement that writes minstret or minstreth sets that half to the value written and is itself not counted.
+
+Reset: while its reset is low, the core drives ``ireq_valid_i``, ``dreq_valid_i`` and ``rt_valid_i`` low.
 
 Interrupts: the core samples its three interrupt inputs as level-sensitive lines into mip and takes an interrupt only at an instruction boundary, before issuing any request of the next instruction.
 
@@ -260,7 +266,7 @@ The outputs of a core form three groups. Valid bits are compared always, and pay
 
 A difference that the main core presents in cycle t is flagged as a mismatch in cycle t + D + 2. The result of the compare of cycle t (a mismatch, or the equal retirement, store request or I/O request that it confirms) is called an event of cycle t + D + 2.
 
-Every compared output belongs to an epoch, which changes at each restart. From the cycle in which a mismatch is flagged, no event of an older epoch takes effect: it writes no golden state, confirms or commits no store, releases no I/O request and raises no further mismatch. No event of a cycle in which any rollback source (see Recovery) is flagged takes effect either. Detection stays armed for the new epoch, including during the restore.
+Every compared output belongs to an epoch, a 2-bit count that advances at each restart. From the cycle in which a mismatch is flagged, no event of an older epoch takes effect: it writes no golden state, confirms or commits no store, releases no I/O request and raises no further mismatch. An event other than a mismatch takes effect only while the controller is running, and no event of a cycle in which any rollback source (see Recovery) is flagged takes effect. So a stale event can never count again after two restarts close together. Detection stays armed for the new epoch, including during the restore. A mismatch of an older epoch can be seen again only after four restarts within D + 2 cycles, and then causes a rollback that was not needed.
 
 Golden state
 ------------
@@ -275,7 +281,7 @@ An equal retirement event of the current epoch updates it, so the golden state o
 - a record that is not a trap and writes neither minstret nor minstreth increments the 64-bit minstret;
 - a trap record also sets mepc to ``rt_pc_i``, mcause to ``rt_cause_i`` and mtval to ``rt_tval_i``.
 
-The one exception is minstret after a corrected upset. An increment that finds a single-bit error in minstret or minstreth rewrites both words corrected and adds the increment one cycle later, so the count can lag by one for one cycle.
+The one exception is minstret after a corrected upset. An increment that finds a single-bit error in minstret or minstreth rewrites both words corrected and adds the increment one cycle later, so the count can lag by one for one cycle. A held increment is added before any write of the next cycle and is never blocked by a rollback source, because its event has already taken effect.
 
 The reset checkpoint is the golden state after reset: every GPR zero, mstatus 0x00001800, every other listed CSR zero, and the next pc ``boot_addr_i``.
 
@@ -287,14 +293,14 @@ Reads
 
 Fetches and loads of addresses outside the I/O window are performed for the main core at once, because they have no side effect. The shadow core's matching request is only compared.
 
-- Each port accepts a request while it has fewer than two requests waiting for AR and fewer than four outstanding, and while the controller is running. ``ireq_ready_o`` and ``dreq_ready_o`` depend only on the controller's state.
+- Each port accepts a request while it has fewer than two requests waiting for AR and fewer than four outstanding, and while the controller is running. The data port also needs a free store-buffer entry, whatever the request. A request is outstanding from its acceptance until its response has been offered and, for a read, its R beat has arrived, so no more than four reads of one ID are ever on AXI. ``ireq_ready_o`` and ``dreq_ready_o`` depend only on the controller's state.
 - A request accepted in cycle a is offered on AR from cycle a + 1. When both ports have a request waiting, AR takes them in turn, starting with the port that was not taken last. Requests of one port go on AR in the order accepted.
 - The response to a read whose data comes from memory is offered in the cycle after its R beat is accepted, with ``RDATA`` as data and the bus error as ``err``, once every older response of its port has been offered. Otherwise it waits for them and follows the last in the next cycle.
 
 Store buffer
 ~~~~~~~~~~~~
 
-Stores go into an 8-entry store buffer in the order accepted, one entry per store. A store is accepted while the buffer has a free entry and the controller is running, in the same cycle as any load, and gets its response in the cycle after acceptance, or in the cycle after every older response of the data port has been offered. An entry moves through these states:
+Stores go into an 8-entry store buffer in the order accepted, one entry per store. A store is accepted while the buffer has a free entry and the controller is running, and gets its response in the cycle after acceptance or in the cycle after every older response of the data port has been offered, whichever is later. An entry moves through these states:
 
 .. list-table::
    :header-rows: 1
@@ -324,23 +330,23 @@ Forwarding
 Every fetch and every load of the main core looks up the store buffer in the first cycle its read is offered on AR, whatever the state of the entries, and the result holds while the read waits for ARREADY. A fetch looks up with byte enables 4'b1111. Only entries allocated before the read was accepted take part, so a younger store of the same port is never seen. The entries that overlap the read are those of them whose word address is equal and whose byte enables share a byte with it. Then:
 
 - no overlap: the data comes from memory;
-- the youngest overlapping entry has every byte of the read: the response is offered with that entry's bytes, corrected by its check bits, in the read's lanes and zero in the others, without error, two cycles after acceptance (once every older response of its port has been offered), and the R beat is dropped when it arrives;
+- the youngest overlapping entry has every byte of the read: the response is offered with that entry's bytes, corrected by its check bits, in the read's lanes and zero in the others, without error, in the cycle after the lookup (two cycles after acceptance when the read goes on AR at once), once every older response of its port has been offered, and the R beat is dropped when it arrives;
 - otherwise (a partial overlap): the R beat is dropped when it arrives, and the read is offered on AR again once every entry that overlapped it has been freed or discarded, and looked up again then.
 
-An entry whose stored address word does not pass its check in the lookup cycle counts as a partial overlap of every read, whatever its address, until the scrub has corrected it. So an upset address can delay a read but never hide a store.
+An entry whose stored address word does not pass its check in the lookup cycle counts as a partial overlap of every read, whatever its address, until the scrub has corrected it. So an upset address can delay a read but never hide a store. An entry whose data word has an uncorrectable error is never forwarded: it counts as a partial overlap too, and the fatal error follows.
 
 A fetch looks up like a load, so code that the core has stored is fetched correctly after its FENCE.I.
 
 I/O window
 ----------
 
-Addresses a with ``(a & IO_MASK) == (IO_BASE & IO_MASK)`` are in the I/O window while ``CTRL.IO_EN`` is set. After reset the window is empty. An access there may have a side effect, so it is never performed on the main core's word alone:
+Addresses a with ``(a & IO_MASK) == (IO_BASE & IO_MASK)`` are in the I/O window while ``CTRL.IO_EN`` is set. After reset the window is empty. The controller decides whether a request is in the window with the register values of its acceptance cycle, which are the values the main core sees on ``io_en_o``, ``io_base_o`` and ``io_mask_o`` in that cycle. A register write changes them from the cycle after its access phase. An access there may have a side effect, so it is never performed on the main core's word alone:
 
-- An I/O load or fetch waits for AR until its own data or fetch event (the shadow's matching request compared equal) and until the store buffer is empty. It then looks up nothing, and its response is the R beat as for a read from memory.
+- An I/O load or fetch is offered on AR no earlier than the cycle after its own data or fetch event (the shadow's matching request compared equal), and only once every store-buffer entry allocated before it was accepted has been freed. It looks up nothing, and its response is the R beat as for a read from memory.
 - An I/O store is a store-buffer entry like any other and is performed when committed.
 - A request of a port is never offered on AR ahead of an older request of the same port, so an I/O request holds the younger requests of its port.
 
-A rollback must never make an I/O read happen twice. The I/O read of a request is open from the first cycle in which it is offered on AR, because ARVALID cannot be taken back once raised, until the next equal retirement event of the current epoch. A mismatch flagged while an I/O read is open is not rolled back: the controller stops both cores and raises the fatal error with cause I/O read lost. Because the core issues the I/O request only once every older instruction has retired, the next retirement is the I/O instruction itself, so the window lasts L + 1 + r + D + 2 cycles, where L is the memory's latency from the first cycle the read is offered on AR to R and r is the core's delay from the response to the retirement.
+A rollback must never make an I/O read happen twice. The I/O read of a request is open from the first cycle in which it is offered on AR, because ARVALID cannot be taken back once raised, until the first equal retirement event of the current epoch in a later cycle. A mismatch flagged while an I/O read is open is not rolled back: the controller stops both cores and raises the fatal error with cause I/O read lost. Because the core issues the I/O request only once every older record has been presented, and the I/O request's data event precedes its AR, the retirement event that closes the window is the I/O instruction's own, so the window lasts L + 1 + r + D + 2 cycles, where L is the memory's latency from the first cycle the read is offered on AR to R and r is the core's delay from the response to the retirement.
 
 Recovery
 --------
@@ -367,17 +373,17 @@ These start a rollback, in the cycle after they are flagged:
      - a store retirement event finds no confirmed entry
    * - path parity
      - 5
-     - a parity error in the main core's request path or response path
+     - a parity error in the main core's request path, in a word offered to the main core, or in a compared record (see Upset protection)
    * - forced
      - 6
      - in the cycle after software wrote 1 to ``CTRL.FORCE`` while the controller was running
 
 The rollback runs these steps. Cycle m is the cycle in which the mismatch is flagged.
 
-1. Stop, from cycle m + 1: ``ireq_ready_o`` and ``dreq_ready_o`` are low, the interrupt outputs are low, ``rs_restart_o`` is high, and every pending and confirmed store entry is gone. Requests not yet offered on AR are discarded, and so are responses not yet offered. A read already offered on AR stays offered until it is accepted, because ARVALID cannot be taken back, and is then dropped like the reads of step 2.
+1. Stop, from cycle m + 1: ``ireq_ready_o`` and ``dreq_ready_o`` are low, the interrupt outputs are low, ``rs_restart_o`` is high, and every pending and confirmed store entry is gone. No read is offered on AR for the first time from cycle m + 1. Requests not yet offered are discarded, and so are responses not yet offered. A read already offered on AR stays offered until it is accepted, because ARVALID cannot be taken back, and is then dropped like the reads of step 2.
 2. Drain: every read already accepted on AR is counted and its R beat dropped when it arrives. Committed and sent stores keep draining.
-3. Restore, from cycle m + 2 at the latest and alongside the drain: restore writes of x1 to x31 in increasing order, then mstatus, mie, mtvec, mscratch, mepc, mcause, mtval, minstret and minstreth, one a cycle, from the golden state.
-4. Resume: in the cycle after the last restore write, or once the last dropped read has returned if that is later, ``rs_resume_o`` is high with ``rs_pc_o`` the golden next pc. The controller runs again from the next cycle, when the ports accept requests and the interrupt outputs follow the inputs.
+3. Restore, alongside the drain: restore writes of x1 to x31 in increasing order, then mstatus, mie, mtvec, mscratch, mepc, mcause, mtval, minstret and minstreth, one a cycle in cycles m + 2 to m + 41, from the golden state.
+4. Resume: in cycle m + 42, or in the cycle after the last dropped R beat is accepted if that is later, ``rs_resume_o`` is high with ``rs_pc_o`` the golden next pc. A rollback source or the fatal error flagged in that cycle holds the resume off and wins. The controller runs again from the next cycle, when the ports accept requests and the interrupt outputs follow the inputs.
 
 With memory answering within 8 cycles, the main core's first fetch after the restore is presented at most 64 cycles after the mismatch is flagged. A mismatch in any step starts the sequence again from step 1 with a new epoch.
 
@@ -405,12 +411,12 @@ The fatal error
      - 4
      - a rollback source is flagged while an I/O read is open
 
-From the cycle after the fatal error is raised, ``fatal_o`` is high, ``rs_restart_o`` is high to both cores, the core ports accept nothing and offer no response, and no store is sent. Stores already sent complete on AXI, and a read already offered on AR stays offered until it is accepted and its R beat is dropped. ``FATAL_INFO`` holds the cause and ``IRQ_STATUS.FATAL`` is set. An uncorrectable word raises the fatal error within 8 cycles of the cycle in which it is found.
+The fatal error is raised in the cycle in which its cause is found, and from the next cycle ``fatal_o`` is high, ``rs_restart_o`` is high to both cores, the core ports accept nothing and offer no response, and no store is sent. Stores already sent complete on AXI, and a read already offered on AR stays offered until it is accepted and its R beat is dropped. ``FATAL_INFO`` holds the cause and ``IRQ_STATUS.FATAL`` is set. An uncorrectable word is never handed to AW, W or a core port: the send holds its entry, and a lookup counts it as a partial overlap.
 
 Boot
 ~~~~
 
-After reset the controller restores the reset checkpoint as in a rollback, starting in the first cycle after ``rst_ni`` rises: the cores are held in restart, the restore writes follow, and ``rs_resume_o`` starts both cores at ``boot_addr_i``. The boot restore does not count as a rollback.
+After reset the controller restores the reset checkpoint as in a rollback, starting in the first cycle after ``rst_ni`` rises (cycle 0): the cores are held in restart, the restore writes follow in cycles 1 to 40, and ``rs_resume_o`` starts both cores at ``boot_addr_i`` in cycle 41. The boot restore does not count as a rollback.
 
 Where requests meet
 -------------------
@@ -430,8 +436,10 @@ Where requests meet
      - the lookup still sees the entry (sent state), so the load forwards
    * - Load accepted in the cycle the entry it hits is freed
      - the lookup in the next cycle no longer sees it, and the data comes from memory, which already holds the store
-   * - I/O load with stores in the buffer
-     - waits until the buffer is empty and its data event has arrived
+   * - I/O load with older stores in the buffer
+     - waits until every entry allocated before it was accepted is freed, and for the cycle after its data event. Younger stores do not hold it
+   * - Fetch and a store to its word accepted in one cycle on the two ports
+     - the fetch does not see the store, whose entry was not allocated before it
    * - I/O load when a rollback starts before it is offered on AR
      - discarded with the other waiting requests, never performed
    * - Mismatch while an I/O read is open
@@ -476,7 +484,7 @@ Registers are 32 bits wide at word addresses. Fields not listed read as zero and
      - ``STATUS``
      - RO
      - 0x00000001
-     - bits 1:0 ``STATE`` (0 run, 1 restore, 2 fatal). Bits 7:4 ``RETRY`` (retry count). Bits 11:8 ``STB_USED`` (store-buffer entries in use, 0 to 8)
+     - bits 1:0 ``STATE`` (0 run, 1 stop, drain or restore, 2 fatal). Bits 7:4 ``RETRY`` (retry count). Bits 11:8 ``STB_USED`` (store-buffer entries in use, 0 to 8)
    * - 0x00C
      - ``RETRY_LIMIT``
      - RW
@@ -570,13 +578,20 @@ Upset protection
 
 The golden state and the store buffer's data and address words carry SECDED check bits. The code is an extended Hamming code over a k-bit data word: positions of the Hamming codeword are numbered from 1, positions 1, 2, 4, 8, 16 and 32 hold check bits c0 to c5, data bits d0 to d(k-1) fill the other positions in increasing order, and check bit ci is the XOR of the data bits whose position has bit i set. The stored word holds the data in bits k-1:0, c5 to c0 in bits k+5:k and, in bit k+6, the XOR of all data and check bits. A golden word and a store-buffer data word have k = 32. A store-buffer address word has k = 34 and holds the word address (address bits 31:2) in bits 29:0 and the byte enables in bits 33:30.
 
-A background scrub in each of the golden state and the store buffer reads one word in every cycle in which that array is not written, corrects a single-bit error in place and counts it in ``CNT_CORRECTED``. A double-bit error raises the fatal error. The golden state's restore reads and the store buffer's send and forwarding correct a single-bit error on the way too. A restore read does not count the correction, because the scrub finds and counts the same word later, while the rewrite of minstret and minstreth described under Golden state counts it. The send also writes the corrected words back and counts the correction, while a forwarded word is corrected without a count. The store buffer's scrub passes over free entries, whose words are rewritten when they are next allocated.
+A background scrub in each of the golden state and the store buffer reads one word in every cycle, corrects a single-bit error in place and counts it in ``CNT_CORRECTED``. A word written in the same cycle takes the new value instead. So every golden word is scrubbed at least once every 41 cycles and every store-buffer word once every 16, however busy the block is. A double-bit error raises the fatal error. The golden state's restore reads and the store buffer's send and forwarding correct a single-bit error on the way too. A restore read does not count the correction, because the scrub finds and counts the same word later, while the rewrite of minstret and minstreth described under Golden state counts it. The send also writes the corrected words back and counts the correction, while a forwarded word is corrected without a count. The store buffer's scrub passes over free entries, whose words are rewritten when they are next allocated.
 
 The controller's control state whose upset could release a store early or twice, discard a committed store, or write the golden state from an unmatched record is held in three copies, each voted on every read and rewritten with the vote every cycle: the recovery sequencer's state with its restore position, the epoch, the retry count, the open I/O read, the fatal cause, the count of held-back minstret increments, the store buffer's entry states and pointers, and the AR, AW and W payload registers, which drive the port from their vote. A single upset of one copy is outvoted in the cycle it appears and repaired at the next edge.
 
-The main core's request path from its port to the AR payload and to the store buffer's check-bit encoder, and the response path from R to the main core's response port, carry parity, checked at the far end. A parity error is a rollback source (code 5).
+Anything that reaches both cores alike before the delay line splits the shadow's copy off can never be caught by the compare, so it is protected:
 
-The delay lines and the compare pipeline carry no check, because an upset there can only cause a rollback that was not needed.
+- The main core's request path from its port to the AR payload and to the store buffer's check-bit encoder carries parity, checked at the far end.
+- Every word offered to the main core carries parity from its source to the register that drives the port, and is checked there: response data from R, forwarded data from the store buffer's corrected word, and the restore data and resume pc from the golden state's corrected read. A parity error is flagged in the cycle the word is offered.
+- The read path's control state (request slots, lookup results with their overlap masks, read tracking with its drop marks, and the response order) and the I/O window registers (``CTRL.IO_EN``, ``IO_BASE``, ``IO_MASK``) are held in three voted copies.
+- The compare's output register is protected: its event bits, and the record's flags and register and CSR indexes, are held in three voted copies, and each value of the record (pc, next pc, GPR value, CSR value, cause, tval) carries a parity bit made from the main core's side of the compare's input register. A parity error in a record is flagged in the cycle of its event, which therefore takes no effect.
+
+A parity error of any of these is a rollback source (code 5).
+
+The delay lines and the compare's input registers carry no check, because an upset there can only cause a rollback that was not needed.
 
 Test access
 -----------
