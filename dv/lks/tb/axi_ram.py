@@ -3,7 +3,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
@@ -570,3 +570,91 @@ class AxiMonitor:
 
     def store_keys(self):
         return [store.key() for store in self.stores]
+
+
+# CYCLE-EXACT SUBORDINATE
+
+class DirectRam(AxiRam):
+    """The same memory, device and error map as AxiRam, driven directly on the port: with
+    latency 0 the R beat is offered in the cycle after the AR handshake and B in the cycle
+    after the later of AW and W, which the throughput figures need."""
+
+    def attach(self):
+        dut = self.dut
+        self.held = set()
+        self.pause_channels = None
+        for name, value in (("arready", 1), ("awready", 1), ("wready", 1), ("rvalid", 0), ("bvalid", 0),
+                            ("rid", 0), ("rdata", 0), ("rresp", 0), ("rlast", 0), ("bid", 0), ("bresp", 0)):
+            getattr(dut, f"m_axi_{name}").value = value
+        cocotb.start_soon(self._run())
+
+    def set_traffic(self, latency=(0, 0), pause_rate=0.0, write_latency=None, channels=None):
+        self.read_latency = latency
+        self.write_latency = write_latency
+        self.pause_rate = pause_rate
+        self.pause_channels = channels
+
+    def hold(self, name, held=True):
+        if held:
+            self.held.add(name)
+        else:
+            self.held.discard(name)
+
+    def _paused(self, name):
+        if name in self.held:
+            return True
+        if self.pause_rate and (self.pause_channels is None or name in self.pause_channels):
+            return self.rng.random() < self.pause_rate
+        return False
+
+    async def _run(self):
+        dut = self.dut
+        reads, writes = deque(), deque()
+        addresses, beats = deque(), deque()
+        r_offer = b_offer = None
+        ready = {"ar": 1, "aw": 1, "w": 1}
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.edges += 1
+            edge = self.edges
+            if not (dut.rst_ni.value.is_resolvable and int(dut.rst_ni.value)):
+                reads.clear(), writes.clear(), addresses.clear(), beats.clear()
+                r_offer = b_offer = None
+                await Timer(1, unit="ps")
+                dut.m_axi_rvalid.value = 0
+                dut.m_axi_bvalid.value = 0
+                continue
+
+            # handshakes of the cycle that ends at this edge
+            if ready["ar"] and int(dut.m_axi_arvalid.value):
+                resp, data = self.read(int(dut.m_axi_araddr.value))
+                reads.append((edge + self.latency(), int(dut.m_axi_arid.value), resp, data))
+            if ready["aw"] and int(dut.m_axi_awvalid.value):
+                addresses.append((int(dut.m_axi_awaddr.value), int(dut.m_axi_awid.value)))
+            if ready["w"] and int(dut.m_axi_wvalid.value):
+                beats.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value)))
+            while addresses and beats:
+                (addr, awid), (data, strobe) = addresses.popleft(), beats.popleft()
+                writes.append((edge + self.latency(write=True), awid, self.write(addr, data, strobe)))
+            if r_offer is not None and int(dut.m_axi_rready.value):
+                r_offer = None
+            if b_offer is not None and int(dut.m_axi_bready.value):
+                b_offer = None
+
+            # the next cycle
+            if r_offer is None and reads and reads[0][0] <= edge and not self._paused("r"):
+                r_offer = reads.popleft()[1:]
+            if b_offer is None and writes and writes[0][0] <= edge and not self._paused("b"):
+                b_offer = writes.popleft()[1:]
+            for name in ready:
+                ready[name] = 0 if self._paused(name) else 1
+            await Timer(1, unit="ps")
+            for name, value in ready.items():
+                getattr(dut, f"m_axi_{name}ready").value = value
+            dut.m_axi_rvalid.value = int(r_offer is not None)
+            if r_offer is not None:
+                dut.m_axi_rid.value, dut.m_axi_rresp.value, dut.m_axi_rdata.value = r_offer
+                dut.m_axi_rlast.value = 1
+            dut.m_axi_bvalid.value = int(b_offer is not None)
+            if b_offer is not None:
+                dut.m_axi_bid.value, dut.m_axi_bresp.value = b_offer

@@ -12,7 +12,7 @@ from ..model import lks_model as ref
 from ..model.isa import load_program
 from . import access
 from .apb import ApbDriver
-from .axi_ram import AxiMonitor, AxiRam
+from .axi_ram import AxiMonitor, AxiRam, DirectRam
 from .reference import run_reference
 
 CLOCK_PERIOD_NS = 2.5
@@ -95,7 +95,8 @@ class LksEnv:
     rgv_lks_top, with the checks made in every cycle."""
 
     def __init__(self, dut, seed=1, program=None, boot_addr=BOOT_ADDR, timing=None, latency=(0, 0),
-                 write_latency=None, pause_rate=0.0, max_cycles=200_000, stall_cycles=3_000, core_factory=None):
+                 write_latency=None, pause_rate=0.0, max_cycles=200_000, stall_cycles=3_000, core_factory=None,
+                 direct_ram=False):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(f"env-{seed}")
@@ -107,7 +108,8 @@ class LksEnv:
         self.core_factory = core_factory
         self.model = ref.LockstepModel(boot_addr)
         self.model.observer = self._retired
-        self.ram = AxiRam(dut, seed, latency, write_latency, pause_rate)
+        ram = DirectRam if direct_ram else AxiRam
+        self.ram = ram(dut, seed, latency, write_latency, pause_rate)
         self.monitor = AxiMonitor(dut, self.ram.window, self.fail)
         self.monitor.on_io_read = self._io_read
         self.monitor.on_bus_error = self._bus_error

@@ -17,7 +17,7 @@ def figure(dut, name, value, target):
 
 
 async def stream_env(dut, salt, **stream):
-    env = LksEnv(dut, seed=seed_for(salt), latency=(0, 0), stall_cycles=10**6,
+    env = LksEnv(dut, seed=seed_for(salt), latency=(0, 0), stall_cycles=10**6, direct_ram=True,
                  core_factory=lambda: StreamCore(**stream))
     await env.start()
     await env.running()
@@ -172,7 +172,7 @@ async def double_bit_to_fatal(dut, where):
     await RisingEdge(dut.clk_i)
     await Timer(1, unit="ps")
     if where == "golden":
-        handle = access.golden_word(dut, 5)
+        handle = access.golden_word(dut, 2)
         access.flip(handle, 3, 17)
         env.allowed_fatal.add(ref.FATAL_GOLDEN)
     else:
