@@ -477,7 +477,6 @@ class LockstepModel:
         self.fatal_cycle = cycle
         self.running = False
         self.state = STATE_FATAL
-        self.entries.clear()
         self.registers.values[REG_FATAL_INFO] = cause
         self.registers.raise_irq(IRQ_FATAL)
 
@@ -493,8 +492,10 @@ class LockstepModel:
     def committed_stores(self):
         return [entry.key() for entry in self.committed]
 
-    def status(self):
-        return self.state | (self.retry & 0xF) << 4 | len(self.entries) << 8
+    def status(self, unfreed=0):
+        """STATUS with the committed entries not yet freed by their B response given by the caller."""
+        used = len(self.entries) + unfreed
+        return self.state | (self.retry & 0xF) << 4 | used << 8
 
     def register(self, addr):
         """Expected read value; STATUS counts only uncommitted entries, the caller adds the rest."""

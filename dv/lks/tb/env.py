@@ -664,7 +664,8 @@ class LksEnv:
                 continue
             value = await self.read_checked(addr)
             if addr == ref.REG_STATUS:
-                expected = self.model.status()
+                freed = sum(1 for store in self.monitor.stores if store.b_cycle is not None)
+                expected = self.model.status(len(self.model.committed) - freed)
                 if value != expected:
                     self.fail(f"cycle {self.cycle}: STATUS reads {value:#x}, expected {expected:#x}")
 
