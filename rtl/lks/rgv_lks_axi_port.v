@@ -19,7 +19,6 @@ module rgv_lks_axi_port (
     io_en_i,
     io_base_i,
     io_mask_i,
-    stb_empty_i,
     stb_full_i,
     stb_busy_i,
     st_valid_o,
@@ -41,11 +40,13 @@ module rgv_lks_axi_port (
     lu_data_i,
     lu_hits_i,
     r_valid_i,
+    r_done_i,
     r_slot_i,
     r_data_i,
     r_err_i,
     r_parity_i,
-    parity_err_o
+    req_parity_err_o,
+    rsp_parity_err_o
 );
 
   `include "rgv_lks_defs.vh"
@@ -61,6 +62,25 @@ module rgv_lks_axi_port (
   localparam [2:0] SLOT_HOLD = 3'd3;  // partial overlap, waiting for the entries to go
   localparam [2:0] SLOT_READY = 3'd4;  // response held
   localparam integer SLOT_STATE_W = 3;
+
+  // VOTED STATE LAYOUT
+  // Slot S in bits 25S+24:25S: {read in flight, hold mask, older mask,
+  // events owed, I/O, state}, then the head, tail and owed count.
+  localparam integer IO_LSB = SLOT_STATE_W;
+  localparam integer OWE_LSB = IO_LSB + 1;
+  localparam integer OLDER_LSB = OWE_LSB + LKS_OUT_CNT_W;
+  localparam integer HOLD_LSB = OLDER_LSB + LKS_STB_DEPTH;
+  localparam integer FLIGHT_LSB = HOLD_LSB + LKS_STB_DEPTH;
+  localparam integer SLOT_CTL_W = FLIGHT_LSB + 1;
+  localparam integer HEAD_LSB = SLOTS * SLOT_CTL_W;
+  localparam integer TAIL_LSB = HEAD_LSB + SLOT_W;
+  localparam integer OWED_LSB = TAIL_LSB + SLOT_W;
+  localparam integer CONTROL_W = OWED_LSB + LKS_OUT_CNT_W;
+
+  // SLOT WORDS
+  // {parity, byte enables, word address} and {parity, error, data}
+  localparam integer REQ_W = 1 + LKS_BE_W + LKS_WADDR_W;
+  localparam integer RSP_W = 2 + LKS_XLEN;
 
   input wire clk_i;
   input wire rst_ni;
@@ -90,7 +110,6 @@ module rgv_lks_axi_port (
   input wire [LKS_WADDR_W-1:0] io_mask_i;
 
   // store buffer
-  input wire stb_empty_i;
   input wire stb_full_i;
   input wire [LKS_STB_DEPTH-1:0] stb_busy_i;
   output wire st_valid_o;
@@ -115,31 +134,52 @@ module rgv_lks_axi_port (
   input wire [LKS_LOOKUP_W-1:0] lu_kind_i;
   input wire [LKS_XLEN-1:0] lu_data_i;
   input wire [LKS_STB_DEPTH-1:0] lu_hits_i;
-  input wire r_valid_i;
+  input wire r_valid_i;  // the beat answers the slot
+  input wire r_done_i;  // a beat of the slot arrived, answered or dropped
   input wire [SLOT_W-1:0] r_slot_i;
   input wire [LKS_XLEN-1:0] r_data_i;
   input wire r_err_i;
   input wire r_parity_i;  // even parity over data and error
-  output wire parity_err_o;
+  output wire req_parity_err_o;  // an I/O read's stored request
+  output wire rsp_parity_err_o;  // the offered response word
 
-  // SLOTS
-  reg [SLOT_STATE_W-1:0] slot_state_q[0:SLOTS-1];
-  reg slot_io_q[0:SLOTS-1];
-  reg [LKS_OUT_CNT_W-1:0] slot_io_wait_q[0:SLOTS-1];  // events still owed before an I/O read
-  reg [LKS_WADDR_W-1:0] slot_waddr_q[0:SLOTS-1];
-  reg [LKS_BE_W-1:0] slot_be_q[0:SLOTS-1];
-  reg slot_parity_q[0:SLOTS-1];  // over word address and byte enables
-  reg [LKS_STB_DEPTH-1:0] slot_older_q[0:SLOTS-1];
-  reg [LKS_STB_DEPTH-1:0] slot_hold_q[0:SLOTS-1];
-  reg [LKS_XLEN-1:0] slot_data_q[0:SLOTS-1];
-  reg slot_err_q[0:SLOTS-1];
-  reg slot_rparity_q[0:SLOTS-1];
-  reg [SLOTS-1:0] slot_bad_q;  // request parity of the stored fields failed in the last cycle
-  reg [SLOT_W-1:0] head_q;
-  reg [SLOT_W-1:0] tail_q;
-  reg [LKS_OUT_CNT_W-1:0] owed_q;  // accepted requests whose compare event has not come
+  // VOTED SLOT STATE
+  wire [CONTROL_W-1:0] port_control;
+  reg [CONTROL_W-1:0] port_control_d;
+  // Read by the checker, which reports copies that disagree outside upset tests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire port_control_differ;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rgv_lks_tmr #(
+      .W(CONTROL_W)
+  ) u_slots (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .d_i(port_control_d),
+      .q_o(port_control),
+      .differ_o(port_control_differ)
+  );
+
+  wire [SLOT_STATE_W-1:0] slot_state[0:SLOTS-1];
+  wire [SLOTS-1:0] slot_io;
+  wire [LKS_OUT_CNT_W-1:0] slot_owe[0:SLOTS-1];  // events still owed before an I/O read
+  wire [LKS_STB_DEPTH-1:0] slot_older[0:SLOTS-1];
+  wire [LKS_STB_DEPTH-1:0] slot_hold[0:SLOTS-1];
+  wire [SLOTS-1:0] slot_flight;  // its read is on AXI until the R beat
+  wire [SLOT_W-1:0] head = port_control[HEAD_LSB+:SLOT_W];
+  wire [SLOT_W-1:0] tail = port_control[TAIL_LSB+:SLOT_W];
+  wire [LKS_OUT_CNT_W-1:0] owed = port_control[OWED_LSB+:LKS_OUT_CNT_W];
+
+  wire [REQ_W-1:0] slot_req[0:SLOTS-1];
+  wire [RSP_W-1:0] slot_rsp[0:SLOTS-1];
+  wire [SLOTS-1:0] slot_req_bad;  // request parity of the stored fields failed in the last cycle
+  wire [SLOTS-1:0] slot_rsp_bad;
 
   // OCCUPANCY
+  // A slot is in use from acceptance until its response has been offered and
+  // its R beat has arrived.
   reg [SLOT_CNT_W-1:0] port_used;
   reg [SLOT_CNT_W-1:0] port_waiting;
   integer count_slot;
@@ -147,15 +187,19 @@ module rgv_lks_axi_port (
     port_used = {SLOT_CNT_W{1'b0}};
     port_waiting = {SLOT_CNT_W{1'b0}};
     for (count_slot = 0; count_slot < SLOTS; count_slot = count_slot + 1) begin
-      if (slot_state_q[count_slot] != SLOT_FREE) port_used = port_used + 1'b1;
-      if (slot_state_q[count_slot] == SLOT_WAIT || slot_state_q[count_slot] == SLOT_HOLD) begin
+      if (slot_state[count_slot] != SLOT_FREE || slot_flight[count_slot]) port_used = port_used + 1'b1;
+      if (slot_state[count_slot] == SLOT_WAIT || slot_state[count_slot] == SLOT_HOLD) begin
         port_waiting = port_waiting + 1'b1;
       end
     end
   end
 
+  // The tail slot can still wait for the beat of a re-read that forwarded,
+  // after a younger slot has been freed.
+  wire tail_free = slot_state[tail] == SLOT_FREE && !slot_flight[tail];
+
   assign req_ready_o = rec_run_i && !rec_fatal_i && port_used < SLOTS[SLOT_CNT_W-1:0] &&
-      port_waiting < LKS_PORT_WAITING[SLOT_CNT_W-1:0] && !stb_full_i;
+      port_waiting < LKS_PORT_WAITING[SLOT_CNT_W-1:0] && !stb_full_i && tail_free;
 
   // ACCEPTANCE
   wire accept = req_valid_i && req_ready_o;
@@ -177,180 +221,178 @@ module rgv_lks_axi_port (
   reg first_found;
   integer scan;
   always @* begin
-    first_slot  = head_q;
+    first_slot  = head;
     first_found = 1'b0;
     for (scan = SLOTS - 1; scan >= 0; scan = scan - 1) begin
-      if (slot_state_q[head_q+scan[SLOT_W-1:0]] == SLOT_WAIT ||
-          slot_state_q[head_q+scan[SLOT_W-1:0]] == SLOT_HOLD) begin
-        first_slot  = head_q + scan[SLOT_W-1:0];
+      if (slot_state[head+scan[SLOT_W-1:0]] == SLOT_WAIT ||
+          slot_state[head+scan[SLOT_W-1:0]] == SLOT_HOLD) begin
+        first_slot  = head + scan[SLOT_W-1:0];
         first_found = 1'b1;
       end
     end
   end
 
-  // An I/O read also needs its compare event, an empty store buffer, no
-  // rollback source this cycle and a good parity, since once offered on AR
-  // it cannot be taken back.
-  wire first_wait = first_found && slot_state_q[first_slot] == SLOT_WAIT;
-  wire first_io = slot_io_q[first_slot];
-  wire first_parity_bad = slot_bad_q[first_slot];
-  wire first_io_seen = slot_io_wait_q[first_slot] == {LKS_OUT_CNT_W{1'b0}};
-  wire first_io_ready = first_io_seen && stb_empty_i && !rec_src_any_i && !first_parity_bad;
+  // An I/O read also needs its compare event, every older store entry
+  // freed, no rollback source this cycle and a good parity, since once
+  // offered on AR it cannot be taken back.
+  wire first_wait = first_found && slot_state[first_slot] == SLOT_WAIT;
+  wire first_io = slot_io[first_slot];
+  wire first_parity_bad = slot_req_bad[first_slot];
+  wire first_io_seen = slot_owe[first_slot] == {LKS_OUT_CNT_W{1'b0}};
+  wire first_io_clear = (slot_older[first_slot] & stb_busy_i) == {LKS_STB_DEPTH{1'b0}};
+  wire first_io_ready = first_io_seen && first_io_clear && !first_parity_bad;
   wire first_ready = first_wait && (!first_io || first_io_ready);
   wire bypass = !first_found && accept && !req_we_i && !req_io;
 
-  assign cand_valid_o = !rec_stop_i && !rec_fatal_i && (first_ready || bypass);
+  // No read goes on AR for the first time in the cycle after a rollback source.
+  assign cand_valid_o = !rec_stop_i && !rec_fatal_i && !rec_src_any_i && (first_ready || bypass);
   assign cand_io_o = first_found && first_io;
-  assign cand_slot_o = first_found ? first_slot : tail_q;
-  assign cand_waddr_o = first_found ? slot_waddr_q[first_slot] : req_waddr;
-  assign cand_be_o = first_found ? slot_be_q[first_slot] : req_be_i;
-  assign cand_parity_o = first_found ? slot_parity_q[first_slot] : req_parity;
-  assign cand_older_o = first_found ? slot_older_q[first_slot] & stb_busy_i : stb_busy_i;
+  assign cand_slot_o = first_found ? first_slot : tail;
+  assign cand_waddr_o = first_found ? slot_req[first_slot][LKS_WADDR_W-1:0] : req_waddr;
+  assign cand_be_o = first_found ? slot_req[first_slot][LKS_WADDR_W+:LKS_BE_W] : req_be_i;
+  assign cand_parity_o = first_found ? slot_req[first_slot][REQ_W-1] : req_parity;
+  assign cand_older_o = first_found ? slot_older[first_slot] & stb_busy_i : stb_busy_i;
 
-  wire io_parity_err = first_wait && first_io && first_io_seen && first_parity_bad;
-
-  // The request parity of every slot is checked into a register, which is
-  // early enough because an I/O read waits for its compare event anyway.
-  integer check_slot;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_bad_q <= {SLOTS{1'b0}};
-    end else begin
-      for (check_slot = 0; check_slot < SLOTS; check_slot = check_slot + 1) begin
-        slot_bad_q[check_slot] <= ^{slot_waddr_q[check_slot], slot_be_q[check_slot], slot_parity_q[check_slot]};
-      end
-    end
-  end
+  assign req_parity_err_o = first_wait && first_io && first_io_seen && first_parity_bad;
 
   // RESPONSE
   // A forwarded result for the head slot is offered in the cycle it arrives.
-  wire head_ready = slot_state_q[head_q] == SLOT_READY;
-  wire head_forward = slot_state_q[head_q] == SLOT_ISSUED && lu_valid_i && lu_slot_i == head_q &&
+  wire head_ready = slot_state[head] == SLOT_READY;
+  wire head_forward = slot_state[head] == SLOT_ISSUED && lu_valid_i && lu_slot_i == head &&
       lu_kind_i == LKS_LOOKUP_FORWARD;
   wire offer = rec_run_i && !rec_fatal_i && (head_ready || head_forward);
-  wire [LKS_XLEN-1:0] offer_data = head_ready ? slot_data_q[head_q] : lu_data_i;
-  wire offer_err = head_ready && slot_err_q[head_q];
-  wire offer_parity = head_ready ? slot_rparity_q[head_q] : ^lu_data_i;
 
   assign rsp_valid_o = offer;
-  assign rsp_data_o  = offer_data;
-  assign rsp_err_o   = offer_err;
+  assign rsp_data_o = head_ready ? slot_rsp[head][LKS_XLEN-1:0] : lu_data_i;
+  assign rsp_err_o = head_ready && slot_rsp[head][LKS_XLEN];
 
-  // The offered response is checked in the next cycle, to keep the parity
-  // tree off the path from the head slot to the port.
-  reg check_valid_q;
-  reg [LKS_XLEN-1:0] check_data_q;
-  reg check_err_q;
-  reg check_parity_q;
+  // Every slot's response word is checked beside the head select, so only
+  // one flag goes through the multiplexer.
+  assign rsp_parity_err_o = offer && head_ready && slot_rsp_bad[head];
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-      check_data_q <= {LKS_XLEN{1'b0}};
-      check_err_q <= 1'b0;
-      check_parity_q <= 1'b0;
-    end else begin
-      check_valid_q <= offer;
-      check_data_q <= offer_data;
-      check_err_q <= offer_err;
-      check_parity_q <= offer_parity;
+  // SLOT WORDS
+  genvar word_slot;
+  generate
+    for (word_slot = 0; word_slot < SLOTS; word_slot = word_slot + 1) begin : g_slot
+      localparam [SLOT_W-1:0] INDEX = word_slot;
+
+      reg [REQ_W-1:0] req_q;
+      reg [RSP_W-1:0] rsp_q;
+      reg req_bad_q;
+
+      wire issued = slot_state[word_slot] == SLOT_ISSUED;
+      wire load = accept && tail == INDEX;
+      wire from_r = r_valid_i && r_slot_i == INDEX && issued;
+      wire from_lookup = lu_valid_i && lu_slot_i == INDEX && issued && lu_kind_i == LKS_LOOKUP_FORWARD;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          req_q <= {REQ_W{1'b0}};
+          rsp_q <= {RSP_W{1'b0}};
+          req_bad_q <= 1'b0;
+        end else begin
+          if (load) req_q <= {req_parity, req_be_i, req_waddr};
+          if (load) begin
+            rsp_q <= {RSP_W{1'b0}};
+          end else if (from_r) begin
+            rsp_q <= {r_parity_i, r_err_i, r_data_i};
+          end else if (from_lookup) begin
+            rsp_q <= {^lu_data_i, 1'b0, lu_data_i};
+          end
+          req_bad_q <= ^req_q;
+        end
+      end
+
+      assign slot_req[word_slot] = req_q;
+      assign slot_rsp[word_slot] = rsp_q;
+      assign slot_req_bad[word_slot] = req_bad_q;
+      assign slot_rsp_bad[word_slot] = ^rsp_q;
+
+      assign slot_state[word_slot] = port_control[word_slot*SLOT_CTL_W+:SLOT_STATE_W];
+      assign slot_io[word_slot] = port_control[word_slot*SLOT_CTL_W+IO_LSB];
+      assign slot_owe[word_slot] = port_control[word_slot*SLOT_CTL_W+OWE_LSB+:LKS_OUT_CNT_W];
+      assign slot_older[word_slot] = port_control[word_slot*SLOT_CTL_W+OLDER_LSB+:LKS_STB_DEPTH];
+      assign slot_hold[word_slot] = port_control[word_slot*SLOT_CTL_W+HOLD_LSB+:LKS_STB_DEPTH];
+      assign slot_flight[word_slot] = port_control[word_slot*SLOT_CTL_W+FLIGHT_LSB];
     end
-  end
+  endgenerate
 
-  assign parity_err_o = io_parity_err || (check_valid_q && (^{check_data_q, check_err_q, check_parity_q}));
-
-  // SLOT UPDATE
+  // NEXT SLOT STATE
+  reg [SLOT_STATE_W-1:0] state_d;
+  reg io_d;
+  reg [LKS_OUT_CNT_W-1:0] owe_d;
+  reg [LKS_STB_DEPTH-1:0] older_d;
+  reg [LKS_STB_DEPTH-1:0] hold_d;
+  reg flight_d;
   integer slot;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= {SLOT_W{1'b0}};
-      tail_q <= {SLOT_W{1'b0}};
-      owed_q <= {LKS_OUT_CNT_W{1'b0}};
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        slot_state_q[slot] <= SLOT_FREE;
-        slot_io_q[slot] <= 1'b0;
-        slot_io_wait_q[slot] <= {LKS_OUT_CNT_W{1'b0}};
-        slot_waddr_q[slot] <= {LKS_WADDR_W{1'b0}};
-        slot_be_q[slot] <= {LKS_BE_W{1'b0}};
-        slot_parity_q[slot] <= 1'b0;
-        slot_older_q[slot] <= {LKS_STB_DEPTH{1'b0}};
-        slot_hold_q[slot] <= {LKS_STB_DEPTH{1'b0}};
-        slot_data_q[slot] <= {LKS_XLEN{1'b0}};
-        slot_err_q[slot] <= 1'b0;
-        slot_rparity_q[slot] <= 1'b0;
+  always @* begin
+    port_control_d = port_control;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      state_d = slot_state[slot];
+      io_d = slot_io[slot];
+      owe_d = slot_owe[slot];
+      older_d = slot_older[slot] & stb_busy_i;
+      hold_d = slot_hold[slot] & stb_busy_i;
+      flight_d = slot_flight[slot];
+
+      if (ev_now && slot_owe[slot] != {LKS_OUT_CNT_W{1'b0}}) owe_d = slot_owe[slot] - 1'b1;
+
+      // overlapping entries gone and the first beat back: read again
+      if (slot_state[slot] == SLOT_HOLD && hold_d == {LKS_STB_DEPTH{1'b0}} && !slot_flight[slot]) begin
+        state_d = SLOT_WAIT;
       end
-    end else if (rec_stop_i) begin
-      head_q <= {SLOT_W{1'b0}};
-      tail_q <= {SLOT_W{1'b0}};
-      owed_q <= {LKS_OUT_CNT_W{1'b0}};
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        slot_state_q[slot] <= SLOT_FREE;
+
+      if (grant_i && first_found && first_slot == slot[SLOT_W-1:0]) begin
+        state_d  = SLOT_ISSUED;
+        flight_d = 1'b1;
       end
+
+      if (lu_valid_i && lu_slot_i == slot[SLOT_W-1:0] && slot_state[slot] == SLOT_ISSUED) begin
+        if (lu_kind_i == LKS_LOOKUP_FORWARD) begin
+          state_d = SLOT_READY;
+        end else if (lu_kind_i == LKS_LOOKUP_PARTIAL) begin
+          state_d = SLOT_HOLD;
+          hold_d  = lu_hits_i & stb_busy_i;
+        end
+      end
+
+      if (r_valid_i && r_slot_i == slot[SLOT_W-1:0] && slot_state[slot] == SLOT_ISSUED) begin
+        state_d = SLOT_READY;
+      end
+      if (r_done_i && r_slot_i == slot[SLOT_W-1:0]) flight_d = 1'b0;
+
+      if (offer && head == slot[SLOT_W-1:0]) state_d = SLOT_FREE;
+
+      // A store answers in the next cycle, and a read the bypass takes goes straight to AR.
+      if (accept && tail == slot[SLOT_W-1:0]) begin
+        io_d = req_io && !req_we_i;
+        owe_d = owed + 1'b1 - {{LKS_OUT_CNT_W - 1{1'b0}}, ev_now};
+        older_d = stb_busy_i;
+        if (req_we_i) begin
+          state_d = SLOT_READY;
+        end else if (bypass && grant_i) begin
+          state_d  = SLOT_ISSUED;
+          flight_d = 1'b1;
+        end else begin
+          state_d = SLOT_WAIT;
+        end
+      end
+
+      // A stop frees the slots, and reads still on AXI are counted until their beats.
+      if (rec_stop_i) state_d = SLOT_FREE;
+
+      port_control_d[slot*SLOT_CTL_W+:SLOT_CTL_W] = {flight_d, hold_d, older_d, owe_d, io_d, state_d};
+    end
+
+    if (rec_stop_i) begin
+      port_control_d[HEAD_LSB+:SLOT_W] = {SLOT_W{1'b0}};
+      port_control_d[TAIL_LSB+:SLOT_W] = {SLOT_W{1'b0}};
+      port_control_d[OWED_LSB+:LKS_OUT_CNT_W] = {LKS_OUT_CNT_W{1'b0}};
     end else begin
-      owed_q <= owed_q + {{LKS_OUT_CNT_W - 1{1'b0}}, accept} - {{LKS_OUT_CNT_W - 1{1'b0}}, ev_now};
-
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        slot_older_q[slot] <= slot_older_q[slot] & stb_busy_i;
-        slot_hold_q[slot]  <= slot_hold_q[slot] & stb_busy_i;
-        if (ev_now && slot_io_wait_q[slot] != {LKS_OUT_CNT_W{1'b0}}) begin
-          slot_io_wait_q[slot] <= slot_io_wait_q[slot] - 1'b1;
-        end
-
-        // overlapping entries gone: read again
-        if (slot_state_q[slot] == SLOT_HOLD && (slot_hold_q[slot] & stb_busy_i) == {LKS_STB_DEPTH{1'b0}}) begin
-          slot_state_q[slot] <= SLOT_WAIT;
-        end
-
-        if (grant_i && cand_slot_o == slot[SLOT_W-1:0] && first_found) begin
-          slot_state_q[slot] <= SLOT_ISSUED;
-        end
-
-        if (lu_valid_i && lu_slot_i == slot[SLOT_W-1:0] && slot_state_q[slot] == SLOT_ISSUED) begin
-          if (lu_kind_i == LKS_LOOKUP_FORWARD) begin
-            slot_state_q[slot] <= SLOT_READY;
-            slot_data_q[slot] <= lu_data_i;
-            slot_err_q[slot] <= 1'b0;
-            slot_rparity_q[slot] <= ^lu_data_i;
-          end else if (lu_kind_i == LKS_LOOKUP_PARTIAL) begin
-            slot_state_q[slot] <= SLOT_HOLD;
-            slot_hold_q[slot]  <= lu_hits_i & stb_busy_i;
-          end
-        end
-
-        if (r_valid_i && r_slot_i == slot[SLOT_W-1:0] && slot_state_q[slot] == SLOT_ISSUED) begin
-          slot_state_q[slot] <= SLOT_READY;
-          slot_data_q[slot] <= r_data_i;
-          slot_err_q[slot] <= r_err_i;
-          slot_rparity_q[slot] <= r_parity_i;
-        end
-
-        if (offer && head_q == slot[SLOT_W-1:0]) begin
-          slot_state_q[slot] <= SLOT_FREE;
-        end
-
-        // A store answers in the next cycle, and a read the bypass takes goes straight to AR.
-        if (accept && tail_q == slot[SLOT_W-1:0]) begin
-          slot_io_q[slot] <= req_io && !req_we_i;
-          slot_io_wait_q[slot] <= owed_q + 1'b1 - {{LKS_OUT_CNT_W - 1{1'b0}}, ev_now};
-          slot_waddr_q[slot] <= req_waddr;
-          slot_be_q[slot] <= req_be_i;
-          slot_parity_q[slot] <= req_parity;
-          slot_older_q[slot] <= stb_busy_i;
-          slot_data_q[slot] <= {LKS_XLEN{1'b0}};
-          slot_err_q[slot] <= 1'b0;
-          slot_rparity_q[slot] <= 1'b0;
-          if (req_we_i) begin
-            slot_state_q[slot] <= SLOT_READY;
-          end else if (bypass && grant_i) begin
-            slot_state_q[slot] <= SLOT_ISSUED;
-          end else begin
-            slot_state_q[slot] <= SLOT_WAIT;
-          end
-        end
-      end
-
-      if (accept) tail_q <= tail_q + 1'b1;
-      if (offer) head_q <= head_q + 1'b1;
+      port_control_d[HEAD_LSB+:SLOT_W] = head + {{SLOT_W - 1{1'b0}}, offer};
+      port_control_d[TAIL_LSB+:SLOT_W] = tail + {{SLOT_W - 1{1'b0}}, accept};
+      port_control_d[OWED_LSB+:LKS_OUT_CNT_W] = owed + {{LKS_OUT_CNT_W - 1{1'b0}}, accept} -
+          {{LKS_OUT_CNT_W - 1{1'b0}}, ev_now};
     end
   end
 

@@ -17,7 +17,6 @@ module rgv_lks_stb (
     rec_run_i,
     rec_stop_i,
     rec_fatal_i,
-    empty_o,
     full_o,
     used_o,
     busy_o,
@@ -67,7 +66,6 @@ module rgv_lks_stb (
   input wire rec_fatal_i;
 
   // status
-  output wire empty_o;
   output wire full_o;
   output wire [LKS_STB_CNT_W-1:0] used_o;
   output wire [LKS_STB_DEPTH-1:0] busy_o;  // entries not free
@@ -170,7 +168,6 @@ module rgv_lks_stb (
 
   assign busy_o  = stb_busy;
   assign used_o  = stb_used;
-  assign empty_o = stb_busy == {LKS_STB_DEPTH{1'b0}};
   assign full_o  = &stb_busy;
 
   // SEND
@@ -290,15 +287,32 @@ module rgv_lks_stb (
   assign stb_control_d = {tail_d, confirm_d, commit_d, send_d, head_d, states_d};
 
   // SCRUB
-  // One word a cycle is read while the array is not written, and checked
-  // from a register in the next cycle. Free entries are passed over, since
-  // allocation rewrites both of their words.
+  // One word is read in every cycle and checked from a register in the
+  // next. A word written in the same cycle is taken as written, so the
+  // check never writes an old value back over it. Free entries are passed
+  // over, since allocation rewrites both of their words.
   reg [SCRUB_W-1:0] scrub_q;
   reg scrub_check_q;  // the word read in the last cycle is checked in this one
   reg [SCRUB_W-1:0] scrub_check_at_q;
   reg [LKS_SADDR_W-1:0] scrub_word_q;  // a data word sits in the low bits
-  wire scrub_on = !alloc_now && !send_fix;
   wire [LKS_STB_IDX_W-1:0] scrub_read_entry = scrub_q[SCRUB_W-1:1];
+  wire scrub_read_alloc = alloc_now && stb_tail == scrub_read_entry;
+  wire scrub_read_send = send_fix && stb_send == scrub_read_entry;
+  reg [LKS_WORD_W-1:0] scrub_read_data;
+  reg [LKS_SADDR_W-1:0] scrub_read_addr;
+
+  always @* begin
+    if (scrub_read_alloc) begin
+      scrub_read_data = st_data_word;
+      scrub_read_addr = st_addr_word;
+    end else if (scrub_read_send) begin
+      scrub_read_data = send_data_word;
+      scrub_read_addr = send_addr_word;
+    end else begin
+      scrub_read_data = stb_data[scrub_read_entry];
+      scrub_read_addr = stb_addr[scrub_read_entry];
+    end
+  end
   wire [LKS_STB_IDX_W-1:0] scrub_entry = scrub_check_at_q[SCRUB_W-1:1];
   wire scrub_addr_side = scrub_check_at_q[0];
   wire [LKS_XLEN-1:0] scrub_data;
@@ -317,13 +331,10 @@ module rgv_lks_stb (
       scrub_check_at_q <= {SCRUB_W{1'b0}};
       scrub_word_q <= {LKS_SADDR_W{1'b0}};
     end else begin
-      scrub_check_q <= scrub_on;
-      if (scrub_on) begin
-        scrub_q <= scrub_q + {{SCRUB_W - 1{1'b0}}, 1'b1};
-        scrub_check_at_q <= scrub_q;
-        scrub_word_q <= scrub_q[0] ? stb_addr[scrub_read_entry] :
-            {{LKS_SADDR_W - LKS_WORD_W{1'b0}}, stb_data[scrub_read_entry]};
-      end
+      scrub_check_q <= 1'b1;
+      scrub_q <= scrub_q + {{SCRUB_W - 1{1'b0}}, 1'b1};
+      scrub_check_at_q <= scrub_q;
+      scrub_word_q <= scrub_q[0] ? scrub_read_addr : {{LKS_SADDR_W - LKS_WORD_W{1'b0}}, scrub_read_data};
     end
   end
 
@@ -449,25 +460,39 @@ module rgv_lks_stb (
     end
   end
 
-  reg lu_valid_q;
-  reg [LKS_LOOKUP_W-1:0] lu_kind_q;
-  reg [LKS_STB_DEPTH-1:0] lu_hits_q;
+  // The result's control fields are voted, while the data word keeps its check bits.
+  localparam integer LOOKUP_W = 1 + LKS_LOOKUP_W + LKS_STB_DEPTH + LKS_BE_W;
+
+  wire [LOOKUP_W-1:0] lu_result;
+  wire [LOOKUP_W-1:0] lu_result_d = axi_lu_valid_i ? {1'b1, lu_kind, lu_hits, axi_lu_be_i} :
+      {1'b0, LKS_LOOKUP_MISS, {LKS_STB_DEPTH{1'b0}}, axi_lu_be_i};
+  // Read by the checker, which reports copies that disagree outside upset tests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lu_result_differ;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rgv_lks_tmr #(
+      .W(LOOKUP_W)
+  ) u_lookup (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .d_i(lu_result_d),
+      .q_o(lu_result),
+      .differ_o(lu_result_differ)
+  );
+
+  wire lu_res_valid = lu_result[LOOKUP_W-1];
+  wire [LKS_LOOKUP_W-1:0] lu_res_kind = lu_result[LKS_STB_DEPTH+LKS_BE_W+:LKS_LOOKUP_W];
+  wire [LKS_STB_DEPTH-1:0] lu_res_hits = lu_result[LKS_BE_W+:LKS_STB_DEPTH];
+  wire [LKS_BE_W-1:0] lu_res_be = lu_result[LKS_BE_W-1:0];
   reg [LKS_WORD_W-1:0] lu_word_q;
-  reg [LKS_BE_W-1:0] lu_be_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lu_valid_q <= 1'b0;
-      lu_kind_q <= LKS_LOOKUP_MISS;
-      lu_hits_q <= {LKS_STB_DEPTH{1'b0}};
       lu_word_q <= {LKS_WORD_W{1'b0}};
-      lu_be_q <= {LKS_BE_W{1'b0}};
     end else begin
-      lu_valid_q <= axi_lu_valid_i;
-      lu_kind_q <= axi_lu_valid_i ? lu_kind : LKS_LOOKUP_MISS;
-      lu_hits_q <= axi_lu_valid_i ? lu_hits : {LKS_STB_DEPTH{1'b0}};
       lu_word_q <= stb_data[lu_youngest];
-      lu_be_q <= axi_lu_be_i;
     end
   end
 
@@ -477,7 +502,7 @@ module rgv_lks_stb (
   wire lu_data_single;  // corrected without a count
   /* verilator lint_on UNUSEDSIGNAL */
   wire lu_data_double;
-  wire lu_forward = lu_valid_q && lu_kind_q == LKS_LOOKUP_FORWARD;
+  wire lu_forward = lu_res_valid && lu_res_kind == LKS_LOOKUP_FORWARD;
   reg [LKS_XLEN-1:0] lu_lanes;
   integer lane;
 
@@ -492,17 +517,20 @@ module rgv_lks_stb (
 
   always @* begin
     for (lane = 0; lane < LKS_BE_W; lane = lane + 1) begin
-      lu_lanes[lane*8+:8] = {8{lu_be_q[lane]}};
+      lu_lanes[lane*8+:8] = {8{lu_res_be[lane]}};
     end
   end
 
-  assign lu_valid_o = lu_valid_q;
-  assign lu_kind_o = lu_kind_q;
-  assign lu_hits_o = lu_hits_q;
+  // An uncorrectable word is never forwarded: the read holds as on a partial overlap.
+  wire lu_data_bad = lu_forward && lu_data_double;
+
+  assign lu_valid_o = lu_res_valid;
+  assign lu_kind_o = lu_data_bad ? LKS_LOOKUP_PARTIAL : lu_res_kind;
+  assign lu_hits_o = lu_res_hits;
   assign lu_data_o = lu_data & lu_lanes;
 
   // ERRORS
-  assign ue_o = scrub_double || (send_committed && send_double) || (lu_forward && lu_data_double);
+  assign ue_o = scrub_double || (send_committed && send_double) || lu_data_bad;
   assign corrected_o = scrub_fix_data || scrub_fix_addr || send_fix;
 
   // WRITE RESPONSE

@@ -327,7 +327,6 @@ module rgv_lks_top (
 
   wire stb_parity_err;
   wire stb_order_err;
-  wire stb_empty;
   wire stb_full;
   wire [LKS_STB_CNT_W-1:0] stb_used;
   wire [LKS_STB_DEPTH-1:0] stb_busy;
@@ -692,7 +691,6 @@ module rgv_lks_top (
       .rec_run_i(rec_run),
       .rec_stop_i(rec_stop),
       .rec_fatal_i(rec_fatal),
-      .empty_o(stb_empty),
       .full_o(stb_full),
       .used_o(stb_used),
       .busy_o(stb_busy),
@@ -783,7 +781,6 @@ module rgv_lks_top (
       .st_data_o(axi_st_data),
       .st_parity_o(axi_st_parity),
       .stb_parity_err_i(stb_parity_err),
-      .stb_empty_i(stb_empty),
       .stb_full_i(stb_full),
       .stb_busy_i(stb_busy),
       .lu_valid_o(axi_lu_valid),

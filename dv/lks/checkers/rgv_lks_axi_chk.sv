@@ -50,11 +50,13 @@ module rgv_lks_axi_chk (
     input logic        io_open_o,
     input logic        drained_o,
     input logic        parity_err_o,
-    input logic        stb_empty_i,
     input logic        wr_take_o,
     input logic        ar_differ,
     input logic        aw_differ,
-    input logic        w_differ
+    input logic        w_differ,
+    input logic        track_differ,
+    input logic        fetch_differ,
+    input logic        data_differ
 );
 
   `include "rgv_lks_defs.vh"
@@ -89,10 +91,17 @@ module rgv_lks_axi_chk (
   // SINGLE BEATS
   a_ar_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_arvalid_o |-> m_axi_arlen_o == 8'd0 && m_axi_arsize_o == LKS_AXI_SIZE_WORD &&
-      m_axi_arburst_o == LKS_AXI_BURST_INCR && m_axi_araddr_o[1:0] == 2'b00 &&
+      m_axi_arvalid_o |-> m_axi_arlen_o == 8'd0 && m_axi_arburst_o == LKS_AXI_BURST_INCR &&
       m_axi_arprot_o == (m_axi_arid_o == 1'(LKS_AXI_ID_FETCH) ? LKS_AXI_PROT_FETCH : LKS_AXI_PROT_DATA))
-  else $error("AR is not a single aligned word beat");
+  else $error("AR is not a single beat");
+
+  // Only an I/O load reads less than a word, naturally aligned.
+  a_ar_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid_o |-> m_axi_arsize_o == LKS_AXI_SIZE_WORD ? m_axi_araddr_o[1:0] == 2'b00 :
+      m_axi_arid_o == 1'(LKS_AXI_ID_DATA) &&
+      (m_axi_arsize_o == 3'd1 ? m_axi_araddr_o[0] == 1'b0 : m_axi_arsize_o == 3'd0))
+  else $error("AR size and address do not fit");
 
   a_aw_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -233,23 +242,24 @@ module rgv_lks_axi_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({irsp_valid_o, irsp_err_o}))
   else $error("fetch response unknown");
 
-  // I/O RELEASE
-  // An I/O read goes on AR only with the store buffer empty and no rollback
-  // source flagged, because it cannot be withdrawn.
+  // I/O RELEASE AND STOP
+  // An I/O read goes on AR only with no rollback source flagged, because it
+  // cannot be withdrawn, and no read goes on AR for the first time in a stop.
   a_io_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) io_open_o |-> m_axi_arvalid_o && $past(
-      stb_empty_i
-  ) && !$past(
-      rec_src_any_i
-  ) && !$past(
-      rec_stop_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      io_open_o |-> m_axi_arvalid_o && !$past(rec_src_any_i) && !$past(rec_stop_i))
   else $error("I/O read released without its conditions");
+
+  a_no_new_read_in_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid_o && rec_stop_i |-> $past(m_axi_arvalid_o && !m_axi_arready_i))
+  else $error("read offered on AR for the first time in the stop cycle");
 
   // STORED COPIES AND PATH PARITY
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !ar_differ && !aw_differ && !w_differ)
-  else $error("AXI payload copies disagree");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
+      !ar_differ && !aw_differ && !w_differ && !track_differ && !fetch_differ && !data_differ)
+  else $error("AXI payload or read-path copies disagree");
 
   a_no_parity_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !parity_err_o)
@@ -304,9 +314,11 @@ bind rgv_lks_axi rgv_lks_axi_chk u_axi_chk (
     .io_open_o      (io_open_o),
     .drained_o      (drained_o),
     .parity_err_o   (parity_err_o),
-    .stb_empty_i    (stb_empty_i),
     .wr_take_o      (wr_take_o),
     .ar_differ      (ar_differ),
     .aw_differ      (aw_differ),
-    .w_differ       (w_differ)
+    .w_differ       (w_differ),
+    .track_differ   (track_differ),
+    .fetch_differ   (u_fetch.port_control_differ),
+    .data_differ    (u_data.port_control_differ)
 );

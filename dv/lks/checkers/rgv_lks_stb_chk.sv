@@ -8,6 +8,7 @@ module rgv_lks_stb_chk (
     input logic        rst_ni,
     input logic [38:0] stb_control,
     input logic        stb_control_differ,
+    input logic        lu_result_differ,
     input logic [ 7:0] stb_addr_bad,
     input logic        alloc_now,
     input logic        confirm_now,
@@ -22,7 +23,6 @@ module rgv_lks_stb_chk (
     input logic        rec_stop_i,
     input logic        rec_fatal_i,
     input logic        order_err_o,
-    input logic        empty_o,
     input logic        full_o,
     input logic [ 3:0] used_o,
     input logic [ 7:0] busy_o,
@@ -102,7 +102,7 @@ module rgv_lks_stb_chk (
 
   a_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(used_o) == count_used && empty_o == (count_used == 0) && full_o == (count_used == 8) &&
+      int'(used_o) == count_used && full_o == (count_used == 8) &&
       $countones(
       busy_o
   ) == count_used)
@@ -217,8 +217,8 @@ module rgv_lks_stb_chk (
 
   // STORED COPIES AND WORDS
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !stb_control_differ)
-  else $error("store-buffer state copies disagree");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !stb_control_differ && !lu_result_differ)
+  else $error("store-buffer state or lookup result copies disagree");
 
   a_addresses_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) (stb_addr_bad & busy_o) == '0)
@@ -235,6 +235,7 @@ bind rgv_lks_stb rgv_lks_stb_chk u_stb_chk (
     .rst_ni            (rst_ni),
     .stb_control       (stb_control),
     .stb_control_differ(stb_control_differ),
+    .lu_result_differ  (lu_result_differ),
     .stb_addr_bad      (stb_addr_bad),
     .alloc_now         (alloc_now),
     .confirm_now       (confirm_now),
@@ -249,7 +250,6 @@ bind rgv_lks_stb rgv_lks_stb_chk u_stb_chk (
     .rec_stop_i        (rec_stop_i),
     .rec_fatal_i       (rec_fatal_i),
     .order_err_o       (order_err_o),
-    .empty_o           (empty_o),
     .full_o            (full_o),
     .used_o            (used_o),
     .busy_o            (busy_o),
