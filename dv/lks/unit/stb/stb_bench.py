@@ -88,7 +88,6 @@ class StbBench:
         # OUTPUTS
         self.expect("used_o", int(dut.used_o.value), model.used)
         self.expect("busy_o", int(dut.busy_o.value), model.busy)
-        self.expect("empty_o", int(dut.empty_o.value), int(model.used == 0))
         self.expect("full_o", int(dut.full_o.value), int(model.full))
         self.expect("wr_valid_o", int(dut.wr_valid_o.value), int(offered is not None))
         if offered is not None:

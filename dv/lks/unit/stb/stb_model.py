@@ -35,6 +35,7 @@ class StbModel:
         self.entries = []          # in age order, oldest first
         self.tail = 0
         self.bad_address = set()   # slots whose address word fails its check
+        self.bad_data = set()      # slots whose data word is uncorrectable
 
     # STATUS
     @property
@@ -58,7 +59,7 @@ class StbModel:
     def offered(self, fatal=False):
         """The oldest committed entry, if it may be sent this cycle."""
         entry = self.first(COMMITTED)
-        if entry is None or fatal or self.sent_count() >= SENT_LIMIT:
+        if entry is None or fatal or self.sent_count() >= SENT_LIMIT or entry.slot in self.bad_data:
             return None
         return entry
 
@@ -74,7 +75,8 @@ class StbModel:
         return not (data_store and target is self.first(PENDING))
 
     def lookup(self, waddr, be, older):
-        """Only entries allocated before the read take part; the youngest overlap decides."""
+        """Only entries allocated before the read take part; the youngest overlap decides. An
+        uncorrectable data word is never forwarded and counts as a partial overlap."""
         hits = 0
         youngest = None
         bad = False
@@ -89,7 +91,7 @@ class StbModel:
                 youngest = entry
         if not hits:
             return Lookup(MISS, 0, 0)
-        if not bad and youngest.be & be == be:
+        if not bad and youngest.be & be == be and youngest.slot not in self.bad_data:
             return Lookup(FORWARD, hits, youngest.data & lanes(be))
         return Lookup(PARTIAL, hits, None)
 

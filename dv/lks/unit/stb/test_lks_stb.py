@@ -44,7 +44,7 @@ async def test_fill_and_release(dut):
         await bench.cycle()
     assert bench.released == stores
     assert bench.freed == [store[0] for store in stores]
-    assert int(dut.empty_o.value) == 1
+    assert int(dut.busy_o.value) == 0
 
 
 @cocotb.test()
@@ -230,7 +230,7 @@ async def test_random(dut):
             break
         await bench.cycle(b_valid=model.first(SENT) is not None and rng.random() < 0.7)
     assert not model.entries, "store buffer did not drain"
-    assert int(dut.empty_o.value) == 1
+    assert int(dut.busy_o.value) == 0
     wanted = [(entry.waddr, entry.be, entry.data) for entry in committed]
     assert bench.released == wanted, "released stores differ from the committed ones"
     dut._log.info("random run: %d cycles, %d stores released, %d rollbacks (%d store-order), "
@@ -238,3 +238,35 @@ async def test_random(dut):
                   bench.lookups)
     assert rollbacks > 5 and len(bench.released) > 500
     assert min(bench.lookups.values()) > 50
+
+
+@cocotb.test()
+async def test_older_entries_free(dut):
+    """An I/O read waits only for the entries in use when it was accepted. Those clear from
+    busy_o once each is freed on B or discarded by a stop, while younger stores stay busy."""
+    bench = StbBench(dut)
+    await bench.start()
+    await fill(bench, [(0x300, FULL, 0x0101_0101), (0x301, FULL, 0x0202_0202)])
+    older = int(dut.busy_o.value)
+    assert older == bench.model.busy and bin(older).count("1") == 2
+    await bench.cycle(data_store=True)
+    await bench.cycle(data_store=True)
+    await fill(bench, [(0x302, FULL, 3), (0x303, FULL, 4), (0x304, FULL, 5)])
+    await bench.cycle(retire_store=True, take=False)
+    await bench.cycle(retire_store=True, take=False)
+    younger = bench.model.busy & ~older
+    assert int(dut.busy_o.value) & older == older
+    for _ in range(20):
+        if not int(dut.busy_o.value) & older:
+            break
+        await bench.cycle(b_valid=bench.model.first(SENT) is not None)
+    assert not int(dut.busy_o.value) & older, "older entries still busy after their B"
+    assert int(dut.busy_o.value) & younger == younger, "younger entries freed with the older"
+    assert bench.freed == [0x300, 0x301]
+
+    # pending entries in use when the read was accepted are discarded by a stop
+    older = int(dut.busy_o.value)
+    await bench.cycle(stop=True)
+    assert not int(dut.busy_o.value) & older
+    await fill(bench, [(0x305, FULL, 6)])
+    assert int(dut.busy_o.value) & older, "the rewound tail reuses a discarded entry"

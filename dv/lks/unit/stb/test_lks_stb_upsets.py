@@ -1,6 +1,7 @@
 """Upsets in the store buffer: single-bit errors corrected by the scrub and the send, double-bit
-errors reported, an upset address treated as a partial overlap of every read, and an upset copy
-of the voted state outvoted. Runs with +lks_upsets."""
+errors reported and never forwarded or sent, an upset address treated as a partial overlap of
+every read, the scrub's pace under traffic, and an upset copy of the voted state or lookup
+result outvoted. Runs with +lks_upsets."""
 import random
 
 import cocotb
@@ -11,6 +12,7 @@ from stb_model import FORWARD, PARTIAL, SENT
 
 FULL = 0xF
 SCRUB_LIMIT = 40     # cycles for the scrub to pass every word with margin
+SCRUB_ROUND = 16     # every word is read once in this many cycles
 
 
 async def committed_store(bench, store):
@@ -141,3 +143,103 @@ async def test_state_copy_upset(dut):
         assert int(dut.u_state.differ_o.value) == 0, "upset copy not repaired at the edge"
     dut._log.info("%d deposits, %d stores released", deposits, len(bench.released))
     assert len(bench.released) > 200
+
+
+@cocotb.test()
+async def test_uncorrectable_not_forwarded(dut):
+    """A read whose youngest covering entry has an uncorrectable data word gets a partial overlap
+    with that entry among its hits, ue_o rises in the result cycle, and once committed the entry
+    is never offered for sending."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    await bench.cycle(store=(0xC00, FULL, 0x1234_5678))
+    await bench.cycle(data_store=True)
+    slot = bench.model.entries[-1].slot
+    flip(dut.g_entry[slot].data_q, 3, 17)
+    bench.model.bad_data.add(slot)
+    # keep the scrub's own check of this entry out of the result cycle
+    while int(dut.scrub_q.value) >> 1 == slot:
+        await bench.cycle()
+    await bench.cycle(lookup=(0xC00, 0x3, bench.model.busy))
+    assert int(dut.ue_o.value) == 1, "uncorrectable forward candidate not reported"
+    await bench.cycle()
+    assert bench.seen_lookup == (PARTIAL, 1 << slot), bench.seen_lookup
+    await bench.cycle(retire_store=True)
+    await bench.idle(SCRUB_LIMIT)
+    assert bench.released == [], "uncorrectable entry sent"
+
+
+@cocotb.test()
+async def test_scrub_every_cycle(dut):
+    """With a store allocated in most cycles, a flipped data bit of a held entry is still found
+    and corrected within one round of the scrub."""
+    rng = random.Random(41)
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    pool = address_pool(rng, 4)
+    slot = await committed_store(bench, (0xD00, FULL, 0x0F0F_3C3C))
+    flip(dut.g_entry[slot].data_q, 21)
+    cycles = 0
+    while bench.corrected == 0:
+        if cycles > SCRUB_ROUND + 1:
+            bench.fail(f"flipped bit not corrected within {cycles} busy cycles")
+        if bench.model.full or cycles % 6 == 5:
+            await bench.cycle(stop=True, take=False)
+        else:
+            await bench.cycle(store=random_store(rng, pool), take=False)
+        cycles += 1
+    assert bench.corrected == 1
+    await bench.drain()
+    assert bench.released == [(0xD00, FULL, 0x0F0F_3C3C)]
+
+
+@cocotb.test()
+async def test_scrub_takes_written_word(dut):
+    """The scrub reads an entry's word in the cycle a store is allocated into it, and checks the
+    new word: a flipped bit in the entry's old contents is neither counted nor written back."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    await bench.cycle(store=(0xE00, FULL, 0x7777_0000))
+    await bench.cycle(data_store=True)
+    await bench.cycle(retire_store=True)
+    await bench.drain()
+    tail = bench.model.tail
+    for _ in range(2 * SCRUB_ROUND):
+        if int(dut.scrub_q.value) == 2 * tail:
+            break
+        await bench.cycle()
+    assert int(dut.scrub_q.value) == 2 * tail
+    flip(dut.g_entry[tail].data_q, 9)
+    await bench.cycle(store=(0xE01, 0x3, 0x0000_5A5A))
+    await bench.idle(2 * SCRUB_ROUND, take=False)
+    assert bench.corrected == 0, "stale word of a rewritten entry counted"
+    await bench.cycle(data_store=True)
+    await bench.cycle(retire_store=True)
+    await bench.drain()
+    assert bench.released[-1] == (0xE01, 0x3, 0x0000_5A5A)
+
+
+@cocotb.test()
+async def test_lookup_copy_upset(dut):
+    """A value deposited into one copy of the voted lookup result changes no output."""
+    rng = random.Random(43)
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    pool = address_pool(rng, 3)
+    copies = [dut.u_lookup.g_copy[index].copy_q for index in range(3)]
+    width = len(copies[0])
+    for cycle in range(400):
+        inputs = {}
+        if not bench.model.full and rng.random() < 0.3:
+            inputs["store"] = random_store(rng, pool)
+        elif rng.random() < 0.2:
+            inputs["stop"] = True
+        if rng.random() < 0.7:
+            inputs["lookup"] = (rng.choice(pool), rng.randint(1, 15), bench.model.busy)
+        await bench.cycle(**inputs)
+        if cycle % 3 == 1:
+            copy = rng.choice(copies)
+            copy.value = int(copy.value) ^ (rng.getrandbits(width) or 1)
+            await Timer(1, "ns")
+            assert int(dut.u_lookup.differ_o.value) == 1, "deposit not seen in the copies"
+    assert bench.lookups[FORWARD] > 20 and bench.lookups[PARTIAL] > 20, bench.lookups
