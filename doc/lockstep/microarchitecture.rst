@@ -88,7 +88,7 @@ Events from the compare are valid in the cycle named in the interface specificat
    * - ``axi_parity_err``
      - axi
      - rec
-     - a parity error in the main core's request or response path
+     - a parity error in the main core's request path (registered), or in the response word offered in this cycle
    * - ``regs_force``
      - regs
      - rec
@@ -128,7 +128,7 @@ Events from the compare are valid in the cycle named in the interface specificat
    * - ``ckpt_ue``, ``stb_ue``
      - ckpt, stb
      - rec
-     - an uncorrectable word was found
+     - an uncorrectable word was found in this cycle
    * - ``ckpt_corrected``, ``stb_corrected``
      - ckpt, stb
      - regs
@@ -141,14 +141,14 @@ Events from the compare are valid in the cycle named in the interface specificat
      - axi
      - rec
      - one cycle, the first cycle in which an I/O read is offered on AR, from which the I/O read is open
-   * - ``stb_empty``, ``stb_used``
+   * - ``stb_used``
      - stb
-     - axi, regs
-     - the store buffer is empty, and its entries in use
+     - regs
+     - the store buffer's entries in use
    * - ``stb_full``, ``stb_busy``
      - stb
      - axi
-     - every entry is in use, and the entries in use as a mask of the eight entries
+     - every entry is in use, and the entries in use as a mask of the eight entries, which also frees an I/O read's older entries
    * - ``axi_st_*``
      - axi
      - stb
@@ -160,7 +160,7 @@ Events from the compare are valid in the cycle named in the interface specificat
    * - ``axi_lu_*``, ``stb_lu_*``
      - axi, stb
      - stb, axi
-     - lookup of the read offered on AR this cycle with the entries allocated before the read was accepted (``axi_lu_older``), and its registered result (miss, forward with corrected data, or partial with the overlapping entries)
+     - lookup of the read offered on AR this cycle with the entries allocated before the read was accepted (``axi_lu_older``), and its registered result (miss, forward with corrected data, or partial with the overlapping entries, also for a forward whose word is uncorrectable)
    * - ``stb_wr_*``, ``axi_wr_take``
      - stb, axi
      - axi, stb
@@ -330,36 +330,56 @@ Entry states and the five ring pointers form one voted register, ``u_state``. Ev
 
 Walking from the head, the states never rise: sent entries first, then committed, confirmed and pending ones. The pointers mark the boundaries, so a data event with a store confirms the entry at the confirm pointer and a store retirement commits the entry at the commit pointer without a search. A retirement whose entry is neither confirmed nor confirmed in the same cycle raises ``stb_order_err``. That check uses the data event before the ``rec_src_any`` gate, because the gate depends on the check.
 
-An entry is sent when the AXI manager takes it into the AW and W payload registers. The send decodes the entry at the send pointer on the way out, offers it only while it is committed, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made.
+An entry is sent when the AXI manager takes it into the AW and W payload registers. The send decodes the entry at the send pointer on the way out, offers it only while it is committed, both words are correctable, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made. An uncorrectable word at the send pointer raises ``stb_ue`` in every cycle the entry is committed there, and the send holds it.
 
-The scrub steps through the 16 words (entry, then data or address) one per cycle while neither an allocation nor a send write-back touches the array. The word read is registered and checked in the next cycle, which keeps the read multiplexer off the decoder's path. Free entries are skipped. A single-bit error in an entry in use is written back corrected and counted, unless a send write-back of the same entry in that cycle has already done so, and a double-bit error raises ``stb_ue``. A double-bit error at the send pointer or in a forwarded word raises ``stb_ue`` as well.
+The scrub reads one of the 16 words (entry, then data or address) in every cycle. If an allocation or a send write-back writes that word in the same cycle, the scrub register takes the new word instead, so the check in the next cycle can never write an old value back over a new store. The word is registered and checked in the next cycle, which keeps the read multiplexer off the decoder's path. Free entries are skipped. A single-bit error in an entry in use is written back corrected and counted, unless a send write-back of the same entry in that cycle has already done so, and a double-bit error raises ``stb_ue`` in the checking cycle. So every word is read once every 16 cycles and checked one cycle later.
 
 Lookup
 ~~~~~~
 
 The lookup runs in the first cycle that a read is offered on AR, on the voted AR payload's word address and byte enables. The AXI manager also passes ``axi_lu_older``, the entries that were in use when the read was accepted, with every entry freed since then removed. Only those entries take part, so a store accepted after a load on the same port is never forwarded to it. For each entry we compare the raw address bits and check the address word. An entry whose address word fails its check hits every read. The youngest overlapping entry is found by scanning the ring back from the tail.
 
-The result is registered: kind (miss, forward or partial), the overlapping entries, the youngest entry's raw data word and the read's byte enables. The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. The lookup cycle holds the vote, the 30-bit compare, the overlap, the youngest select, the cover test and the result multiplexer. In the synthesis of the top (``make lks-synth``, stage store buffer) it is not the store buffer's worst path, which is the send's write-back.
+The result is registered. Its kind (miss, forward or partial), the overlapping entries, the read's byte enables and a valid bit form the voted register ``u_lookup``, and the youngest entry's raw data word is a plain register beside it, protected by its check bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 14
+     - a result is presented in this cycle
+   * - 13:12
+     - kind (0 miss, 1 forward, 2 partial)
+   * - 11:4
+     - overlapping entries
+   * - 3:0
+     - byte enables of the read
+
+The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. A forward whose word is uncorrectable is turned into a partial result with the same overlapping entries in that cycle and raises ``stb_ue``, so the bad word never reaches a core and the read holds until the fatal error stops the pair. The lookup cycle holds the vote, the 30-bit compare, the overlap, the youngest select, the cover test and the result multiplexer. In the synthesis of the top (``make lks-synth``, stage store buffer) it is not the store buffer's worst path, which is the send's write-back.
 
 The store's request parity (over word address, byte enables and data, even) is checked at the encoder's inputs and reported as ``stb_parity_err``.
 
 AXI manager
 -----------
 
-The AXI manager (``rgv_lks_axi``) contains one ``rgv_lks_axi_port`` per core port (``u_fetch`` for ARID 0, ``u_data`` for ARID 1), the voted AR, AW and W payload registers, the read tracking and the path parity.
+The AXI manager (``rgv_lks_axi``) contains one ``rgv_lks_axi_port`` per core port (``u_fetch`` for ARID 0, ``u_data`` for ARID 1), the voted AR, AW and W payload registers, the voted read tracking and the path parity.
 
-Each port keeps four request slots in acceptance order. A slot lives from acceptance to response and is free, waiting for AR, issued, holding (a partial overlap waiting for its entries to be freed) or ready with its response. The port is ready while it runs, fewer than four slots are used, fewer than two wait or hold, and, for the data port, the store buffer has a free entry. All of these are registered, so ``ireq_ready_o`` and ``dreq_ready_o`` do not depend on the request. A store is written into the store buffer in the cycle it is accepted and its slot is ready at once, with zero data.
+Each port keeps four request slots in acceptance order. A slot is free, waiting for AR, issued, holding (a partial overlap waiting for its entries to be freed) or ready with its response, and it stays in use after its response until the R beat of its last read has arrived. The port is ready while it runs, fewer than four slots are in use, fewer than two wait or hold, the tail slot is free and, for the data port, the store buffer has a free entry. Beats of one ID return in AR order and a re-read never forwards, so slots become free in ring order and the tail test only matters after an upset. All of these come from registers, so ``ireq_ready_o`` and ``dreq_ready_o`` do not depend on the request. A store is written into the store buffer in the cycle it is accepted and its slot is ready at once, with zero data.
 
-The AR candidate of a port is its oldest slot that waits or holds. If that slot holds, or is an I/O read not yet allowed, the port has no candidate, so no younger read passes it. An I/O read is allowed once its compare event has come, the store buffer is empty, no rollback source is flagged in the cycle and its request parity is good. The event is counted per slot: at acceptance the slot records how many of the port's accepted requests still owe their event, itself included, and every event of the port counts it down. With no slot waiting, a read accepted in this cycle that is not in the I/O window goes straight to AR. Its window check is the only logic between the request port and the AR payload register.
+The AR candidate of a port is its oldest slot that waits or holds. If that slot holds, or is an I/O read not yet allowed, the port has no candidate, so no younger read passes it. A holding slot waits again once its overlapping entries are free and its first read's beat has arrived, so a slot never has two reads on AXI. An I/O read is allowed once its compare event has come in an earlier cycle, every store-buffer entry that was in use at its acceptance has been freed or discarded, and its request parity is good. The event is counted per slot: at acceptance the slot records how many of the port's accepted requests still owe their event, itself included, and every event of the port counts it down. With no slot waiting, a read accepted in this cycle that is not in the I/O window goes straight to AR. Its window check is the only logic between the request port and the AR payload register. No candidate is offered in a cycle with a rollback source, in the stop cycle or after the fatal error, so no read appears on AR for the first time from the first stop cycle on.
 
-AR takes the eligible candidates in turn, starting with the port not taken last, whenever the AR payload register is empty or handing over, and the port's ID has fewer than four reads loaded or outstanding. A load pushes the slot into that ID's in-flight queue, which keeps AR order and one drop flag per read. R beats pop the queue of their ID. A beat is dropped when its flag is set, or when the lookup result of the same read arrives in the same cycle and is not a miss. Otherwise it is written into its slot and offered in the next cycle. A stop frees every slot and sets every drop flag, and ``axi_drained`` is high once both queues are empty.
+AR takes the eligible candidates in turn, starting with the port not taken last, whenever the AR payload register is empty or handing over, and the port's ID has fewer than four reads loaded or outstanding. A load pushes the slot into that ID's in-flight queue, which keeps AR order and one drop flag per read. R beats pop the queue of their ID and mark their slot's read as arrived. A beat is dropped when its flag is set, or when the lookup result of the same read arrives in the same cycle and is not a miss. Otherwise it is written into its slot and offered in the next cycle. A stop frees every slot and sets every drop flag, and ``axi_drained`` is high once both queues are empty. The resume waits for that, so every slot is free again when the ports next accept.
 
-The response of a port comes from its head slot when it is ready. A forward result for the head slot is offered in the cycle it arrives, which gives the response two cycles after acceptance. A partial result puts the slot on hold with the overlapping entries, and the slot waits again once all of them are free.
+An I/O load goes on AR at the byte address of its lowest enabled byte, with ``ARSIZE`` 0, 1 or 2 for one, two or four enabled bytes, decoded from the voted payload's byte enables and I/O bit. Every other read is a word read.
+
+The response of a port comes from its head slot when it is ready. A forward result for the head slot is offered in the cycle it arrives, which gives the response in the cycle after the lookup. A partial result puts the slot on hold with the overlapping entries.
 
 A committed store is taken when the store buffer offers one and both the AW and W payload registers are empty or handing over. Both then offer it in the next cycle and each holds until accepted. ``RREADY`` and ``BREADY`` follow ``rst_ni``.
 
-Voted payloads
-~~~~~~~~~~~~~~
+Voted registers
+~~~~~~~~~~~~~~~
+
+Every register below is an ``rgv_lks_tmr``. Its next value is computed once from the vote, and the logic that reads the state sits after the vote.
 
 .. list-table::
    :header-rows: 1
@@ -368,19 +388,27 @@ Voted payloads
      - Width
      - Bits
    * - ``u_ar``
-     - 37
-     - 36 valid, 35 ID, 34 request parity, 33:30 byte enables, 29:0 word address
+     - 38
+     - 37 valid, 36 ID, 35 I/O load, 34 request parity, 33:30 byte enables, 29:0 word address
    * - ``u_aw``
      - 31
      - 30 valid, 29:0 word address
    * - ``u_w``
      - 37
      - 36 valid, 35:32 strobes, 31:0 data
+   * - ``u_fetch.u_slots``, ``u_data.u_slots``
+     - 108
+     - slot S in bits 25S+24:25S (24 read on AXI, 23:16 hold mask, 15:8 older entries, 7:4 events owed, 3 I/O, 2:0 state: 0 free, 1 waiting, 2 issued, 3 holding, 4 ready), 101:100 head, 103:102 tail, 107:104 events owed by the port
+   * - ``u_track``
+     - 61
+     - ID P in bits 19P+18:19P (18:16 reads on AXI, 15:14 write pointer, 13:12 read pointer, 11:8 drop flags, 7:0 slot of each queue entry, two bits each), then 38 lookup in this cycle, 39 its port, 41:40 its slot, 43:42 its queue entry, 51:44 its older entries, 52 result in this cycle, 53 its port, 55:54 its slot, 57:56 its queue entry, 58 port taken last, 59 first cycle of the AR payload, 60 that payload is an I/O read
 
 Path parity
 ~~~~~~~~~~~
 
-Request parity is made at the port over the word address and byte enables and travels with the slot into ``u_ar``. Each slot's stored fields are checked into a register every cycle, and an I/O read is loaded only while that check passes. Every read's payload is checked again from the vote of ``u_ar`` in its first AR cycle. Response parity is made at R over data and error and travels with the slot. A forwarded word gets its parity as it enters the port. The offered response is registered and checked in the next cycle, which keeps the parity tree off the path to the port. Every error is registered into ``axi_parity_err`` together with ``stb_parity_err``.
+Request parity is made at the port over the word address and byte enables and travels with the slot into ``u_ar``. Each slot's stored request is checked into a register every cycle, and an I/O read is loaded only while that check passes. Every read's payload is checked again from the vote of ``u_ar`` in its first AR cycle. These request checks are registered into ``axi_parity_err``, together with ``stb_parity_err``.
+
+Response parity is made at R over data and error, and over the corrected word for a forward result that is stored. Each slot's response register (``g_slot[S].rsp_q``: bit 33 parity, bit 32 error, bits 31:0 data) drives the core port through the head select. Every slot's register is checked beside that select, and the head slot's flag raises ``axi_parity_err`` in the cycle the word is offered, so the rollback starts before the word is used. A forward result offered in the cycle it arrives comes straight from the store buffer's decoder, with no register after the check bits.
 
 Timing
 ~~~~~~
@@ -393,15 +421,17 @@ Timing
    * - read offered on AR
      - a + 1 after acceptance in cycle a, unless older reads or the other port go first
    * - lookup result, forwarded response
-     - a + 2
+     - the cycle after the lookup, a + 2 at the earliest
    * - response from R
      - r + 1 after the R beat in cycle r
    * - store response
      - a + 1
+   * - I/O read on AR
+     - e + 2 at the earliest after its compare event in cycle e
    * - ``axi_io_open``
      - the I/O read's first cycle on AR
 
-The unit test of the store buffer checks the lookup result in the cycle after the lookup. The other rows are the intended design and are left to the top-level tests.
+The unit test of the store buffer checks the lookup result in the cycle after the lookup. The other rows are left to the top-level tests.
 
 Upsets in the memory side
 -------------------------
@@ -413,26 +443,38 @@ Upsets in the memory side
      - One upset
      - Test
    * - store-buffer data word
-     - corrected by the scrub, the send or forwarding; two flipped bits raise the fatal error (store-buffer word)
-     - ``test_scrub_corrects_data``, ``test_double_error`` (``make lks-test-unit-stb``)
+     - corrected by the scrub within 17 cycles, by the send or by forwarding. Two flipped bits raise the fatal error (store-buffer word), and the entry is neither forwarded nor sent
+     - ``test_scrub_corrects_data``, ``test_scrub_every_cycle``, ``test_double_error``, ``test_uncorrectable_not_forwarded`` (``make lks-test-unit-stb``)
    * - store-buffer address word
      - the entry overlaps every read partly until the scrub or the send corrects it
      - ``test_upset_address_is_partial``, ``test_send_corrects_address`` (``make lks-test-unit-stb``)
-   * - one copy of ``u_stb.u_state``
+   * - one copy of ``u_stb.u_state`` or ``u_stb.u_lookup``
      - outvoted in the cycle it appears, repaired at the next edge
-     - ``test_state_copy_upset`` (``make lks-test-unit-stb``)
+     - ``test_state_copy_upset``, ``test_lookup_copy_upset`` (``make lks-test-unit-stb``)
+   * - lookup data word
+     - corrected by the decoder after it. Two flipped bits turn the forward into a partial result and raise the fatal error
+     - ``test_uncorrectable_not_forwarded`` flips the entry, not the register
    * - one copy of ``u_axi.u_ar``, ``u_aw`` or ``u_w``
      - outvoted, the port keeps its payload
      - top-level upset tests (not run for this note)
-   * - slot address and byte enables, response data
-     - parity error, rollback with code 5
+   * - one copy of ``u_axi.u_fetch.u_slots``, ``u_axi.u_data.u_slots`` or ``u_axi.u_track`` (slot states, owed events, older and hold masks, reads on AXI, in-flight queues with their drop flags, lookup and result stages)
+     - outvoted, repaired at the next edge
+     - none at the unit level. The deposit names are in the test access table of the interface specification
+   * - slot request word (address, byte enables)
+     - parity error, rollback with code 5: before AR for an I/O read, in the first AR cycle for any other
      - none yet
-   * - scrub position
-     - the scrub visits words in another order
+   * - slot response word (``g_slot[S].rsp_q``)
+     - parity error in the cycle it is offered, rollback with code 5
+     - none yet
+   * - scrub position, scrub word register
+     - the scrub visits words in another order, or corrects the word it read. Writing a word into another entry needs a second upset in the word read
      - none
-   * - lookup kind and overlap mask, slot states, older and hold masks, in-flight queues, the lookup tag registers
-     - not protected. An upset can hide a store from a read, drop or misroute a response, or hold a read. A hidden store gives both cores the same wrong load, which the compare cannot see
-     - known weakness, outside the protection that the interface specification asks for
+   * - registered parity checks (per-slot request check, ``parity_err_q``)
+     - not caught: a rollback that was not needed, or one check missed for one cycle
+     - known weakness
+   * - a forwarded word offered in the cycle its result arrives
+     - no register between the decoder and the core port, so nothing to upset. A transient in that logic reaches both cores alike
+     - known weakness, outside the single-upset model
 
 Upsets in the control side
 --------------------------
