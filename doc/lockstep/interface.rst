@@ -615,5 +615,13 @@ Tests reach internal state through the following hierarchical names below the in
      - copy C of the count of held-back minstret increments (2 bits)
    * - ``u_axi.u_ar.g_copy[C].copy_q``, ``u_axi.u_aw.g_copy[C].copy_q``, ``u_axi.u_w.g_copy[C].copy_q``
      - copy C of the AR, AW and W payload registers
+   * - ``u_axi.u_fetch.u_slots.g_copy[C].copy_q``, ``u_axi.u_data.u_slots.g_copy[C].copy_q``
+     - copy C of the fetch or data port's voted request slots and response order
+   * - ``u_axi.u_track.g_copy[C].copy_q``
+     - copy C of the voted read tracking (reads on AXI per ID with their drop marks, the lookup in flight and its result)
+   * - ``u_stb.u_lookup.g_copy[C].copy_q``
+     - copy C of the store buffer's voted lookup result (kind, overlapping entries, byte enables)
+   * - ``u_axi.u_fetch.g_slot[S].rsp_q``, ``u_axi.u_data.g_slot[S].rsp_q``
+     - response register of slot S (0 to 3) of the fetch or data port, which drives the core port: bit 33 parity, bit 32 error, bits 31:0 data. One flipped bit is a parity error in the cycle the word is offered
 
 The bit layout of each voted register is given in the microarchitecture document. A test that deposits into one copy needs only its width.
