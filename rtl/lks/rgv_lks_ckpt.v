@@ -4,6 +4,7 @@ module rgv_lks_ckpt (
     rst_ni,
     boot_i,
     boot_addr_i,
+    run_i,
     retire_ev_i,
     src_any_i,
     rt_rd_we_i,
@@ -21,7 +22,6 @@ module rgv_lks_ckpt (
     rd_idx_i,
     rd_data_o,
     npc_o,
-    rd_ue_o,
     ue_o,
     corrected_o
 );
@@ -40,6 +40,7 @@ module rgv_lks_ckpt (
   input wire [LKS_XLEN-1:0] boot_addr_i;
 
   // retirement event and its record, the values already with their check bits
+  input wire run_i;
   input wire retire_ev_i;
   input wire src_any_i;
   input wire rt_rd_we_i;
@@ -60,7 +61,6 @@ module rgv_lks_ckpt (
   output wire [LKS_XLEN-1:0] rd_data_o;
 
   output wire [LKS_XLEN-1:0] npc_o;
-  output wire rd_ue_o;  // the restore read of this cycle is uncorrectable
   output wire ue_o;
   output wire corrected_o;
 
@@ -76,7 +76,7 @@ module rgv_lks_ckpt (
   endgenerate
 
   // EVENT DECODE
-  wire ckpt_write = retire_ev_i && !src_any_i;
+  wire ckpt_write = retire_ev_i && !src_any_i && run_i;
   wire ckpt_rd_write = ckpt_write && rt_rd_we_i;
   wire ckpt_csr_write = ckpt_write && rt_csr_we_i;
   wire ckpt_trap_write = ckpt_write && rt_trap_i;
@@ -236,13 +236,17 @@ module rgv_lks_ckpt (
       : ckpt_count_bad ? ckpt_hi_fixed_word : ckpt_count ? ckpt_hi_more_word : ckpt_hi_held_word;
 
   // SCRUB
-  // A word is read in a cycle without a write and its correction is written
-  // back in the next cycle, unless an event writes that word then.
+  // One word is read every cycle and its correction is written back in the next
+  // cycle. A word that an event writes in either cycle keeps the event's value.
+  wire [LKS_GOLD_WORDS-1:0] ckpt_event_we;
+  wire [LKS_GOLD_WORDS-1:0] ckpt_scrub_we;
   reg [LKS_GOLD_IDX_W-1:0] ckpt_scrub_ptr_q;
   reg [LKS_GOLD_IDX_W-1:0] ckpt_scrub_idx_q;
   reg [LKS_WORD_W-1:0] ckpt_scrub_word_q;
   reg ckpt_scrub_valid_q;
-  wire ckpt_scrub_read = !ckpt_write && !boot_i;
+  reg ckpt_scrub_stale_q;
+  wire [SLOTS-1:0] ckpt_event_slot = {{(SLOTS - LKS_GOLD_WORDS) {1'b0}}, ckpt_event_we};
+  wire ckpt_scrub_stale_d = ckpt_event_slot[ckpt_scrub_ptr_q];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,14 +254,14 @@ module rgv_lks_ckpt (
       ckpt_scrub_idx_q   <= {LKS_GOLD_IDX_W{1'b0}};
       ckpt_scrub_word_q  <= {LKS_WORD_W{1'b0}};
       ckpt_scrub_valid_q <= 1'b0;
+      ckpt_scrub_stale_q <= 1'b0;
     end else begin
-      ckpt_scrub_valid_q <= ckpt_scrub_read;
-      if (ckpt_scrub_read) begin
-        ckpt_scrub_idx_q <= ckpt_scrub_ptr_q;
-        ckpt_scrub_word_q <= word[ckpt_scrub_ptr_q];
-        ckpt_scrub_ptr_q <= (ckpt_scrub_ptr_q >= LAST_WORD) ? {LKS_GOLD_IDX_W{1'b0}}
-            : ckpt_scrub_ptr_q + 1'b1;
-      end
+      ckpt_scrub_valid_q <= 1'b1;
+      ckpt_scrub_stale_q <= ckpt_scrub_stale_d;
+      ckpt_scrub_idx_q <= ckpt_scrub_ptr_q;
+      ckpt_scrub_word_q <= word[ckpt_scrub_ptr_q];
+      ckpt_scrub_ptr_q <= (ckpt_scrub_ptr_q >= LAST_WORD) ? {LKS_GOLD_IDX_W{1'b0}}
+          : ckpt_scrub_ptr_q + 1'b1;
     end
   end
 
@@ -282,11 +286,11 @@ module rgv_lks_ckpt (
       .word_o(ckpt_scrub_word)
   );
 
-  wire ckpt_scrub_fix = ckpt_scrub_valid_q && ckpt_scrub_single;
+  wire ckpt_scrub_live = ckpt_scrub_valid_q && !ckpt_scrub_stale_q
+      && !ckpt_event_slot[ckpt_scrub_idx_q];
+  wire ckpt_scrub_fix = ckpt_scrub_live && ckpt_scrub_single;
 
   // WORDS
-  wire [LKS_GOLD_WORDS-1:0] ckpt_event_we;
-  wire [LKS_GOLD_WORDS-1:0] ckpt_scrub_we;
 
   genvar index;
   generate
@@ -391,9 +395,8 @@ module rgv_lks_ckpt (
   wire ckpt_count_double = ckpt_count_write && (ckpt_lo_double || ckpt_hi_double);
   wire ckpt_count_fixed = ckpt_count_write && (ckpt_lo_single || ckpt_hi_single);
 
-  assign ue_o = (ckpt_scrub_valid_q && ckpt_scrub_double) || (ckpt_rd_valid_q && ckpt_rd_double)
+  assign ue_o = (ckpt_scrub_live && ckpt_scrub_double) || (ckpt_rd_valid_q && ckpt_rd_double)
       || ckpt_count_double;
-  assign rd_ue_o = ckpt_rd_valid_q && ckpt_rd_double;
   assign corrected_o = |ckpt_scrub_we || ckpt_count_fixed;
 
 endmodule

@@ -73,13 +73,14 @@ module rgv_lks_cmp (
   `include "rgv_lks_defs.vh"
 
   localparam integer COPIES = 3;
+  localparam integer EPOCH_W = 2;
 
   input wire clk_i;
   input wire rst_ni;
-  input wire rec_epoch_i;
+  input wire [EPOCH_W-1:0] rec_epoch_i;
 
   // main core, D cycles late, with its handshakes and epoch in three copies each
-  input wire [COPIES-1:0] main_epoch_i;
+  input wire [COPIES*EPOCH_W-1:0] main_epoch_i;  // copy C in bits C*EPOCH_W upwards
   input wire main_ireq_valid_i;
   input wire [COPIES-1:0] main_ireq_fire_i;
   input wire [LKS_XLEN-1:0] main_ireq_addr_i;
@@ -155,7 +156,7 @@ module rgv_lks_cmp (
   localparam integer DATA_W = 2 * LKS_XLEN + LKS_BE_W + 1;
 
   // INPUT REGISTERS
-  reg [COPIES-1:0] cmp_main_epoch_q;
+  reg [COPIES*EPOCH_W-1:0] cmp_main_epoch_q;
   reg [COPIES-1:0] cmp_main_ifire_q;
   reg [COPIES-1:0] cmp_main_dfire_q;
   reg cmp_main_ivalid_q;
@@ -210,7 +211,7 @@ module rgv_lks_cmp (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_main_epoch_q <= {COPIES{1'b0}};
+      cmp_main_epoch_q <= {(COPIES * EPOCH_W) {1'b0}};
       cmp_main_ifire_q <= {COPIES{1'b0}};
       cmp_main_dfire_q <= {COPIES{1'b0}};
       cmp_main_ivalid_q <= 1'b0;
@@ -312,7 +313,19 @@ module rgv_lks_cmp (
 
   wire cmp_ifire = vote(cmp_main_ifire_q);
   wire cmp_dfire = vote(cmp_main_dfire_q);
-  wire cmp_epoch = vote(cmp_main_epoch_q);
+  wire [EPOCH_W-1:0] cmp_epoch;
+  genvar epoch_bit;
+  generate
+    for (epoch_bit = 0; epoch_bit < EPOCH_W; epoch_bit = epoch_bit + 1) begin : g_epoch
+      assign cmp_epoch[epoch_bit] = vote(
+          {
+            cmp_main_epoch_q[2*EPOCH_W+epoch_bit],
+            cmp_main_epoch_q[EPOCH_W+epoch_bit],
+            cmp_main_epoch_q[epoch_bit]
+          }
+      );
+    end
+  endgenerate
 
   // RESULT CONTROL
   // Everything after the compare that decides what an event does is voted, and
@@ -331,7 +344,7 @@ module rgv_lks_cmp (
   localparam integer EV_DATA = EV_DATA_WE + 1;
   localparam integer EV_FETCH = EV_DATA + 1;
   localparam integer EV_EPOCH = EV_FETCH + 1;
-  localparam integer EV_W = EV_EPOCH + 1;
+  localparam integer EV_W = EV_EPOCH + EPOCH_W;
 
   wire [EV_W-1:0] cmp_event_d = {
     cmp_epoch,
@@ -444,7 +457,7 @@ module rgv_lks_cmp (
 
   // EPOCH FILTER
   // The epoch can change at the edge that loads the result, so the filter sits after it.
-  wire cmp_ev_epoch = cmp_event[EV_EPOCH];
+  wire [EPOCH_W-1:0] cmp_ev_epoch = cmp_event[EV_EPOCH+:EPOCH_W];
   wire cmp_ev_mismatch = cmp_event[EV_MISMATCH];
   wire cmp_ev_retire = cmp_event[EV_RETIRE];
   wire cmp_current = cmp_ev_epoch == rec_epoch_i;

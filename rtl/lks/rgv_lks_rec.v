@@ -16,7 +16,6 @@ module rgv_lks_rec (
     regs_retry_limit_i,
     ckpt_npc_i,
     ckpt_rd_data_i,
-    ckpt_rd_ue_i,
     ckpt_ue_i,
     stb_ue_i,
     axi_drained_i,
@@ -54,6 +53,7 @@ module rgv_lks_rec (
   localparam [LKS_GOLD_IDX_W-1:0] LAST_WORD = LKS_GOLD_NPC[LKS_GOLD_IDX_W-1:0];
   localparam [LKS_GOLD_IDX_W-1:0] FIRST_CSR = LKS_GOLD_GPRS[LKS_GOLD_IDX_W-1:0];
   localparam [LKS_RETRY_W-1:0] RETRY_TOP = {LKS_RETRY_W{1'b1}};
+  localparam integer EPOCH_W = 2;
 
   input wire clk_i;
   input wire rst_ni;
@@ -75,7 +75,6 @@ module rgv_lks_rec (
   // golden state and memory side
   input wire [LKS_XLEN-1:0] ckpt_npc_i;
   input wire [LKS_XLEN-1:0] ckpt_rd_data_i;
-  input wire ckpt_rd_ue_i;
   input wire ckpt_ue_i;
   input wire stb_ue_i;
   input wire axi_drained_i;
@@ -87,7 +86,7 @@ module rgv_lks_rec (
   output wire stop_o;
   output wire fatal_o;
   output wire fatal_set_o;
-  output wire epoch_o;
+  output wire [EPOCH_W-1:0] epoch_o;
   output wire boot_o;
   output wire rd_valid_o;
   output wire [LKS_GOLD_IDX_W-1:0] rd_idx_o;
@@ -118,7 +117,7 @@ module rgv_lks_rec (
   localparam integer CAUSE_LSB = IO_LSB + 1;
   localparam integer RETRY_LSB = CAUSE_LSB + LKS_FATAL_W;
   localparam integer EPOCH_LSB = RETRY_LSB + LKS_RETRY_W;
-  localparam integer WIDX_LSB = EPOCH_LSB + 1;
+  localparam integer WIDX_LSB = EPOCH_LSB + EPOCH_W;
   localparam integer WVALID_LSB = WIDX_LSB + LKS_GOLD_IDX_W;
   localparam integer IDX_LSB = WVALID_LSB + 1;
   localparam integer BOOT_LSB = IDX_LSB + LKS_GOLD_IDX_W;
@@ -134,7 +133,7 @@ module rgv_lks_rec (
     {LKS_GOLD_IDX_W{1'b0}},
     1'b0,
     {LKS_GOLD_IDX_W{1'b0}},
-    1'b0,
+    {EPOCH_W{1'b0}},
     {LKS_RETRY_W{1'b0}},
     LKS_FATAL_NONE,
     1'b0
@@ -149,7 +148,7 @@ module rgv_lks_rec (
   wire [LKS_GOLD_IDX_W-1:0] rec_idx = rec_state[IDX_LSB+:LKS_GOLD_IDX_W];
   wire rec_wr_valid = rec_state[WVALID_LSB];
   wire [LKS_GOLD_IDX_W-1:0] rec_wr_idx = rec_state[WIDX_LSB+:LKS_GOLD_IDX_W];
-  wire rec_epoch = rec_state[EPOCH_LSB];
+  wire [EPOCH_W-1:0] rec_epoch = rec_state[EPOCH_LSB+:EPOCH_W];
   wire [LKS_RETRY_W-1:0] rec_retry = rec_state[RETRY_LSB+:LKS_RETRY_W];
   wire [LKS_FATAL_W-1:0] rec_cause = rec_state[CAUSE_LSB+:LKS_FATAL_W];
   wire rec_io_open = rec_state[IO_LSB];
@@ -194,27 +193,13 @@ module rgv_lks_rec (
 
   // DECISION
   wire rec_take = rec_src_any && !rec_fatal;
-  wire rec_retire = cmp_retire_ev_i && !rec_src_any;
+  wire rec_retire = cmp_retire_ev_i && !rec_src_any && rec_run;
   wire rec_io_window = rec_io_open || axi_io_open_i;
   wire rec_retry_out = rec_retry >= regs_retry_limit_i;
   wire rec_fatal_retry = rec_take && rec_retry_out;
   wire rec_fatal_io = rec_take && rec_io_window;
-  // Uncorrectable words come out of deep decoders, so they are registered before
-  // they raise the fatal error, one cycle later. A word that stays bad is found again.
-  reg  rec_golden_ue_q;
-  reg  rec_stb_ue_q;
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_golden_ue_q <= 1'b0;
-      rec_stb_ue_q <= 1'b0;
-    end else begin
-      rec_golden_ue_q <= ckpt_ue_i;
-      rec_stb_ue_q <= stb_ue_i;
-    end
-  end
-
-  wire rec_fatal_golden = rec_golden_ue_q && !rec_fatal;
-  wire rec_fatal_stb = rec_stb_ue_q && !rec_fatal;
+  wire rec_fatal_golden = ckpt_ue_i && !rec_fatal;
+  wire rec_fatal_stb = stb_ue_i && !rec_fatal;
   wire rec_raise = rec_fatal_retry || rec_fatal_io || rec_fatal_golden || rec_fatal_stb;
   wire rec_rollback = rec_take && !rec_raise;
 
@@ -232,13 +217,8 @@ module rgv_lks_rec (
 
   // RESTORE PROGRESS
   wire rec_reading_last = rec_idx >= LAST_WORD;
-  // The resume drives a port, so only sources that leave a register are allowed to
-  // hold it back: a mismatch, a parity error, a forced mismatch and an uncorrectable
-  // next pc. The store-order check and the other uncorrectable words need a
-  // retirement or a deep decode, and none of them can arise in the resume cycle
-  // without a fault beside the one being recovered.
-  wire rec_hold = cmp_mismatch_i || axi_parity_err_i || regs_force_i || ckpt_rd_ue_i;
-  wire rec_resume = rec_restore && rec_reading_last && !rec_wr_valid && axi_drained_i && !rec_hold;
+  // A source or a fatal error in the resume cycle holds the resume off and wins.
+  wire rec_resume = rec_restore && rec_reading_last && !rec_wr_valid && axi_drained_i && !rec_take && !rec_raise;
 
   // NEXT STATE
   always @* begin
@@ -262,14 +242,14 @@ module rgv_lks_rec (
     if (rec_raise) begin
       rec_state_next[PHASE_LSB+:LKS_STATE_W] = LKS_STATE_FATAL;
       rec_state_next[CAUSE_LSB+:LKS_FATAL_W] = rec_raise_cause;
-      rec_state_next[EPOCH_LSB] = !rec_epoch;
+      rec_state_next[EPOCH_LSB+:EPOCH_W] = rec_epoch + 1'b1;
       rec_state_next[WVALID_LSB] = 1'b0;
     end else if (rec_rollback) begin
       rec_state_next[PHASE_LSB+:LKS_STATE_W] = LKS_STATE_RESTORE;
       rec_state_next[STOP_LSB] = 1'b1;
       rec_state_next[IDX_LSB+:LKS_GOLD_IDX_W] = {LKS_GOLD_IDX_W{1'b0}};
       rec_state_next[WVALID_LSB] = 1'b0;
-      rec_state_next[EPOCH_LSB] = !rec_epoch;
+      rec_state_next[EPOCH_LSB+:EPOCH_W] = rec_epoch + 1'b1;
       rec_state_next[IO_LSB] = 1'b0;
       if (rec_retry != RETRY_TOP) rec_state_next[RETRY_LSB+:LKS_RETRY_W] = rec_retry + 1'b1;
     end

@@ -123,9 +123,6 @@ module rgv_lks_regs (
 
   // CONFIGURATION
   reg regs_force_q;
-  reg regs_io_en_q;
-  reg [LKS_WADDR_W-1:0] regs_io_base_q;
-  reg [LKS_WADDR_W-1:0] regs_io_mask_q;
   reg [LKS_RETRY_W-1:0] regs_retry_limit_q;
   reg [LKS_IRQ_EVENTS-1:0] regs_irq_enable_q;
 
@@ -135,20 +132,42 @@ module rgv_lks_regs (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       regs_force_q <= 1'b0;
-      regs_io_en_q <= 1'b0;
-      regs_io_base_q <= {LKS_WADDR_W{1'b0}};
-      regs_io_mask_q <= {LKS_WADDR_W{1'b0}};
       regs_retry_limit_q <= LKS_RETRY_LIMIT_RESET;
       regs_irq_enable_q <= {LKS_IRQ_EVENTS{1'b0}};
     end else begin
       regs_force_q <= regs_write && hit_ctrl && pwdata_i[LKS_CTRL_FORCE] && regs_running;
-      if (regs_write && hit_ctrl) regs_io_en_q <= pwdata_i[LKS_CTRL_IO_EN];
-      if (regs_write && hit_io_base) regs_io_base_q <= pwdata_i[LKS_XLEN-1:2];
-      if (regs_write && hit_io_mask) regs_io_mask_q <= pwdata_i[LKS_XLEN-1:2];
       if (regs_write && hit_retry_limit) regs_retry_limit_q <= pwdata_i[LKS_RETRY_W-1:0];
       if (regs_write && hit_irq_enable) regs_irq_enable_q <= pwdata_i[LKS_IRQ_EVENTS-1:0];
     end
   end
+
+  // I/O WINDOW
+  // The window decides whether a read may be performed on the main core's word
+  // alone, so it is held in three voted copies: {IO_EN, IO_BASE, IO_MASK}.
+  localparam integer IO_W = 1 + 2 * LKS_WADDR_W;
+  wire [IO_W-1:0] regs_io;
+  wire regs_io_en_q = regs_io[IO_W-1];
+  wire [LKS_WADDR_W-1:0] regs_io_base_q = regs_io[LKS_WADDR_W+:LKS_WADDR_W];
+  wire [LKS_WADDR_W-1:0] regs_io_mask_q = regs_io[0+:LKS_WADDR_W];
+  wire [IO_W-1:0] regs_io_d = {
+    (regs_write && hit_ctrl) ? pwdata_i[LKS_CTRL_IO_EN] : regs_io_en_q,
+    (regs_write && hit_io_base) ? pwdata_i[LKS_XLEN-1:2] : regs_io_base_q,
+    (regs_write && hit_io_mask) ? pwdata_i[LKS_XLEN-1:2] : regs_io_mask_q
+  };
+
+  // The checkers compare the copies themselves, so the disagreement flag is left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rgv_lks_tmr #(
+      .W(IO_W)
+  ) u_io (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .d_i(regs_io_d),
+      .q_o(regs_io),
+      .differ_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // INTERRUPT STATUS
   // An event in the cycle of a write of 1 to its bit wins over the clear.

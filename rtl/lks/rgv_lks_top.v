@@ -49,6 +49,9 @@ module rgv_lks_top (
     main_rs_wr_data_o,
     main_rs_resume_o,
     main_rs_pc_o,
+    main_io_en_o,
+    main_io_base_o,
+    main_io_mask_o,
     shadow_ireq_valid_i,
     shadow_ireq_ready_o,
     shadow_ireq_addr_i,
@@ -88,6 +91,9 @@ module rgv_lks_top (
     shadow_rs_wr_data_o,
     shadow_rs_resume_o,
     shadow_rs_pc_o,
+    shadow_io_en_o,
+    shadow_io_base_o,
+    shadow_io_mask_o,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -184,6 +190,9 @@ module rgv_lks_top (
   output wire [LKS_XLEN-1:0] main_rs_wr_data_o;
   output wire main_rs_resume_o;
   output wire [LKS_XLEN-1:0] main_rs_pc_o;
+  output wire main_io_en_o;
+  output wire [LKS_XLEN-1:0] main_io_base_o;
+  output wire [LKS_XLEN-1:0] main_io_mask_o;
 
   // shadow core
   input wire shadow_ireq_valid_i;
@@ -225,6 +234,9 @@ module rgv_lks_top (
   output wire [LKS_XLEN-1:0] shadow_rs_wr_data_o;
   output wire shadow_rs_resume_o;
   output wire [LKS_XLEN-1:0] shadow_rs_pc_o;
+  output wire shadow_io_en_o;
+  output wire [LKS_XLEN-1:0] shadow_io_base_o;
+  output wire [LKS_XLEN-1:0] shadow_io_mask_o;
 
   // AXI4 manager
   output wire [LKS_AXI_ID_W-1:0] m_axi_awid;
@@ -275,10 +287,11 @@ module rgv_lks_top (
   output wire s_apb_pslverr;
 
   // BUNDLE WIDTHS
-  localparam integer TO_CORE_W = 4 * LKS_XLEN + LKS_RS_ADDR_W + 13;  // controller outputs to a core
+  localparam integer TO_CORE_W = 6 * LKS_XLEN + LKS_RS_ADDR_W + 14;  // controller outputs to a core
   localparam integer FROM_CORE_W = 10 * LKS_XLEN + LKS_BE_W + LKS_REG_IDX_W + LKS_CSR_ADDR_W + 8;
   localparam integer COPIES = 3;
-  localparam integer COMPARED_W = FROM_CORE_W + 3 * COPIES;  // with the epoch and both handshakes
+  localparam integer EPOCH_W = 2;
+  localparam integer COMPARED_W = FROM_CORE_W + COPIES * (EPOCH_W + 2);  // with the epoch and both handshakes
 
   // UNIT SIGNALS
   wire cmp_fetch_ev;
@@ -307,7 +320,7 @@ module rgv_lks_top (
   wire rec_stop;
   wire rec_fatal;
   wire rec_fatal_set;
-  wire rec_epoch;
+  wire [EPOCH_W-1:0] rec_epoch;
   wire rec_boot;
   wire rec_rd_valid;
   wire [LKS_GOLD_IDX_W-1:0] rec_rd_idx;
@@ -321,7 +334,6 @@ module rgv_lks_top (
 
   wire [LKS_XLEN-1:0] ckpt_rd_data;
   wire [LKS_XLEN-1:0] ckpt_npc;
-  wire ckpt_rd_ue;
   wire ckpt_ue;
   wire ckpt_corrected;
 
@@ -392,7 +404,10 @@ module rgv_lks_top (
     main_rs_wr_addr_o,
     main_rs_wr_data_o,
     main_rs_resume_o,
-    main_rs_pc_o
+    main_rs_pc_o,
+    main_io_en_o,
+    main_io_base_o,
+    main_io_mask_o
   };
   wire [TO_CORE_W-1:0] top_to_shadow;
 
@@ -423,7 +438,10 @@ module rgv_lks_top (
     shadow_rs_wr_addr_o,
     shadow_rs_wr_data_o,
     shadow_rs_resume_o,
-    shadow_rs_pc_o
+    shadow_rs_pc_o,
+    shadow_io_en_o,
+    shadow_io_base_o,
+    shadow_io_mask_o
   } = top_to_shadow;
 
   // MAIN CORE OUTPUTS TO THE COMPARE
@@ -467,7 +485,7 @@ module rgv_lks_top (
       .data_o(top_from_main_late)
   );
 
-  wire [COPIES-1:0] late_epoch;
+  wire [COPIES*EPOCH_W-1:0] late_epoch;
   wire [COPIES-1:0] late_ireq_fire;
   wire [COPIES-1:0] late_dreq_fire;
   wire late_ireq_valid;
@@ -597,6 +615,7 @@ module rgv_lks_top (
       .rst_ni(rst_ni),
       .boot_i(rec_boot),
       .boot_addr_i(boot_addr_i),
+      .run_i(rec_run),
       .retire_ev_i(cmp_retire_ev),
       .src_any_i(rec_src_any),
       .rt_rd_we_i(cmp_rt_rd_we),
@@ -614,7 +633,6 @@ module rgv_lks_top (
       .rd_idx_i(rec_rd_idx),
       .rd_data_o(ckpt_rd_data),
       .npc_o(ckpt_npc),
-      .rd_ue_o(ckpt_rd_ue),
       .ue_o(ckpt_ue),
       .corrected_o(ckpt_corrected)
   );
@@ -637,7 +655,6 @@ module rgv_lks_top (
       .regs_retry_limit_i(regs_retry_limit),
       .ckpt_npc_i(ckpt_npc),
       .ckpt_rd_data_i(ckpt_rd_data),
-      .ckpt_rd_ue_i(ckpt_rd_ue),
       .ckpt_ue_i(ckpt_ue),
       .stb_ue_i(stb_ue),
       .axi_drained_i(axi_drained),
@@ -671,6 +688,11 @@ module rgv_lks_top (
   );
 
   assign fatal_o = rec_fatal;
+
+  // The main core learns the I/O window from the registers, as they hold it.
+  assign main_io_en_o = regs_io_en;
+  assign main_io_base_o = {regs_io_base, 2'b00};
+  assign main_io_mask_o = {regs_io_mask, 2'b00};
 
   // STORE BUFFER
   rgv_lks_stb u_stb (

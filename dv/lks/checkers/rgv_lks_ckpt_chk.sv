@@ -7,6 +7,7 @@ module rgv_lks_ckpt_chk #(
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    boot_i,
+    input logic                    run_i,
     input logic                    retire_ev_i,
     input logic                    src_any_i,
     input logic [       WORDS-1:0] event_we,
@@ -30,11 +31,11 @@ module rgv_lks_ckpt_chk #(
   for (genvar w = 0; w < WORDS; w++) begin : g_word
     logic event_ok;
     if (w == NPC) begin : g_npc
-      assign event_ok = (retire_ev_i && !src_any_i) || boot_i;
+      assign event_ok = (retire_ev_i && !src_any_i && run_i) || boot_i;
     end else if (w == MINSTRET || w == MINSTRETH) begin : g_count
-      assign event_ok = (retire_ev_i && !src_any_i) || pend != 2'd0;
+      assign event_ok = (retire_ev_i && !src_any_i && run_i) || pend != 2'd0;
     end else begin : g_other
-      assign event_ok = retire_ev_i && !src_any_i;
+      assign event_ok = retire_ev_i && !src_any_i && run_i;
     end
 
     a_write_from_event :
@@ -71,6 +72,7 @@ bind rgv_lks_ckpt rgv_lks_ckpt_chk u_ckpt_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .boot_i(boot_i),
+    .run_i(run_i),
     .retire_ev_i(retire_ev_i),
     .src_any_i(src_any_i),
     .event_we(ckpt_event_we),

@@ -16,7 +16,7 @@ module rgv_lks_rec_chk #(
     input logic                 stop_o,
     input logic                 fatal_o,
     input logic [          2:0] fatal_cause_o,
-    input logic                 epoch_o,
+    input logic [          1:0] epoch_o,
     input logic                 ckpt_ue_i,
     input logic                 stb_ue_i,
     input logic                 axi_drained_i,

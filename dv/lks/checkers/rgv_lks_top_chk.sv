@@ -29,8 +29,8 @@ module rgv_lks_top_chk #(
     input logic                 shadow_rt_valid_i,
     input logic                 cmp_mismatch_q,
     input logic                 cmp_retire_ev_q,
-    input logic                 cmp_epoch_q,
-    input logic                 rec_epoch,
+    input logic [          1:0] cmp_epoch_q,
+    input logic [          1:0] rec_epoch,
     input logic                 rec_src_any,
     input logic                 rec_run,
     input logic                 golden_write,
@@ -130,8 +130,11 @@ module rgv_lks_top_chk #(
   // GOLDEN WRITES
   a_golden_current_epoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      golden_write |-> cmp_retire_ev_q && cmp_epoch_q == rec_epoch && !rec_src_any)
-  else $error("golden state written by an event of an older epoch or in a rollback cycle");
+      golden_write |-> cmp_retire_ev_q && cmp_epoch_q == rec_epoch && !rec_src_any && rec_run)
+  else
+    $error(
+        "golden state written by an event of an older epoch, in a rollback cycle or while not running"
+    );
 
 endmodule
 
