@@ -373,7 +373,7 @@ These start a rollback, in the cycle after they are flagged:
      - a store retirement event finds no confirmed entry
    * - path parity
      - 5
-     - a parity error in the main core's request path, in a word offered to the main core, or in a compared record (see Upset protection)
+     - a parity error in the main core's request path or in a word offered to the main core (see Upset protection)
    * - forced
      - 6
      - in the cycle after software wrote 1 to ``CTRL.FORCE`` while the controller was running
@@ -585,9 +585,9 @@ The controller's control state whose upset could release a store early or twice,
 Anything that reaches both cores alike before the delay line splits the shadow's copy off can never be caught by the compare, so it is protected:
 
 - The main core's request path from its port to the AR payload and to the store buffer's check-bit encoder carries parity, checked at the far end.
-- Every word offered to the main core carries parity from its source to the register that drives the port, and is checked there: response data from R, forwarded data from the store buffer's corrected word, and the restore data and resume pc from the golden state's corrected read. A parity error is flagged in the cycle the word is offered.
+- Every word offered to the main core carries parity from its source to the register that drives the port, and is checked there: response data from R and forwarded data from the store buffer's corrected word. A parity error is flagged in the cycle the word is offered. The restore data and resume pc are driven from the golden state's read register through the SECDED decoder, so the register holds the word with its check bits and a flipped bit in it is corrected on the way to the port.
 - The read path's control state (request slots, lookup results with their overlap masks, read tracking with its drop marks, and the response order) and the I/O window registers (``CTRL.IO_EN``, ``IO_BASE``, ``IO_MASK``) are held in three voted copies.
-- The compare's output register is protected: its event bits, and the record's flags and register and CSR indexes, are held in three voted copies, and each value of the record (pc, next pc, GPR value, CSR value, cause, tval) carries a parity bit made from the main core's side of the compare's input register. A parity error in a record is flagged in the cycle of its event, which therefore takes no effect.
+- The compare's output register is protected: its event bits, and the record's flags and register and CSR indexes, are held in three voted copies, and each value of the record (pc, next pc, GPR value, CSR value, cause, tval) carries its SECDED check bits, made from the main core's side of the compare's input register. The golden state stores the values with these check bits, so a flipped bit of the output register is corrected there like any golden word.
 
 A parity error of any of these is a rollback source (code 5).
 
@@ -613,6 +613,10 @@ Tests reach internal state through the following hierarchical names below the in
      - copy C of the recovery sequencer's voted state (sequencer state, restore position, epoch, retry count, fatal cause, open I/O read)
    * - ``u_ckpt.u_pend.g_copy[C].copy_q``
      - copy C of the count of held-back minstret increments (2 bits)
+   * - ``u_cmp.u_event.g_copy[C].copy_q``
+     - copy C of the compare's voted output (events, mismatch, record flags and indexes, epoch)
+   * - ``u_regs.u_io.g_copy[C].copy_q``
+     - copy C of the I/O window registers (61 bits: ``IO_EN``, then ``IO_BASE`` and ``IO_MASK`` bits 31:2)
    * - ``u_axi.u_ar.g_copy[C].copy_q``, ``u_axi.u_aw.g_copy[C].copy_q``, ``u_axi.u_w.g_copy[C].copy_q``
      - copy C of the AR, AW and W payload registers
    * - ``u_axi.u_fetch.u_slots.g_copy[C].copy_q``, ``u_axi.u_data.u_slots.g_copy[C].copy_q``
