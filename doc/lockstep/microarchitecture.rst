@@ -185,10 +185,6 @@ Events from the compare are valid in the cycle named in the interface specificat
      - rec
      - ckpt
      - the first cycle out of reset, in which the golden next pc takes ``boot_addr_i``
-   * - ``ckpt_rd_ue``
-     - ckpt
-     - rec
-     - the restore read of this cycle is uncorrectable, which holds back the resume
    * - ``regs_io_en``, ``regs_io_base``, ``regs_io_mask``, ``regs_retry_limit``
      - regs
      - axi, rec
@@ -199,7 +195,7 @@ Core resets and delay lines
 
 ``rgv_lks_rstdly`` passes ``rst_ni`` to the main core and releases the shadow core's reset on the D-th edge after ``rst_ni`` rises, from a chain of D flops that is cleared with the block reset. Both resets are asserted asynchronously.
 
-``rgv_lks_delay`` is a chain of D registers of any width, cleared by the reset. ``u_delay_in`` carries every controller output of the main core (153 bits) to the shadow core. ``u_delay_out`` carries every compared output of the main core with its two handshakes (valid and ready) and the epoch at the time it was presented. The handshakes and the epoch decide what an event does, so each travels in three copies (9 bits), which the compare votes.
+``rgv_lks_delay`` is a chain of D registers of any width, cleared by the reset. ``u_delay_in`` carries every controller output of the main core (218 bits, the I/O window outputs included) to the shadow core. ``u_delay_out`` carries every compared output of the main core with its two handshakes (valid and ready) and the 2-bit epoch at the time it was presented. The handshakes and the epoch decide what an event does, so each travels in three copies (12 bits), which the compare votes.
 
 Compare
 -------
@@ -229,11 +225,11 @@ Golden state
 
 The golden state (``rgv_lks_ckpt``) holds 41 words of 39 bits in flip-flops, ``g_word[W].word_q``, in the order of the test access table: x1 to x31, the listed CSRs in restore order, then the next pc. Out of reset every word is zero except mstatus, which holds 0x00001800 with its check bits. The read ports index a 64-entry array whose spare slots read as zero.
 
-An equal retirement event with no rollback source in its cycle writes, in the same cycle, the next pc, the GPR of its GPR write, the CSR of a listed CSR write, and on a trap mepc, mcause and mtval from the record's pc, cause and tval words. Every word comes from the compare with its check bits.
+An equal retirement event in the run phase with no rollback source in its cycle writes, in the same cycle, the next pc, the GPR of its GPR write, the CSR of a listed CSR write, and on a trap mepc, mcause and mtval from the record's pc, cause and tval words. Every word comes from the compare with its check bits.
 
 minstret and minstreth are incremented from their stored bits, so the decoder is not in the loop from the words through the 64-bit adder and encoder back to the words. A decoder checks both words beside it. When either word has a flipped bit in a cycle that needs an update, both words are rewritten corrected without the increment, the correction is counted, and the increment is held in a 2-bit voted count, ``u_ckpt.u_pend``, which is added in the next cycle. A CSR write of either half stores the written word, and the held increments and this cycle's increment are added to the 64-bit value first, so the other half gets their carry.
 
-The scrub reads one word, at its own pointer, in every cycle without an event write or the boot load, and registers the raw word and its index. In the next cycle the word is decoded. A single-bit error is written back corrected and counted, unless an event writes that word in the same cycle. A double-bit error raises ``ckpt_ue``.
+The scrub reads one word every cycle, at its own pointer, and registers the raw word and its index, so every word is read once in 41 cycles. In the next cycle the word is decoded. A single-bit error is written back corrected and counted, and a double-bit error raises ``ckpt_ue``, unless an event or the boot load wrote that word in either cycle, in which case the word read is already replaced.
 
 A restore read registers the raw word selected by ``rec_rd_idx``, and the decoder sits after that register, so ``ckpt_rd_data`` is corrected in the cycle after the read and an upset in the read register is corrected too. A double-bit error in the read word raises ``ckpt_ue`` in that cycle. Restore reads do not count corrections, because the scrub finds the same word later. ``ckpt_npc`` is the corrected next pc, decoded from the word every cycle, and is used only for ``MISMATCH_ADDR``.
 
@@ -247,20 +243,20 @@ The recovery sequencer (``rgv_lks_rec``) keeps all of its state in one voted reg
 
    * - Bits
      - Field
-   * - 25:24
-     - phase, in the ``STATUS.STATE`` codes (0 run, 1 restore, 2 fatal)
-   * - 23
+   * - 26:25
+     - phase, in the ``STATUS.STATE`` codes (0 run, 1 stop, drain or restore, 2 fatal)
+   * - 24
      - stop, the first cycle of a rollback
-   * - 22
+   * - 23
      - boot, the first cycle out of reset
-   * - 21:16
+   * - 22:17
      - golden word read in this cycle, 0 to 40
-   * - 15
+   * - 16
      - a restore write is presented in this cycle
-   * - 14:9
+   * - 15:10
      - golden word of that write
-   * - 8
-     - epoch
+   * - 9:8
+     - epoch, advanced at every rollback and at the fatal error
    * - 7:4
      - retry count
    * - 3:1
@@ -268,7 +264,7 @@ The recovery sequencer (``rgv_lks_rec``) keeps all of its state in one voted reg
    * - 0
      - an I/O read is open
 
-The reset value is the restore phase at word 0 with the boot bit set. A rollback source taken in cycle m sets the restore phase at word 0 with the stop bit, flips the epoch and raises the retry count, saturating at 15. The restore then runs one word a cycle:
+The reset value is the restore phase at word 0 with the boot bit set. A rollback source taken in cycle m sets the restore phase at word 0 with the stop bit, advances the epoch and raises the retry count, saturating at 15. The restore then runs one word a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -292,16 +288,16 @@ The reset value is the restore phase at word 0 with the boot bit set. A rollback
      - m + 43
      - 42
 
-The next pc is read through the same port as the other words, so an uncorrectable next pc is found before the resume (``ckpt_rd_ue``). The resume waits while ``axi_drained`` is low, re-reading the next pc every cycle. It drives a port, so it is held back only by the sources that leave a register: a mismatch, a parity error, a forced mismatch and ``ckpt_rd_ue``. A store-order error or another uncorrectable word in the resume cycle would need a fault beside the one being recovered, and then the core sees its restart continue after the resume. ``rs_wr_data_o`` and ``rs_pc_o`` are both the corrected restore read, and ``rs_wr_addr_o`` is decoded from the voted write index. With memory answering within 8 cycles the drain ends long before m + 42, so the first fetch comes 43 cycles after the mismatch is flagged.
+The next pc is read through the same port as the other words, so an uncorrectable next pc is found before the resume. The resume waits while ``axi_drained`` is low, re-reading the next pc every cycle, and a rollback source or fatal error in its cycle holds it off, so it is always the last cycle of the restart. That puts the store-order check and the uncorrectable-word decoders in front of the ``rs_resume_o`` port, which the synthesis report lists among the longest paths. ``rs_wr_data_o`` and ``rs_pc_o`` are both the corrected restore read, and ``rs_wr_addr_o`` is decoded from the voted write index. With memory answering within 8 cycles the drain ends long before m + 42, so the first fetch comes 43 cycles after the mismatch is flagged.
 
-Any rollback source is taken unless the fatal error is already raised. Taken with the retry count at or above ``RETRY_LIMIT``, or while an I/O read is open (from the cycle ``axi_io_open`` pulses until the next equal retirement event without a source in its cycle), it raises the fatal error instead. ``ckpt_ue`` and ``stb_ue`` come from deep decoders and are registered first, so they raise it one cycle after they are found and the fatal error is seen two cycles after. The fatal error sets the fatal phase and its cause from the next cycle, the lowest code winning, and flips the epoch so that no older event takes effect. An equal retirement event without a source in its cycle clears the retry count.
+Any rollback source is taken unless the fatal error is already raised. Taken with the retry count at or above ``RETRY_LIMIT``, or while an I/O read is open (from the cycle ``axi_io_open`` pulses until the next equal retirement event without a source in its cycle), it raises the fatal error instead. ``ckpt_ue`` and ``stb_ue`` raise it too, in the cycle they are found. The fatal error sets the fatal phase and its cause from the next cycle, the lowest code winning, and advances the epoch so that no older event takes effect. An equal retirement event in the run phase without a source in its cycle clears the retry count and closes the I/O read window.
 
 The interrupt lines are registered once and passed to the main core only in the run phase.
 
 Registers
 ---------
 
-``rgv_lks_regs`` answers every access in its access phase, with ``PREADY`` from a flop that rises in the first cycle after reset. Read data is selected in the access phase from the registers as they are after the previous edge, so a read shows the events up to the previous cycle. An unmapped word, an address that is not a multiple of 4 or a write with ``PSTRB`` other than 4'b1111 gets ``PSLVERR`` and changes nothing. ``CTRL.FORCE`` is a one-cycle pulse, ``regs_force``, in the cycle after the write, and only when ``STATUS.STATE`` is run in the cycle of the write. ``FATAL_INFO`` reads the cause held in the sequencer's voted state. The configuration, counters and interrupt bits are plain registers.
+``rgv_lks_regs`` answers every access in its access phase, with ``PREADY`` from a flop that rises in the first cycle after reset. Read data is selected in the access phase from the registers as they are after the previous edge, so a read shows the events up to the previous cycle. An unmapped word, an address that is not a multiple of 4 or a write with ``PSTRB`` other than 4'b1111 gets ``PSLVERR`` and changes nothing. ``CTRL.FORCE`` is a one-cycle pulse, ``regs_force``, in the cycle after the write, and only when ``STATUS.STATE`` is run in the cycle of the write. ``FATAL_INFO`` reads the cause held in the sequencer's voted state. ``CTRL.IO_EN``, ``IO_BASE`` and ``IO_MASK`` are one voted register, ``u_regs.u_io`` (bit 60 ``IO_EN``, 59:30 ``IO_BASE`` bits 31:2, 29:0 ``IO_MASK`` bits 31:2), which drives the AXI manager and, through the top, the ``io_en_o``, ``io_base_o`` and ``io_mask_o`` outputs of both cores. ``RETRY_LIMIT``, ``IRQ_ENABLE``, the counters and the interrupt status are plain registers.
 
 Store buffer
 ------------
@@ -487,13 +483,13 @@ Upsets in the control side
      - Test
    * - golden word (``u_ckpt.g_word[W].word_q``)
      - corrected by the scrub and counted, or corrected on the restore read; two flipped bits in one word raise the fatal error (golden word)
-     - top-level upset tests (``make lks-test-top-upsets``, not present when this was written)
+     - ``golden_single_bit``, ``golden_single_bit_restored``, ``golden_double_bit`` (``make lks-test-top-upsets``)
    * - one copy of ``u_rec.u_state``
      - outvoted in the cycle it appears, repaired at the next edge
-     - top-level upset tests, as above
+     - ``voted_copy_upset`` (``make lks-test-top-upsets``)
    * - one copy of ``u_ckpt.u_pend`` or ``u_cmp.u_event``
      - outvoted, repaired at the next edge
-     - none (not in the test access table)
+     - none yet
    * - compare values with check bits (``cmp_*_word_q``)
      - written into the golden state with one flipped bit, corrected there like a golden word
      - none
@@ -509,17 +505,17 @@ Upsets in the control side
    * - core reset chain (``u_rstdly``)
      - the shadow core is reset for one cycle in mid-run. Its outputs differ and the pair rolls back, but its mcycle now differs from the main core's, so a program that reads mcycle rolls back until the retry limit raises the fatal error
      - none
-   * - registered uncorrectable flags in the sequencer
-     - a spurious fatal error, or a fatal error one scrub round later, when the bad word is found again
-     - none
    * - golden scrub pointer, index and word copy
      - the scrub visits words in another order, or writes back the word it read with one spurious count
      - none
    * - interrupt line register (``rec_irq_q``)
      - not caught: both cores see a one-cycle interrupt level that the inputs did not have, and may take it
      - known weakness
-   * - configuration registers (``IO_EN``, ``IO_BASE``, ``IO_MASK``, ``RETRY_LIMIT``, ``IRQ_ENABLE``)
-     - not caught: a changed I/O window can let an I/O read be performed speculatively on the main core's word alone, and a changed limit changes when the fatal error is raised
+   * - one copy of ``u_regs.u_io`` (I/O window)
+     - outvoted, repaired at the next edge
+     - none yet
+   * - ``RETRY_LIMIT`` and ``IRQ_ENABLE``
+     - not caught: a changed limit changes when the fatal error is raised, a changed enable masks or raises ``irq_o``
      - known weakness
    * - counters, interrupt status, last mismatch and bus error registers
      - not caught: a wrong value is read by software
