@@ -298,6 +298,13 @@ class LksEnv:
         if not running and (main_values["ireq_ready"] or main_values["dreq_ready"]):
             self.fail(f"cycle {cycle}: a main core port is ready while the controller is not running")
 
+        # A FATAL CAUSE FOUND INSIDE THE CONTROLLER
+        fatal = self.dut.fatal_o.value
+        if fatal.is_resolvable and int(fatal) and self.model.fatal is None and self.allowed_fatal:
+            self.model.raise_fatal(min(self.allowed_fatal), cycle - 1)
+            if not self.model.flags or self.expect_restart_at is None or self.expect_restart_at < cycle:
+                self.expect_restart_at = cycle
+
         # RESTART, RESTORE AND RESUME
         self._check_restore(cycle, main_values)
 

@@ -69,17 +69,21 @@ async def mcycle_reads_without_rollback(dut, latency):
 @cocotb.parametrize(name=("store_copy", "mem_widths", "smc_fence"))
 async def forwarding_and_overlap(dut, name):
     """Loads that forward from the store buffer, narrow stores that partially overlap a later
-    load, and code fetched after its store and FENCE.I; the counts are logged."""
-    env = await started(dut, name, seed=seed_for(730 + len(name)), latency=(2, 6))
-    tracker = env.track_data_port()
+    load, and code fetched after its store and FENCE.I. Slow B responses keep sent stores in
+    the buffer. The counts are logged; store_copy must forward and read again, and smc_fence
+    must fetch a stored word from the buffer."""
+    env = await started(dut, name, seed=seed_for(730 + len(name)), latency=(2, 6), write_latency=(10, 20))
+    data = env.track_data_port()
+    fetch = env.track_fetch_port()
     await finish(env)
     if env.model.flags:
         env.fail(f"rollback sources with no upset: {env.model.flags[:3]}")
-    forwarded = sum(1 for load in tracker.loads if load.response == load.accepted + 2)
-    rereads = len([read for read in env.monitor.reads if read.id == 1]) - len(tracker.loads)
-    dut._log.info(f"{name}: {len(tracker.loads)} loads, {forwarded} forwarded in two cycles, {rereads} reads "
-                  f"sent again after a partial overlap")
-    if name == "store_copy" and not forwarded:
-        env.fail("no load was forwarded from the store buffer")
-    if name == "mem_widths" and rereads <= 0:
-        env.fail("no load was read again after a partial overlap")
+    forwarded = sum(1 for load in data.loads if load.response == load.accepted + 2)
+    fetched = sum(1 for access in fetch.accesses if access.response == access.accepted + 2)
+    rereads = len([read for read in env.monitor.reads if read.id == 1]) - len(data.loads)
+    dut._log.info(f"{name}: {len(data.loads)} loads, {forwarded} forwarded in two cycles, {rereads} reads "
+                  f"sent again after a partial overlap, {fetched} fetches forwarded")
+    if name == "store_copy" and (not forwarded or rereads <= 0):
+        env.fail(f"store_copy: {forwarded} loads forwarded and {rereads} read again, expected both")
+    if name == "smc_fence" and not fetched:
+        env.fail("no fetch was forwarded from the store buffer")

@@ -86,7 +86,7 @@ async def golden_single_bit_restored(dut, word):
 
 
 @cocotb.test()
-@cocotb.parametrize(word=(4, ref.GPR_WORDS + 1, ref.WORD_NPC))
+@cocotb.parametrize(word=QUIET_WORDS)
 async def golden_double_bit(dut, word):
     seed = seed_for(320 + word)
     env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
