@@ -43,7 +43,7 @@ lks-test-unit-stb:
 	$(call cocotb_run,$(BUILD)/lks-unit/stb,rgv_lks_stb,test_lks_stb,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,)
 	$(call cocotb_run,$(BUILD)/lks-unit/stb-upsets,rgv_lks_stb,test_lks_stb_upsets,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,+lks_upsets)
 
-LKS_TOP_TESTS := smoke programs memory recovery upsets io regs reset review random targets
+LKS_TOP_TESTS := smoke programs memory recovery upsets io regs reset review random targets findings
 
 lks-test-top: lks-cases $(addprefix lks-test-top-,$(LKS_TOP_TESTS))
 
@@ -55,7 +55,7 @@ lks-test-top-%: lks-cases
 	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(CURDIR):$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
 
 # deposits into voted copies and check words break the checkers' no-upset invariants on purpose
-lks-test-top-upsets lks-test-top-targets: LKS_TOP_OPTIONS = +lks_upsets
+lks-test-top-upsets lks-test-top-targets lks-test-top-findings: LKS_TOP_OPTIONS = +lks_upsets
 
 # PROTOCOL MODELS
 # The release and rollback rules in Murphi, outside CI.
