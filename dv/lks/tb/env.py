@@ -523,6 +523,16 @@ class LksEnv:
     async def write(self, addr, data, strobe=0xF):
         return await self.apb.write(addr, data, strobe)
 
+    def force_access(self):
+        """A write of CTRL.FORCE that keeps IO_EN as it is."""
+        return self.apb_access(True, ref.REG_CTRL, 1 | (self.model.registers.values[ref.REG_CTRL] & 2))
+
+    async def force(self):
+        access = self.force_access()
+        self.apb.queue.append(access)
+        await access.done.wait()
+        return access
+
     def apb_access(self, write, addr, data=0, strobe=0xF):
         """An access to append to the APB queue from a hook, without waiting for it."""
         from .apb import ApbAccess

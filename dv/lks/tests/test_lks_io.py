@@ -56,7 +56,7 @@ async def io_read_meets_rollback(dut):
     else:
         env.fail("no I/O read reached AR")
     reads = len(env.ram.io.reads)
-    await env.write(ref.REG_CTRL, 1)
+    await env.force()
     env.ram.hold("ar", False)
     await env.until(lambda: env.model.fatal is not None, 20, "the fatal error")
     await env.cycles(60)
@@ -85,7 +85,7 @@ async def io_load_rolled_back_before_ar(dut):
             return
         if env.ram.window.contains(outputs.dreq_addr):
             fired.append(cycle)
-            env.apb.queue.append(env.apb_access(True, ref.REG_CTRL, 1))
+            env.apb.queue.append(env.force_access())
     env.edge_hooks.append(hook)
     await env.until(lambda: fired and env.model.flags, 200, "the forced mismatch after an I/O load")
     env.edge_hooks.remove(hook)
@@ -94,4 +94,9 @@ async def io_load_rolled_back_before_ar(dut):
         env.fail(f"rollbacks {env.model.rollbacks()}, fatal {env.model.fatal}")
     reference = env.isa_reference()
     if env.ram.io.reads != reference.device.reads:
-        env.fail("the device's reads differ from the program's")
+        flag = env.model.flags[0]
+        io_reads = [(read.cycle, hex(read.addr)) for read in env.monitor.reads if read.io]
+        near = io_reads[:14]
+        env.fail(f"the device's reads differ from the program's: I/O load accepted in cycle {fired[0]}, source "
+                 f"flagged in cycle {flag.cycle}, I/O reads on AR {near}, resumes {env.resumes}; device {env.ram.io.reads[:12]}, "
+                 f"program {reference.device.reads[:12]}")

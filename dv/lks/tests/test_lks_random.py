@@ -47,7 +47,7 @@ async def random_upsets(dut, run):
                         and (name_.startswith(("ireq", "dreq")) or outputs.rt_valid))
             events.append(f"{env.cycle}: {name_} of the {side} core")
         else:
-            await env.write(ref.REG_CTRL, 1)
+            await env.force()
             events.append(f"{env.cycle}: forced mismatch")
     dut._log.info(f"run {run}: {name}, upsets {events}")
     await env.until(lambda: env.finished is not None or env.model.fatal is not None, 100_000,

@@ -85,10 +85,10 @@ async def forced_mismatch(dut):
     seed = seed_for(50)
     env = await started(dut, "muldiv", seed=seed, timing=steady(seed), latency=(0, 1))
     # while the boot restore runs the controller is not running, so this is ignored
-    await env.write(ref.REG_CTRL, 1)
+    await env.force()
     await env.running()
     await env.cycles(200)
-    await env.write(ref.REG_CTRL, 1)
+    await env.force()
     await finish(env)
     codes = [flag.code for flag in env.model.flags]
     if codes != [ref.SRC_FORCED]:
@@ -101,7 +101,7 @@ async def forced_rollback(env, latency=None):
     if latency is not None:
         env.ram.set_traffic(latency=latency)
     count = len(env.model.flags)
-    await env.write(ref.REG_CTRL, 1)
+    await env.force()
     await env.until(lambda: len(env.model.flags) > count, 10, "the forced mismatch")
     return env.model.flags[-1].cycle
 

@@ -47,7 +47,7 @@ async def events_and_interrupt(dut):
     await env.write(ref.REG_IRQ_ENABLE, 0xF)
     await env.running()
     await env.cycles(100)
-    await env.write(ref.REG_CTRL, 1)
+    await env.force()
     await env.until(lambda: int(dut.irq_o.value), 10, "irq_o")
     await env.check_registers()
     await env.write(ref.REG_IRQ_STATUS, ref.IRQ_ROLLBACK)

@@ -138,7 +138,7 @@ async def recovery_time(dut):
     for _ in range(8):
         await env.cycles(draw.randint(30, 300))
         count = len(env.model.flags)
-        await env.write(ref.REG_CTRL, 1)
+        await env.force()
         await env.until(lambda: len(env.model.flags) > count, 10, "the forced mismatch")
         flagged = env.model.flags[-1].cycle
         first = []

@@ -76,7 +76,7 @@ async def golden_single_bit_restored(dut, word):
     env = await started(dut, "muldiv", seed=seed, timing=steady(seed), latency=(0, 2))
     await env.running()
     await env.cycles(200)
-    await env.write(ref.REG_CTRL, 1)
+    await env.force()
     await after_edge(env)
     access.flip(access.golden_word(dut, word), random.Random(seed).randrange(access.GOLDEN_BITS))
     await env.run_to_finish()
