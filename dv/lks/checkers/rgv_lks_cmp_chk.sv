@@ -31,9 +31,11 @@ module rgv_lks_cmp_chk #(
   else $error("compare result copies disagree");
 
   a_repaired :
-  assert property (@(negedge clk_i) disable iff (!rst_ni)
-      event_copies[0+:EV_W] == event_copies[EV_W+:EV_W]
-      && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
+  // Deposits land just after a rising edge, so a copy that differs at one edge
+  // must agree again at the next.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_copies[0+:EV_W] != event_copies[EV_W+:EV_W] || event_copies[EV_W+:EV_W] != event_copies[2*EV_W+:EV_W] |=>
+      event_copies[0+:EV_W] == event_copies[EV_W+:EV_W] && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
   else $error("compare result copies still differ one edge after an upset");
 
   // HANDSHAKES

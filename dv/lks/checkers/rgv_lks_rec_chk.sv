@@ -40,9 +40,11 @@ module rgv_lks_rec_chk #(
   else $error("recovery state copies disagree");
 
   a_repaired :
-  assert property (@(negedge clk_i) disable iff (!rst_ni)
-      copies[0+:STATE_W] == copies[STATE_W+:STATE_W]
-      && copies[STATE_W+:STATE_W] == copies[2*STATE_W+:STATE_W])
+  // Deposits land just after a rising edge, so a copy that differs at one edge
+  // must agree again at the next.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copies[0+:STATE_W] != copies[STATE_W+:STATE_W] || copies[STATE_W+:STATE_W] != copies[2*STATE_W+:STATE_W] |=>
+      copies[0+:STATE_W] == copies[STATE_W+:STATE_W] && copies[STATE_W+:STATE_W] == copies[2*STATE_W+:STATE_W])
   else $error("recovery state copies still differ one edge after an upset");
 
   // SEQUENCE POSITION
