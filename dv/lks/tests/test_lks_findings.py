@@ -1664,3 +1664,121 @@ async def f10_request_parity_on_ar(dut):
     flags = [(flag.cycle, flag.code) for flag in env.model.flags]
     if not done or flags != [(done[0] + 1, ref.SRC_PARITY)]:
         env.fail(f"AR payload upset in cycle {done[:1]}, rollback sources {flags}, expected path parity a cycle later")
+
+
+# FINDING 4: ONE COPY OF THE VOTED READ PATH AND I/O WINDOW
+
+READ_PATH = {
+    "io_window": ("u_regs.u_io", "io_traffic"),
+    "fetch_slots": ("u_axi.u_fetch.u_slots", "smc_fence"),
+    "data_slots": ("u_axi.u_data.u_slots", "mem_widths"),
+    "read_tracking": ("u_axi.u_track", "store_copy"),
+    "lookup_result": ("u_stb.u_lookup", "mem_widths"),
+    "compare_output": ("u_cmp.u_event", "store_copy"),
+}
+
+
+@cocotb.test()
+@cocotb.parametrize(name=tuple(READ_PATH))
+async def f04_voted_copy_upsets(dut, name):
+    """One bit of one copy of a voted register of the read path, the I/O window or the compare
+    output flipped every few dozen cycles through a program with forwarding, partial overlaps,
+    fetches after stores or I/O reads: always outvoted, so no rollback, every store and device
+    read once and the program's results."""
+    from lks_case import case_path, steady
+    path, program = READ_PATH[name]
+    seed = seed_for(1150 + list(READ_PATH).index(name))
+
+    def prepare(env):
+        env.load(case_path(program))
+        env.plan = Plan(env)
+    env = await started(dut, None, seed=seed, io=program == "io_traffic", prepare=prepare, timing=steady(seed),
+                        latency=(0, 3), pause_rate=0.2)
+    await env.running()
+    draw = random.Random(seed)
+    flips = []
+
+    def flip():
+        copy = draw.randrange(3)
+        handle = access._path(dut, f"{path}.g_copy[{copy}].copy_q")
+        bit = draw.randrange(len(handle))
+        access.flip(handle, bit)
+        flips.append((env.cycle + 1, copy, bit))
+    cycle = env.cycle
+    for _ in range(12):
+        cycle += draw.randint(20, 60)
+        env.plan.at(cycle, flip)
+    await finish(env)
+    dut._log.info(f"{path}: upsets (cycle, copy, bit) {flips}")
+    if len(flips) < 6:
+        env.fail(f"only {len(flips)} upsets made before the program finished")
+    no_sources(env)
+    if program == "io_traffic":
+        device_reads_match(env)
+
+
+@cocotb.test()
+@cocotb.parametrize(change=("clear", "set"))
+async def f06_window_of_acceptance_cycle(dut, change):
+    """CTRL.IO_EN cleared, or set, by a write whose access phase is the cycle in which a load of
+    the FIFO is accepted: the load is classified with that cycle's values, so it waits for its
+    data event as an I/O read, or goes to AR in the next cycle as a memory read. A first round
+    of the same loop gives the cycles from the acceptance of the memory load before it, whose
+    latency is fixed, to the FIFO load's acceptance."""
+    program = Program(f"window_{change}")
+    program.li(A0, FIFO)
+    program.li(S0, DATA)
+    program.li(15, 2)
+    program.nops(12)
+    loop = program.label("loop")
+    program.nops(8)
+    program.load("lw", 14, S0, 0x40)
+    program.load("lw", A2, A0, 0)
+    program.store("sw", A2, S0, 0)
+    program.nops(6)
+    program.addi(15, 15, -1)
+    program.bne(15, 0, loop)
+    program.finish()
+
+    def prepare(env):
+        program.load_into(env)
+        env.plan = Plan(env)
+    env = await started(dut, None, seed=seed_for(1160 + len(change)), prepare=prepare, timing=Timing(load_ahead=0),
+                        latency=(0, 0))
+    await env.write(ref.REG_IO_BASE, IO_WINDOW[0])
+    await env.write(ref.REG_IO_MASK, IO_WINDOW[1])
+    if change == "clear":
+        await env.write(ref.REG_CTRL, 2)
+    plan = env.plan
+    markers, loads, predicted = [], [], []
+
+    def hook(cycle):
+        driven, inputs = env.main.driven, env.main.inputs
+        if driven.dreq_valid and inputs.dreq_ready and driven.dreq_addr == DATA + 0x40:
+            markers.append(cycle)
+            if len(markers) == 2 and len(loads) == 1:
+                predicted.append(cycle + loads[0] - markers[0])
+                predicted.append(plan.apb_write_ending(predicted[0], ref.REG_CTRL, 0 if change == "clear" else 2))
+        if driven.dreq_valid and inputs.dreq_ready and not driven.dreq_we and driven.dreq_addr == FIFO:
+            loads.append(cycle)
+        ports.append((cycle, int(dut.main_io_en_o.value)))
+    ports = []
+    env.edge_hooks.append(hook)
+    await finish(env)
+    device_reads_match(env)
+    no_sources(env)
+    offers = [read.cycle for read in env.monitor.reads if read.addr == FIFO]
+    if len(predicted) == 2 and predicted[1].end != predicted[0]:
+        env.fail(f"the write of CTRL ended in cycle {predicted[1].end}, planned for {predicted[0]}")
+    if len(loads) != 2 or loads[1:] != predicted[:1]:
+        env.fail(f"loads before the FIFO accepted in {markers}, FIFO loads in {loads}: the second was predicted for "
+                 f"{predicted}, so the case was not reached")
+    first = min(cycle for cycle in env.monitor.ar_offers if cycle > loads[1])
+    dut._log.info(f"main io_en_o around the second FIFO load: {[p for p in ports if abs(p[0] - loads[1]) <= 2]}")
+    if change == "clear" and first < loads[1] + LATENCY + 1:
+        env.fail(f"FIFO load accepted in cycle {loads[1]} with IO_EN still set, first on AR in {first}: not held "
+                 f"for its data event")
+    if change == "set" and first != loads[1] + 1:
+        env.fail(f"FIFO load accepted in cycle {loads[1]} with IO_EN still clear, first on AR in {first}, expected "
+                 f"{loads[1] + 1} as a memory read")
+    dut._log.info(f"FIFO loads accepted in {loads}, AR handshakes {offers}, first offer after the second {first}")
