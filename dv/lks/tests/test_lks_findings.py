@@ -242,7 +242,7 @@ class Plan:
         return [cycle for cycle in writes if resume is None or cycle < resume], resume
 
 
-def check_restore_timing(env, plan, flag_cycle, dropped_after=None):
+def check_restore_timing(env, plan, flag_cycle):
     """Restore writes in m + 2 to m + 41 and the resume in m + 42, or in the cycle after the last
     dropped R beat if that is later."""
     writes, resume = plan.restore_of(flag_cycle)
@@ -256,8 +256,6 @@ def check_restore_timing(env, plan, flag_cycle, dropped_after=None):
     want = flag_cycle + RESUME_EARLIEST
     if last_r is not None:
         want = max(want, last_r + 1)
-    if dropped_after is not None:
-        want = max(want, dropped_after + 1)
     if resume != want:
         env.fail(f"source flagged in cycle {flag_cycle}: resume in cycle {resume}, expected {want}"
                  + (f" (last dropped R beat in cycle {last_r})" if last_r is not None else ""))
@@ -1528,11 +1526,20 @@ class PortWindowCore(CoreModel):
         return super().cycle(inputs, driven)
 
 
+class BlindCore(CoreModel):
+    """The core model with no I/O window at all."""
+
+    def in_io_window(self, addr):
+        return False
+
+
 @cocotb.test()
-async def f06_speculative_io_load(dut):
+@cocotb.parametrize(core=("ports", "blind"))
+async def f06_speculative_io_load(dut, core):
     """A load answered late with a bus error, followed by a load of the FIFO that the core would
     issue ahead: the core sees the window on its ports and keeps the FIFO load back, so the trap
-    is taken and the FIFO is never read."""
+    is taken and the FIFO is never read. A core that ignores its ports shows that the case is
+    reached: its speculative FIFO load is performed."""
     bad = DATA + 0x200
     program = Program("speculative_io")
     program.li(T1, HANDLER)
@@ -1556,9 +1563,15 @@ async def f06_speculative_io_load(dut):
         env.ram.slverr.add(bad)
         holder.append(env)
     seed = seed_for(1120)
-    env = await started(dut, None, seed=seed, io=True, prepare=prepare, latency=(6, 6),
-                        core_factory=lambda: PortWindowCore(holder[0], seed=seed, timing=Timing(load_ahead=3)))
+    timing = Timing(load_ahead=3)
+    factory = (lambda: PortWindowCore(holder[0], seed=seed, timing=timing)) if core == "ports" else \
+        (lambda: BlindCore(seed=seed, timing=timing))
+    env = await started(dut, None, seed=seed, io=True, prepare=prepare, latency=(6, 6), core_factory=factory)
     await finish(env)
+    if core == "blind":
+        if len(env.ram.io.reads) != 1:
+            env.fail(f"device reads {env.ram.io.reads}: the core without a window did not read the FIFO ahead")
+        return
     device_reads_match(env)
     if env.ram.io.reads:
         env.fail(f"device reads {env.ram.io.reads} down the trapped path")
@@ -1643,20 +1656,19 @@ async def f10_request_parity_on_ar(dut):
     done = []
 
     def first_ar(cycle):
-        dut_ = env.dut
-        if done or not int(dut_.m_axi_arvalid.value) or int(dut_.m_axi_arid.value) != 1:
+        if done or not int(dut.m_axi_arvalid.value) or int(dut.m_axi_arid.value) != 1:
             return
-        if int(dut_.m_axi_araddr.value) != DATA:
+        if int(dut.m_axi_araddr.value) != DATA:
             return
         done.append(cycle + 1)
         # the microarchitecture registers the parity error, so the source is flagged a cycle later
         sources[cycle + 2] = ref.SRC_PARITY
 
         async def deposit():
-            await FallingEdge(dut_.clk_i)
+            await FallingEdge(dut.clk_i)
             await Timer(1, unit="ps")
             for copy in range(3):
-                access.flip(access.voted_copy(dut_, "ar", copy), 34)
+                access.flip(access.voted_copy(dut, "ar", copy), 34)
         cocotb.start_soon(deposit())
     # called just after the edge that starts a cycle, with that cycle's values settled
     env.drive_hooks.append(first_ar)
