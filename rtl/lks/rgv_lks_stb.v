@@ -95,14 +95,16 @@ module rgv_lks_stb (
 
   // VOTED STATE LAYOUT
   // Entry E's state in bits 3E+2:3E, then the head, send, commit, confirm
-  // and tail pointers, three bits each.
+  // and tail pointers, three bits each, and whether the entry at the commit
+  // pointer is pending or confirmed.
   localparam integer STATES_W = LKS_STB_DEPTH * LKS_STB_STATE_W;
   localparam integer HEAD_LSB = STATES_W;
   localparam integer SEND_LSB = HEAD_LSB + LKS_STB_IDX_W;
   localparam integer COMMIT_LSB = SEND_LSB + LKS_STB_IDX_W;
   localparam integer CONFIRM_LSB = COMMIT_LSB + LKS_STB_IDX_W;
   localparam integer TAIL_LSB = CONFIRM_LSB + LKS_STB_IDX_W;
-  localparam integer CONTROL_W = TAIL_LSB + LKS_STB_IDX_W;
+  localparam integer AT_COMMIT_LSB = TAIL_LSB + LKS_STB_IDX_W;
+  localparam integer CONTROL_W = AT_COMMIT_LSB + 2;
   localparam integer SCRUB_W = LKS_STB_IDX_W + 1;  // entry, then data (0) or address (1)
   localparam [LKS_STB_IDX_W-1:0] ONE = 1;
 
@@ -230,14 +232,15 @@ module rgv_lks_stb (
   // A store retirement needs its entry confirmed, now or in this cycle. The
   // check takes the data event before the rollback gate, because the gate
   // itself depends on the result. States fall in age order, so a pending
-  // entry at the commit pointer is also the one that a data event confirms,
-  // which keeps the pointer compare off this path into the recovery unit.
+  // entry at the commit pointer is also the one that a data event confirms.
+  // The state at the commit pointer is kept in the voted register, which
+  // keeps the pointer's multiplexer off this path into the recovery unit.
   wire events_on = !rec_src_any_i && !rec_stop_i;
   wire confirm_pending = stb_state[stb_confirm] == LKS_STB_PENDING;
   wire confirm_raw = cmp_data_ev_i && cmp_data_we_i && confirm_pending;
-  wire [LKS_STB_STATE_W-1:0] commit_state = stb_state[stb_commit];
-  wire commit_ready = commit_state == LKS_STB_CONFIRMED ||
-      (cmp_data_ev_i && cmp_data_we_i && commit_state == LKS_STB_PENDING);
+  wire commit_pending = stb_control[AT_COMMIT_LSB];
+  wire commit_confirmed = stb_control[AT_COMMIT_LSB+1];
+  wire commit_ready = commit_confirmed || (cmp_data_ev_i && cmp_data_we_i && commit_pending);
   wire commit_raw = cmp_retire_ev_i && cmp_rt_store_i;
 
   wire confirm_now = confirm_raw && events_on;
@@ -284,7 +287,36 @@ module rgv_lks_stb (
   wire [LKS_STB_IDX_W-1:0] head_d = stb_head + (free_now ? ONE : {LKS_STB_IDX_W{1'b0}});
   wire [LKS_STB_IDX_W-1:0] send_d = stb_send + (send_take ? ONE : {LKS_STB_IDX_W{1'b0}});
 
-  assign stb_control_d = {tail_d, confirm_d, commit_d, send_d, head_d, states_d};
+  // state of the entry at the next commit pointer
+  wire [LKS_STB_IDX_W-1:0] commit_after = stb_commit + ONE;
+  reg [LKS_STB_STATE_W-1:0] at_commit_stay;
+  reg [LKS_STB_STATE_W-1:0] at_commit_step;
+  integer at_index;
+  always @* begin
+    at_commit_stay = LKS_STB_FREE;
+    at_commit_step = LKS_STB_FREE;
+    for (at_index = 0; at_index < LKS_STB_DEPTH; at_index = at_index + 1) begin
+      if (stb_commit == at_index[LKS_STB_IDX_W-1:0]) begin
+        at_commit_stay = states_d[at_index*LKS_STB_STATE_W+:LKS_STB_STATE_W];
+      end
+      if (commit_after == at_index[LKS_STB_IDX_W-1:0]) begin
+        at_commit_step = states_d[at_index*LKS_STB_STATE_W+:LKS_STB_STATE_W];
+      end
+    end
+  end
+
+  wire [LKS_STB_STATE_W-1:0] at_commit_d = commit_now ? at_commit_step : at_commit_stay;
+
+  assign stb_control_d = {
+    at_commit_d == LKS_STB_CONFIRMED,
+    at_commit_d == LKS_STB_PENDING,
+    tail_d,
+    confirm_d,
+    commit_d,
+    send_d,
+    head_d,
+    states_d
+  };
 
   // SCRUB
   // One word is read in every cycle and checked from a register in the
@@ -433,20 +465,41 @@ module rgv_lks_stb (
     end
   end
 
-  // youngest overlap: the scan runs from the oldest slot to the one below the tail
-  reg [LKS_STB_IDX_W-1:0] lu_youngest;
-  integer age;
+  // YOUNGEST OVERLAP
+  // Each entry's distance back from the tail orders the entries by age, so
+  // the youngest overlap comes out as a one-hot mask without a serial scan,
+  // and its cover test and data word are selected from that mask.
+  reg [LKS_STB_IDX_W-1:0] lu_distance[0:LKS_STB_DEPTH-1];
+  integer distance_at;
   always @* begin
-    lu_youngest = {LKS_STB_IDX_W{1'b0}};
-    for (age = LKS_STB_DEPTH; age >= 1; age = age - 1) begin
-      if (lu_overlap[stb_tail-age[LKS_STB_IDX_W-1:0]]) begin
-        lu_youngest = stb_tail - age[LKS_STB_IDX_W-1:0];
-      end
+    for (distance_at = 0; distance_at < LKS_STB_DEPTH; distance_at = distance_at + 1) begin
+      lu_distance[distance_at] = stb_tail - ONE - distance_at[LKS_STB_IDX_W-1:0];
     end
   end
 
-  wire [LKS_BE_W-1:0] lu_youngest_be = stb_addr[lu_youngest][LKS_SADDR_DATA_W-1:LKS_WADDR_W];
-  wire lu_cover = (lu_youngest_be & axi_lu_be_i) == axi_lu_be_i;
+  reg [LKS_STB_DEPTH-1:0] lu_youngest;
+  reg lu_cover;
+  reg [LKS_WORD_W-1:0] lu_word;
+  integer candidate;
+  integer rival;
+  always @* begin
+    lu_cover = 1'b0;
+    lu_word  = {LKS_WORD_W{1'b0}};
+    for (candidate = 0; candidate < LKS_STB_DEPTH; candidate = candidate + 1) begin
+      lu_youngest[candidate] = lu_overlap[candidate];
+      for (rival = 0; rival < LKS_STB_DEPTH; rival = rival + 1) begin
+        if (rival != candidate && lu_overlap[rival] && lu_distance[rival] < lu_distance[candidate]) begin
+          lu_youngest[candidate] = 1'b0;
+        end
+      end
+      if (lu_youngest[candidate] &&
+          (stb_addr[candidate][LKS_SADDR_DATA_W-1:LKS_WADDR_W] & axi_lu_be_i) == axi_lu_be_i) begin
+        lu_cover = 1'b1;
+      end
+      if (lu_youngest[candidate]) lu_word = lu_word | stb_data[candidate];
+    end
+  end
+
   wire [LKS_STB_DEPTH-1:0] lu_hits = lu_overlap | lu_bad;
 
   reg [LKS_LOOKUP_W-1:0] lu_kind;
@@ -492,7 +545,7 @@ module rgv_lks_stb (
     if (!rst_ni) begin
       lu_word_q <= {LKS_WORD_W{1'b0}};
     end else begin
-      lu_word_q <= stb_data[lu_youngest];
+      lu_word_q <= lu_word;
     end
   end
 

@@ -6,7 +6,7 @@
 module rgv_lks_stb_chk (
     input logic        clk_i,
     input logic        rst_ni,
-    input logic [38:0] stb_control,
+    input logic [40:0] stb_control,
     input logic        stb_control_differ,
     input logic        lu_result_differ,
     input logic [ 7:0] stb_addr_bad,
@@ -95,6 +95,12 @@ module rgv_lks_stb_chk (
       send == head + 3'(count_sent) && commit == send + 3'(count_committed) &&
       confirm == commit + 3'(count_confirmed) && tail == confirm + 3'(count_pending))
   else $error("store-buffer pointers disagree with the entry states");
+
+  a_commit_state_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stb_control[39] == (state[commit] == LKS_STB_PENDING) &&
+      stb_control[40] == (state[commit] == LKS_STB_CONFIRMED))
+  else $error("kept state at the commit pointer disagrees with the entry");
 
   a_sent_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_sent <= LKS_WR_OUTSTANDING)
