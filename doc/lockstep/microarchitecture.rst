@@ -323,8 +323,12 @@ Entry states and the five ring pointers form one voted register, ``u_state``. Ev
      - confirm, the next entry to confirm
    * - 38:36
      - tail, the next entry to allocate
+   * - 39
+     - the entry at the commit pointer is pending
+   * - 40
+     - the entry at the commit pointer is confirmed
 
-Walking from the head, the states never rise: sent entries first, then committed, confirmed and pending ones. The pointers mark the boundaries, so a data event with a store confirms the entry at the confirm pointer and a store retirement commits the entry at the commit pointer without a search. A retirement whose entry is neither confirmed nor confirmed in the same cycle raises ``stb_order_err``. That check uses the data event before the ``rec_src_any`` gate, because the gate depends on the check.
+Walking from the head, the states never rise: sent entries first, then committed, confirmed and pending ones. The pointers mark the boundaries, so a data event with a store confirms the entry at the confirm pointer and a store retirement commits the entry at the commit pointer without a search. A retirement whose entry is neither confirmed nor confirmed in the same cycle raises ``stb_order_err``. That check uses the data event before the ``rec_src_any`` gate, because the gate depends on the check. It reads bits 40:39, which hold the state at the commit pointer as computed for the next cycle, so no pointer multiplexer sits on the path from the store buffer through the recovery unit into the golden state.
 
 An entry is sent when the AXI manager takes it into the AW and W payload registers. The send decodes the entry at the send pointer on the way out, offers it only while it is committed, both words are correctable, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made. An uncorrectable word at the send pointer raises ``stb_ue`` in every cycle the entry is committed there, and the send holds it.
 
@@ -333,7 +337,7 @@ The scrub reads one of the 16 words (entry, then data or address) in every cycle
 Lookup
 ~~~~~~
 
-The lookup runs in the first cycle that a read is offered on AR, on the voted AR payload's word address and byte enables. The AXI manager also passes ``axi_lu_older``, the entries that were in use when the read was accepted, with every entry freed since then removed. Only those entries take part, so a store accepted after a load on the same port is never forwarded to it. For each entry we compare the raw address bits and check the address word. An entry whose address word fails its check hits every read. The youngest overlapping entry is found by scanning the ring back from the tail.
+The lookup runs in the first cycle that a read is offered on AR, on the voted AR payload's word address and byte enables. The AXI manager also passes ``axi_lu_older``, the entries that were in use when the read was accepted, with every entry freed since then removed. Only those entries take part, so a store accepted after a load on the same port is never forwarded to it. For each entry we compare the raw address bits and check the address word. An entry whose address word fails its check hits every read. Each entry's distance back from the tail orders the entries by age, so the youngest overlapping entry comes out as a one-hot mask (an overlapping entry with no closer overlapping entry), which selects the cover test and the data word without a serial scan.
 
 The result is registered. Its kind (miss, forward or partial), the overlapping entries, the read's byte enables and a valid bit form the voted register ``u_lookup``, and the youngest entry's raw data word is a plain register beside it, protected by its check bits.
 
