@@ -150,11 +150,29 @@ def straight_line(name, registers, before=24, after=12):
     return program, pcs
 
 
+def compare_golden_between_events(env):
+    """The golden minstret takes each increment a cycle after its event, so the golden words are
+    compared in a cycle that follows no retirement event."""
+    original = env._compare_golden
+
+    def compare(cycle):
+        if env.model.retired and env.model.retired[-1][0] == cycle - 1:
+            env.check_golden_at = cycle + 1
+            return
+        original(cycle)
+    env._compare_golden = compare
+
+
+def attach(env):
+    env.plan = Plan(env)
+    compare_golden_between_events(env)
+
+
 async def directed(dut, program, salt, io=False, timing=None, **options):
     """The program on the core model, with a Plan attached before reset as env.plan."""
     def prepare(env):
         program.load_into(env)
-        env.plan = Plan(env)
+        attach(env)
     return await started(dut, None, seed=seed_for(salt), io=io, prepare=prepare,
                          timing=timing or Timing(load_ahead=0), **options)
 
@@ -468,19 +486,21 @@ class ScriptCore:
 
 
 async def scripted(dut, steps, salt, io=False, **options):
-    def prepare(env):
-        env.plan = Plan(env)
     env = await started(dut, None, seed=seed_for(salt), io=io, core_factory=lambda: ScriptCore(steps),
-                        stall_cycles=10**6, prepare=prepare, **options)
+                        stall_cycles=10**6, prepare=attach, **options)
     await env.running()
     return env
 
 
 async def settle(env, stores, limit=400):
-    """Waits for the expected number of stores on AXI and an idle block, then compares the
-    golden words with the reference model."""
-    await env.until(lambda: len(env.monitor.stores) >= stores and env.quiet() and env.monitor.idle(), limit,
-                    f"{stores} stores on AXI and an idle block")
+    """Waits for the end of the script, the expected number of stores on AXI and an idle block,
+    then compares the golden words with the reference model."""
+    core = env.main.core
+
+    def done():
+        return core.position == len(core.steps) and not core.waiting and len(env.monitor.stores) >= stores \
+            and env.quiet() and env.monitor.idle()
+    await env.until(done, limit, f"the end of the script, {stores} stores on AXI and an idle block")
     await env.cycles(4)
     env.check_golden_at = env.cycle + 2
     await env.until(lambda: getattr(env, "golden_compared", None) is not None, 10, "the golden word comparison")
@@ -1102,7 +1122,7 @@ async def f13_fetch_and_store_same_cycle(dut):
 
 async def scripted_with_memory(dut, steps, salt, words, **options):
     def prepare(env):
-        env.plan = Plan(env)
+        attach(env)
         for addr, value in words.items():
             env.ram.memory.write_word(addr, value)
     env = await started(dut, None, seed=seed_for(salt), core_factory=lambda: ScriptCore(steps),
@@ -1400,8 +1420,10 @@ async def f14_held_minstret_increment(dut, next_cycle):
     plan = env.plan
     timed = []
 
+    bit = random.Random(env.seed).randrange(access.GOLDEN_BITS)
+
     def flip():
-        access.flip(access.golden_word(dut, MINSTRET_WORD), random.Random(env.seed).randrange(access.GOLDEN_BITS))
+        access.flip(access.golden_word(dut, MINSTRET_WORD), bit)
 
     def presented(cycle):
         event = cycle + LATENCY
@@ -1413,6 +1435,7 @@ async def f14_held_minstret_increment(dut, next_cycle):
     await finish(env, skip=(ref.REG_CNT_CORRECTED, ref.REG_IRQ_STATUS))
     if not timed:
         env.fail("the addi's record was never presented")
+    dut._log.info(f"minstret bit {bit} flipped for the addi's event in cycle {timed[0]}")
     events = {cycle for cycle, _ in env.model.retired}
     flags = [(flag.cycle, flag.code) for flag in env.model.flags]
     if next_cycle == "forced":
@@ -1420,8 +1443,10 @@ async def f14_held_minstret_increment(dut, next_cycle):
             env.fail(f"rollback sources {flags}, expected the forced one in {timed[0] + 1}")
     else:
         no_sources(env)
-        if timed[0] not in events or timed[0] + 1 not in events:
-            env.fail(f"no equal retirement events in cycles {timed[0]} and {timed[0] + 1}: the case was not reached")
+        written = CSR_MINSTRETH if next_cycle == "minstreth_write" else CSR_MINSTRET
+        following = [record for cycle, record in env.model.retired if cycle == timed[0] + 1]
+        if timed[0] not in events or not following or following[0].rt_csr_addr != written:
+            env.fail(f"no addi event in cycle {timed[0]} followed by the CSR write's event: the case was not reached")
     corrected = env.model.registers.values[ref.REG_CNT_CORRECTED]
     count = (await env.read(ref.REG_CNT_CORRECTED)).rdata
     if count != corrected + 1:
@@ -1454,7 +1479,7 @@ async def f15_shadow_payloads_in_reset(dut):
 
     def prepare(env):
         program.load_into(env)
-        env.plan = Plan(env)
+        attach(env)
         cocotb.start_soon(garble(env))
     env = await started(dut, None, seed=seed_for(1100), prepare=prepare, timing=Timing(load_ahead=0))
     await finish(env)
@@ -1559,7 +1584,7 @@ async def f06_speculative_io_load(dut, core):
 
     def prepare(env):
         program.load_into(env)
-        env.plan = Plan(env)
+        attach(env)
         env.ram.slverr.add(bad)
         holder.append(env)
     seed = seed_for(1120)
@@ -1602,7 +1627,7 @@ async def f04_f10_offered_word_parity(dut, source):
 
     def prepare(env):
         program.load_into(env)
-        env.plan = Plan(env)
+        attach(env)
     env = await started(dut, None, seed=seed_for(1130 + len(source)), prepare=prepare, timing=Timing(load_ahead=0),
                         latency=(0, 0))
     sources = planned_sources(env)
@@ -1648,7 +1673,7 @@ async def f10_request_parity_on_ar(dut):
 
     def prepare(env):
         program.load_into(env)
-        env.plan = Plan(env)
+        attach(env)
         env.ram.memory.write_word(DATA, 0x3C3C3C3C)
     env = await started(dut, None, seed=seed_for(1140), prepare=prepare, timing=Timing(load_ahead=0))
     program.words[DATA] = 0x3C3C3C3C
@@ -1703,7 +1728,7 @@ async def f04_voted_copy_upsets(dut, name):
 
     def prepare(env):
         env.load(case_path(program))
-        env.plan = Plan(env)
+        attach(env)
     env = await started(dut, None, seed=seed, io=program == "io_traffic", prepare=prepare, timing=steady(seed),
                         latency=(0, 3), pause_rate=0.2)
     await env.running()
@@ -1754,7 +1779,7 @@ async def f06_window_of_acceptance_cycle(dut, change):
 
     def prepare(env):
         program.load_into(env)
-        env.plan = Plan(env)
+        attach(env)
     env = await started(dut, None, seed=seed_for(1160 + len(change)), prepare=prepare, timing=Timing(load_ahead=0),
                         latency=(0, 0))
     await env.write(ref.REG_IO_BASE, IO_WINDOW[0])
