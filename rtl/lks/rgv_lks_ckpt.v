@@ -32,7 +32,7 @@ module rgv_lks_ckpt (
   localparam [LKS_ECC_W-1:0] MSTATUS_RESET_ECC = 7'b000_0011;
   localparam [LKS_WORD_W-1:0] MSTATUS_RESET_WORD = {MSTATUS_RESET_ECC, LKS_MSTATUS_RESET};
   localparam [LKS_GOLD_IDX_W-1:0] LAST_WORD = LKS_GOLD_NPC[LKS_GOLD_IDX_W-1:0];
-  localparam integer PEND_W = 2;  // minstret increments not yet added
+  localparam integer PEND_W = 2;  // minstret increments held back by a corrected word
 
   input wire clk_i;
   input wire rst_ni;
@@ -113,10 +113,10 @@ module rgv_lks_ckpt (
   );
 
   // MINSTRET
-  // Each counted retirement is held in a voted count and added in the next cycle.
-  // The 64-bit sum is built from the stored bits, so that the decoder is not in
-  // the loop. A decoder checks both words beside it: when either fails, both are
-  // rewritten corrected instead and the held count waits for the next cycle.
+  // The 64-bit count is incremented from the stored bits, so that the decoder is
+  // not in the loop. A checker runs beside it: when either word fails it, both
+  // words are rewritten corrected instead, and the increments of that cycle are
+  // held back in a voted count and added in a later cycle.
   wire [LKS_XLEN-1:0] ckpt_lo_fixed;
   wire [LKS_XLEN-1:0] ckpt_hi_fixed;
   wire ckpt_lo_single;
@@ -146,19 +146,24 @@ module rgv_lks_ckpt (
   wire ckpt_count_bad = ckpt_lo_single || ckpt_lo_double || ckpt_hi_single || ckpt_hi_double;
   wire ckpt_set_lo = ckpt_csr_write && ckpt_csr_minstret;
   wire ckpt_set_hi = ckpt_csr_write && ckpt_csr_minstreth;
-  wire ckpt_count_write = ckpt_pend != {PEND_W{1'b0}} || ckpt_set_lo || ckpt_set_hi;
+  wire ckpt_count_write = ckpt_pend != {PEND_W{1'b0}} || ckpt_count || ckpt_set_lo || ckpt_set_hi;
 
-  // The count of an event arrives late in its cycle, so it is only held in the
-  // voted count and added in the next cycle, from the stored words.
+  // The count of this cycle's event arrives late, so both sums are built from the
+  // stored words and the held count, encoded, and only then selected by it.
   wire [2*LKS_XLEN-1:0] ckpt_count_raw = {
     word[LKS_GOLD_MINSTRETH][LKS_XLEN-1:0], word[LKS_GOLD_MINSTRET][LKS_XLEN-1:0]
   };
-  wire [2*LKS_XLEN-1:0] ckpt_sum = ckpt_count_raw + {{(2 * LKS_XLEN - PEND_W) {1'b0}}, ckpt_pend};
+  wire [PEND_W:0] ckpt_step_held = {1'b0, ckpt_pend};
+  wire [PEND_W:0] ckpt_step_more = {1'b0, ckpt_pend} + 1'b1;
+  wire [2*LKS_XLEN-1:0] ckpt_sum_held = ckpt_count_raw
+      + {{(2 * LKS_XLEN - PEND_W - 1) {1'b0}}, ckpt_step_held};
+  wire [2*LKS_XLEN-1:0] ckpt_sum_more = ckpt_count_raw
+      + {{(2 * LKS_XLEN - PEND_W - 1) {1'b0}}, ckpt_step_more};
 
-  // While a word is bad, the held count keeps growing, which saturates only after a second upset.
-  wire [PEND_W:0] ckpt_pend_more = {1'b0, ckpt_pend} + {{PEND_W{1'b0}}, ckpt_count};
-  wire [PEND_W-1:0] ckpt_pend_next = !ckpt_count_bad ? {{(PEND_W - 1) {1'b0}}, ckpt_count}
-      : ckpt_pend_more[PEND_W] ? {PEND_W{1'b1}} : ckpt_pend_more[PEND_W-1:0];
+  // held-back increments saturate, which only a second upset can reach
+  wire [PEND_W-1:0] ckpt_pend_next = !ckpt_count_bad ? {PEND_W{1'b0}}
+      : !ckpt_count ? ckpt_pend
+      : ckpt_step_more[PEND_W] ? {PEND_W{1'b1}} : ckpt_step_more[PEND_W-1:0];
 
   // The checkers compare the copies themselves, so the disagreement flag is left open.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -174,21 +179,37 @@ module rgv_lks_ckpt (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [LKS_WORD_W-1:0] ckpt_lo_sum_word;
-  wire [LKS_WORD_W-1:0] ckpt_hi_sum_word;
+  wire [LKS_WORD_W-1:0] ckpt_lo_held_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_held_word;
+  wire [LKS_WORD_W-1:0] ckpt_lo_more_word;
+  wire [LKS_WORD_W-1:0] ckpt_hi_more_word;
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
-  ) u_enc_lo_sum (
-      .data_i(ckpt_sum[LKS_XLEN-1:0]),
-      .word_o(ckpt_lo_sum_word)
+  ) u_enc_lo_held (
+      .data_i(ckpt_sum_held[LKS_XLEN-1:0]),
+      .word_o(ckpt_lo_held_word)
   );
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)
-  ) u_enc_hi_sum (
-      .data_i(ckpt_sum[2*LKS_XLEN-1:LKS_XLEN]),
-      .word_o(ckpt_hi_sum_word)
+  ) u_enc_hi_held (
+      .data_i(ckpt_sum_held[2*LKS_XLEN-1:LKS_XLEN]),
+      .word_o(ckpt_hi_held_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_lo_more (
+      .data_i(ckpt_sum_more[LKS_XLEN-1:0]),
+      .word_o(ckpt_lo_more_word)
+  );
+
+  rgv_lks_secded_enc #(
+      .DATA_W(LKS_XLEN)
+  ) u_enc_hi_more (
+      .data_i(ckpt_sum_more[2*LKS_XLEN-1:LKS_XLEN]),
+      .word_o(ckpt_hi_more_word)
   );
 
   wire [LKS_WORD_W-1:0] ckpt_lo_fixed_word;
@@ -210,9 +231,9 @@ module rgv_lks_ckpt (
 
   // A CSR write of either half stores the written word as it came from the compare.
   wire [LKS_WORD_W-1:0] ckpt_lo_word = ckpt_set_lo ? rt_csr_word_i
-      : ckpt_count_bad ? ckpt_lo_fixed_word : ckpt_lo_sum_word;
+      : ckpt_count_bad ? ckpt_lo_fixed_word : ckpt_count ? ckpt_lo_more_word : ckpt_lo_held_word;
   wire [LKS_WORD_W-1:0] ckpt_hi_word = ckpt_set_hi ? rt_csr_word_i
-      : ckpt_count_bad ? ckpt_hi_fixed_word : ckpt_hi_sum_word;
+      : ckpt_count_bad ? ckpt_hi_fixed_word : ckpt_count ? ckpt_hi_more_word : ckpt_hi_held_word;
 
   // SCRUB
   // One word is read every cycle and its correction is written back in the next

@@ -56,10 +56,9 @@ module rgv_lks_ckpt_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|scrub_we) |-> scrub_single)
   else $error("scrub wrote a word that had no single-bit error");
 
-  // One retirement a cycle is held for one cycle, so more than one only follows an upset.
-  a_held_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) pend <= 2'd1)
-  else $error("more than one minstret increment held without an upset");
+  a_no_held_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) pend == 2'd0)
+  else $error("minstret increments held back without an upset");
 
   // RESET CHECKPOINT
   a_reset_checkpoint :
