@@ -281,7 +281,7 @@ An equal retirement event of the current epoch updates it, so the golden state o
 - a record that is not a trap and writes neither minstret nor minstreth increments the 64-bit minstret;
 - a trap record also sets mepc to ``rt_pc_i``, mcause to ``rt_cause_i`` and mtval to ``rt_tval_i``.
 
-The one exception is the minstret increment, which is held for one cycle and added in the cycle after its event, so the golden minstret lags the other words by one cycle after every counted retirement. A held increment is added before any write of the next cycle and is never blocked by a rollback source, because its event has already taken effect. If that cycle finds a single-bit error in minstret or minstreth, both words are rewritten corrected and the increment waits one more cycle. The restore reads minstret long after the last event, so the restored value is never affected.
+The one exception is minstret after a corrected upset. An increment that finds a single-bit error in minstret or minstreth rewrites both words corrected and adds the increment one cycle later, so the count can lag by one for one cycle. A held increment is added before any write of the next cycle and is never blocked by a rollback source, because its event has already taken effect.
 
 The reset checkpoint is the golden state after reset: every GPR zero, mstatus 0x00001800, every other listed CSR zero, and the next pc ``boot_addr_i``.
 
