@@ -1,6 +1,7 @@
 +incdir+.
 rgv_lks_tmr.v
 rgv_lks_secded_enc.v
+rgv_lks_secded_fix.v
 rgv_lks_secded_dec.v
 rgv_lks_rstdly.v
 rgv_lks_delay.v

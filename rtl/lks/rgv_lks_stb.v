@@ -173,30 +173,35 @@ module rgv_lks_stb (
   assign full_o  = &stb_busy;
 
   // SEND
-  wire [LKS_XLEN-1:0] send_data;
-  wire [LKS_SADDR_DATA_W-1:0] send_addr;
+  // The entry is corrected on the way out, and the corrected words are what
+  // a write-back stores.
+  wire [LKS_WORD_W-1:0] send_data_word;
+  wire [LKS_SADDR_W-1:0] send_addr_word;
   wire send_data_single;
   wire send_data_double;
   wire send_addr_single;
   wire send_addr_double;
 
-  rgv_lks_secded_dec #(
+  rgv_lks_secded_fix #(
       .DATA_W(LKS_XLEN)
-  ) u_send_data_dec (
+  ) u_send_data_fix (
       .word_i  (stb_data[stb_send]),
-      .data_o  (send_data),
+      .word_o  (send_data_word),
       .single_o(send_data_single),
       .double_o(send_data_double)
   );
 
-  rgv_lks_secded_dec #(
+  rgv_lks_secded_fix #(
       .DATA_W(LKS_SADDR_DATA_W)
-  ) u_send_addr_dec (
+  ) u_send_addr_fix (
       .word_i  (stb_addr[stb_send]),
-      .data_o  (send_addr),
+      .word_o  (send_addr_word),
       .single_o(send_addr_single),
       .double_o(send_addr_double)
   );
+
+  wire [LKS_XLEN-1:0] send_data = send_data_word[LKS_XLEN-1:0];
+  wire [LKS_SADDR_DATA_W-1:0] send_addr = send_addr_word[LKS_SADDR_DATA_W-1:0];
 
   wire send_committed = stb_state[stb_send] == LKS_STB_COMMITTED;
   wire send_double = send_data_double || send_addr_double;
@@ -211,22 +216,6 @@ module rgv_lks_stb (
   // Corrected words of a taken entry are written back, so the scrub does not count them again.
   wire send_take = axi_wr_take_i && wr_valid_o;
   wire send_fix = send_take && (send_data_single || send_addr_single);
-  wire [LKS_WORD_W-1:0] send_data_word;
-  wire [LKS_SADDR_W-1:0] send_addr_word;
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_send_data_enc (
-      .data_i(send_data),
-      .word_o(send_data_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_SADDR_DATA_W)
-  ) u_send_addr_enc (
-      .data_i(send_addr),
-      .word_o(send_addr_word)
-  );
 
   // EVENTS
   // A store retirement needs its entry confirmed, now or in this cycle. The
@@ -347,8 +336,6 @@ module rgv_lks_stb (
   end
   wire [LKS_STB_IDX_W-1:0] scrub_entry = scrub_check_at_q[SCRUB_W-1:1];
   wire scrub_addr_side = scrub_check_at_q[0];
-  wire [LKS_XLEN-1:0] scrub_data;
-  wire [LKS_SADDR_DATA_W-1:0] scrub_addr;
   wire scrub_data_single;
   wire scrub_data_double;
   wire scrub_addr_single;
@@ -370,36 +357,22 @@ module rgv_lks_stb (
     end
   end
 
-  rgv_lks_secded_dec #(
+  rgv_lks_secded_fix #(
       .DATA_W(LKS_XLEN)
-  ) u_scrub_data_dec (
+  ) u_scrub_data_fix (
       .word_i  (scrub_word_q[LKS_WORD_W-1:0]),
-      .data_o  (scrub_data),
+      .word_o  (scrub_data_word),
       .single_o(scrub_data_single),
       .double_o(scrub_data_double)
   );
 
-  rgv_lks_secded_dec #(
+  rgv_lks_secded_fix #(
       .DATA_W(LKS_SADDR_DATA_W)
-  ) u_scrub_addr_dec (
+  ) u_scrub_addr_fix (
       .word_i  (scrub_word_q),
-      .data_o  (scrub_addr),
+      .word_o  (scrub_addr_word),
       .single_o(scrub_addr_single),
       .double_o(scrub_addr_double)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_XLEN)
-  ) u_scrub_data_enc (
-      .data_i(scrub_data),
-      .word_o(scrub_data_word)
-  );
-
-  rgv_lks_secded_enc #(
-      .DATA_W(LKS_SADDR_DATA_W)
-  ) u_scrub_addr_enc (
-      .data_i(scrub_addr),
-      .word_o(scrub_addr_word)
   );
 
   // A send write-back of the same entry in this cycle wins and counts the correction.
