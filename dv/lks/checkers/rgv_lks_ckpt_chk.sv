@@ -1,4 +1,5 @@
 // Golden state: words change only by a write or a scrub correction, and writes come only from events.
+// The assertions sample the reset that the design uses asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_lks_ckpt_chk #(
     parameter int WORDS  = 41,

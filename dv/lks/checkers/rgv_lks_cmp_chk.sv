@@ -1,4 +1,5 @@
 // Compare events: each comes from a main-core handshake two cycles earlier and from the current epoch.
+// The assertions sample the reset that the design uses asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_lks_cmp_chk #(
     parameter int EV_W = 30

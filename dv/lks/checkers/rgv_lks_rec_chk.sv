@@ -1,4 +1,5 @@
 // Recovery sequence: stop, restore writes in order, resume within its bound, and the fatal error.
+// The assertions sample the reset that the design uses asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_lks_rec_chk #(
     parameter int STATE_W = 26

@@ -1,4 +1,5 @@
 // APB4 subordinate rules and the register side effects that software relies on.
+// The assertions sample the reset that the design uses asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_lks_regs_chk (
     input logic        clk_i,

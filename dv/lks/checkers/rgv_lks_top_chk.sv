@@ -1,4 +1,5 @@
 // Core ports seen from the controller: handshakes, restart, the shadow's delayed copy and detection time.
+// The assertions sample the reset that the design uses asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module rgv_lks_top_chk #(
     parameter int DELAY = 2,
