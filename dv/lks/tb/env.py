@@ -140,6 +140,7 @@ class LksEnv:
         self.image = None
         self.previous = []              # (reference model, AXI stores) of each run cut by a reset
         self.check_golden_at = None     # cycle in which the design's golden words are compared
+        self.golden_every_cycle = False
         self.reset_apb = []             # APB accesses that start in the first cycle after reset release
         self.corruptions = []
         self.latent_upsets = False      # a core register was upset, so only the golden state is judged
@@ -312,7 +313,7 @@ class LksEnv:
         self.io_read_now = False
         access = self.apb.sample(cycle)
         self.monitor.sample(cycle, in_reset=False)
-        if self.check_golden_at == cycle:
+        if self.check_golden_at == cycle or (self.golden_every_cycle and self.resumes):
             self._compare_golden(cycle)
         main_out = main.driven
         shadow_out = shadow.driven
@@ -497,8 +498,9 @@ class LksEnv:
         expected = self.model.golden.words()
         for word, ((value, status), want) in enumerate(zip(seen, expected)):
             if status != "ok" or value != want:
+                retired = [(c, hex(r.rt_pc), r.rt_trap) for c, r in self.model.retired[-4:]]
                 self.fail(f"cycle {cycle}: golden word {word} holds {value:#010x} ({status}), the reference "
-                          f"model has {want:#010x}")
+                          f"model has {want:#010x} after the equal retirement events {retired}")
         self.golden_compared = cycle
 
     # TEST HELPERS
@@ -583,7 +585,10 @@ class LksEnv:
             self.fail(f"{error}: reference model running {model.running}, uncommitted entries {entries}, "
                       f"AXI {self.monitor.describe()}, restart from {self.restart_started}, "
                       f"flags {[(f.cycle, f.code) for f in model.flags]}")
-        self.check_golden_at = self.cycle + 2
+        # the comparison is made two cycles clear of any retirement event (see Known issues)
+        await self.until(lambda: not self.model.retired or self.model.retired[-1][0] < self.cycle - 2, 200,
+                         "a cycle two clear of retirement events")
+        self.check_golden_at = self.cycle + 1
         await self.until(lambda: getattr(self, "golden_compared", None) is not None, 10,
                          "the golden word comparison")
 

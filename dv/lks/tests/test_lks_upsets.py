@@ -173,7 +173,13 @@ async def voted_copy_upset(dut, name, copy):
         await env.cycles(draw.randint(40, 200))
         await after_edge(env)
         handle = access.voted_copy(dut, name, copy)
-        access.flip(handle, draw.randrange(len(handle)))
+        bit = draw.randrange(len(handle))
+        access.flip(handle, bit)
+        await after_edge(env)
+        copies = [access.peek(access.voted_copy(dut, name, index)) for index in range(3)]
+        if len(set(copies)) != 1:
+            env.fail(f"cycle {env.cycle}: bit {bit} of copy {copy} of {name} flipped after the previous edge, "
+                     f"and the copies still differ after this one: {[hex(value) for value in copies]}")
     await finish(env)
     if env.model.flags:
         env.fail(f"a single upset copy of {name} caused rollback sources {env.model.flags[:3]}")
