@@ -311,6 +311,7 @@ class LksEnv:
 
         # APB, AXI AND THE REFERENCE MODEL
         self.io_read_now = False
+        irq_expected = self.model.irq()     # registers of this cycle show the events and writes up to the last
         access = self.apb.sample(cycle)
         self.monitor.sample(cycle, in_reset=False)
         if self.check_golden_at == cycle or (self.golden_every_cycle and self.resumes):
@@ -327,7 +328,7 @@ class LksEnv:
             self.expect_restart_at = cycle + 1
         if access is not None:
             self.apb.finish(access)
-        self._check_events(cycle)
+        self._check_events(cycle, irq_expected)
         if self.finished is None and any(store.addr == FINISHER for store in self.monitor.stores):
             self.finished = cycle
 
@@ -398,7 +399,7 @@ class LksEnv:
             self.restart_started = None
             self.model.resumed(cycle)
 
-    def _check_events(self, cycle):
+    def _check_events(self, cycle, irq_expected):
         fatal = self.dut.fatal_o.value
         if not fatal.is_resolvable:
             self.fail(f"cycle {cycle}: fatal_o is not resolvable")
@@ -411,8 +412,8 @@ class LksEnv:
         if not int(fatal) and self.model.fatal is not None and cycle > self.model.fatal_cycle + 1:
             self.fail(f"cycle {cycle}: fatal_o low, the fatal error was raised in cycle {self.model.fatal_cycle}")
         irq = int(self.dut.irq_o.value)
-        if irq != self.model.irq():
-            self.fail(f"cycle {cycle}: irq_o {irq}, expected {self.model.irq()} from IRQ_STATUS and IRQ_ENABLE")
+        if irq != irq_expected:
+            self.fail(f"cycle {cycle}: irq_o {irq}, expected {irq_expected} from IRQ_STATUS and IRQ_ENABLE")
 
     # PORT TRACKING
 
