@@ -141,6 +141,7 @@ class LksEnv:
         self.previous = []              # (reference model, AXI stores) of each run cut by a reset
         self.check_golden_at = None     # cycle in which the design's golden words are compared
         self.golden_every_cycle = False
+        self.booting = True
         self.reset_apb = []             # APB accesses that start in the first cycle after reset release
         self.corruptions = []
         self.latent_upsets = False      # a core register was upset, so only the golden state is judged
@@ -197,6 +198,7 @@ class LksEnv:
         self.restore_seen = []
         self.restart_started = None
         self.expect_restart_at = None
+        self.booting = True
         self.ram.window.enabled = False
         self.io_window = (0, 0, False)
         for side in (self.main, self.shadow):
@@ -356,7 +358,7 @@ class LksEnv:
     def _check_restore(self, cycle, values):
         restart = values["rs_restart"]
         if restart and self.restart_started is None:
-            boot = not self.restarts and not self.model.flags
+            boot = self.booting and not self.model.flags
             if not boot and self.expect_restart_at != cycle:
                 self.fail(f"cycle {cycle}: rs_restart_o rose with no rollback source flagged in the "
                           f"reference model in cycle {cycle - 1}")
@@ -396,6 +398,7 @@ class LksEnv:
                           f"{expected_pc:#010x}")
             self.restarts.append((self.restart_started, cycle))
             self.resumes.append(cycle)
+            self.booting = False
             self.restart_started = None
             self.model.resumed(cycle)
 
