@@ -71,7 +71,7 @@ async def forwarding_and_overlap(dut, name):
     """Loads that forward from the store buffer, narrow stores that partially overlap a later
     load, and code fetched after its store and FENCE.I. Slow B responses keep sent stores in
     the buffer. The counts are logged; store_copy must forward and read again, and smc_fence
-    must fetch a stored word from the buffer."""
+    must fetch a word while its store is still in the buffer."""
     env = await started(dut, name, seed=seed_for(730 + len(name)), latency=(2, 6), write_latency=(10, 20))
     data = env.track_data_port()
     fetch = env.track_fetch_port()
@@ -79,11 +79,21 @@ async def forwarding_and_overlap(dut, name):
     if env.model.flags:
         env.fail(f"rollback sources with no upset: {env.model.flags[:3]}")
     forwarded = sum(1 for load in data.loads if load.response == load.accepted + 2)
-    fetched = sum(1 for access in fetch.accesses if access.response == access.accepted + 2)
+    # fetches that went on AR while a store to their word was still in the buffer
+    stores = [access for access in data.accesses if access.store]
+    fetched = 0
+    for read in env.monitor.reads:
+        if read.id != 0:
+            continue
+        for access, sent in zip(stores, env.monitor.stores):
+            if access.addr == read.addr and access.accepted < read.cycle \
+                    and (sent.b_cycle is None or sent.b_cycle >= read.cycle):
+                fetched += 1
+                break
     rereads = len([read for read in env.monitor.reads if read.id == 1]) - len(data.loads)
     dut._log.info(f"{name}: {len(data.loads)} loads, {forwarded} forwarded in two cycles, {rereads} reads "
-                  f"sent again after a partial overlap, {fetched} fetches forwarded")
+                  f"sent again after a partial overlap, {fetched} fetches of a word with a store in the buffer")
     if name == "store_copy" and (not forwarded or rereads <= 0):
         env.fail(f"store_copy: {forwarded} loads forwarded and {rereads} read again, expected both")
     if name == "smc_fence" and not fetched:
-        env.fail("no fetch was forwarded from the store buffer")
+        env.fail("no fetch went on AR while a store to its word was in the buffer")
