@@ -65,7 +65,8 @@ module rgv_lks_axi_port (
 
   // VOTED STATE LAYOUT
   // Slot S in bits 25S+24:25S: {read in flight, hold mask, older mask,
-  // events owed, I/O, state}, then the head, tail and owed count.
+  // events owed, I/O, state}, then the head as a one-hot mask, the tail and
+  // the owed count.
   localparam integer IO_LSB = SLOT_STATE_W;
   localparam integer OWE_LSB = IO_LSB + 1;
   localparam integer OLDER_LSB = OWE_LSB + LKS_OUT_CNT_W;
@@ -73,9 +74,10 @@ module rgv_lks_axi_port (
   localparam integer FLIGHT_LSB = HOLD_LSB + LKS_STB_DEPTH;
   localparam integer SLOT_CTL_W = FLIGHT_LSB + 1;
   localparam integer HEAD_LSB = SLOTS * SLOT_CTL_W;
-  localparam integer TAIL_LSB = HEAD_LSB + SLOT_W;
+  localparam integer TAIL_LSB = HEAD_LSB + SLOTS;
   localparam integer OWED_LSB = TAIL_LSB + SLOT_W;
   localparam integer CONTROL_W = OWED_LSB + LKS_OUT_CNT_W;
+  localparam [CONTROL_W-1:0] CONTROL_RESET = {{CONTROL_W - 1{1'b0}}, 1'b1} << HEAD_LSB;
 
   // SLOT WORDS
   // {parity, byte enables, word address} and {parity, error, data}
@@ -152,7 +154,8 @@ module rgv_lks_axi_port (
   /* verilator lint_on UNUSEDSIGNAL */
 
   rgv_lks_tmr #(
-      .W(CONTROL_W)
+      .W(CONTROL_W),
+      .RESET(CONTROL_RESET)
   ) u_slots (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -168,7 +171,10 @@ module rgv_lks_axi_port (
   wire [LKS_STB_DEPTH-1:0] slot_older[0:SLOTS-1];
   wire [LKS_STB_DEPTH-1:0] slot_hold[0:SLOTS-1];
   wire [SLOTS-1:0] slot_flight;  // its read is on AXI until the R beat
-  wire [SLOT_W-1:0] head = port_control[HEAD_LSB+:SLOT_W];
+  // The head is kept one-hot, so the response select and its parity flag
+  // need no decoder after the vote.
+  wire [SLOTS-1:0] head_hot = port_control[HEAD_LSB+:SLOTS];
+  wire [SLOT_W-1:0] head = {head_hot[3] || head_hot[2], head_hot[3] || head_hot[1]};
   wire [SLOT_W-1:0] tail = port_control[TAIL_LSB+:SLOT_W];
   wire [LKS_OUT_CNT_W-1:0] owed = port_control[OWED_LSB+:LKS_OUT_CNT_W];
 
@@ -257,18 +263,36 @@ module rgv_lks_axi_port (
 
   // RESPONSE
   // A forwarded result for the head slot is offered in the cycle it arrives.
-  wire head_ready = slot_state[head] == SLOT_READY;
-  wire head_forward = slot_state[head] == SLOT_ISSUED && lu_valid_i && lu_slot_i == head &&
-      lu_kind_i == LKS_LOOKUP_FORWARD;
-  wire offer = rec_run_i && !rec_fatal_i && (head_ready || head_forward);
+  // Every slot's response word is checked beside the head select, so only
+  // one flag goes through the select.
+  reg head_ready;
+  reg head_issued;
+  reg head_bad;
+  reg [RSP_W-1:0] head_rsp;
+  integer select;
+  always @* begin
+    head_ready = 1'b0;
+    head_issued = 1'b0;
+    head_bad = 1'b0;
+    head_rsp = {RSP_W{1'b0}};
+    for (select = 0; select < SLOTS; select = select + 1) begin
+      if (head_hot[select]) begin
+        head_ready = head_ready || slot_state[select] == SLOT_READY;
+        head_issued = head_issued || slot_state[select] == SLOT_ISSUED;
+        head_bad = head_bad || (slot_state[select] == SLOT_READY && slot_rsp_bad[select]);
+        head_rsp = head_rsp | slot_rsp[select];
+      end
+    end
+  end
+
+  wire head_forward = head_issued && lu_valid_i && lu_slot_i == head && lu_kind_i == LKS_LOOKUP_FORWARD;
+  wire running = rec_run_i && !rec_fatal_i;
+  wire offer = running && (head_ready || head_forward);
 
   assign rsp_valid_o = offer;
-  assign rsp_data_o = head_ready ? slot_rsp[head][LKS_XLEN-1:0] : lu_data_i;
-  assign rsp_err_o = head_ready && slot_rsp[head][LKS_XLEN];
-
-  // Every slot's response word is checked beside the head select, so only
-  // one flag goes through the multiplexer.
-  assign rsp_parity_err_o = offer && head_ready && slot_rsp_bad[head];
+  assign rsp_data_o = head_ready ? head_rsp[LKS_XLEN-1:0] : lu_data_i;
+  assign rsp_err_o = head_ready && head_rsp[LKS_XLEN];
+  assign rsp_parity_err_o = running && head_bad;
 
   // SLOT WORDS
   genvar word_slot;
@@ -283,7 +307,10 @@ module rgv_lks_axi_port (
       wire issued = slot_state[word_slot] == SLOT_ISSUED;
       wire load = accept && tail == INDEX;
       wire from_r = r_valid_i && r_slot_i == INDEX && issued;
-      wire from_lookup = lu_valid_i && lu_slot_i == INDEX && issued && lu_kind_i == LKS_LOOKUP_FORWARD;
+      // Every lookup result is taken, since only a forward makes the slot
+      // ready, and this keeps the uncorrectable check of the forwarded word
+      // off the load.
+      wire from_lookup = lu_valid_i && lu_slot_i == INDEX && issued;
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -361,7 +388,7 @@ module rgv_lks_axi_port (
       end
       if (r_done_i && r_slot_i == slot[SLOT_W-1:0]) flight_d = 1'b0;
 
-      if (offer && head == slot[SLOT_W-1:0]) state_d = SLOT_FREE;
+      if (offer && head_hot[slot]) state_d = SLOT_FREE;
 
       // A store answers in the next cycle, and a read the bypass takes goes straight to AR.
       if (accept && tail == slot[SLOT_W-1:0]) begin
@@ -385,11 +412,11 @@ module rgv_lks_axi_port (
     end
 
     if (rec_stop_i) begin
-      port_control_d[HEAD_LSB+:SLOT_W] = {SLOT_W{1'b0}};
+      port_control_d[HEAD_LSB+:SLOTS] = {{SLOTS - 1{1'b0}}, 1'b1};
       port_control_d[TAIL_LSB+:SLOT_W] = {SLOT_W{1'b0}};
       port_control_d[OWED_LSB+:LKS_OUT_CNT_W] = {LKS_OUT_CNT_W{1'b0}};
     end else begin
-      port_control_d[HEAD_LSB+:SLOT_W] = head + {{SLOT_W - 1{1'b0}}, offer};
+      port_control_d[HEAD_LSB+:SLOTS] = offer ? {head_hot[SLOTS-2:0], head_hot[SLOTS-1]} : head_hot;
       port_control_d[TAIL_LSB+:SLOT_W] = tail + {{SLOT_W - 1{1'b0}}, accept};
       port_control_d[OWED_LSB+:LKS_OUT_CNT_W] = owed + {{LKS_OUT_CNT_W - 1{1'b0}}, accept} -
           {{LKS_OUT_CNT_W - 1{1'b0}}, ev_now};
