@@ -45,9 +45,9 @@ Units
    * - ``rgv_lks_tmr``
      - 
      - three-copy register voted on read and rewritten with the vote
-   * - ``rgv_lks_secded_enc``, ``rgv_lks_secded_dec``
+   * - ``rgv_lks_secded_enc``, ``rgv_lks_secded_dec``, ``rgv_lks_secded_fix``
      - 
-     - extended Hamming encoder and decoder, parameterized by data width
+     - extended Hamming encoder, decoder and in-place correction of a stored word, parameterized by data width
 
 Signals between units
 ---------------------
@@ -330,7 +330,7 @@ Entry states and the five ring pointers form one voted register, ``u_state``. Ev
 
 Walking from the head, the states never rise: sent entries first, then committed, confirmed and pending ones. The pointers mark the boundaries, so a data event with a store confirms the entry at the confirm pointer and a store retirement commits the entry at the commit pointer without a search. A retirement whose entry is neither confirmed nor confirmed in the same cycle raises ``stb_order_err``. That check uses the data event before the ``rec_src_any`` gate, because the gate depends on the check. It reads bits 40:39, which hold the state at the commit pointer as computed for the next cycle, so no pointer multiplexer sits on the path from the store buffer through the recovery unit into the golden state.
 
-An entry is sent when the AXI manager takes it into the AW and W payload registers. The send decodes the entry at the send pointer on the way out, offers it only while it is committed, both words are correctable, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made. An uncorrectable word at the send pointer raises ``stb_ue`` in every cycle the entry is committed there, and the send holds it.
+An entry is sent when the AXI manager takes it into the AW and W payload registers. The send corrects the entry at the send pointer on the way out, offers it only while it is committed, both words are correctable, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. The send and the scrub correct a stored word by inverting the one bit that its syndrome names (``rgv_lks_secded_fix``), so no encoder sits on either write-back path. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made. An uncorrectable word at the send pointer raises ``stb_ue`` in every cycle the entry is committed there, and the send holds it.
 
 The scrub reads one of the 16 words (entry, then data or address) in every cycle. If an allocation or a send write-back writes that word in the same cycle, the scrub register takes the new word instead, so the check in the next cycle can never write an old value back over a new store. The word is registered and checked in the next cycle, which keeps the read multiplexer off the decoder's path. Free entries are skipped. A single-bit error in an entry in use is written back corrected and counted, unless a send write-back of the same entry in that cycle has already done so, and a double-bit error raises ``stb_ue`` in the checking cycle. So every word is read once every 16 cycles and checked one cycle later.
 
@@ -397,8 +397,8 @@ Every register below is an ``rgv_lks_tmr``. Its next value is computed once from
      - 37
      - 36 valid, 35:32 strobes, 31:0 data
    * - ``u_fetch.u_slots``, ``u_data.u_slots``
-     - 108
-     - slot S in bits 25S+24:25S (24 read on AXI, 23:16 hold mask, 15:8 older entries, 7:4 events owed, 3 I/O, 2:0 state: 0 free, 1 waiting, 2 issued, 3 holding, 4 ready), 101:100 head, 103:102 tail, 107:104 events owed by the port
+     - 110
+     - slot S in bits 25S+24:25S (24 read on AXI, 23:16 hold mask, 15:8 older entries, 7:4 events owed, 3 I/O, 2:0 state: 0 free, 1 waiting, 2 issued, 3 holding, 4 ready), 103:100 head as a one-hot mask (reset 4'b0001), 105:104 tail, 109:106 events owed by the port
    * - ``u_track``
      - 61
      - ID P in bits 19P+18:19P (18:16 reads on AXI, 15:14 write pointer, 13:12 read pointer, 11:8 drop flags, 7:0 slot of each queue entry, two bits each), then 38 lookup in this cycle, 39 its port, 41:40 its slot, 43:42 its queue entry, 51:44 its older entries, 52 result in this cycle, 53 its port, 55:54 its slot, 57:56 its queue entry, 58 port taken last, 59 first cycle of the AR payload, 60 that payload is an I/O read
@@ -408,7 +408,7 @@ Path parity
 
 Request parity is made at the port over the word address and byte enables and travels with the slot into ``u_ar``. Each slot's stored request is checked into a register every cycle, and an I/O read is loaded only while that check passes. Every read's payload is checked again from the vote of ``u_ar`` in its first AR cycle. These request checks are registered into ``axi_parity_err``, together with ``stb_parity_err``.
 
-Response parity is made at R over data and error, and over the corrected word for a forward result that is stored. Each slot's response register (``g_slot[S].rsp_q``: bit 33 parity, bit 32 error, bits 31:0 data) drives the core port through the head select. Every slot's register is checked beside that select, and the head slot's flag raises ``axi_parity_err`` in the cycle the word is offered, so the rollback starts before the word is used. A forward result offered in the cycle it arrives comes straight from the store buffer's decoder, with no register after the check bits.
+Response parity is made at R over data and error, and over the corrected word for a forward result that is stored. Each slot's response register (``g_slot[S].rsp_q``: bit 33 parity, bit 32 error, bits 31:0 data) drives the core port through the head select. Every slot's register is checked beside that select, and the head slot's flag, picked by the one-hot head, raises ``axi_parity_err`` in the cycle the word is offered, so the rollback starts before the word is used. A slot's response register takes every lookup result of its read, since only a forward makes the slot ready, which keeps the uncorrectable check of the forwarded word off its load. A forward result offered in the cycle it arrives comes straight from the store buffer's decoder, with no register after the check bits.
 
 Timing
 ~~~~~~
