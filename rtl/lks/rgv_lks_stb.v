@@ -136,6 +136,10 @@ module rgv_lks_stb (
   wire [LKS_WORD_W-1:0] stb_data[0:LKS_STB_DEPTH-1];
   wire [LKS_SADDR_W-1:0] stb_addr[0:LKS_STB_DEPTH-1];
   wire [LKS_STB_DEPTH-1:0] stb_addr_bad;
+  wire [LKS_STB_DEPTH-1:0] stb_data_single;
+  wire [LKS_STB_DEPTH-1:0] stb_data_double;
+  wire [LKS_STB_DEPTH-1:0] stb_addr_single;
+  wire [LKS_STB_DEPTH-1:0] stb_addr_double;
   wire [LKS_STB_DEPTH-1:0] stb_busy;
 
   // STORE ENCODE
@@ -177,18 +181,23 @@ module rgv_lks_stb (
   // a write-back stores.
   wire [LKS_WORD_W-1:0] send_data_word;
   wire [LKS_SADDR_W-1:0] send_addr_word;
-  wire send_data_single;
-  wire send_data_double;
-  wire send_addr_single;
-  wire send_addr_double;
+  // The flags come from every entry's own check below, ahead of the send
+  // pointer's multiplexer, which keeps the decoder off the paths from the
+  // send to the AXI manager and to the recovery unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire send_data_single_unused;
+  wire send_data_double_unused;
+  wire send_addr_single_unused;
+  wire send_addr_double_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rgv_lks_secded_fix #(
       .DATA_W(LKS_XLEN)
   ) u_send_data_fix (
       .word_i  (stb_data[stb_send]),
       .word_o  (send_data_word),
-      .single_o(send_data_single),
-      .double_o(send_data_double)
+      .single_o(send_data_single_unused),
+      .double_o(send_data_double_unused)
   );
 
   rgv_lks_secded_fix #(
@@ -196,15 +205,16 @@ module rgv_lks_stb (
   ) u_send_addr_fix (
       .word_i  (stb_addr[stb_send]),
       .word_o  (send_addr_word),
-      .single_o(send_addr_single),
-      .double_o(send_addr_double)
+      .single_o(send_addr_single_unused),
+      .double_o(send_addr_double_unused)
   );
 
   wire [LKS_XLEN-1:0] send_data = send_data_word[LKS_XLEN-1:0];
   wire [LKS_SADDR_DATA_W-1:0] send_addr = send_addr_word[LKS_SADDR_DATA_W-1:0];
 
   wire send_committed = stb_state[stb_send] == LKS_STB_COMMITTED;
-  wire send_double = send_data_double || send_addr_double;
+  wire send_double = stb_data_double[stb_send] || stb_addr_double[stb_send];
+  wire send_single = stb_data_single[stb_send] || stb_addr_single[stb_send];
   wire [LKS_STB_IDX_W-1:0] sent_count = stb_send - stb_head;
   wire sent_room = sent_count < LKS_WR_OUTSTANDING[LKS_STB_IDX_W-1:0];
 
@@ -215,7 +225,7 @@ module rgv_lks_stb (
 
   // Corrected words of a taken entry are written back, so the scrub does not count them again.
   wire send_take = axi_wr_take_i && wr_valid_o;
-  wire send_fix = send_take && (send_data_single || send_addr_single);
+  wire send_fix = send_take && send_single;
 
   // EVENTS
   // A store retirement needs its entry confirmed, now or in this cycle. The
@@ -389,7 +399,6 @@ module rgv_lks_stb (
 
       reg  [ LKS_WORD_W-1:0] data_q;
       reg  [LKS_SADDR_W-1:0] addr_q;
-      wire [LKS_SADDR_W-1:0] addr_check;
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -407,19 +416,37 @@ module rgv_lks_stb (
         end
       end
 
-      // The lookup compares raw address bits, so any check failure counts.
-      rgv_lks_secded_enc #(
+      // CHECKS
+      // Only the flags are used, so synthesis keeps just the syndromes.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LKS_WORD_W-1:0] data_fixed;
+      wire [LKS_SADDR_W-1:0] addr_fixed;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      rgv_lks_secded_fix #(
+          .DATA_W(LKS_XLEN)
+      ) u_data_check (
+          .word_i  (data_q),
+          .word_o  (data_fixed),
+          .single_o(stb_data_single[entry]),
+          .double_o(stb_data_double[entry])
+      );
+
+      rgv_lks_secded_fix #(
           .DATA_W(LKS_SADDR_DATA_W)
       ) u_addr_check (
-          .data_i(addr_q[LKS_SADDR_DATA_W-1:0]),
-          .word_o(addr_check)
+          .word_i  (addr_q),
+          .word_o  (addr_fixed),
+          .single_o(stb_addr_single[entry]),
+          .double_o(stb_addr_double[entry])
       );
 
       assign stb_state[entry] = stb_control[entry*LKS_STB_STATE_W+:LKS_STB_STATE_W];
       assign stb_busy[entry] = stb_state[entry] != LKS_STB_FREE;
       assign stb_data[entry] = data_q;
       assign stb_addr[entry] = addr_q;
-      assign stb_addr_bad[entry] = addr_check != addr_q;
+      // The lookup compares raw address bits, so any check failure counts.
+      assign stb_addr_bad[entry] = stb_addr_single[entry] || stb_addr_double[entry];
     end
   endgenerate
 
