@@ -330,7 +330,7 @@ Entry states and the five ring pointers form one voted register, ``u_state``. Ev
 
 Walking from the head, the states never rise: sent entries first, then committed, confirmed and pending ones. The pointers mark the boundaries, so a data event with a store confirms the entry at the confirm pointer and a store retirement commits the entry at the commit pointer without a search. A retirement whose entry is neither confirmed nor confirmed in the same cycle raises ``stb_order_err``. That check uses the data event before the ``rec_src_any`` gate, because the gate depends on the check. It reads bits 40:39, which hold the state at the commit pointer as computed for the next cycle, so no pointer multiplexer sits on the path from the store buffer through the recovery unit into the golden state.
 
-An entry is sent when the AXI manager takes it into the AW and W payload registers. The send corrects the entry at the send pointer on the way out, offers it only while it is committed, both words are correctable, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. The send and the scrub correct a stored word by inverting the one bit that its syndrome names (``rgv_lks_secded_fix``), so no encoder sits on either write-back path. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made. An uncorrectable word at the send pointer raises ``stb_ue`` in every cycle the entry is committed there, and the send holds it.
+An entry is sent when the AXI manager takes it into the AW and W payload registers. The send corrects the entry at the send pointer on the way out, offers it only while it is committed, both words are correctable, fewer than four entries are sent and the fatal error is not raised, and writes any corrected word back in the cycle it is taken. The send and the scrub correct a stored word by inverting the one bit that its syndrome names (``rgv_lks_secded_fix``), so no encoder sits on either write-back path. Every entry also checks its own two words in every cycle, and the send takes the error flags of the entry at its pointer through one-bit multiplexers, so the decoder is not on the paths from the send pointer to the AXI manager, ``stb_ue`` and ``stb_corrected``. Such a correction is counted like one found by the scrub. If both words of one entry are corrected in one take, a single count is made. An uncorrectable word at the send pointer raises ``stb_ue`` in every cycle the entry is committed there, and the send holds it.
 
 The scrub reads one of the 16 words (entry, then data or address) in every cycle. If an allocation or a send write-back writes that word in the same cycle, the scrub register takes the new word instead, so the check in the next cycle can never write an old value back over a new store. The word is registered and checked in the next cycle, which keeps the read multiplexer off the decoder's path. Free entries are skipped. A single-bit error in an entry in use is written back corrected and counted, unless a send write-back of the same entry in that cycle has already done so, and a double-bit error raises ``stb_ue`` in the checking cycle. So every word is read once every 16 cycles and checked one cycle later.
 
@@ -355,7 +355,7 @@ The result is registered. Its kind (miss, forward or partial), the overlapping e
    * - 3:0
      - byte enables of the read
 
-The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. A forward whose word is uncorrectable is turned into a partial result with the same overlapping entries in that cycle and raises ``stb_ue``, so the bad word never reaches a core and the read holds until the fatal error stops the pair. The lookup cycle holds the vote, the 30-bit compare, the overlap, the youngest select, the cover test and the result multiplexer. In the synthesis of the top (``make lks-synth``, stage store buffer) it is not the store buffer's worst path, which is the send's write-back.
+The data word is corrected after the register and masked to the read's lanes, so the decoder is not in the lookup cycle. A forward whose word is uncorrectable is turned into a partial result with the same overlapping entries in that cycle and raises ``stb_ue``, so the bad word never reaches a core and the read holds until the fatal error stops the pair. The lookup cycle holds the vote, the 30-bit compare, the overlap, the youngest select, the cover test and the result multiplexer. In the synthesis of the top (``make lks-synth``, stage store buffer) it is not the store buffer's worst path, which runs from the send pointer through the send's correction into the scrub register.
 
 The store's request parity (over word address, byte enables and data, even) is checked at the encoder's inputs and reported as ``stb_parity_err``.
 
