@@ -368,7 +368,7 @@ Top-level tests
      - ``CTRL.FORCE`` ignored during the boot restore and a rollback with code 6 while running
    * - recovery
      - ``mismatch_in_recovery``
-     - a retirement mismatch of the new epoch flagged during the drain (RAM latency 30), in mid-restore and from the resume cycle: the sequence starts again and the program completes
+     - a retirement mismatch of the new epoch flagged during the drain (RAM latency 30), in mid-restore and from the resume cycle: the sequence starts again and the program completes. The stop cycle itself cannot see one, since the first output of the new epoch is flagged D + 2 cycles after it
    * - recovery
      - ``retry_limit``
      - with ``RETRY_LIMIT`` 3, 1 and 0, a mismatch in each resume cycle until the fatal error with cause retry limit, the stores on AXI a prefix of the program's
@@ -407,7 +407,7 @@ Top-level tests
      - eight runs with a program, latency, backpressure and one to four upsets (core register, pc, one output, forced mismatch) drawn from the seed; an upset during an open I/O read may end in the fatal error with cause I/O read lost, and then the stores on AXI must be a prefix of the program's
    * - targets
      - see Targets
-     - the measured figures
+     - the measured figures. The stream runs have no program, so they end without the program checks
 
 Targets
 -------
