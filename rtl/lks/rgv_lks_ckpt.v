@@ -146,7 +146,11 @@ module rgv_lks_ckpt (
   wire ckpt_count_bad = ckpt_lo_single || ckpt_lo_double || ckpt_hi_single || ckpt_hi_double;
   wire ckpt_set_lo = ckpt_csr_write && ckpt_csr_minstret;
   wire ckpt_set_hi = ckpt_csr_write && ckpt_csr_minstreth;
-  wire ckpt_count_write = ckpt_pend != {PEND_W{1'b0}} || ckpt_count || ckpt_set_lo || ckpt_set_hi;
+  // A word with two flipped bits is left alone for the scrub or a restore read to
+  // report, since its corrected value would be wrong.
+  wire ckpt_count_double = ckpt_lo_double || ckpt_hi_double;
+  wire ckpt_count_write = (ckpt_pend != {PEND_W{1'b0}} || ckpt_count || ckpt_set_lo || ckpt_set_hi)
+      && !ckpt_count_double;
 
   // The count of this cycle's event arrives late, so both sums are built from the
   // stored words and the held count, encoded, and only then selected by it.
@@ -392,11 +396,9 @@ module rgv_lks_ckpt (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ERRORS
-  wire ckpt_count_double = ckpt_count_write && (ckpt_lo_double || ckpt_hi_double);
   wire ckpt_count_fixed = ckpt_count_write && (ckpt_lo_single || ckpt_hi_single);
 
-  assign ue_o = (ckpt_scrub_live && ckpt_scrub_double) || (ckpt_rd_valid_q && ckpt_rd_double)
-      || ckpt_count_double;
+  assign ue_o = (ckpt_scrub_live && ckpt_scrub_double) || (ckpt_rd_valid_q && ckpt_rd_double);
   assign corrected_o = |ckpt_scrub_we || ckpt_count_fixed;
 
 endmodule
