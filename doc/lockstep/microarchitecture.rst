@@ -227,7 +227,7 @@ The golden state (``rgv_lks_ckpt``) holds 41 words of 39 bits in flip-flops, ``g
 
 An equal retirement event in the run phase with no rollback source in its cycle writes, in the same cycle, the next pc, the GPR of its GPR write, the CSR of a listed CSR write, and on a trap mepc, mcause and mtval from the record's pc, cause and tval words. Every word comes from the compare with its check bits.
 
-minstret and minstreth are incremented from their stored bits, so the decoder is not in the loop from the words through the 64-bit adder and encoder back to the words. Both sums, with and without this cycle's count, are built from the stored words and the held count and encoded, and the late count of the event only selects between them. A decoder checks both words beside it. When either word has a flipped bit in a cycle that needs an update, both words are rewritten corrected without the increment, the correction is counted, and the increment is held in a 2-bit voted count, ``u_ckpt.u_pend``, which is added in the next cycle. A CSR write of either half stores the written word, and the held increments are added to the 64-bit value first, so the other half gets their carry.
+minstret and minstreth are incremented from their stored bits, so the decoder is not in the loop from the words through the 64-bit adder and encoder back to the words. Both sums, with and without this cycle's count, are built from the stored words and the held count and encoded, and the late count of the event only selects between them. A decoder checks both words beside it. When either word has a flipped bit in a cycle that needs an update, both words are rewritten corrected without the increment, the correction is counted, and the increment is held in a 2-bit voted count, ``u_ckpt.u_pend``, which is added in the next cycle. A word with two flipped bits is not rewritten, because its corrected value would be wrong. The increments stay held and the scrub or a restore read reports the word. A CSR write of either half stores the written word, and the held increments are added to the 64-bit value first, so the other half gets their carry.
 
 The scrub reads one word every cycle, at its own pointer, and registers the raw word and its index, so every word is read once in 41 cycles. In the next cycle the word is decoded. A single-bit error is written back corrected and counted, and a double-bit error raises ``ckpt_ue``, unless an event or the boot load wrote that word in either cycle, in which case the word read is already replaced.
 
