@@ -585,7 +585,7 @@ The controller's control state whose upset could release a store early or twice,
 Anything that reaches both cores alike before the delay line splits the shadow's copy off can never be caught by the compare, so it is protected:
 
 - The main core's request path from its port to the AR payload and to the store buffer's check-bit encoder carries parity, checked at the far end.
-- Every word offered to the main core carries parity from its source to the register that drives the port, and is checked there: response data from R and forwarded data from the store buffer's corrected word. A parity error is flagged in the cycle the word is offered. The restore data and resume pc are driven from the golden state's read register through the SECDED decoder, so the register holds the word with its check bits and a flipped bit in it is corrected on the way to the port.
+- Every word offered to the main core carries parity from its source to the register that drives the port, and is checked there: response data from R, and a forwarded word that waits for an older response of its port, from the store buffer's corrected word. A parity error is flagged in the cycle the word is offered. A forwarded word offered in the cycle its lookup result arrives is driven from the store buffer's lookup register through the SECDED decoder, and the restore data and resume pc are driven from the golden state's read register in the same way, so such a register holds the word with its check bits and a flipped bit in it is corrected on the way to the port.
 - The read path's control state (request slots, lookup results with their overlap masks, read tracking with its drop marks, and the response order) and the I/O window registers (``CTRL.IO_EN``, ``IO_BASE``, ``IO_MASK``) are held in three voted copies.
 - The compare's output register is protected: its event bits, and the record's flags and register and CSR indexes, are held in three voted copies, and each value of the record (pc, next pc, GPR value, CSR value, cause, tval) carries its SECDED check bits, made from the main core's side of the compare's input register. The golden state stores the values with these check bits, so a flipped bit of the output register is corrected there like any golden word.
 
@@ -627,5 +627,7 @@ Tests reach internal state through the following hierarchical names below the in
      - copy C of the store buffer's voted lookup result (kind, overlapping entries, byte enables)
    * - ``u_axi.u_fetch.g_slot[S].rsp_q``, ``u_axi.u_data.g_slot[S].rsp_q``
      - response register of slot S (0 to 3) of the fetch or data port, which drives the core port: bit 33 parity, bit 32 error, bits 31:0 data. One flipped bit is a parity error in the cycle the word is offered
+   * - ``u_stb.lu_word_q``
+     - the store buffer's lookup data register: the youngest overlapping entry's data word with its check bits (39 bits), which drives a forwarded word offered in the cycle its lookup result arrives. One flipped bit is corrected on the way to the port
 
 The bit layout of each voted register is given in the microarchitecture document. A test that deposits into one copy needs only its width.
