@@ -451,8 +451,8 @@ Upsets in the memory side
    * - one copy of ``u_stb.u_state`` or ``u_stb.u_lookup``
      - outvoted in the cycle it appears, repaired at the next edge
      - ``test_state_copy_upset``, ``test_lookup_copy_upset`` (``make lks-test-unit-stb``)
-   * - lookup data word
-     - corrected by the decoder after it. Two flipped bits turn the forward into a partial result and raise the fatal error
+   * - lookup data register (``u_stb.lu_word_q``)
+     - corrected by the decoder on the way to the core port. Two flipped bits turn the forward into a partial result and raise the fatal error
      - ``test_uncorrectable_not_forwarded`` flips the entry, not the register
    * - one copy of ``u_axi.u_ar``, ``u_aw`` or ``u_w``
      - outvoted, the port keeps its payload
@@ -472,8 +472,8 @@ Upsets in the memory side
    * - registered parity checks (per-slot request check, ``parity_err_q``)
      - not caught: a rollback that was not needed, or one check missed for one cycle
      - known weakness
-   * - a forwarded word offered in the cycle its result arrives
-     - no register between the decoder and the core port, so nothing to upset. A transient in that logic reaches both cores alike
+   * - the decoder and lane mask between ``u_stb.lu_word_q`` and the core port
+     - no state to upset. A transient in that logic reaches both cores alike
      - known weakness, outside the single-upset model
 
 Upsets in the control side
