@@ -9,7 +9,7 @@ LKS_PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/lks/tests
 LKS_CASES_BUILD := $(CURDIR)/$(BUILD)/lks-cases
 
 .PHONY: lks-lint lks-elab lks-test lks-test-model lks-test-unit lks-test-top lks-cases \
-	lks-model lks-mutants lks-synth
+	lks-model lks-mutants lks-mutants-draw lks-synth
 
 # LINT
 # The bound checkers are modules of their own, which Verilator counts as further tops (MULTITOP).
@@ -63,7 +63,15 @@ lks-model:
 	$(PYTHON) dv/lks/murphi/run.py --build $(BUILD)/lks-model
 
 # MUTANTS
+# Each row is applied to a copy of rtl/, which its test reads through RTL_DIR.
 LKS_MUTANT_TABLE := dv/lks/mutants/mutants.tsv
+LKS_MUTANT_COUNT ?= 30
+
+# adds LKS_MUTANT_COUNT rows drawn on LKS_MUTANT_SEED, which goes into dv/lks/mutants/draws.tsv with them
+lks-mutants-draw:
+	test -n "$(LKS_MUTANT_SEED)" || { echo "set LKS_MUTANT_SEED"; exit 1; }
+	$(PYTHON) dv/mutants/draw.py --table $(LKS_MUTANT_TABLE) --units dv/lks/mutants/units.tsv \
+		--count $(LKS_MUTANT_COUNT) --seed $(LKS_MUTANT_SEED)
 
 lks-mutants:
 	$(PYTHON) dv/mutants/run.py --table $(LKS_MUTANT_TABLE) --build $(BUILD)/lks-mutants --jobs $(JOBS)

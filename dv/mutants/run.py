@@ -3,8 +3,9 @@
 A row's test is a make target, or a target and one test case of it
 (test-unit-lsu:test_faults). A mutant is killed when that test fails on a run
 that built and started, with a failed case, the named one when there is one.
-A build error, a run past the time limit and a failed run without a failed
-case are errors, never kills.
+A failed assertion of a bound checker kills it too when the row names no case.
+A build error, a run past the time limit and a failed run without either are
+errors, never kills.
 """
 import argparse
 import csv
@@ -34,7 +35,8 @@ def find_line(row, lines):
 
 
 def apply(row, rtl_copy):
-    path = rtl_copy / pathlib.Path(row["file"]).name
+    """Changes the row's line in a copy of rtl/, in which its file keeps its folder (lks/ and the like)."""
+    path = rtl_copy / pathlib.Path(row["file"]).relative_to("rtl")
     lines = path.read_text().splitlines(keepends=True)
     index = find_line(row, lines)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
@@ -70,8 +72,9 @@ def run_target(row, build, test, timeout):
     log = work / "run.log"
     with log.open("w") as out:
         process = subprocess.Popen(
+            # BUILD stays relative, since make files put $(CURDIR) in front of it
             ["make", "--no-print-directory", target, f"RTL_DIR={rtl_copy.resolve()}",
-             f"BUILD={(work / 'build').resolve()}"],
+             f"BUILD={os.path.relpath(work / 'build')}"],
             stdout=out, stderr=subprocess.STDOUT, start_new_session=True, env=env,
         )
         try:
@@ -89,6 +92,10 @@ def run_target(row, build, test, timeout):
     failed = re.findall(r"^FAIL (\S+)", text, re.M)
     if returncode != 0 and case and not any(name.split(".")[-1] == case for name in failed):
         return "ERROR", f"{row['id']}: {case} did not fail under {target}, see {log}"
+    # a concurrent assertion of a bound checker fails the run after every case passed
+    checker = re.search(r"\bdv/\S*checkers/(\w+\.sv:\d+):", text)
+    if returncode != 0 and not failed and not case and checker:
+        return "KILLED", f"{row['id']} by {test}, assertion at {checker.group(1)}{moved}"
     if returncode != 0 and not failed:
         return "ERROR", f"{row['id']} failed under {test} with no failed test, see {log}"
     if returncode != 0:
@@ -101,17 +108,23 @@ def run_target(row, build, test, timeout):
 PROOF_TIMEOUT = 1500
 
 
-def run_proof(row, build):
+def run_proof(row, build, table):
     """Returns (verdict, message) for a row proved equivalent: its proof must pass."""
     work = pathlib.Path(build) / "equiv"
     result = subprocess.run(
         [sys.executable, str(pathlib.Path(__file__).parent / "equiv" / "equiv.py"),
+         "--table", table, "--proofs", str(proofs_of(table)),
          "--build", str(work), "--timeout", str(PROOF_TIMEOUT), row["id"]],
         capture_output=True, text=True, check=False,
     )
     if result.returncode == 0:
         return "PROVED", f"{row['id']} equal to the original at every output"
     return "UNPROVED", f"{row['id']}: {(result.stdout + result.stderr).strip()}"
+
+
+def proofs_of(table):
+    """The equivalence proofs of a table: equiv/proofs.tsv beside it."""
+    return pathlib.Path(table).parent / "equiv" / "proofs.tsv"
 
 
 def select(rows, wanted):
@@ -152,14 +165,14 @@ def main():
         if row.get("status") == "waived":
             verdict, message = "WAIVED", f"{row['id']}: {waivers.get(row['id'], 'no reason given')}"
         elif row.get("status") == "equivalent":
-            verdict, message = run_proof(row, args.build)
+            verdict, message = run_proof(row, args.build, args.table)
         else:
             return run_one(row, args.build, row["test"], args.timeout)
         print(f"{verdict} {message}", flush=True)
         return verdict, message
 
     waivers = {}
-    waiver_file = pathlib.Path(__file__).parent / "waivers.tsv"
+    waiver_file = pathlib.Path(args.table).parent / "waivers.tsv"
     if waiver_file.exists():
         for line in waiver_file.read_text().splitlines():
             if line and not line.startswith("#"):

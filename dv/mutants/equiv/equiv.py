@@ -22,7 +22,7 @@ import run as mutants  # noqa: E402
 
 def rename(text):
     """Gives every rgv_ module of the mutated copy its own name."""
-    return re.sub(r"\brgv_(?!defines)(\w+)", r"mut_rgv_\1", text)
+    return re.sub(r"\brgv_(?!defines|lks_defs)(\w+)", r"mut_rgv_\1", text)
 
 
 def ports(module, sources, work):
@@ -78,13 +78,17 @@ def prove(proof, row, rtl, build, timeout):
         mutants.apply(row, gate)
     except RuntimeError as err:
         return "ERROR", str(err)
-    for path in gate.glob("*.v"):
+    # the row's own folder of rtl/ holds its block, rtl/lks/ for the lockstep controller
+    folder = pathlib.Path(row["file"]).parent.relative_to("rtl")
+    for path in (gate / folder).glob("*.v"):
         path.write_text(rename(path.read_text()))
-    port_list = ports(proof["module"], gold, work)
+    port_list = ports(proof["module"], gold / folder, work)
     (work / "equiv_top.sv").write_text(wrapper(proof["module"], port_list, proof["assume"]))
     script = "; ".join([
-        "read_slang -I gold " + " ".join(f"gold/{s.name}" for s in sorted(gold.glob("*.v"))) + " "
-        + " ".join(f"gate/{s.name}" for s in sorted(gate.glob("*.v"))) + " equiv_top.sv --top equiv_top",
+        f"read_slang -I {gold / folder} "
+        + " ".join(str(s.relative_to(work)) for s in sorted((gold / folder).glob("*.v"))) + " "
+        + " ".join(str(s.relative_to(work)) for s in sorted((gate / folder).glob("*.v")))
+        + " equiv_top.sv --top equiv_top",
         "prep -flatten -top equiv_top",
         # registers without reset, and bits of a part-select out of range, start equal
         "techmap t:$shiftx",
