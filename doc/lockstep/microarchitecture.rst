@@ -1,7 +1,7 @@
 Lockstep controller microarchitecture
 =====================================
 
-The controller sits between the core pair, one AXI4 manager port and one APB4 register port. The main core's requests are served at once, the shadow core's outputs are compared with the main core's delayed ones, and the golden state and store buffer advance only on compare events. Every module has the prefix ``rgv_lks_`` and includes ``rgv_lks_defs.vh`` for its constants.
+The controller sits between the core pair, one AXI4 manager port and one APB4 register port. The main core's requests are served at once, the shadow core's outputs are compared with the main core's delayed ones, and the golden state and store buffer advance only on compare events. Every module has the prefix ``rgv_lks_`` and an ANSI port list. Its port widths come from the macros of ``rgv_lks_widths.vh``, included ahead of the module, and its body includes ``rgv_lks_defs.vh`` for the constants, whose widths take the same macros.
 
 Units
 -----

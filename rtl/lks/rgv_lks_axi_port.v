@@ -1,58 +1,73 @@
 // One core port of the AXI manager: request slots in order, the AR candidate and the ordered response.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_axi_port (
-    clk_i,
-    rst_ni,
-    req_valid_i,
-    req_ready_o,
-    req_addr_i,
-    req_we_i,
-    req_be_i,
-    req_wdata_i,
-    rsp_valid_o,
-    rsp_data_o,
-    rsp_err_o,
-    ev_i,
-    rec_src_any_i,
-    rec_run_i,
-    rec_stop_i,
-    rec_fatal_i,
-    io_en_i,
-    io_base_i,
-    io_mask_i,
-    stb_full_i,
-    stb_busy_i,
-    st_valid_o,
-    st_waddr_o,
-    st_be_o,
-    st_data_o,
-    st_parity_o,
-    cand_valid_o,
-    cand_io_o,
-    cand_slot_o,
-    cand_waddr_o,
-    cand_be_o,
-    cand_parity_o,
-    cand_older_o,
-    grant_i,
-    lu_valid_i,
-    lu_slot_i,
-    lu_kind_i,
-    lu_data_i,
-    lu_hits_i,
-    r_valid_i,
-    r_done_i,
-    r_slot_i,
-    r_data_i,
-    r_err_i,
-    r_parity_i,
-    req_parity_err_o,
-    rsp_parity_err_o
+    input wire clk_i,
+    input wire rst_ni,
+
+    // core port
+    input  wire                 req_valid_i,
+    output wire                 req_ready_o,
+    // Addresses are word aligned by the core contract.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`LKS_XLEN-1:0] req_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                 req_we_i,
+    input  wire [`LKS_BE_W-1:0] req_be_i,
+    input  wire [`LKS_XLEN-1:0] req_wdata_i,
+    output wire                 rsp_valid_o,
+    output wire [`LKS_XLEN-1:0] rsp_data_o,
+    output wire                 rsp_err_o,
+
+    // compare event of this port, recovery and configuration
+    input wire                    ev_i,
+    input wire                    rec_src_any_i,
+    input wire                    rec_run_i,
+    input wire                    rec_stop_i,
+    input wire                    rec_fatal_i,
+    input wire                    io_en_i,
+    input wire [`LKS_WADDR_W-1:0] io_base_i,
+    input wire [`LKS_WADDR_W-1:0] io_mask_i,
+
+    // store buffer
+    input  wire                      stb_full_i,
+    input  wire [`LKS_STB_DEPTH-1:0] stb_busy_i,
+    output wire                      st_valid_o,
+    output wire [  `LKS_WADDR_W-1:0] st_waddr_o,
+    output wire [     `LKS_BE_W-1:0] st_be_o,
+    output wire [     `LKS_XLEN-1:0] st_data_o,
+    output wire                      st_parity_o,
+
+    // oldest read waiting for AR
+    output wire                      cand_valid_o,
+    output wire                      cand_io_o,
+    output wire [   `LKS_SLOT_W-1:0] cand_slot_o,
+    output wire [  `LKS_WADDR_W-1:0] cand_waddr_o,
+    output wire [     `LKS_BE_W-1:0] cand_be_o,
+    output wire                      cand_parity_o,
+    output wire [`LKS_STB_DEPTH-1:0] cand_older_o,
+    input  wire                      grant_i,
+
+    // lookup result and R beat of one of this port's slots
+    input wire lu_valid_i,
+    input wire [`LKS_SLOT_W-1:0] lu_slot_i,
+    input wire [`LKS_LOOKUP_W-1:0] lu_kind_i,
+    input wire [`LKS_XLEN-1:0] lu_data_i,
+    input wire [`LKS_STB_DEPTH-1:0] lu_hits_i,
+    input wire r_valid_i,  // the beat answers the slot
+    input wire r_done_i,  // a beat of the slot arrived, answered or dropped
+    input wire [`LKS_SLOT_W-1:0] r_slot_i,
+    input wire [`LKS_XLEN-1:0] r_data_i,
+    input wire r_err_i,
+    input wire r_parity_i,  // even parity over data and error
+    output wire req_parity_err_o,  // an I/O read's stored request
+    output wire rsp_parity_err_o  // the offered response word
 );
 
   `include "rgv_lks_defs.vh"
 
   localparam integer SLOTS = LKS_PORT_OUTSTANDING;
-  localparam integer SLOT_W = 2;
+  localparam integer SLOT_W = LKS_SLOT_W;
   localparam integer SLOT_CNT_W = 3;
 
   // SLOT STATES
@@ -83,67 +98,6 @@ module rgv_lks_axi_port (
   // {parity, byte enables, word address} and {parity, error, data}
   localparam integer REQ_W = 1 + LKS_BE_W + LKS_WADDR_W;
   localparam integer RSP_W = 2 + LKS_XLEN;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // core port
-  input wire req_valid_i;
-  output wire req_ready_o;
-  // Addresses are word aligned by the core contract.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LKS_XLEN-1:0] req_addr_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire req_we_i;
-  input wire [LKS_BE_W-1:0] req_be_i;
-  input wire [LKS_XLEN-1:0] req_wdata_i;
-  output wire rsp_valid_o;
-  output wire [LKS_XLEN-1:0] rsp_data_o;
-  output wire rsp_err_o;
-
-  // compare event of this port, recovery and configuration
-  input wire ev_i;
-  input wire rec_src_any_i;
-  input wire rec_run_i;
-  input wire rec_stop_i;
-  input wire rec_fatal_i;
-  input wire io_en_i;
-  input wire [LKS_WADDR_W-1:0] io_base_i;
-  input wire [LKS_WADDR_W-1:0] io_mask_i;
-
-  // store buffer
-  input wire stb_full_i;
-  input wire [LKS_STB_DEPTH-1:0] stb_busy_i;
-  output wire st_valid_o;
-  output wire [LKS_WADDR_W-1:0] st_waddr_o;
-  output wire [LKS_BE_W-1:0] st_be_o;
-  output wire [LKS_XLEN-1:0] st_data_o;
-  output wire st_parity_o;
-
-  // oldest read waiting for AR
-  output wire cand_valid_o;
-  output wire cand_io_o;
-  output wire [SLOT_W-1:0] cand_slot_o;
-  output wire [LKS_WADDR_W-1:0] cand_waddr_o;
-  output wire [LKS_BE_W-1:0] cand_be_o;
-  output wire cand_parity_o;
-  output wire [LKS_STB_DEPTH-1:0] cand_older_o;
-  input wire grant_i;
-
-  // lookup result and R beat of one of this port's slots
-  input wire lu_valid_i;
-  input wire [SLOT_W-1:0] lu_slot_i;
-  input wire [LKS_LOOKUP_W-1:0] lu_kind_i;
-  input wire [LKS_XLEN-1:0] lu_data_i;
-  input wire [LKS_STB_DEPTH-1:0] lu_hits_i;
-  input wire r_valid_i;  // the beat answers the slot
-  input wire r_done_i;  // a beat of the slot arrived, answered or dropped
-  input wire [SLOT_W-1:0] r_slot_i;
-  input wire [LKS_XLEN-1:0] r_data_i;
-  input wire r_err_i;
-  input wire r_parity_i;  // even parity over data and error
-  output wire req_parity_err_o;  // an I/O read's stored request
-  output wire rsp_parity_err_o;  // the offered response word
 
   // VOTED SLOT STATE
   wire [CONTROL_W-1:0] port_control;

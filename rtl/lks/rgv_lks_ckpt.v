@@ -1,29 +1,36 @@
 // Golden state: the architectural state after the last equal retirement, in SECDED words.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_ckpt (
-    clk_i,
-    rst_ni,
-    boot_i,
-    boot_addr_i,
-    run_i,
-    retire_ev_i,
-    src_any_i,
-    rt_rd_we_i,
-    rt_rd_idx_i,
-    rt_csr_we_i,
-    rt_csr_addr_i,
-    rt_trap_i,
-    rt_pc_word_i,
-    rt_npc_word_i,
-    rt_rd_word_i,
-    rt_csr_word_i,
-    rt_cause_word_i,
-    rt_tval_word_i,
-    rd_valid_i,
-    rd_idx_i,
-    rd_data_o,
-    npc_o,
-    ue_o,
-    corrected_o
+    input wire clk_i,
+    input wire rst_ni,
+    input wire boot_i,  // first cycle after reset: load the boot address as next pc
+    input wire [`LKS_XLEN-1:0] boot_addr_i,
+
+    // retirement event and its record, the values already with their check bits
+    input wire                       run_i,
+    input wire                       retire_ev_i,
+    input wire                       src_any_i,
+    input wire                       rt_rd_we_i,
+    input wire [ `LKS_REG_IDX_W-1:0] rt_rd_idx_i,
+    input wire                       rt_csr_we_i,
+    input wire [`LKS_CSR_ADDR_W-1:0] rt_csr_addr_i,
+    input wire                       rt_trap_i,
+    input wire [    `LKS_WORD_W-1:0] rt_pc_word_i,
+    input wire [    `LKS_WORD_W-1:0] rt_npc_word_i,
+    input wire [    `LKS_WORD_W-1:0] rt_rd_word_i,
+    input wire [    `LKS_WORD_W-1:0] rt_csr_word_i,
+    input wire [    `LKS_WORD_W-1:0] rt_cause_word_i,
+    input wire [    `LKS_WORD_W-1:0] rt_tval_word_i,
+
+    // restore read, answered in the next cycle
+    input  wire                       rd_valid_i,
+    input  wire [`LKS_GOLD_IDX_W-1:0] rd_idx_i,
+    output wire [      `LKS_XLEN-1:0] rd_data_o,
+
+    output wire [`LKS_XLEN-1:0] npc_o,
+    output wire                 ue_o,
+    output wire                 corrected_o
 );
 
   `include "rgv_lks_defs.vh"
@@ -33,36 +40,6 @@ module rgv_lks_ckpt (
   localparam [LKS_WORD_W-1:0] MSTATUS_RESET_WORD = {MSTATUS_RESET_ECC, LKS_MSTATUS_RESET};
   localparam [LKS_GOLD_IDX_W-1:0] LAST_WORD = LKS_GOLD_NPC[LKS_GOLD_IDX_W-1:0];
   localparam integer PEND_W = 2;  // minstret increments held back by a corrected word
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire boot_i;  // first cycle after reset: load the boot address as next pc
-  input wire [LKS_XLEN-1:0] boot_addr_i;
-
-  // retirement event and its record, the values already with their check bits
-  input wire run_i;
-  input wire retire_ev_i;
-  input wire src_any_i;
-  input wire rt_rd_we_i;
-  input wire [LKS_REG_IDX_W-1:0] rt_rd_idx_i;
-  input wire rt_csr_we_i;
-  input wire [LKS_CSR_ADDR_W-1:0] rt_csr_addr_i;
-  input wire rt_trap_i;
-  input wire [LKS_WORD_W-1:0] rt_pc_word_i;
-  input wire [LKS_WORD_W-1:0] rt_npc_word_i;
-  input wire [LKS_WORD_W-1:0] rt_rd_word_i;
-  input wire [LKS_WORD_W-1:0] rt_csr_word_i;
-  input wire [LKS_WORD_W-1:0] rt_cause_word_i;
-  input wire [LKS_WORD_W-1:0] rt_tval_word_i;
-
-  // restore read, answered in the next cycle
-  input wire rd_valid_i;
-  input wire [LKS_GOLD_IDX_W-1:0] rd_idx_i;
-  output wire [LKS_XLEN-1:0] rd_data_o;
-
-  output wire [LKS_XLEN-1:0] npc_o;
-  output wire ue_o;
-  output wire corrected_o;
 
   // Read ports index a power-of-two array, and the slots past the last word read as zero.
   localparam integer SLOTS = 1 << LKS_GOLD_IDX_W;

@@ -1,154 +1,86 @@
 // Compare of the main core's delayed outputs with the shadow core's, both sides registered first.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_cmp (
-    clk_i,
-    rst_ni,
-    rec_epoch_i,
-    main_epoch_i,
-    main_ireq_valid_i,
-    main_ireq_fire_i,
-    main_ireq_addr_i,
-    main_dreq_valid_i,
-    main_dreq_fire_i,
-    main_dreq_addr_i,
-    main_dreq_we_i,
-    main_dreq_be_i,
-    main_dreq_wdata_i,
-    main_rt_valid_i,
-    main_rt_pc_i,
-    main_rt_insn_i,
-    main_rt_npc_i,
-    main_rt_rd_we_i,
-    main_rt_rd_idx_i,
-    main_rt_rd_val_i,
-    main_rt_csr_we_i,
-    main_rt_csr_addr_i,
-    main_rt_csr_val_i,
-    main_rt_store_i,
-    main_rt_trap_i,
-    main_rt_cause_i,
-    main_rt_tval_i,
-    shadow_ireq_valid_i,
-    shadow_ireq_addr_i,
-    shadow_dreq_valid_i,
-    shadow_dreq_addr_i,
-    shadow_dreq_we_i,
-    shadow_dreq_be_i,
-    shadow_dreq_wdata_i,
-    shadow_rt_valid_i,
-    shadow_rt_pc_i,
-    shadow_rt_insn_i,
-    shadow_rt_npc_i,
-    shadow_rt_rd_we_i,
-    shadow_rt_rd_idx_i,
-    shadow_rt_rd_val_i,
-    shadow_rt_csr_we_i,
-    shadow_rt_csr_addr_i,
-    shadow_rt_csr_val_i,
-    shadow_rt_store_i,
-    shadow_rt_trap_i,
-    shadow_rt_cause_i,
-    shadow_rt_tval_i,
-    fetch_ev_o,
-    data_ev_o,
-    data_we_o,
-    retire_ev_o,
-    rt_pc_o,
-    rt_rd_we_o,
-    rt_rd_idx_o,
-    rt_csr_we_o,
-    rt_csr_addr_o,
-    rt_store_o,
-    rt_trap_o,
-    rt_pc_word_o,
-    rt_npc_word_o,
-    rt_rd_word_o,
-    rt_csr_word_o,
-    rt_cause_word_o,
-    rt_tval_word_o,
-    mismatch_o,
-    mismatch_src_o,
-    mismatch_addr_o
+    input wire                    clk_i,
+    input wire                    rst_ni,
+    input wire [`LKS_EPOCH_W-1:0] rec_epoch_i,
+
+    // main core, D cycles late, with its handshakes and epoch in three copies each
+    input wire [`LKS_COPIES*`LKS_EPOCH_W-1:0] main_epoch_i,  // copy C in bits C*LKS_EPOCH_W upwards
+    input wire main_ireq_valid_i,
+    input wire [`LKS_COPIES-1:0] main_ireq_fire_i,
+    input wire [`LKS_XLEN-1:0] main_ireq_addr_i,
+    input wire main_dreq_valid_i,
+    input wire [`LKS_COPIES-1:0] main_dreq_fire_i,
+    input wire [`LKS_XLEN-1:0] main_dreq_addr_i,
+    input wire main_dreq_we_i,
+    input wire [`LKS_BE_W-1:0] main_dreq_be_i,
+    input wire [`LKS_XLEN-1:0] main_dreq_wdata_i,
+    input wire main_rt_valid_i,
+    input wire [`LKS_XLEN-1:0] main_rt_pc_i,
+    input wire [`LKS_XLEN-1:0] main_rt_insn_i,
+    input wire [`LKS_XLEN-1:0] main_rt_npc_i,
+    input wire main_rt_rd_we_i,
+    input wire [`LKS_REG_IDX_W-1:0] main_rt_rd_idx_i,
+    input wire [`LKS_XLEN-1:0] main_rt_rd_val_i,
+    input wire main_rt_csr_we_i,
+    input wire [`LKS_CSR_ADDR_W-1:0] main_rt_csr_addr_i,
+    input wire [`LKS_XLEN-1:0] main_rt_csr_val_i,
+    input wire main_rt_store_i,
+    input wire main_rt_trap_i,
+    input wire [`LKS_XLEN-1:0] main_rt_cause_i,
+    input wire [`LKS_XLEN-1:0] main_rt_tval_i,
+
+    // shadow core, straight from its ports
+    input wire                       shadow_ireq_valid_i,
+    input wire [      `LKS_XLEN-1:0] shadow_ireq_addr_i,
+    input wire                       shadow_dreq_valid_i,
+    input wire [      `LKS_XLEN-1:0] shadow_dreq_addr_i,
+    input wire                       shadow_dreq_we_i,
+    input wire [      `LKS_BE_W-1:0] shadow_dreq_be_i,
+    input wire [      `LKS_XLEN-1:0] shadow_dreq_wdata_i,
+    input wire                       shadow_rt_valid_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_pc_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_insn_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_npc_i,
+    input wire                       shadow_rt_rd_we_i,
+    input wire [ `LKS_REG_IDX_W-1:0] shadow_rt_rd_idx_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_rd_val_i,
+    input wire                       shadow_rt_csr_we_i,
+    input wire [`LKS_CSR_ADDR_W-1:0] shadow_rt_csr_addr_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_csr_val_i,
+    input wire                       shadow_rt_store_i,
+    input wire                       shadow_rt_trap_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_cause_i,
+    input wire [      `LKS_XLEN-1:0] shadow_rt_tval_i,
+
+    // events of the current epoch
+    output wire                       fetch_ev_o,
+    output wire                       data_ev_o,
+    output wire                       data_we_o,
+    output wire                       retire_ev_o,
+    output wire [      `LKS_XLEN-1:0] rt_pc_o,          // for the record of the last source only
+    output wire                       rt_rd_we_o,
+    output wire [ `LKS_REG_IDX_W-1:0] rt_rd_idx_o,
+    output wire                       rt_csr_we_o,
+    output wire [`LKS_CSR_ADDR_W-1:0] rt_csr_addr_o,
+    output wire                       rt_store_o,
+    output wire                       rt_trap_o,
+    output wire [    `LKS_WORD_W-1:0] rt_pc_word_o,
+    output wire [    `LKS_WORD_W-1:0] rt_npc_word_o,
+    output wire [    `LKS_WORD_W-1:0] rt_rd_word_o,
+    output wire [    `LKS_WORD_W-1:0] rt_csr_word_o,
+    output wire [    `LKS_WORD_W-1:0] rt_cause_word_o,
+    output wire [    `LKS_WORD_W-1:0] rt_tval_word_o,
+    output wire                       mismatch_o,
+    output wire [     `LKS_SRC_W-1:0] mismatch_src_o,
+    output wire [      `LKS_XLEN-1:0] mismatch_addr_o
 );
 
   `include "rgv_lks_defs.vh"
 
-  localparam integer COPIES = 3;
-  localparam integer EPOCH_W = 2;
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire [EPOCH_W-1:0] rec_epoch_i;
-
-  // main core, D cycles late, with its handshakes and epoch in three copies each
-  input wire [COPIES*EPOCH_W-1:0] main_epoch_i;  // copy C in bits C*EPOCH_W upwards
-  input wire main_ireq_valid_i;
-  input wire [COPIES-1:0] main_ireq_fire_i;
-  input wire [LKS_XLEN-1:0] main_ireq_addr_i;
-  input wire main_dreq_valid_i;
-  input wire [COPIES-1:0] main_dreq_fire_i;
-  input wire [LKS_XLEN-1:0] main_dreq_addr_i;
-  input wire main_dreq_we_i;
-  input wire [LKS_BE_W-1:0] main_dreq_be_i;
-  input wire [LKS_XLEN-1:0] main_dreq_wdata_i;
-  input wire main_rt_valid_i;
-  input wire [LKS_XLEN-1:0] main_rt_pc_i;
-  input wire [LKS_XLEN-1:0] main_rt_insn_i;
-  input wire [LKS_XLEN-1:0] main_rt_npc_i;
-  input wire main_rt_rd_we_i;
-  input wire [LKS_REG_IDX_W-1:0] main_rt_rd_idx_i;
-  input wire [LKS_XLEN-1:0] main_rt_rd_val_i;
-  input wire main_rt_csr_we_i;
-  input wire [LKS_CSR_ADDR_W-1:0] main_rt_csr_addr_i;
-  input wire [LKS_XLEN-1:0] main_rt_csr_val_i;
-  input wire main_rt_store_i;
-  input wire main_rt_trap_i;
-  input wire [LKS_XLEN-1:0] main_rt_cause_i;
-  input wire [LKS_XLEN-1:0] main_rt_tval_i;
-
-  // shadow core, straight from its ports
-  input wire shadow_ireq_valid_i;
-  input wire [LKS_XLEN-1:0] shadow_ireq_addr_i;
-  input wire shadow_dreq_valid_i;
-  input wire [LKS_XLEN-1:0] shadow_dreq_addr_i;
-  input wire shadow_dreq_we_i;
-  input wire [LKS_BE_W-1:0] shadow_dreq_be_i;
-  input wire [LKS_XLEN-1:0] shadow_dreq_wdata_i;
-  input wire shadow_rt_valid_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_pc_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_insn_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_npc_i;
-  input wire shadow_rt_rd_we_i;
-  input wire [LKS_REG_IDX_W-1:0] shadow_rt_rd_idx_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_rd_val_i;
-  input wire shadow_rt_csr_we_i;
-  input wire [LKS_CSR_ADDR_W-1:0] shadow_rt_csr_addr_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_csr_val_i;
-  input wire shadow_rt_store_i;
-  input wire shadow_rt_trap_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_cause_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_tval_i;
-
-  // events of the current epoch
-  output wire fetch_ev_o;
-  output wire data_ev_o;
-  output wire data_we_o;
-  output wire retire_ev_o;
-  output wire [LKS_XLEN-1:0] rt_pc_o;  // for the record of the last source only
-  output wire rt_rd_we_o;
-  output wire [LKS_REG_IDX_W-1:0] rt_rd_idx_o;
-  output wire rt_csr_we_o;
-  output wire [LKS_CSR_ADDR_W-1:0] rt_csr_addr_o;
-  output wire rt_store_o;
-  output wire rt_trap_o;
-  output wire [LKS_WORD_W-1:0] rt_pc_word_o;
-  output wire [LKS_WORD_W-1:0] rt_npc_word_o;
-  output wire [LKS_WORD_W-1:0] rt_rd_word_o;
-  output wire [LKS_WORD_W-1:0] rt_csr_word_o;
-  output wire [LKS_WORD_W-1:0] rt_cause_word_o;
-  output wire [LKS_WORD_W-1:0] rt_tval_word_o;
-  output wire mismatch_o;
-  output wire [LKS_SRC_W-1:0] mismatch_src_o;
-  output wire [LKS_XLEN-1:0] mismatch_addr_o;
+  localparam integer COPIES = LKS_COPIES;
 
   // RECORD LAYOUT
   // One retirement record as compared, in a fixed order so that both sides pack alike.
@@ -156,7 +88,7 @@ module rgv_lks_cmp (
   localparam integer DATA_W = 2 * LKS_XLEN + LKS_BE_W + 1;
 
   // INPUT REGISTERS
-  reg [COPIES*EPOCH_W-1:0] cmp_main_epoch_q;
+  reg [COPIES*LKS_EPOCH_W-1:0] cmp_main_epoch_q;
   reg [COPIES-1:0] cmp_main_ifire_q;
   reg [COPIES-1:0] cmp_main_dfire_q;
   reg cmp_main_ivalid_q;
@@ -211,7 +143,7 @@ module rgv_lks_cmp (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_main_epoch_q <= {(COPIES * EPOCH_W) {1'b0}};
+      cmp_main_epoch_q <= {(COPIES * LKS_EPOCH_W) {1'b0}};
       cmp_main_ifire_q <= {COPIES{1'b0}};
       cmp_main_dfire_q <= {COPIES{1'b0}};
       cmp_main_ivalid_q <= 1'b0;
@@ -313,14 +245,14 @@ module rgv_lks_cmp (
 
   wire cmp_ifire = vote(cmp_main_ifire_q);
   wire cmp_dfire = vote(cmp_main_dfire_q);
-  wire [EPOCH_W-1:0] cmp_epoch;
+  wire [LKS_EPOCH_W-1:0] cmp_epoch;
   genvar epoch_bit;
   generate
-    for (epoch_bit = 0; epoch_bit < EPOCH_W; epoch_bit = epoch_bit + 1) begin : g_epoch
+    for (epoch_bit = 0; epoch_bit < LKS_EPOCH_W; epoch_bit = epoch_bit + 1) begin : g_epoch
       assign cmp_epoch[epoch_bit] = vote(
           {
-            cmp_main_epoch_q[2*EPOCH_W+epoch_bit],
-            cmp_main_epoch_q[EPOCH_W+epoch_bit],
+            cmp_main_epoch_q[2*LKS_EPOCH_W+epoch_bit],
+            cmp_main_epoch_q[LKS_EPOCH_W+epoch_bit],
             cmp_main_epoch_q[epoch_bit]
           }
       );
@@ -344,7 +276,7 @@ module rgv_lks_cmp (
   localparam integer EV_DATA = EV_DATA_WE + 1;
   localparam integer EV_FETCH = EV_DATA + 1;
   localparam integer EV_EPOCH = EV_FETCH + 1;
-  localparam integer EV_W = EV_EPOCH + EPOCH_W;
+  localparam integer EV_W = EV_EPOCH + LKS_EPOCH_W;
 
   wire [EV_W-1:0] cmp_event_d = {
     cmp_epoch,
@@ -457,7 +389,7 @@ module rgv_lks_cmp (
 
   // EPOCH FILTER
   // The epoch can change at the edge that loads the result, so the filter sits after it.
-  wire [EPOCH_W-1:0] cmp_ev_epoch = cmp_event[EV_EPOCH+:EPOCH_W];
+  wire [LKS_EPOCH_W-1:0] cmp_ev_epoch = cmp_event[EV_EPOCH+:LKS_EPOCH_W];
   wire cmp_ev_mismatch = cmp_event[EV_MISMATCH];
   wire cmp_ev_retire = cmp_event[EV_RETIRE];
   wire cmp_current = cmp_ev_epoch == rec_epoch_i;

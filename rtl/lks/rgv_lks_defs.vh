@@ -1,24 +1,29 @@
 // Lockstep controller shared constants, included inside each module body
+`include "rgv_lks_widths.vh"
 
 // Every module includes the whole set and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
 
 // GEOMETRY
 localparam integer LKS_DELAY = 2;  // D, shadow behind main in cycles
-localparam integer LKS_XLEN = 32;
-localparam integer LKS_BE_W = 4;
-localparam integer LKS_WADDR_W = 30;  // word address, address bits 31:2
-localparam integer LKS_REG_IDX_W = 5;
-localparam integer LKS_CSR_ADDR_W = 12;
-localparam integer LKS_RS_ADDR_W = 12;  // restore write address, CSR or GPR index
+localparam integer LKS_XLEN = `LKS_XLEN;
+localparam integer LKS_BE_W = `LKS_BE_W;
+localparam integer LKS_WADDR_W = `LKS_WADDR_W;
+localparam integer LKS_REG_IDX_W = `LKS_REG_IDX_W;
+localparam integer LKS_CSR_ADDR_W = `LKS_CSR_ADDR_W;
+localparam integer LKS_RS_ADDR_W = `LKS_RS_ADDR_W;
 localparam integer LKS_IRQ_W = 3;  // external, timer, software
 localparam integer LKS_IRQ_EXT = 0;
 localparam integer LKS_IRQ_TIMER = 1;
 localparam integer LKS_IRQ_SOFT = 2;
 
+// COMPARE
+localparam integer LKS_COPIES = `LKS_COPIES;
+localparam integer LKS_EPOCH_W = `LKS_EPOCH_W;
+
 // SECDED WORDS
 localparam integer LKS_ECC_W = 7;
-localparam integer LKS_WORD_W = 39;  // 32 data + 7 check bits
+localparam integer LKS_WORD_W = `LKS_WORD_W;
 localparam integer LKS_SADDR_DATA_W = 34;  // store address word: {byte enables, word address}
 localparam integer LKS_SADDR_W = 41;  // 34 + 7 check bits
 
@@ -30,7 +35,8 @@ localparam integer LKS_WR_OUTSTANDING = 4;
 localparam integer LKS_OUT_CNT_W = 4;  // 0 to 8
 
 // AXI
-localparam integer LKS_AXI_ID_W = 1;
+localparam integer LKS_AXI_ID_W = `LKS_AXI_ID_W;
+localparam integer LKS_SLOT_W = `LKS_SLOT_W;
 localparam integer LKS_AXI_ID_FETCH = 0;
 localparam integer LKS_AXI_ID_DATA = 1;
 localparam integer LKS_AXI_ID_WRITE = 0;
@@ -43,9 +49,9 @@ localparam [1:0] LKS_AXI_RESP_SLVERR = 2'b10;
 localparam [1:0] LKS_AXI_RESP_DECERR = 2'b11;
 
 // STORE BUFFER
-localparam integer LKS_STB_DEPTH = 8;
+localparam integer LKS_STB_DEPTH = `LKS_STB_DEPTH;
 localparam integer LKS_STB_IDX_W = 3;
-localparam integer LKS_STB_CNT_W = 4;  // 0 to 8
+localparam integer LKS_STB_CNT_W = `LKS_STB_CNT_W;
 localparam [2:0] LKS_STB_FREE = 3'd0;
 localparam [2:0] LKS_STB_PENDING = 3'd1;
 localparam [2:0] LKS_STB_CONFIRMED = 3'd2;
@@ -57,12 +63,12 @@ localparam integer LKS_STB_STATE_W = 3;
 localparam [1:0] LKS_LOOKUP_MISS = 2'd0;
 localparam [1:0] LKS_LOOKUP_FORWARD = 2'd1;
 localparam [1:0] LKS_LOOKUP_PARTIAL = 2'd2;
-localparam integer LKS_LOOKUP_W = 2;
+localparam integer LKS_LOOKUP_W = `LKS_LOOKUP_W;
 
 // GOLDEN STATE
 // words 0 to 30 hold x1 to x31, then the listed CSRs in restore order, then the next pc
 localparam integer LKS_GOLD_WORDS = 41;
-localparam integer LKS_GOLD_IDX_W = 6;
+localparam integer LKS_GOLD_IDX_W = `LKS_GOLD_IDX_W;
 localparam integer LKS_GOLD_GPRS = 31;
 localparam integer LKS_GOLD_CSRS = 9;
 localparam integer LKS_GOLD_MSTATUS = 31;
@@ -93,7 +99,7 @@ localparam [31:0] LKS_MSTATUS_RESET = 32'h0000_1800;
 localparam [1:0] LKS_STATE_RUN = 2'd0;
 localparam [1:0] LKS_STATE_RESTORE = 2'd1;
 localparam [1:0] LKS_STATE_FATAL = 2'd2;
-localparam integer LKS_STATE_W = 2;
+localparam integer LKS_STATE_W = `LKS_STATE_W;
 
 // rollback sources
 localparam [2:0] LKS_SRC_NONE = 3'd0;
@@ -103,7 +109,7 @@ localparam [2:0] LKS_SRC_RETIRE = 3'd3;
 localparam [2:0] LKS_SRC_STORE_ORDER = 3'd4;
 localparam [2:0] LKS_SRC_PARITY = 3'd5;
 localparam [2:0] LKS_SRC_FORCED = 3'd6;
-localparam integer LKS_SRC_W = 3;
+localparam integer LKS_SRC_W = `LKS_SRC_W;
 
 // fatal causes
 localparam [2:0] LKS_FATAL_NONE = 3'd0;
@@ -111,13 +117,13 @@ localparam [2:0] LKS_FATAL_RETRY = 3'd1;
 localparam [2:0] LKS_FATAL_GOLDEN = 3'd2;
 localparam [2:0] LKS_FATAL_STB = 3'd3;
 localparam [2:0] LKS_FATAL_IO_LOST = 3'd4;
-localparam integer LKS_FATAL_W = 3;
+localparam integer LKS_FATAL_W = `LKS_FATAL_W;
 
-localparam integer LKS_RETRY_W = 4;
+localparam integer LKS_RETRY_W = `LKS_RETRY_W;
 localparam [3:0] LKS_RETRY_LIMIT_RESET = 4'd3;
 
 // REGISTERS
-localparam integer LKS_APB_ADDR_W = 12;
+localparam integer LKS_APB_ADDR_W = `LKS_APB_ADDR_W;
 localparam [31:0] LKS_ID_VALUE = 32'h4C4B_5301;
 localparam [11:0] LKS_REG_ID = 12'h000;
 localparam [11:0] LKS_REG_CTRL = 12'h004;

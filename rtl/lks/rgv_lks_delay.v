@@ -1,19 +1,16 @@
 // Fixed delay of D cycles for a bundle of core signals.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_delay #(
     parameter integer WIDTH = 1
 ) (
-    clk_i,
-    rst_ni,
-    data_i,
-    data_o
+    input  wire             clk_i,
+    input  wire             rst_ni,
+    input  wire [WIDTH-1:0] data_i,
+    output wire [WIDTH-1:0] data_o
 );
 
   `include "rgv_lks_defs.vh"
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire [WIDTH-1:0] data_i;
-  output wire [WIDTH-1:0] data_o;
 
   // STAGES
   // Stage 0 holds the bundle of the previous cycle and stage D-1 the bundle of D cycles ago.

@@ -1,51 +1,61 @@
 // Recovery sequencer: rollback sources, stop, restore, resume, retry count, fatal error and boot.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_rec (
-    clk_i,
-    rst_ni,
-    irq_external_i,
-    irq_timer_i,
-    irq_software_i,
-    cmp_mismatch_i,
-    cmp_mismatch_src_i,
-    cmp_mismatch_addr_i,
-    cmp_retire_ev_i,
-    cmp_rt_pc_i,
-    stb_order_err_i,
-    axi_parity_err_i,
-    regs_force_i,
-    regs_retry_limit_i,
-    ckpt_npc_i,
-    ckpt_rd_data_i,
-    ckpt_ue_i,
-    stb_ue_i,
-    axi_drained_i,
-    axi_io_open_i,
-    src_any_o,
-    run_o,
-    stop_o,
-    fatal_o,
-    fatal_set_o,
-    epoch_o,
-    boot_o,
-    rd_valid_o,
-    rd_idx_o,
-    state_o,
-    retry_o,
-    rollback_o,
-    src_log_o,
-    src_o,
-    src_addr_o,
-    fatal_cause_o,
-    irq_external_o,
-    irq_timer_o,
-    irq_software_o,
-    rs_restart_o,
-    rs_wr_valid_o,
-    rs_wr_csr_o,
-    rs_wr_addr_o,
-    rs_wr_data_o,
-    rs_resume_o,
-    rs_pc_o
+    input wire clk_i,
+    input wire rst_ni,
+    input wire irq_external_i,
+    input wire irq_timer_i,
+    input wire irq_software_i,
+
+    // rollback sources
+    input wire                    cmp_mismatch_i,
+    input wire [  `LKS_SRC_W-1:0] cmp_mismatch_src_i,
+    input wire [   `LKS_XLEN-1:0] cmp_mismatch_addr_i,
+    input wire                    cmp_retire_ev_i,
+    input wire [   `LKS_XLEN-1:0] cmp_rt_pc_i,
+    input wire                    stb_order_err_i,
+    input wire                    axi_parity_err_i,
+    input wire                    regs_force_i,
+    input wire [`LKS_RETRY_W-1:0] regs_retry_limit_i,
+
+    // golden state and memory side
+    input wire [`LKS_XLEN-1:0] ckpt_npc_i,
+    input wire [`LKS_XLEN-1:0] ckpt_rd_data_i,
+    input wire ckpt_ue_i,
+    input wire stb_ue_i,
+    input wire axi_drained_i,
+    input wire axi_io_open_i,  // an I/O read's AR transfer is accepted in this cycle
+
+    // to the units
+    output wire                       src_any_o,
+    output wire                       run_o,
+    output wire                       stop_o,
+    output wire                       fatal_o,
+    output wire                       fatal_set_o,
+    output wire [   `LKS_EPOCH_W-1:0] epoch_o,
+    output wire                       boot_o,
+    output wire                       rd_valid_o,
+    output wire [`LKS_GOLD_IDX_W-1:0] rd_idx_o,
+    output wire [   `LKS_STATE_W-1:0] state_o,
+    output wire [   `LKS_RETRY_W-1:0] retry_o,
+    output wire                       rollback_o,
+    output wire                       src_log_o,
+    output wire [     `LKS_SRC_W-1:0] src_o,
+    output wire [      `LKS_XLEN-1:0] src_addr_o,
+    output wire [   `LKS_FATAL_W-1:0] fatal_cause_o,
+
+    // main core
+    output wire                      irq_external_o,
+    output wire                      irq_timer_o,
+    output wire                      irq_software_o,
+    output wire                      rs_restart_o,
+    output wire                      rs_wr_valid_o,
+    output wire                      rs_wr_csr_o,
+    output wire [`LKS_RS_ADDR_W-1:0] rs_wr_addr_o,
+    output wire [     `LKS_XLEN-1:0] rs_wr_data_o,
+    output wire                      rs_resume_o,
+    output wire [     `LKS_XLEN-1:0] rs_pc_o
 );
 
   `include "rgv_lks_defs.vh"
@@ -53,62 +63,6 @@ module rgv_lks_rec (
   localparam [LKS_GOLD_IDX_W-1:0] LAST_WORD = LKS_GOLD_NPC[LKS_GOLD_IDX_W-1:0];
   localparam [LKS_GOLD_IDX_W-1:0] FIRST_CSR = LKS_GOLD_GPRS[LKS_GOLD_IDX_W-1:0];
   localparam [LKS_RETRY_W-1:0] RETRY_TOP = {LKS_RETRY_W{1'b1}};
-  localparam integer EPOCH_W = 2;
-
-  input wire clk_i;
-  input wire rst_ni;
-  input wire irq_external_i;
-  input wire irq_timer_i;
-  input wire irq_software_i;
-
-  // rollback sources
-  input wire cmp_mismatch_i;
-  input wire [LKS_SRC_W-1:0] cmp_mismatch_src_i;
-  input wire [LKS_XLEN-1:0] cmp_mismatch_addr_i;
-  input wire cmp_retire_ev_i;
-  input wire [LKS_XLEN-1:0] cmp_rt_pc_i;
-  input wire stb_order_err_i;
-  input wire axi_parity_err_i;
-  input wire regs_force_i;
-  input wire [LKS_RETRY_W-1:0] regs_retry_limit_i;
-
-  // golden state and memory side
-  input wire [LKS_XLEN-1:0] ckpt_npc_i;
-  input wire [LKS_XLEN-1:0] ckpt_rd_data_i;
-  input wire ckpt_ue_i;
-  input wire stb_ue_i;
-  input wire axi_drained_i;
-  input wire axi_io_open_i;  // an I/O read's AR transfer is accepted in this cycle
-
-  // to the units
-  output wire src_any_o;
-  output wire run_o;
-  output wire stop_o;
-  output wire fatal_o;
-  output wire fatal_set_o;
-  output wire [EPOCH_W-1:0] epoch_o;
-  output wire boot_o;
-  output wire rd_valid_o;
-  output wire [LKS_GOLD_IDX_W-1:0] rd_idx_o;
-  output wire [LKS_STATE_W-1:0] state_o;
-  output wire [LKS_RETRY_W-1:0] retry_o;
-  output wire rollback_o;
-  output wire src_log_o;
-  output wire [LKS_SRC_W-1:0] src_o;
-  output wire [LKS_XLEN-1:0] src_addr_o;
-  output wire [LKS_FATAL_W-1:0] fatal_cause_o;
-
-  // main core
-  output wire irq_external_o;
-  output wire irq_timer_o;
-  output wire irq_software_o;
-  output wire rs_restart_o;
-  output wire rs_wr_valid_o;
-  output wire rs_wr_csr_o;
-  output wire [LKS_RS_ADDR_W-1:0] rs_wr_addr_o;
-  output wire [LKS_XLEN-1:0] rs_wr_data_o;
-  output wire rs_resume_o;
-  output wire [LKS_XLEN-1:0] rs_pc_o;
 
   // VOTED STATE LAYOUT
   // The phase uses the STATUS.STATE codes. During a restore, index is the golden
@@ -117,7 +71,7 @@ module rgv_lks_rec (
   localparam integer CAUSE_LSB = IO_LSB + 1;
   localparam integer RETRY_LSB = CAUSE_LSB + LKS_FATAL_W;
   localparam integer EPOCH_LSB = RETRY_LSB + LKS_RETRY_W;
-  localparam integer WIDX_LSB = EPOCH_LSB + EPOCH_W;
+  localparam integer WIDX_LSB = EPOCH_LSB + LKS_EPOCH_W;
   localparam integer WVALID_LSB = WIDX_LSB + LKS_GOLD_IDX_W;
   localparam integer IDX_LSB = WVALID_LSB + 1;
   localparam integer BOOT_LSB = IDX_LSB + LKS_GOLD_IDX_W;
@@ -133,7 +87,7 @@ module rgv_lks_rec (
     {LKS_GOLD_IDX_W{1'b0}},
     1'b0,
     {LKS_GOLD_IDX_W{1'b0}},
-    {EPOCH_W{1'b0}},
+    {LKS_EPOCH_W{1'b0}},
     {LKS_RETRY_W{1'b0}},
     LKS_FATAL_NONE,
     1'b0
@@ -148,7 +102,7 @@ module rgv_lks_rec (
   wire [LKS_GOLD_IDX_W-1:0] rec_idx = rec_state[IDX_LSB+:LKS_GOLD_IDX_W];
   wire rec_wr_valid = rec_state[WVALID_LSB];
   wire [LKS_GOLD_IDX_W-1:0] rec_wr_idx = rec_state[WIDX_LSB+:LKS_GOLD_IDX_W];
-  wire [EPOCH_W-1:0] rec_epoch = rec_state[EPOCH_LSB+:EPOCH_W];
+  wire [LKS_EPOCH_W-1:0] rec_epoch = rec_state[EPOCH_LSB+:LKS_EPOCH_W];
   wire [LKS_RETRY_W-1:0] rec_retry = rec_state[RETRY_LSB+:LKS_RETRY_W];
   wire [LKS_FATAL_W-1:0] rec_cause = rec_state[CAUSE_LSB+:LKS_FATAL_W];
   wire rec_io_open = rec_state[IO_LSB];
@@ -242,14 +196,14 @@ module rgv_lks_rec (
     if (rec_raise) begin
       rec_state_next[PHASE_LSB+:LKS_STATE_W] = LKS_STATE_FATAL;
       rec_state_next[CAUSE_LSB+:LKS_FATAL_W] = rec_raise_cause;
-      rec_state_next[EPOCH_LSB+:EPOCH_W] = rec_epoch + 1'b1;
+      rec_state_next[EPOCH_LSB+:LKS_EPOCH_W] = rec_epoch + 1'b1;
       rec_state_next[WVALID_LSB] = 1'b0;
     end else if (rec_rollback) begin
       rec_state_next[PHASE_LSB+:LKS_STATE_W] = LKS_STATE_RESTORE;
       rec_state_next[STOP_LSB] = 1'b1;
       rec_state_next[IDX_LSB+:LKS_GOLD_IDX_W] = {LKS_GOLD_IDX_W{1'b0}};
       rec_state_next[WVALID_LSB] = 1'b0;
-      rec_state_next[EPOCH_LSB+:EPOCH_W] = rec_epoch + 1'b1;
+      rec_state_next[EPOCH_LSB+:LKS_EPOCH_W] = rec_epoch + 1'b1;
       rec_state_next[IO_LSB] = 1'b0;
       if (rec_retry != RETRY_TOP) rec_state_next[RETRY_LSB+:LKS_RETRY_W] = rec_retry + 1'b1;
     end

@@ -1,36 +1,44 @@
 // APB4 registers of the lockstep controller: configuration, status, counters and interrupts.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_regs (
-    clk_i,
-    rst_ni,
-    psel_i,
-    penable_i,
-    pwrite_i,
-    paddr_i,
-    pwdata_i,
-    pstrb_i,
-    pready_o,
-    prdata_o,
-    pslverr_o,
-    rec_state_i,
-    rec_retry_i,
-    rec_src_log_i,
-    rec_src_i,
-    rec_src_addr_i,
-    rec_rollback_i,
-    rec_fatal_set_i,
-    rec_fatal_cause_i,
-    stb_used_i,
-    ckpt_corrected_i,
-    stb_corrected_i,
-    axi_b_valid_i,
-    axi_b_resp_i,
-    stb_b_addr_i,
-    force_o,
-    io_en_o,
-    io_base_o,
-    io_mask_o,
-    retry_limit_o,
-    irq_o
+    input wire clk_i,
+    input wire rst_ni,
+
+    // APB4 subordinate
+    input  wire                       psel_i,
+    input  wire                       penable_i,
+    input  wire                       pwrite_i,
+    input  wire [`LKS_APB_ADDR_W-1:0] paddr_i,
+    input  wire [      `LKS_XLEN-1:0] pwdata_i,
+    input  wire [      `LKS_BE_W-1:0] pstrb_i,
+    output wire                       pready_o,
+    output wire [      `LKS_XLEN-1:0] prdata_o,
+    output wire                       pslverr_o,
+
+    // status and events
+    input wire [`LKS_STATE_W-1:0] rec_state_i,
+    input wire [`LKS_RETRY_W-1:0] rec_retry_i,
+    input wire rec_src_log_i,  // a rollback source was taken, as rollback or fatal error
+    input wire [`LKS_SRC_W-1:0] rec_src_i,
+    input wire [`LKS_XLEN-1:0] rec_src_addr_i,
+    input wire rec_rollback_i,
+    input wire rec_fatal_set_i,
+    input wire [`LKS_FATAL_W-1:0] rec_fatal_cause_i,
+    input wire [`LKS_STB_CNT_W-1:0] stb_used_i,
+    input wire ckpt_corrected_i,
+    input wire stb_corrected_i,
+    input wire axi_b_valid_i,
+    input wire [1:0] axi_b_resp_i,
+    input wire [`LKS_XLEN-1:0] stb_b_addr_i,
+
+    // configuration
+    output wire                    force_o,
+    output wire                    io_en_o,
+    output wire [`LKS_WADDR_W-1:0] io_base_o,
+    output wire [`LKS_WADDR_W-1:0] io_mask_o,
+    output wire [`LKS_RETRY_W-1:0] retry_limit_o,
+    output wire                    irq_o
 );
 
   `include "rgv_lks_defs.vh"
@@ -39,44 +47,6 @@ module rgv_lks_regs (
   localparam [CNT_W-1:0] CNT_TOP = {CNT_W{1'b1}};
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [CNT_W-1:0] CNT_TWO = 2;
-
-  input wire clk_i;
-  input wire rst_ni;
-
-  // APB4 subordinate
-  input wire psel_i;
-  input wire penable_i;
-  input wire pwrite_i;
-  input wire [LKS_APB_ADDR_W-1:0] paddr_i;
-  input wire [LKS_XLEN-1:0] pwdata_i;
-  input wire [LKS_BE_W-1:0] pstrb_i;
-  output wire pready_o;
-  output wire [LKS_XLEN-1:0] prdata_o;
-  output wire pslverr_o;
-
-  // status and events
-  input wire [LKS_STATE_W-1:0] rec_state_i;
-  input wire [LKS_RETRY_W-1:0] rec_retry_i;
-  input wire rec_src_log_i;  // a rollback source was taken, as rollback or fatal error
-  input wire [LKS_SRC_W-1:0] rec_src_i;
-  input wire [LKS_XLEN-1:0] rec_src_addr_i;
-  input wire rec_rollback_i;
-  input wire rec_fatal_set_i;
-  input wire [LKS_FATAL_W-1:0] rec_fatal_cause_i;
-  input wire [LKS_STB_CNT_W-1:0] stb_used_i;
-  input wire ckpt_corrected_i;
-  input wire stb_corrected_i;
-  input wire axi_b_valid_i;
-  input wire [1:0] axi_b_resp_i;
-  input wire [LKS_XLEN-1:0] stb_b_addr_i;
-
-  // configuration
-  output wire force_o;
-  output wire io_en_o;
-  output wire [LKS_WADDR_W-1:0] io_base_o;
-  output wire [LKS_WADDR_W-1:0] io_mask_o;
-  output wire [LKS_RETRY_W-1:0] retry_limit_o;
-  output wire irq_o;
 
   // ACCESS
   // PREADY rises in the first cycle after reset, so an access phase always ends in one cycle.

@@ -1,17 +1,14 @@
 // Core resets: the main core follows the block reset, the shadow core leaves it D edges later.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_rstdly (
-    clk_i,
-    rst_ni,
-    main_rst_no,
-    shadow_rst_no
+    input  wire clk_i,
+    input  wire rst_ni,
+    output wire main_rst_no,
+    output wire shadow_rst_no
 );
 
   `include "rgv_lks_defs.vh"
-
-  input wire clk_i;
-  input wire rst_ni;
-  output wire main_rst_no;
-  output wire shadow_rst_no;
 
   // RELEASE DELAY
   // The chain is cleared asynchronously with the block reset and fills with ones

@@ -1,297 +1,162 @@
 // Lockstep and rollback controller for a pair of RV32IM cores: compare, golden state, store buffer and recovery.
+`include "rgv_lks_widths.vh"
+
 module rgv_lks_top (
-    clk_i,
-    rst_ni,
-    boot_addr_i,
-    irq_external_i,
-    irq_timer_i,
-    irq_software_i,
-    main_rst_no,
-    shadow_rst_no,
-    irq_o,
-    fatal_o,
-    main_ireq_valid_i,
-    main_ireq_ready_o,
-    main_ireq_addr_i,
-    main_irsp_valid_o,
-    main_irsp_data_o,
-    main_irsp_err_o,
-    main_dreq_valid_i,
-    main_dreq_ready_o,
-    main_dreq_addr_i,
-    main_dreq_we_i,
-    main_dreq_be_i,
-    main_dreq_wdata_i,
-    main_drsp_valid_o,
-    main_drsp_data_o,
-    main_drsp_err_o,
-    main_rt_valid_i,
-    main_rt_pc_i,
-    main_rt_insn_i,
-    main_rt_npc_i,
-    main_rt_rd_we_i,
-    main_rt_rd_idx_i,
-    main_rt_rd_val_i,
-    main_rt_csr_we_i,
-    main_rt_csr_addr_i,
-    main_rt_csr_val_i,
-    main_rt_store_i,
-    main_rt_trap_i,
-    main_rt_cause_i,
-    main_rt_tval_i,
-    main_irq_external_o,
-    main_irq_timer_o,
-    main_irq_software_o,
-    main_rs_restart_o,
-    main_rs_wr_valid_o,
-    main_rs_wr_csr_o,
-    main_rs_wr_addr_o,
-    main_rs_wr_data_o,
-    main_rs_resume_o,
-    main_rs_pc_o,
-    main_io_en_o,
-    main_io_base_o,
-    main_io_mask_o,
-    shadow_ireq_valid_i,
-    shadow_ireq_ready_o,
-    shadow_ireq_addr_i,
-    shadow_irsp_valid_o,
-    shadow_irsp_data_o,
-    shadow_irsp_err_o,
-    shadow_dreq_valid_i,
-    shadow_dreq_ready_o,
-    shadow_dreq_addr_i,
-    shadow_dreq_we_i,
-    shadow_dreq_be_i,
-    shadow_dreq_wdata_i,
-    shadow_drsp_valid_o,
-    shadow_drsp_data_o,
-    shadow_drsp_err_o,
-    shadow_rt_valid_i,
-    shadow_rt_pc_i,
-    shadow_rt_insn_i,
-    shadow_rt_npc_i,
-    shadow_rt_rd_we_i,
-    shadow_rt_rd_idx_i,
-    shadow_rt_rd_val_i,
-    shadow_rt_csr_we_i,
-    shadow_rt_csr_addr_i,
-    shadow_rt_csr_val_i,
-    shadow_rt_store_i,
-    shadow_rt_trap_i,
-    shadow_rt_cause_i,
-    shadow_rt_tval_i,
-    shadow_irq_external_o,
-    shadow_irq_timer_o,
-    shadow_irq_software_o,
-    shadow_rs_restart_o,
-    shadow_rs_wr_valid_o,
-    shadow_rs_wr_csr_o,
-    shadow_rs_wr_addr_o,
-    shadow_rs_wr_data_o,
-    shadow_rs_resume_o,
-    shadow_rs_pc_o,
-    shadow_io_en_o,
-    shadow_io_base_o,
-    shadow_io_mask_o,
-    m_axi_awid,
-    m_axi_awaddr,
-    m_axi_awlen,
-    m_axi_awsize,
-    m_axi_awburst,
-    m_axi_awprot,
-    m_axi_awvalid,
-    m_axi_awready,
-    m_axi_wdata,
-    m_axi_wstrb,
-    m_axi_wlast,
-    m_axi_wvalid,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_bready,
-    m_axi_arid,
-    m_axi_araddr,
-    m_axi_arlen,
-    m_axi_arsize,
-    m_axi_arburst,
-    m_axi_arprot,
-    m_axi_arvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    m_axi_rready,
-    s_apb_psel,
-    s_apb_penable,
-    s_apb_pwrite,
-    s_apb_paddr,
-    s_apb_pwdata,
-    s_apb_pstrb,
-    s_apb_pprot,
-    s_apb_pready,
-    s_apb_prdata,
-    s_apb_pslverr
+    input  wire                 clk_i,
+    input  wire                 rst_ni,
+    input  wire [`LKS_XLEN-1:0] boot_addr_i,
+    input  wire                 irq_external_i,
+    input  wire                 irq_timer_i,
+    input  wire                 irq_software_i,
+    output wire                 main_rst_no,
+    output wire                 shadow_rst_no,
+    output wire                 irq_o,
+    output wire                 fatal_o,
+
+    // main core
+    input  wire                       main_ireq_valid_i,
+    output wire                       main_ireq_ready_o,
+    input  wire [      `LKS_XLEN-1:0] main_ireq_addr_i,
+    output wire                       main_irsp_valid_o,
+    output wire [      `LKS_XLEN-1:0] main_irsp_data_o,
+    output wire                       main_irsp_err_o,
+    input  wire                       main_dreq_valid_i,
+    output wire                       main_dreq_ready_o,
+    input  wire [      `LKS_XLEN-1:0] main_dreq_addr_i,
+    input  wire                       main_dreq_we_i,
+    input  wire [      `LKS_BE_W-1:0] main_dreq_be_i,
+    input  wire [      `LKS_XLEN-1:0] main_dreq_wdata_i,
+    output wire                       main_drsp_valid_o,
+    output wire [      `LKS_XLEN-1:0] main_drsp_data_o,
+    output wire                       main_drsp_err_o,
+    input  wire                       main_rt_valid_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_pc_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_insn_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_npc_i,
+    input  wire                       main_rt_rd_we_i,
+    input  wire [ `LKS_REG_IDX_W-1:0] main_rt_rd_idx_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_rd_val_i,
+    input  wire                       main_rt_csr_we_i,
+    input  wire [`LKS_CSR_ADDR_W-1:0] main_rt_csr_addr_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_csr_val_i,
+    input  wire                       main_rt_store_i,
+    input  wire                       main_rt_trap_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_cause_i,
+    input  wire [      `LKS_XLEN-1:0] main_rt_tval_i,
+    output wire                       main_irq_external_o,
+    output wire                       main_irq_timer_o,
+    output wire                       main_irq_software_o,
+    output wire                       main_rs_restart_o,
+    output wire                       main_rs_wr_valid_o,
+    output wire                       main_rs_wr_csr_o,
+    output wire [ `LKS_RS_ADDR_W-1:0] main_rs_wr_addr_o,
+    output wire [      `LKS_XLEN-1:0] main_rs_wr_data_o,
+    output wire                       main_rs_resume_o,
+    output wire [      `LKS_XLEN-1:0] main_rs_pc_o,
+    output wire                       main_io_en_o,
+    output wire [      `LKS_XLEN-1:0] main_io_base_o,
+    output wire [      `LKS_XLEN-1:0] main_io_mask_o,
+
+    // shadow core
+    input  wire                       shadow_ireq_valid_i,
+    output wire                       shadow_ireq_ready_o,
+    input  wire [      `LKS_XLEN-1:0] shadow_ireq_addr_i,
+    output wire                       shadow_irsp_valid_o,
+    output wire [      `LKS_XLEN-1:0] shadow_irsp_data_o,
+    output wire                       shadow_irsp_err_o,
+    input  wire                       shadow_dreq_valid_i,
+    output wire                       shadow_dreq_ready_o,
+    input  wire [      `LKS_XLEN-1:0] shadow_dreq_addr_i,
+    input  wire                       shadow_dreq_we_i,
+    input  wire [      `LKS_BE_W-1:0] shadow_dreq_be_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_dreq_wdata_i,
+    output wire                       shadow_drsp_valid_o,
+    output wire [      `LKS_XLEN-1:0] shadow_drsp_data_o,
+    output wire                       shadow_drsp_err_o,
+    input  wire                       shadow_rt_valid_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_pc_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_insn_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_npc_i,
+    input  wire                       shadow_rt_rd_we_i,
+    input  wire [ `LKS_REG_IDX_W-1:0] shadow_rt_rd_idx_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_rd_val_i,
+    input  wire                       shadow_rt_csr_we_i,
+    input  wire [`LKS_CSR_ADDR_W-1:0] shadow_rt_csr_addr_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_csr_val_i,
+    input  wire                       shadow_rt_store_i,
+    input  wire                       shadow_rt_trap_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_cause_i,
+    input  wire [      `LKS_XLEN-1:0] shadow_rt_tval_i,
+    output wire                       shadow_irq_external_o,
+    output wire                       shadow_irq_timer_o,
+    output wire                       shadow_irq_software_o,
+    output wire                       shadow_rs_restart_o,
+    output wire                       shadow_rs_wr_valid_o,
+    output wire                       shadow_rs_wr_csr_o,
+    output wire [ `LKS_RS_ADDR_W-1:0] shadow_rs_wr_addr_o,
+    output wire [      `LKS_XLEN-1:0] shadow_rs_wr_data_o,
+    output wire                       shadow_rs_resume_o,
+    output wire [      `LKS_XLEN-1:0] shadow_rs_pc_o,
+    output wire                       shadow_io_en_o,
+    output wire [      `LKS_XLEN-1:0] shadow_io_base_o,
+    output wire [      `LKS_XLEN-1:0] shadow_io_mask_o,
+
+    // AXI4 manager
+    output wire [`LKS_AXI_ID_W-1:0] m_axi_awid,
+    output wire [    `LKS_XLEN-1:0] m_axi_awaddr,
+    output wire [              7:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire [              2:0] m_axi_awprot,
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [    `LKS_XLEN-1:0] m_axi_wdata,
+    output wire [    `LKS_BE_W-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready,
+    input  wire [`LKS_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [              1:0] m_axi_bresp,
+    input  wire                     m_axi_bvalid,
+    output wire                     m_axi_bready,
+    output wire [`LKS_AXI_ID_W-1:0] m_axi_arid,
+    output wire [    `LKS_XLEN-1:0] m_axi_araddr,
+    output wire [              7:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    output wire [              2:0] m_axi_arprot,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    input  wire [`LKS_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [    `LKS_XLEN-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire                     m_axi_rlast,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
+
+    // APB4 subordinate
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`LKS_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [      `LKS_XLEN-1:0] s_apb_pwdata,
+    input  wire [      `LKS_BE_W-1:0] s_apb_pstrb,
+    // Protection attributes do not change an access.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                2:0] s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       s_apb_pready,
+    output wire [      `LKS_XLEN-1:0] s_apb_prdata,
+    output wire                       s_apb_pslverr
 );
 
   `include "rgv_lks_defs.vh"
 
-  input wire clk_i;
-  input wire rst_ni;
-  input wire [LKS_XLEN-1:0] boot_addr_i;
-  input wire irq_external_i;
-  input wire irq_timer_i;
-  input wire irq_software_i;
-  output wire main_rst_no;
-  output wire shadow_rst_no;
-  output wire irq_o;
-  output wire fatal_o;
-
-  // main core
-  input wire main_ireq_valid_i;
-  output wire main_ireq_ready_o;
-  input wire [LKS_XLEN-1:0] main_ireq_addr_i;
-  output wire main_irsp_valid_o;
-  output wire [LKS_XLEN-1:0] main_irsp_data_o;
-  output wire main_irsp_err_o;
-  input wire main_dreq_valid_i;
-  output wire main_dreq_ready_o;
-  input wire [LKS_XLEN-1:0] main_dreq_addr_i;
-  input wire main_dreq_we_i;
-  input wire [LKS_BE_W-1:0] main_dreq_be_i;
-  input wire [LKS_XLEN-1:0] main_dreq_wdata_i;
-  output wire main_drsp_valid_o;
-  output wire [LKS_XLEN-1:0] main_drsp_data_o;
-  output wire main_drsp_err_o;
-  input wire main_rt_valid_i;
-  input wire [LKS_XLEN-1:0] main_rt_pc_i;
-  input wire [LKS_XLEN-1:0] main_rt_insn_i;
-  input wire [LKS_XLEN-1:0] main_rt_npc_i;
-  input wire main_rt_rd_we_i;
-  input wire [LKS_REG_IDX_W-1:0] main_rt_rd_idx_i;
-  input wire [LKS_XLEN-1:0] main_rt_rd_val_i;
-  input wire main_rt_csr_we_i;
-  input wire [LKS_CSR_ADDR_W-1:0] main_rt_csr_addr_i;
-  input wire [LKS_XLEN-1:0] main_rt_csr_val_i;
-  input wire main_rt_store_i;
-  input wire main_rt_trap_i;
-  input wire [LKS_XLEN-1:0] main_rt_cause_i;
-  input wire [LKS_XLEN-1:0] main_rt_tval_i;
-  output wire main_irq_external_o;
-  output wire main_irq_timer_o;
-  output wire main_irq_software_o;
-  output wire main_rs_restart_o;
-  output wire main_rs_wr_valid_o;
-  output wire main_rs_wr_csr_o;
-  output wire [LKS_RS_ADDR_W-1:0] main_rs_wr_addr_o;
-  output wire [LKS_XLEN-1:0] main_rs_wr_data_o;
-  output wire main_rs_resume_o;
-  output wire [LKS_XLEN-1:0] main_rs_pc_o;
-  output wire main_io_en_o;
-  output wire [LKS_XLEN-1:0] main_io_base_o;
-  output wire [LKS_XLEN-1:0] main_io_mask_o;
-
-  // shadow core
-  input wire shadow_ireq_valid_i;
-  output wire shadow_ireq_ready_o;
-  input wire [LKS_XLEN-1:0] shadow_ireq_addr_i;
-  output wire shadow_irsp_valid_o;
-  output wire [LKS_XLEN-1:0] shadow_irsp_data_o;
-  output wire shadow_irsp_err_o;
-  input wire shadow_dreq_valid_i;
-  output wire shadow_dreq_ready_o;
-  input wire [LKS_XLEN-1:0] shadow_dreq_addr_i;
-  input wire shadow_dreq_we_i;
-  input wire [LKS_BE_W-1:0] shadow_dreq_be_i;
-  input wire [LKS_XLEN-1:0] shadow_dreq_wdata_i;
-  output wire shadow_drsp_valid_o;
-  output wire [LKS_XLEN-1:0] shadow_drsp_data_o;
-  output wire shadow_drsp_err_o;
-  input wire shadow_rt_valid_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_pc_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_insn_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_npc_i;
-  input wire shadow_rt_rd_we_i;
-  input wire [LKS_REG_IDX_W-1:0] shadow_rt_rd_idx_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_rd_val_i;
-  input wire shadow_rt_csr_we_i;
-  input wire [LKS_CSR_ADDR_W-1:0] shadow_rt_csr_addr_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_csr_val_i;
-  input wire shadow_rt_store_i;
-  input wire shadow_rt_trap_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_cause_i;
-  input wire [LKS_XLEN-1:0] shadow_rt_tval_i;
-  output wire shadow_irq_external_o;
-  output wire shadow_irq_timer_o;
-  output wire shadow_irq_software_o;
-  output wire shadow_rs_restart_o;
-  output wire shadow_rs_wr_valid_o;
-  output wire shadow_rs_wr_csr_o;
-  output wire [LKS_RS_ADDR_W-1:0] shadow_rs_wr_addr_o;
-  output wire [LKS_XLEN-1:0] shadow_rs_wr_data_o;
-  output wire shadow_rs_resume_o;
-  output wire [LKS_XLEN-1:0] shadow_rs_pc_o;
-  output wire shadow_io_en_o;
-  output wire [LKS_XLEN-1:0] shadow_io_base_o;
-  output wire [LKS_XLEN-1:0] shadow_io_mask_o;
-
-  // AXI4 manager
-  output wire [LKS_AXI_ID_W-1:0] m_axi_awid;
-  output wire [LKS_XLEN-1:0] m_axi_awaddr;
-  output wire [7:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
-  output wire [2:0] m_axi_awprot;
-  output wire m_axi_awvalid;
-  input wire m_axi_awready;
-  output wire [LKS_XLEN-1:0] m_axi_wdata;
-  output wire [LKS_BE_W-1:0] m_axi_wstrb;
-  output wire m_axi_wlast;
-  output wire m_axi_wvalid;
-  input wire m_axi_wready;
-  input wire [LKS_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
-  input wire m_axi_bvalid;
-  output wire m_axi_bready;
-  output wire [LKS_AXI_ID_W-1:0] m_axi_arid;
-  output wire [LKS_XLEN-1:0] m_axi_araddr;
-  output wire [7:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
-  output wire [2:0] m_axi_arprot;
-  output wire m_axi_arvalid;
-  input wire m_axi_arready;
-  input wire [LKS_AXI_ID_W-1:0] m_axi_rid;
-  input wire [LKS_XLEN-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
-  input wire m_axi_rlast;
-  input wire m_axi_rvalid;
-  output wire m_axi_rready;
-
-  // APB4 subordinate
-  input wire s_apb_psel;
-  input wire s_apb_penable;
-  input wire s_apb_pwrite;
-  input wire [LKS_APB_ADDR_W-1:0] s_apb_paddr;
-  input wire [LKS_XLEN-1:0] s_apb_pwdata;
-  input wire [LKS_BE_W-1:0] s_apb_pstrb;
-  // Protection attributes do not change an access.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [2:0] s_apb_pprot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire s_apb_pready;
-  output wire [LKS_XLEN-1:0] s_apb_prdata;
-  output wire s_apb_pslverr;
-
   // BUNDLE WIDTHS
   localparam integer TO_CORE_W = 6 * LKS_XLEN + LKS_RS_ADDR_W + 14;  // controller outputs to a core
   localparam integer FROM_CORE_W = 10 * LKS_XLEN + LKS_BE_W + LKS_REG_IDX_W + LKS_CSR_ADDR_W + 8;
-  localparam integer COPIES = 3;
-  localparam integer EPOCH_W = 2;
-  localparam integer COMPARED_W = FROM_CORE_W + COPIES * (EPOCH_W + 2);  // with the epoch and both handshakes
+  localparam integer COPIES = LKS_COPIES;
+  localparam integer COMPARED_W = FROM_CORE_W + COPIES * (LKS_EPOCH_W + 2);  // with the epoch and both handshakes
 
   // UNIT SIGNALS
   wire cmp_fetch_ev;
@@ -320,7 +185,7 @@ module rgv_lks_top (
   wire rec_stop;
   wire rec_fatal;
   wire rec_fatal_set;
-  wire [EPOCH_W-1:0] rec_epoch;
+  wire [LKS_EPOCH_W-1:0] rec_epoch;
   wire rec_boot;
   wire rec_rd_valid;
   wire [LKS_GOLD_IDX_W-1:0] rec_rd_idx;
@@ -485,7 +350,7 @@ module rgv_lks_top (
       .data_o(top_from_main_late)
   );
 
-  wire [COPIES*EPOCH_W-1:0] late_epoch;
+  wire [COPIES*LKS_EPOCH_W-1:0] late_epoch;
   wire [COPIES-1:0] late_ireq_fire;
   wire [COPIES-1:0] late_dreq_fire;
   wire late_ireq_valid;
