@@ -123,7 +123,9 @@ class CoreModel:
 
     The model is a pure function of the inputs passed to cycle() and of its seed, so two
     instances fed the same inputs, one of them D cycles later, give the same outputs D cycles
-    apart. Execution is in order, one instruction at a time, with up to fetch_depth sequential
+    apart. The stall draws are reseeded at every resume from the seed, the resume pc and the
+    restored minstret, so two instances that differ before a restart agree after the same
+    restore. Execution is in order, one instruction at a time, with up to fetch_depth sequential
     fetches ahead of it. A load or store is issued when every older instruction has retired.
     While a load waits for its data, up to load_ahead of the loads that follow it in the fetch
     buffer are issued speculatively, except I/O loads. A store is issued only for an instruction
@@ -137,6 +139,7 @@ class CoreModel:
     def __init__(self, seed=None, timing=None, io_base=0, io_mask=0, io_enable=False):
         self.hart = Hart()
         self.timing = timing or (Timing.from_seed(seed) if seed is not None else Timing())
+        self.seed = seed
         self._draw = random.Random(f"stalls-{seed}")
         self.io_base = io_base
         self.io_mask = io_mask
@@ -256,9 +259,15 @@ class CoreModel:
         if inputs.rs_resume:
             self._running = True
             self.hart.pc = inputs.rs_pc & MASK32
+            self._reseed()
             self._fetch_pc = (self.hart.pc + 4) & MASK32
             self._ireq = _Fetch(self.hart.pc, self._stream)
             self._io_fetch = self.in_io_window(self.hart.pc)
+
+    def _reseed(self):
+        # The stall draws restart at every resume from what the restore sets, so a core that was
+        # upset draws the same stalls as its copy after the rollback.
+        self._draw = random.Random(f"stalls-{self.seed}-{self.hart.pc:08x}-{self.hart.minstret:016x}")
 
     def _handshakes(self, inputs):
         out = self._out

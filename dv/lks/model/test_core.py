@@ -80,6 +80,23 @@ def test_delayed_copy_stays_in_step(elves, seed):
     assert shadow_outputs == main.outputs
 
 
+def test_restore_brings_a_parted_copy_back_in_step(elves):
+    # the copy draws three extra stalls before the restart, as a core whose stream an upset changed
+    timing = Timing(fetch_depth=2, stall_rate=0.3, max_stall=3, load_rate=0.7, max_load_delay=3)
+    main = run_timed(elves["store_copy"], seed=7, timing=timing, latency=(1, 4), ready_rate=0.7, restarts=(600,))
+    copy = CoreModel(seed=7, timing=timing)
+    outputs = [copy.outputs.gated(main.inputs[0].rs_restart)]
+    for cycle, inputs in enumerate(main.inputs[:-1]):
+        if cycle == 400:
+            for _ in range(3):
+                copy._draw.random()
+        outputs.append(copy.cycle(inputs).gated(main.inputs[cycle + 1].rs_restart))
+    resume = next(cycle for cycle, inputs in enumerate(main.inputs) if cycle > 600 and inputs.rs_resume)
+    assert outputs[:400] == main.outputs[:400]
+    assert outputs[400:resume] != main.outputs[400:resume]
+    assert outputs[resume:] == main.outputs[resume:]
+
+
 def test_seeds_change_the_timing(elves):
     cycles = {run_timed(elves["arith"], seed=seed).cycles for seed in SEEDS}
     assert len(cycles) == len(SEEDS)
