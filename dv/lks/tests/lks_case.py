@@ -1,5 +1,6 @@
 import os
 import random
+from dataclasses import replace
 from pathlib import Path
 
 from lks.model import Timing
@@ -21,10 +22,16 @@ def seed_for(salt, default=1):
 
 
 def steady(seed):
-    """Core timing without random stalls. The core model draws its stalls from the instruction
-    stream, so after an upset the two cores' draws part and the pair would never agree again;
-    upset tests use this timing."""
+    """Core timing without random stalls."""
     return Timing(fetch_depth=random.Random(f"depth-{seed}").randint(1, 4))
+
+
+def stalling(seed):
+    """The seed's core timing with random stalls before retirement and after load data always
+    on. The core model reseeds its stall draws at every resume, so both cores draw alike again
+    after the restore that follows an upset."""
+    timing = Timing.from_seed(seed)
+    return replace(timing, stall_rate=timing.stall_rate or 0.1, load_rate=timing.load_rate or 0.3)
 
 
 async def started(dut, name=None, seed=1, io=False, prepare=None, **options):

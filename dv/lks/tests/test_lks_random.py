@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from lks.model import lks_model as ref
-from lks_case import seed_for, started, steady
+from lks_case import seed_for, stalling, started
 
 PROGRAMS = ("arith", "branches", "mem_widths", "muldiv", "store_copy", "smc_fence", "csr_ops", "io_traffic")
 KINDS = ("gpr", "pc", "output", "forced")
@@ -20,7 +20,7 @@ async def random_upsets(dut, run):
     draw = random.Random(f"random-{seed}")
     name = draw.choice(PROGRAMS)
     low = draw.choice((0, 1, 3))
-    env = await started(dut, name, seed=seed, io=True, timing=steady(seed), latency=(low, low + draw.randint(0, 6)),
+    env = await started(dut, name, seed=seed, io=True, timing=stalling(seed), latency=(low, low + draw.randint(0, 6)),
                         pause_rate=draw.choice((0.0, 0.1, 0.3)))
     await env.running()
     events = []

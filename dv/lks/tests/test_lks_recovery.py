@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from lks.model import lks_model as ref
-from lks_case import seed_for, started, steady
+from lks_case import seed_for, stalling, started
 
 FETCH, DATA, RETIRE = ref.SRC_FETCH, ref.SRC_DATA, ref.SRC_RETIRE
 
@@ -20,7 +20,7 @@ async def finish(env):
 @cocotb.parametrize(side=("main", "shadow"), register=(27, 8, 2))
 async def core_register_upset(dut, side, register):
     seed = seed_for(10 + register + (side == "shadow"))
-    env = await started(dut, "mem_widths", seed=seed, timing=steady(seed), latency=(0, 2))
+    env = await started(dut, "mem_widths", seed=seed, timing=stalling(seed), latency=(0, 2))
     await env.running()
     await env.cycles(random.Random(seed).randint(100, 400))
     # an upset that no later instruction reads stays in the core and is never compared
@@ -34,7 +34,7 @@ async def core_register_upset(dut, side, register):
 @cocotb.parametrize(side=("main", "shadow"), bit=(2, 6, 31))
 async def core_pc_upset(dut, side, bit):
     seed = seed_for(20 + bit + (side == "shadow"))
-    env = await started(dut, "branches", seed=seed, timing=steady(seed), latency=(0, 3))
+    env = await started(dut, "branches", seed=seed, timing=stalling(seed), latency=(0, 3))
     await env.running()
     await env.cycles(random.Random(seed).randint(100, 400))
     env.latent_upsets = True
@@ -62,7 +62,7 @@ GROUPS = {
 async def output_corrupted(dut, side, group):
     name, mask, valid, code = GROUPS[group]
     seed = seed_for(30 + list(GROUPS).index(group) * 2 + (side == "shadow"))
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 2))
     await env.running()
     start = env.cycle + random.Random(seed).randint(50, 300)
     record = env.corrupt(side, name, mask, lambda cycle, outputs, restart: cycle >= start and not restart
@@ -83,7 +83,7 @@ async def output_corrupted(dut, side, group):
 @cocotb.test()
 async def forced_mismatch(dut):
     seed = seed_for(50)
-    env = await started(dut, "muldiv", seed=seed, timing=steady(seed), latency=(0, 1))
+    env = await started(dut, "muldiv", seed=seed, timing=stalling(seed), latency=(0, 1))
     # while the boot restore runs the controller is not running, so this is ignored
     await env.force()
     await env.running()
@@ -114,7 +114,7 @@ def resume_now(env):
 @cocotb.parametrize(step=("drain", "restore", "resume"))
 async def mismatch_in_recovery(dut, step):
     seed = seed_for(60 + len(step))
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 1))
     await env.running()
     await env.cycles(300)
     if step == "drain":
@@ -144,7 +144,7 @@ async def mismatch_in_recovery(dut, step):
 @cocotb.parametrize(limit=(3, 1, 0))
 async def retry_limit(dut, limit):
     seed = seed_for(70 + limit)
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 2))
     if limit != ref.RETRY_LIMIT_RESET:
         await env.write(ref.REG_RETRY_LIMIT, limit)
     await env.running()

@@ -5,7 +5,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from lks.model import lks_model as ref
 from lks.tb import access
-from lks_case import seed_for, started, steady
+from lks_case import seed_for, stalling, started
 
 # words no program here writes after its start: gp, tp, mscratch
 QUIET_WORDS = (2, 3, ref.GPR_WORDS + 3)
@@ -54,7 +54,7 @@ async def fatal_after(env, cause, detector, limit=400):
 @cocotb.parametrize(word=QUIET_WORDS)
 async def golden_single_bit(dut, word):
     seed = seed_for(300 + word)
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 2))
     await env.running()
     await env.cycles(200)
     await after_edge(env)
@@ -73,7 +73,7 @@ async def golden_single_bit(dut, word):
 async def golden_single_bit_restored(dut, word):
     """A flipped golden word read by a restore before the scrub reaches it."""
     seed = seed_for(310 + word)
-    env = await started(dut, "muldiv", seed=seed, timing=steady(seed), latency=(0, 2))
+    env = await started(dut, "muldiv", seed=seed, timing=stalling(seed), latency=(0, 2))
     await env.running()
     await env.cycles(200)
     await env.force()
@@ -89,7 +89,7 @@ async def golden_single_bit_restored(dut, word):
 @cocotb.parametrize(word=QUIET_WORDS)
 async def golden_double_bit(dut, word):
     seed = seed_for(320 + word)
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 2))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 2))
     await env.running()
     await env.cycles(150)
     await after_edge(env)
@@ -120,7 +120,7 @@ async def full_buffer(env):
 @cocotb.parametrize(field=("data", "addr"))
 async def stb_single_bit(dut, field):
     seed = seed_for(330 + len(field))
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 1))
     await env.running()
     await env.cycles(60)
     await full_buffer(env)
@@ -141,7 +141,7 @@ async def stb_single_bit(dut, field):
 @cocotb.parametrize(field=("data", "addr"))
 async def stb_double_bit(dut, field):
     seed = seed_for(340 + len(field))
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 1))
     await env.running()
     await env.cycles(60)
     await full_buffer(env)
@@ -166,7 +166,7 @@ async def stb_double_bit(dut, field):
 @cocotb.parametrize(name=tuple(access.VOTED), copy=(0, 2))
 async def voted_copy_upset(dut, name, copy):
     seed = seed_for(350 + len(name) * 3 + copy)
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 3), pause_rate=0.3)
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 3), pause_rate=0.3)
     await env.running()
     draw = random.Random(seed)
     for _ in range(6):
@@ -204,7 +204,7 @@ async def held_with(env, channel, condition, limit=3000):
 async def w_payload_upset_under_backpressure(dut, copy):
     """The W data of a committed store upset in one copy while WREADY is low."""
     seed = seed_for(360 + copy)
-    env = await started(dut, "store_copy", seed=seed, timing=steady(seed), latency=(0, 1))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 1))
     await env.running()
     await env.cycles(100)
     await held_with(env, "w", lambda: int(env.dut.m_axi_wvalid.value))
@@ -225,7 +225,7 @@ async def ar_payload_upset_io_read(dut, copy):
     """The ARADDR of an I/O read upset in one copy while ARREADY is low: the device must see
     each read once, at its own address."""
     seed = seed_for(370 + copy)
-    env = await started(dut, "io_traffic", seed=seed, io=True, timing=steady(seed), latency=(0, 1))
+    env = await started(dut, "io_traffic", seed=seed, io=True, timing=stalling(seed), latency=(0, 1))
     await env.running()
     await env.cycles(80)
     window = env.ram.window
