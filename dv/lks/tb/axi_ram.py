@@ -384,6 +384,7 @@ class Read:
     id: int
     addr: int
     io: bool
+    size: int = 2
     r_cycle: int = None
     resp: int = None
 
@@ -426,6 +427,7 @@ class AxiMonitor:
         self.ar_busy = 0           # cycles with an AR handshake
         self.ar_cycles = []
         self.ar_offers = []
+        self.ar_offered = []       # (cycle, ARID, ARADDR) of each first cycle on AR
         self.r_cycles = []
 
     def _value(self, name):
@@ -466,7 +468,7 @@ class AxiMonitor:
                               f"{payload} while waiting for ready")
             fire[channel] = bool(valid and ready)
             if channel == "ar" and valid and "ar" not in self.held:
-                self._on_ar_offer(cycle, payload[1])
+                self._on_ar_offer(cycle, payload[1], payload[0])
             if valid and not ready:
                 self.held[channel] = payload
             else:
@@ -488,16 +490,25 @@ class AxiMonitor:
             self._on_w(cycle, dict(zip(payloads["w"], self._payload("w", payloads["w"]))))
         self._pair(cycle)
 
-    def _check_single_beat(self, cycle, channel, fields):
+    def _check_write_beat(self, cycle, fields):
         if fields["len"] != 0 or fields["size"] != 2 or fields["burst"] != 1 or fields["addr"] & 3:
-            self.fail(f"cycle {cycle}: {channel.upper()} is not a single aligned word beat: {fields}")
+            self.fail(f"cycle {cycle}: AW is not a single aligned word beat: {fields}")
+
+    def _check_read_beat(self, cycle, fields):
+        # an I/O load goes out at its lowest enabled byte with the size of its enabled bytes
+        size, addr = fields["size"], fields["addr"]
+        narrow = fields["id"] == ID_DATA and size in (0, 1) and self.window.contains(addr)
+        if fields["len"] != 0 or fields["burst"] != 1 or size not in (0, 1, 2) or addr & ((1 << size) - 1) \
+                or (size != 2 and not narrow):
+            self.fail(f"cycle {cycle}: AR is not a single beat of an aligned word, or of an aligned byte or "
+                      f"halfword of an I/O load: {fields}")
 
     def _on_ar(self, cycle, fields):
-        self._check_single_beat(cycle, "ar", fields)
+        self._check_read_beat(cycle, fields)
         expected_prot = {ID_FETCH: PROT_FETCH, ID_DATA: PROT_DATA}[fields["id"]]
         if fields["prot"] != expected_prot:
             self.fail(f"cycle {cycle}: ARPROT {fields['prot']:#o} with ARID {fields['id']}")
-        read = Read(cycle, fields["id"], fields["addr"], self.window.contains(fields["addr"]))
+        read = Read(cycle, fields["id"], fields["addr"], self.window.contains(fields["addr"]), fields["size"])
         self.reads.append(read)
         self.ar_cycles.append(cycle)
         queue = self.outstanding[read.id]
@@ -507,9 +518,10 @@ class AxiMonitor:
         if sum(len(q) for q in self.outstanding.values()) > MAX_READS:
             self.fail(f"cycle {cycle}: more than {MAX_READS} reads outstanding")
 
-    def _on_ar_offer(self, cycle, addr):
+    def _on_ar_offer(self, cycle, addr, arid):
         # an I/O read is open from its first cycle on AR, since ARVALID cannot be taken back
         self.ar_offers.append(cycle)
+        self.ar_offered.append((cycle, arid, addr))
         if self.window.contains(addr):
             if self.on_io_read is not None:
                 self.on_io_read(cycle, addr)
@@ -528,7 +540,7 @@ class AxiMonitor:
         self.r_cycles.append(cycle)
 
     def _on_aw(self, cycle, fields):
-        self._check_single_beat(cycle, "aw", fields)
+        self._check_write_beat(cycle, fields)
         if fields["id"] != 0 or fields["prot"] != 0:
             self.fail(f"cycle {cycle}: AWID {fields['id']} AWPROT {fields['prot']}")
         self.aw_queue.append((cycle, fields["addr"]))

@@ -655,22 +655,9 @@ async def f03_io_load_before_younger_store(dut):
 
 # FINDING 8: I/O LOADS OF ONE OR TWO BYTES
 
-def io_reads_checked(env):
-    """Replaces the monitor's single-beat rule for reads of the I/O window, whose address and
-    ARSIZE follow the load's bytes; returns the (address, ARSIZE) list of those reads."""
-    monitor = env.monitor
-    original = monitor._check_single_beat
-    seen = []
-
-    def check(cycle, channel, fields):
-        if channel == "ar" and env.ram.window.contains(fields["addr"]):
-            seen.append((fields["addr"], fields["size"]))
-            if fields["len"] != 0 or fields["burst"] != 1 or fields["addr"] & ((1 << fields["size"]) - 1):
-                env.fail(f"cycle {cycle}: I/O read is not a single naturally aligned beat: {fields}")
-            return
-        original(cycle, channel, fields)
-    monitor._check_single_beat = check
-    return seen
+def io_reads(env):
+    """(address, ARSIZE) of every read of the I/O window on AR."""
+    return [(read.addr, read.size) for read in env.monitor.reads if read.io]
 
 
 @cocotb.test()
@@ -689,9 +676,9 @@ async def f08_io_byte_loads(dut):
         program.store("sw", register, S0, 4 * offset)
     program.finish()
     env = await directed(dut, program, 940, io=True, latency=(0, 2))
-    seen = io_reads_checked(env)
     await finish(env)
     device_reads_match(env)
+    seen = io_reads(env)
     expected = [(FIFO + 2, 0), (FIFO + 2, 1), (FIFO, 2), (FIFO + 1, 0)]
     if seen != expected:
         env.fail(f"I/O reads on AR {[(hex(addr), size) for addr, size in seen]}, expected "

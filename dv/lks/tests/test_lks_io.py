@@ -2,7 +2,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from lks.model import lks_model as ref
+from lks.tb.axi_ram import ID_DATA, IO_BASE, IO_COUNTER, IO_SCRATCH
 from lks_case import seed_for, started, steady
+from test_lks_findings import A0, A1, A2, A3, DATA, S0, T1, Program, device_reads_match, directed
 
 
 async def finish(env):
@@ -100,3 +102,34 @@ async def io_load_rolled_back_before_ar(dut):
         env.fail(f"the device's reads differ from the program's: I/O load accepted in cycle {fired[0]}, source "
                  f"flagged in cycle {flag.cycle}, I/O reads on AR {near}, resumes {env.resumes}; device {env.ram.io.reads[:12]}, "
                  f"program {reference.device.reads[:12]}")
+
+
+@cocotb.test()
+@cocotb.parametrize(traffic=("fast", "slow"))
+async def io_byte_and_halfword_loads(dut, traffic):
+    """Signed and unsigned byte and halfword loads of the device's scratch register and counter
+    among word loads: every I/O read is on AR once, at the address of its lowest byte with
+    ARSIZE 0 or 1, the counter advances once per read and the values are the program's."""
+    program = Program(f"io_widths_{traffic}")
+    program.li(S0, IO_BASE)
+    program.li(A0, DATA)
+    program.li(T1, 0x8BADF00D)
+    program.store("sw", T1, S0, IO_SCRATCH)
+    program.nops(6)
+    loads = (("lb", IO_SCRATCH + 1, 0), ("lhu", IO_SCRATCH + 2, 1), ("lh", IO_COUNTER + 2, 1),
+             ("lbu", IO_COUNTER + 3, 0), ("lw", IO_COUNTER, 2), ("lh", IO_SCRATCH, 1), ("lbu", IO_COUNTER, 0))
+    registers = (A1, A2, A3, 14, 15, 16, 17)
+    for (kind, offset, _), register in zip(loads, registers):
+        program.load(kind, register, S0, offset)
+    for index, register in enumerate(registers):
+        program.store("sw", register, A0, 4 * index)
+    program.finish()
+    options = {"latency": (0, 0)} if traffic == "fast" else {"latency": (1, 6), "pause_rate": 0.3}
+    env = await directed(dut, program, 430 + len(traffic), io=True, **options)
+    await finish(env)
+    device_reads_match(env)
+    seen = [(read.addr, read.size) for read in env.monitor.reads if read.id == ID_DATA and read.io]
+    expected = [(IO_BASE + offset, size) for _, offset, size in loads]
+    if seen != expected:
+        env.fail(f"I/O reads on AR {[(hex(addr), size) for addr, size in seen]}, expected "
+                 f"{[(hex(addr), size) for addr, size in expected]}")
