@@ -227,7 +227,7 @@ The golden state (``rgv_lks_ckpt``) holds 41 words of 39 bits in flip-flops, ``g
 
 An equal retirement event in the run phase with no rollback source in its cycle writes, in the same cycle, the next pc, the GPR of its GPR write, the CSR of a listed CSR write, and on a trap mepc, mcause and mtval from the record's pc, cause and tval words. Every word comes from the compare with its check bits.
 
-minstret and minstreth are incremented from their stored bits, so the decoder is not in the loop from the words through the 64-bit adder and encoder back to the words. Both sums, with and without this cycle's count, are built from the stored words and the held count and encoded, and the late count of the event only selects between them. A decoder checks both words beside it. When either word has a flipped bit in a cycle that needs an update, both words are rewritten corrected without the increment, the correction is counted, and the increment is held in a 2-bit voted count, ``u_ckpt.u_pend``, which is added in the next cycle. A word with two flipped bits is not rewritten, because its corrected value would be wrong. The increments stay held and the scrub or a restore read reports the word. A CSR write of either half stores the written word, and the held increments are added to the 64-bit value first, so the other half gets their carry.
+minstret and minstreth are incremented from their stored bits, so the decoder is not in the loop from the words through the 64-bit adder and encoder back to the words. Both sums, with and without this cycle's count, are built from the stored words and the held count and encoded, and the late count of the event only selects between them. The four encoded sums carry the ``keep`` attribute, because synthesis otherwise folds the count back into the carry chain of one shared adder, which puts the rollback gate in front of the 64-bit carry. A decoder checks both words beside it. When either word has a flipped bit in a cycle that needs an update, both words are rewritten corrected without the increment, the correction is counted, and the increment is held in a 2-bit voted count, ``u_ckpt.u_pend``, which is added in the next cycle. A word with two flipped bits is not rewritten, because its corrected value would be wrong. The increments stay held and the scrub or a restore read reports the word. A CSR write of either half stores the written word, and the held increments are added to the 64-bit value first, so the other half gets their carry.
 
 The scrub reads one word every cycle, at its own pointer, and registers the raw word and its index, so every word is read once in 41 cycles. In the next cycle the word is decoded. A single-bit error is written back corrected and counted, and a double-bit error raises ``ckpt_ue``, unless an event or the boot load wrote that word in either cycle, in which case the word read is already replaced.
 
@@ -298,6 +298,8 @@ Registers
 ---------
 
 ``rgv_lks_regs`` answers every access in its access phase, with ``PREADY`` from a flop that rises in the first cycle after reset. Read data is selected in the access phase from the registers as they are after the previous edge, so a read shows the events up to the previous cycle. An unmapped word, an address that is not a multiple of 4 or a write with ``PSTRB`` other than 4'b1111 gets ``PSLVERR`` and changes nothing. ``CTRL.FORCE`` is a one-cycle pulse, ``regs_force``, in the cycle after the write, and only when ``STATUS.STATE`` is run in the cycle of the write. ``FATAL_INFO`` reads the cause held in the sequencer's voted state. ``CTRL.IO_EN``, ``IO_BASE`` and ``IO_MASK`` are one voted register, ``u_regs.u_io`` (bit 60 ``IO_EN``, 59:30 ``IO_BASE`` bits 31:2, 29:0 ``IO_MASK`` bits 31:2), which drives the AXI manager and, through the top, the ``io_en_o``, ``io_base_o`` and ``io_mask_o`` outputs of both cores. ``RETRY_LIMIT``, ``IRQ_ENABLE``, the counters and the interrupt status are plain registers.
+
+The counter events come late in the cycle, from the recovery decision and the SECDED checks. Every counter therefore keeps its saturated value plus one in a register of its own (``regs_plus_*_q``), and ``CNT_CORRECTED`` also its value plus two, so an event only selects the next value and the adders start from registers. A read still shows the events up to the previous cycle.
 
 Store buffer
 ------------
@@ -521,6 +523,6 @@ Upsets in the control side
    * - ``RETRY_LIMIT`` and ``IRQ_ENABLE``
      - not caught: a changed limit changes when the fatal error is raised, a changed enable masks or raises ``irq_o``
      - known weakness
-   * - counters, interrupt status, last mismatch and bus error registers
-     - not caught: a wrong value is read by software
+   * - counters and their next values (``regs_plus_*_q``), interrupt status, last mismatch and bus error registers
+     - not caught: a wrong value is read by software, or a counter takes a wrong value at its next event
      - known weakness

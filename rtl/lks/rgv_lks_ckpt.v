@@ -160,10 +160,12 @@ module rgv_lks_ckpt (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [LKS_WORD_W-1:0] ckpt_lo_held_word;
-  wire [LKS_WORD_W-1:0] ckpt_hi_held_word;
-  wire [LKS_WORD_W-1:0] ckpt_lo_more_word;
-  wire [LKS_WORD_W-1:0] ckpt_hi_more_word;
+  // The encoded sums are kept whole, since synthesis would otherwise fold the
+  // late count back into the carry chain of one shared adder.
+  (* keep = "true" *)wire [LKS_WORD_W-1:0] ckpt_lo_held_word;
+  (* keep = "true" *)wire [LKS_WORD_W-1:0] ckpt_hi_held_word;
+  (* keep = "true" *)wire [LKS_WORD_W-1:0] ckpt_lo_more_word;
+  (* keep = "true" *)wire [LKS_WORD_W-1:0] ckpt_hi_more_word;
 
   rgv_lks_secded_enc #(
       .DATA_W(LKS_XLEN)

@@ -167,8 +167,6 @@ module rgv_lks_regs (
   wire regs_src_retire = rec_src_log_i
       && (rec_src_i == LKS_SRC_RETIRE || rec_src_i == LKS_SRC_STORE_ORDER);
 
-  // Increments are built from the counters alone and the late events only
-  // select them, so an event does not ride the carry chain.
   function automatic [CNT_W-1:0] plus_one;
     input [CNT_W-1:0] count;
     begin
@@ -183,12 +181,21 @@ module rgv_lks_regs (
     end
   endfunction
 
+  // The events come late from the recovery decision and the SECDED checks, so
+  // every counter keeps its next values in registers of their own and an event
+  // only selects one. The adders work on those registers, off the event path.
   reg [CNT_W-1:0] regs_cnt_fetch_q;
   reg [CNT_W-1:0] regs_cnt_data_q;
   reg [CNT_W-1:0] regs_cnt_retire_q;
   reg [CNT_W-1:0] regs_cnt_rollback_q;
   reg [CNT_W-1:0] regs_cnt_corrected_q;
   reg [CNT_W-1:0] regs_cnt_bus_error_q;
+  reg [CNT_W-1:0] regs_plus_fetch_q;  // the count plus one, saturated
+  reg [CNT_W-1:0] regs_plus_data_q;
+  reg [CNT_W-1:0] regs_plus_retire_q;
+  reg [CNT_W-1:0] regs_plus_rollback_q;
+  reg [CNT_W-1:0] regs_plus_corrected_q;
+  reg [CNT_W-1:0] regs_plus_two_corrected_q;  // the count plus two, saturated
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,32 +205,53 @@ module rgv_lks_regs (
       regs_cnt_rollback_q <= {CNT_W{1'b0}};
       regs_cnt_corrected_q <= {CNT_W{1'b0}};
       regs_cnt_bus_error_q <= {CNT_W{1'b0}};
+      regs_plus_fetch_q <= CNT_ONE;
+      regs_plus_data_q <= CNT_ONE;
+      regs_plus_retire_q <= CNT_ONE;
+      regs_plus_rollback_q <= CNT_ONE;
+      regs_plus_corrected_q <= CNT_ONE;
+      regs_plus_two_corrected_q <= CNT_TWO;
     end else begin
       if (regs_write && hit_cnt_fetch) begin
-        regs_cnt_fetch_q <= {CNT_W{1'b0}};
-      end else begin
-        regs_cnt_fetch_q <= regs_src_fetch ? plus_one(regs_cnt_fetch_q) : regs_cnt_fetch_q;
+        regs_cnt_fetch_q  <= {CNT_W{1'b0}};
+        regs_plus_fetch_q <= CNT_ONE;
+      end else if (regs_src_fetch) begin
+        regs_cnt_fetch_q  <= regs_plus_fetch_q;
+        regs_plus_fetch_q <= plus_one(regs_plus_fetch_q);
       end
       if (regs_write && hit_cnt_data) begin
-        regs_cnt_data_q <= {CNT_W{1'b0}};
-      end else begin
-        regs_cnt_data_q <= regs_src_data ? plus_one(regs_cnt_data_q) : regs_cnt_data_q;
+        regs_cnt_data_q  <= {CNT_W{1'b0}};
+        regs_plus_data_q <= CNT_ONE;
+      end else if (regs_src_data) begin
+        regs_cnt_data_q  <= regs_plus_data_q;
+        regs_plus_data_q <= plus_one(regs_plus_data_q);
       end
       if (regs_write && hit_cnt_retire) begin
-        regs_cnt_retire_q <= {CNT_W{1'b0}};
-      end else begin
-        regs_cnt_retire_q <= regs_src_retire ? plus_one(regs_cnt_retire_q) : regs_cnt_retire_q;
+        regs_cnt_retire_q  <= {CNT_W{1'b0}};
+        regs_plus_retire_q <= CNT_ONE;
+      end else if (regs_src_retire) begin
+        regs_cnt_retire_q  <= regs_plus_retire_q;
+        regs_plus_retire_q <= plus_one(regs_plus_retire_q);
       end
       if (regs_write && hit_cnt_rollback) begin
-        regs_cnt_rollback_q <= {CNT_W{1'b0}};
-      end else begin
-        regs_cnt_rollback_q <= rec_rollback_i ? plus_one(regs_cnt_rollback_q) : regs_cnt_rollback_q;
+        regs_cnt_rollback_q  <= {CNT_W{1'b0}};
+        regs_plus_rollback_q <= CNT_ONE;
+      end else if (rec_rollback_i) begin
+        regs_cnt_rollback_q  <= regs_plus_rollback_q;
+        regs_plus_rollback_q <= plus_one(regs_plus_rollback_q);
       end
       if (regs_write && hit_cnt_corrected) begin
         regs_cnt_corrected_q <= {CNT_W{1'b0}};
-      end else begin
-        regs_cnt_corrected_q <= (regs_corrected_count == 2'd2) ? plus_two(regs_cnt_corrected_q) :
-            (regs_corrected_count == 2'd1) ? plus_one(regs_cnt_corrected_q) : regs_cnt_corrected_q;
+        regs_plus_corrected_q <= CNT_ONE;
+        regs_plus_two_corrected_q <= CNT_TWO;
+      end else if (regs_corrected_count == 2'd2) begin
+        regs_cnt_corrected_q <= regs_plus_two_corrected_q;
+        regs_plus_corrected_q <= plus_one(regs_plus_two_corrected_q);
+        regs_plus_two_corrected_q <= plus_two(regs_plus_two_corrected_q);
+      end else if (regs_corrected_count == 2'd1) begin
+        regs_cnt_corrected_q <= regs_plus_corrected_q;
+        regs_plus_corrected_q <= regs_plus_two_corrected_q;
+        regs_plus_two_corrected_q <= plus_one(regs_plus_two_corrected_q);
       end
       if (regs_write && hit_cnt_bus_error) begin
         regs_cnt_bus_error_q <= {CNT_W{1'b0}};
