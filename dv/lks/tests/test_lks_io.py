@@ -4,7 +4,8 @@ from cocotb.triggers import RisingEdge
 from lks.model import lks_model as ref
 from lks.tb.axi_ram import ID_DATA, IO_BASE, IO_COUNTER, IO_SCRATCH
 from lks_case import seed_for, started, steady
-from test_lks_findings import A0, A1, A2, A3, DATA, S0, T1, Program, device_reads_match, directed
+from test_lks_findings import (A0, A1, A2, A3, DATA, LATENCY, S0, T1, Program, Step, device_reads_match, directed,
+                               no_sources, record, scripted, settle)
 
 
 async def finish(env):
@@ -133,3 +134,25 @@ async def io_byte_and_halfword_loads(dut, traffic):
     if seen != expected:
         env.fail(f"I/O reads on AR {[(hex(addr), size) for addr, size in seen]}, expected "
                  f"{[(hex(addr), size) for addr, size in expected]}")
+
+
+@cocotb.test()
+async def io_fetch_after_its_event(dut):
+    """A fetch of the I/O device's counter: it goes on AR once, no earlier than the cycle after
+    its own fetch event, and the fetched word is the counter's first value."""
+    steps = [Step(fetch=IO_BASE + IO_COUNTER), Step(wait=True), Step(record=record(IO_BASE + IO_COUNTER))]
+    env = await scripted(dut, steps, 240, io=True, latency=(0, 2))
+    await settle(env, 0)
+    no_sources(env)
+    core = env.main.core
+    fetch_cycle = next(cycle for cycle, port, request in core.accepted if port == "i") + env.main.start
+    offers = [cycle for cycle, values in env.plan.trace.items()
+              if values["arvalid"] and env.ram.window.contains(values["araddr"])]
+    if not offers or offers[0] < fetch_cycle + LATENCY + 1:
+        env.fail(f"I/O fetch accepted in cycle {fetch_cycle} first offered on AR in {offers[:1]}, expected no "
+                 f"earlier than {fetch_cycle + LATENCY + 1}, the cycle after its fetch event")
+    if env.ram.io.reads != [(IO_COUNTER, 0)]:
+        env.fail(f"device reads {env.ram.io.reads}, expected one read of the counter")
+    fetched = [data for cycle, port, data, err in core.responses if port == "i"]
+    if fetched != [0]:
+        env.fail(f"fetch returned {[hex(data) for data in fetched]}, expected the counter's first value 0")

@@ -80,6 +80,29 @@ async def test_double_error(dut):
 
 
 @cocotb.test()
+async def test_partial_lookup_of_uncorrectable_word(dut):
+    """A pending entry's data word with two flipped bits is found by the scrub only. Reads that
+    overlap it partly are not forwarded from it, so they report nothing, and ue_o is high in no
+    more cycles with a lookup in every cycle than without any."""
+    bench = StbBench(dut, upsets=True)
+    await bench.start()
+    await bench.cycle(store=(0xC00, 0x3, 0x1234_5678))
+    slot = bench.model.entries[-1].slot
+    flip(dut.g_entry[slot].data_q, 4, 21)
+    quiet = []
+    for _ in range(2 * SCRUB_ROUND):
+        await bench.cycle()
+        quiet.append(int(dut.ue_o.value))
+    looked_up = []
+    for _ in range(2 * SCRUB_ROUND):
+        await bench.cycle(lookup=(0xC00, FULL, bench.model.busy))
+        looked_up.append(int(dut.ue_o.value))
+    assert any(quiet), "the scrub never reported the uncorrectable word"
+    assert bench.lookups[PARTIAL] == 2 * SCRUB_ROUND - 1, bench.lookups
+    assert sum(looked_up) <= sum(quiet) + 1, \
+        f"ue_o high in {sum(looked_up)} cycles of partial lookups, {sum(quiet)} without: {looked_up}"
+
+@cocotb.test()
 async def test_upset_address_is_partial(dut):
     """An entry whose address word fails its check overlaps every read partly until the scrub
     corrects it, so it can delay a read but never be missed."""
