@@ -456,6 +456,83 @@ Targets
 
 The figures are from ``make lks-test-top-targets`` with the default seed, in which every target was met. Detection is measured from the cycle in which the corrupted output is driven to the cycle before ``rs_restart_o`` rises. The double-bit figure is measured from the first cycle in which ``ckpt_ue`` or ``stb_ue`` of the top is high to the cycle before ``fatal_o`` rises.
 
+Mutants
+-------
+
+``dv/lks/mutants/mutants.tsv`` holds 30 deliberate test bugs of the controller's RTL, kept like Raglan-VPU's table: each row is a one-line fault with its old and new text and the test that must catch it. ``make lks-mutants`` applies every row to a copy of ``rtl/``, which the row's make target reads through ``RTL_DIR``, and runs that target. A row is killed by a failed test case, the named one when the row names a case, and the testbench's cycle limits count as failures. A failed assertion of a bound checker also kills a row that names no case. A build error or a run past the runner's time limit of 30 minutes is never a kill.
+
+The rows were drawn once by ``make lks-mutants-draw`` on the RTL with ANSI port lists, and the commit of that RTL is the seed recorded in ``dv/lks/mutants/draws.tsv``. Half of the rows come from control files and half from datapath files. ``dv/lks/mutants/units.tsv`` gives every file of the block except the top level its unit, its kind and its first test. The delay line has no line that an operator of the list changes, so it is drawn with the compare it feeds. Each pool is shared out over its units by logic lines, with at least one row per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Kind
+     - Rows
+     - First test
+   * - AXI manager and core ports (``axi``)
+     - control
+     - 8
+     - ``lks-test-top-memory``
+   * - recovery sequencer (``rec``)
+     - control
+     - 3
+     - ``lks-test-top-findings``
+   * - registers (``regs``)
+     - control
+     - 3
+     - ``lks-test-top-regs``
+   * - core resets (``rstdly``)
+     - control
+     - 1
+     - ``lks-test-top-reset``
+   * - compare and delay line (``cmp``)
+     - datapath
+     - 5
+     - ``lks-test-top-recovery``
+   * - golden state (``ckpt``)
+     - datapath
+     - 3
+     - ``lks-test-top-smoke``
+   * - store buffer (``stb``)
+     - datapath
+     - 5
+     - ``lks-test-unit-stb``
+   * - SECDED (``secded``)
+     - datapath
+     - 1
+     - ``lks-test-unit-stb``
+   * - voted register (``tmr``)
+     - datapath
+     - 1
+     - ``lks-test-unit-stb``
+
+The first run killed 25 rows with their first test and left five. Each now has the test that kills it, or a proof:
+
+- M02 counts the owed compare events of a core port's slot up instead of down, so an I/O read never goes on AR. The memory test performs no I/O read, and ``lks-test-top-io`` kills it.
+- M07 allocates a store-buffer entry for a store the data port has not accepted. Programs never present a store while the port holds them, so we added ``test_lks_memory.store_held_by_waiting_reads``: three loads with ARREADY low fill the port's waiting reads, and the store presented behind them must be written exactly once, like the eight stores after it.
+- M16 reads the unused slots of the golden state's read ports as ones instead of zeros. It is proved equivalent on ``rgv_lks_ckpt`` under the rule that a restore read names one of the 41 golden words, which the recovery sequencer's restore position keeps (Lockstep controller interface specification, section Recovery).
+- M19 raises a fetch event only for fetches that differ. Only a fetch of the I/O window waits for its own fetch event, and no test fetched from there, so we added ``test_lks_io.io_fetch_after_its_event``. The fetch must go on AR exactly once, no earlier than the cycle after its event.
+- M29 takes every valid lookup result as a forward when it checks the looked-up word, so a partial overlap of an entry with an uncorrectable data word raises the fatal error. The specification leaves that word to the scrub and the send, and ``test_lks_stb_upsets.test_partial_lookup_of_uncorrectable_word`` checks that partial lookups in every cycle add no cycle in which ``ue_o`` is high.
+
+After the counter timing change, the lines of M12 and M13 moved, and their rows follow their text. The proof of M16 runs with every ``make lks-mutants`` (``dv/lks/mutants/equiv/proofs.tsv``). Three rows (M11, M18 and M22) fail no test case and are killed by an assertion of the recovery, golden-state and compare checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+     - Survived
+   * - M01 to M30
+     - 29
+     - 1 (M16)
+     - none
+     - none
+
+Every row was last run by the runner of ``make lks-mutants`` on the RTL after the counter timing change, which took 956 s on two jobs for the 29 rows with a test, and the proof of M16 took 67 s.
+
 Known issues
 ------------
 
