@@ -21,8 +21,8 @@ import run as mutants  # noqa: E402
 
 
 def rename(text):
-    """Gives every rgv_ module of the mutated copy its own name."""
-    return re.sub(r"\brgv_(?!defines|lks_defs)(\w+)", r"mut_rgv_\1", text)
+    """Gives every rgv_ module of the mutated copy its own name, leaving the included headers."""
+    return re.sub(r"\brgv_(\w+)\b(?!\.vh)", r"mut_rgv_\1", text)
 
 
 def ports(module, sources, work):
