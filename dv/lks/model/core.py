@@ -149,6 +149,7 @@ class CoreModel:
         self._flips = []  # (cycle, target, bit)
         self._corruptions = []  # (cycle, field, mask)
         self._pc_flip = 0
+        self._parted = False  # upset since the last restart, so the responses may be the other copy's
         self._idle()
 
     # STATE
@@ -213,6 +214,7 @@ class CoreModel:
             self._flips.append((at_cycle, target, bit))
 
     def _apply_flip(self, target, bit):
+        self._parted = True
         if target == "pc":
             self._pc_flip ^= 1 << bit
         elif target:
@@ -254,6 +256,7 @@ class CoreModel:
             raise ProtocolError(f"cycle {self.cycle_number}: response during restart")
         self._idle()
         self._pc_flip = 0
+        self._parted = False
         if inputs.rs_wr_valid:
             self.hart.restore(inputs.rs_wr_csr, inputs.rs_wr_addr, inputs.rs_wr_data)
         if inputs.rs_resume:
@@ -286,15 +289,16 @@ class CoreModel:
 
     def _responses(self, inputs):
         if inputs.irsp_valid:
-            if not self._fetches:
+            if not self._fetches and not self._parted:
                 raise ProtocolError(f"cycle {self.cycle_number}: fetch response with none outstanding")
-            fetch = self._fetches.popleft()
-            if fetch.stream == self._stream:
+            fetch = self._fetches.popleft() if self._fetches else None
+            if fetch is not None and fetch.stream == self._stream:
                 self._buffer.append((fetch.addr, inputs.irsp_data & MASK32, bool(inputs.irsp_err)))
         if inputs.drsp_valid:
-            if not self._data:
+            # an upset copy may be sent the responses of requests that only the other copy made
+            if not self._data and not self._parted:
                 raise ProtocolError(f"cycle {self.cycle_number}: data response with none outstanding")
-            slot = self._data.popleft()
+            slot = self._data.popleft() if self._data else _Slot(None)
             if slot.wanted:
                 slot.result = (inputs.drsp_data & MASK32, bool(inputs.drsp_err))
                 if slot is self._head and self.timing.load_rate and self._draw.random() < self.timing.load_rate:
@@ -459,5 +463,6 @@ class CoreModel:
         for corruption in [c for c in self._corruptions if c[0] == self.cycle_number]:
             value = getattr(out, corruption[1])
             setattr(out, corruption[1], (not value) if isinstance(value, bool) else value ^ corruption[2])
+            self._parted = True
             self._corruptions.remove(corruption)
         return out
