@@ -11,7 +11,7 @@ from lks.model import lks_model as ref
 from lks.model.hart import LISTED_CSRS, sext
 from lks.model.isa import FINISH_PASS
 from lks.tb import access
-from lks.tb.axi_ram import IO_BASE, IO_FIFO, IoDevice
+from lks.tb.axi_ram import ID_DATA, IO_BASE, IO_FIFO, IoDevice
 from lks.tb.env import BOOT_ADDR, FINISHER
 from lks.tb.reference import DeviceMemory, step as isa_step
 from lks_case import seed_for, started
@@ -1598,9 +1598,12 @@ def response_slots(dut):
 @cocotb.test()
 @cocotb.parametrize(source=("memory", "forwarded"))
 async def f04_f10_offered_word_parity(dut, source):
-    """A load of 5, from memory or forwarded from the store buffer, whose response register is
-    flipped to 4 in the cycle it is offered: both cores take 4, but the path-parity source is
-    flagged in that cycle, so the load's retirement never takes effect and it runs again."""
+    """A load of 5, from memory or forwarded from the store buffer in the cycle its lookup result
+    arrives, with bit 0 of the register that holds the word flipped in the cycle it is offered.
+    From memory the response register carries parity: both cores take 4, the path-parity source
+    is flagged in that cycle, so the load's retirement never takes effect and it runs again. The
+    forwarded word is held in the store buffer's lookup data register with its check bits and
+    read through the decoder, so the core takes 5 and nothing is flagged."""
     program = Program(f"offered_{source}")
     program.li(S0, DATA)
     program.li(T1, 5)
@@ -1618,32 +1621,49 @@ async def f04_f10_offered_word_parity(dut, source):
     env = await started(dut, None, seed=seed_for(1130 + len(source)), prepare=prepare, timing=Timing(load_ahead=0),
                         latency=(0, 0))
     sources = planned_sources(env)
-    done = []
+    done, ported = [], []
+
+    def holder(cycle):
+        if source == "forwarded":
+            handle = access._path(dut, "u_stb.lu_word_q")
+            if access.secded_decode(access.peek(handle), 32) != (5, "ok"):
+                env.fail(f"cycle {cycle}: the forwarded word 5 is offered while u_stb.lu_word_q holds "
+                         f"{access.peek(handle):#x}")
+            return handle
+        slots = [handle for handle in response_slots(dut) if access.peek(handle) & MASK32 == 5]
+        if len(slots) != 1:
+            env.fail(f"cycle {cycle}: {len(slots)} response registers hold the offered word 5: "
+                     f"{[hex(access.peek(handle)) for handle in response_slots(dut)]}")
+        return slots[0]
 
     def offered(cycle):
         # called just after the edge that starts cycle + 1, with its port values settled
         if done or not int(dut.main_drsp_valid_o.value) or int(dut.main_drsp_data_o.value) != 5:
             return
-        slots = [handle for handle in response_slots(dut) if access.peek(handle) & MASK32 == 5]
-        if len(slots) != 1:
-            env.fail(f"cycle {cycle + 1}: {len(slots)} response registers hold the offered word 5: "
-                     f"{[hex(access.peek(handle)) for handle in response_slots(dut)]}")
+        handle = holder(cycle + 1)
         done.append(cycle + 1)
-        sources[cycle + 1] = ref.SRC_PARITY
+        if source == "memory":
+            sources[cycle + 1] = ref.SRC_PARITY
 
         async def deposit():
             await FallingEdge(dut.clk_i)
             await Timer(1, unit="ps")
-            access.flip(slots[0], 0)
+            access.flip(handle, 0)
+            await Timer(1, unit="ps")
+            ported.append(int(dut.main_drsp_data_o.value))
         cocotb.start_soon(deposit())
     env.drive_hooks.append(offered)
     await finish(env)
     flags = [(flag.cycle, flag.code) for flag in env.model.flags]
-    if not done or flags != [(done[0], ref.SRC_PARITY)]:
-        env.fail(f"response word upset in cycle {done[:1]}, rollback sources {flags}, expected path parity then")
+    expected = [(done[0], ref.SRC_PARITY)] if done and source == "memory" else []
+    if not done or flags != expected:
+        env.fail(f"{source} word upset in cycle {done[:1]}, rollback sources {flags}, expected {expected}")
     taken = env.plan.trace[done[0]]["inputs"].drsp_data
-    if taken != 4:
+    if source == "memory" and taken != 4:
         env.fail(f"the main core took {taken} in cycle {done[0]}: the upset did not reach the port")
+    if source == "forwarded" and (taken != 5 or ported != [5]):
+        env.fail(f"cycle {done[0]}: the port showed {ported} after the upset of u_stb.lu_word_q and the main core "
+                 f"took {taken}, expected 5 corrected on the way")
 
 
 @cocotb.test()
@@ -1797,7 +1817,11 @@ async def f06_window_of_acceptance_cycle(dut, change):
     if len(loads) != 2 or loads[1:] != predicted[:1]:
         env.fail(f"loads before the FIFO accepted in {markers}, FIFO loads in {loads}: the second was predicted for "
                  f"{predicted}, so the case was not reached")
-    first = min(cycle for cycle in env.monitor.ar_offers if cycle > loads[1])
+    fifo_offers = [cycle for cycle, arid, addr in env.monitor.ar_offered
+                   if cycle > loads[1] and arid == ID_DATA and addr == FIFO]
+    if not fifo_offers:
+        env.fail(f"FIFO load accepted in cycle {loads[1]} never offered on AR")
+    first = fifo_offers[0]
     dut._log.info(f"main io_en_o around the second FIFO load: {[p for p in ports if abs(p[0] - loads[1]) <= 2]}")
     if change == "clear" and first < loads[1] + LATENCY + 1:
         env.fail(f"FIFO load accepted in cycle {loads[1]} with IO_EN still set, first on AR in {first}: not held "
@@ -1805,4 +1829,5 @@ async def f06_window_of_acceptance_cycle(dut, change):
     if change == "set" and first != loads[1] + 1:
         env.fail(f"FIFO load accepted in cycle {loads[1]} with IO_EN still clear, first on AR in {first}, expected "
                  f"{loads[1] + 1} as a memory read")
-    dut._log.info(f"FIFO loads accepted in {loads}, AR handshakes {offers}, first offer after the second {first}")
+    dut._log.info(f"FIFO loads accepted in {loads}, AR handshakes {offers}, first FIFO read offered after the second "
+                  f"in {first}")
