@@ -1,10 +1,11 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from lks.model import lks_model as ref
 from lks.tb import access
+from lks.tb.env import INPUT_PORTS
 from lks_case import seed_for, stalling, started
 
 # words no program here writes after its start: gp, tp, mscratch
@@ -183,6 +184,84 @@ async def voted_copy_upset(dut, name, copy):
     await finish(env)
     if env.model.flags:
         env.fail(f"a single upset copy of {name} caused rollback sources {env.model.flags[:3]}")
+
+
+VOTED_GROUPS = {   # name -> (test-access scope, program, I/O window on)
+    "pend": ("u_ckpt.u_pend", "muldiv", False),
+    "event": ("u_cmp.u_event", "store_copy", False),
+    "io": ("u_regs.u_io", "io_traffic", True),
+}
+AXI_OUTPUTS = ("awid", "awaddr", "awlen", "awsize", "awburst", "awprot", "awvalid", "wdata", "wstrb", "wlast",
+               "wvalid", "bready", "arid", "araddr", "arlen", "arsize", "arburst", "arprot", "arvalid", "rready")
+
+
+def output_ports(dut):
+    names = ["irq_o", "fatal_o", "s_apb_pready", "s_apb_prdata", "s_apb_pslverr"]
+    names += [f"m_axi_{name}" for name in AXI_OUTPUTS]
+    for prefix in ("main", "shadow"):
+        names += [f"{prefix}_{port}" for port in ("rst_no", "io_en_o", "io_base_o", "io_mask_o")]
+        names += [f"{prefix}_{port}" for port in INPUT_PORTS.values()]
+    return {name: getattr(dut, name) for name in names}
+
+
+def port_values(ports):
+    return {name: str(handle.value) for name, handle in ports.items()}
+
+
+def group_copy(dut, scope, copy):
+    return access._path(dut, f"{scope}.g_copy[{copy}].copy_q")
+
+
+@cocotb.test()
+@cocotb.parametrize(name=tuple(VOTED_GROUPS))
+async def voted_group_upset(dut, name):
+    """One bit of one copy of the minstret hold count, the compare's output or the I/O window
+    registers flipped in the second half of a drawn cycle, eight times through a program: the
+    top's outputs do not move when the copy flips, the copies agree again after the next edge,
+    and the run ends with no rollback source, the reference's stores and state."""
+    scope, program, io = VOTED_GROUPS[name]
+    seed = seed_for(380 + list(VOTED_GROUPS).index(name))
+    env = await started(dut, program, seed=seed, io=io, timing=stalling(seed), latency=(0, 2), pause_rate=0.2)
+    env.golden_every_cycle = True
+    await env.running()
+    ports = output_ports(dut)
+    draw = random.Random(f"group-{seed}")
+    upsets = []
+    for _ in range(8):
+        await env.cycles(draw.randint(10, 90))
+        if env.finished is not None:
+            break
+        await FallingEdge(dut.clk_i)
+        await Timer(1, unit="ps")
+        copy = draw.randrange(3)
+        handle = group_copy(dut, scope, copy)
+        bit = draw.randrange(len(handle))
+        before = port_values(ports)
+        access.flip(handle, bit)
+        await Timer(1, unit="ps")
+        after = port_values(ports)
+        cycle = env.cycle + 1
+        upsets.append((cycle, copy, bit))
+        moved = {port: (before[port], after[port]) for port in before if before[port] != after[port]}
+        if moved:
+            env.fail(f"cycle {cycle}: bit {bit} of copy {copy} of {scope} flipped, and outputs moved "
+                     f"(before, after): {moved}")
+        await after_edge(env)
+        copies = [access.peek(group_copy(dut, scope, index)) for index in range(3)]
+        if len(set(copies)) != 1:
+            env.fail(f"cycle {cycle}: bit {bit} of copy {copy} of {scope} flipped, and the copies still differ "
+                     f"after the next edge: {[hex(value) for value in copies]}")
+    dut._log.info(f"{scope}: upsets (cycle, copy, bit) {upsets}")
+    if len(upsets) < 6:
+        env.fail(f"only {len(upsets)} upsets of {scope} made before the program finished")
+    await finish(env)
+    if env.model.flags or env.model.fatal is not None:
+        env.fail(f"single upset copies of {scope} {upsets} caused rollback sources "
+                 f"{[(flag.cycle, flag.code) for flag in env.model.flags]}, fatal {env.model.fatal}")
+    if io:
+        reference = env.isa_reference()
+        if env.ram.io.reads != reference.device.reads:
+            env.fail(f"device reads {env.ram.io.reads[:6]}..., the program's {reference.device.reads[:6]}...")
 
 
 async def held_with(env, channel, condition, limit=3000):
