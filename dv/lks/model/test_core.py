@@ -335,3 +335,15 @@ def test_no_speculative_load_into_the_io_window(elves):
     from .isa import BOOT_ADDR
     timed = run_timed(elves["mem_widths"], latency=(4, 4), io=(BOOT_ADDR, 0xFFFF0000))
     assert outstanding_loads(timed) == 1
+
+
+def test_upset_copy_drops_a_stray_response():
+    steady = CoreModel()
+    boot(steady)
+    with pytest.raises(ProtocolError):
+        steady.cycle(CoreInputs(drsp_valid=True, drsp_data=1))
+    upset = CoreModel()
+    boot(upset)
+    upset.flip_gpr(5, 0)
+    upset.cycle(CoreInputs(drsp_valid=True, drsp_data=1))
+    upset.cycle(CoreInputs(irsp_valid=True, irsp_data=0x13))
