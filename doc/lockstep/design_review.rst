@@ -51,7 +51,7 @@ The interface specification written from the plan was reviewed by another review
    * - The compare's output register carried no check. An upset that sets the store flag of an ``addi`` retirement event commits the next store early, its own retirement then finds no confirmed entry, and after the rollback the store, already sent, runs again. A flipped register index writes a value into the wrong golden register unnoticed.
      - wrong data
      - The event bits, flags and indexes of the compare's output register are held in three voted copies, and the record's values carry check bits from the main core's side of the compare into the golden state.
-     - ``test_lks_findings.f01_event_copy_inverted`` (store flag, register index, store retirement), ``test_lks_findings.f04_voted_copy_upsets``
+     - ``test_lks_findings.f01_event_copy_inverted`` (store flag, register index, store retirement), ``test_lks_findings.f04_voted_copy_upsets``, ``test_lks_upsets.voted_group_upset`` (outputs unmoved by a flipped copy)
    * - With a one-bit epoch, a mismatch flagged in cycle 100 and a forced source in cycle 101 bring the epoch back to its old value, so the events of cycles 98 to 100 count again and the golden state skips two bad instructions.
      - wrong data
      - The epoch is a 2-bit count, and an event other than a mismatch takes effect only while the controller is running.
@@ -63,7 +63,7 @@ The interface specification written from the plan was reviewed by another review
    * - State that reaches both cores alike, before the shadow's copy splits off, carried no check: a flipped forwarded word makes both cores retire the same wrong value. The lookup result, a read's drop mark, the response order, the restore data and the I/O window registers had the same weakness.
      - wrong data
      - Every word offered to the main core carries parity or check bits to the register that drives the port. The read path's control state and the I/O window registers are held in three voted copies.
-     - ``test_lks_findings.f04_voted_copy_upsets``, ``test_lks_findings.f04_f10_offered_word_parity``
+     - ``test_lks_findings.f04_voted_copy_upsets``, ``test_lks_findings.f04_f10_offered_word_parity`` (a response register's parity, and a forwarded word corrected from the lookup data register), ``test_lks_upsets.voted_group_upset`` (I/O window registers)
    * - An uncorrectable store-buffer word could be forwarded, or sent, in the cycles before the fatal error stopped the block.
      - wrong data
      - An uncorrectable word is never forwarded or sent, and the fatal error is raised in the cycle it is found.
@@ -79,7 +79,7 @@ The interface specification written from the plan was reviewed by another review
    * - An I/O byte load read the whole word, so a neighbouring FIFO register was popped.
      - wrong data
      - An I/O load goes on AR at the address of its lowest enabled byte with ``ARSIZE`` 0, 1 or 2.
-     - ``test_lks_findings.f08_io_byte_loads``
+     - ``test_lks_findings.f08_io_byte_loads``, ``test_lks_io.io_byte_and_halfword_loads`` (signed and unsigned loads of the counter and scratch register, with and without latency)
    * - The scrub ran only in cycles without a write, so a retirement every cycle starved it.
      - missed protection
      - One word is scrubbed every cycle, and a word written in the same cycle takes the new value. Every golden word is scrubbed within 41 cycles and every store-buffer word within 16.
