@@ -26,7 +26,7 @@ A load or store presents its data request once the instruction before it has pre
 
 Interrupts are checked at every boundary, before the next instruction presents any request. mip follows the interrupt inputs of the current cycle. Fetches in the I/O window (given to the constructor) are never made ahead of execution.
 
-With a seed, ``Timing.from_seed`` draws the fetch depth, the number of loads issued ahead, a chance of 1 to 4 extra cycles before an instruction retires, and a chance of 1 to 3 extra cycles between a load response and its retirement. Without a seed the model fetches four ahead, issues three loads ahead and never stalls. The draws come from a generator seeded by the seed alone and advanced only by the model's own steps, so two instances with the same seed and the same inputs still agree.
+With a seed, ``Timing.from_seed`` draws the fetch depth, the number of loads issued ahead, a chance of 1 to 4 extra cycles before an instruction retires, and a chance of 1 to 3 extra cycles between a load response and its retirement. Without a seed the model fetches four ahead, issues three loads ahead and never stalls. The draws come from a generator that is seeded again at every resume, from the seed, the resume pc and minstret as the restore left it, and is advanced only by the model's own steps. Two instances with the same seed and the same inputs therefore agree, and two instances that parted after an upset agree again from the resume that follows the same restore, because nothing else of the core's state decides their timing. ``test_core.test_restore_brings_a_parted_copy_back_in_step`` checks this on a copy whose draws were advanced before a restart. A copy that was upset since its last restart drops a response that finds nothing outstanding, since it may be the other copy's, where an intact copy stops the test with a protocol error.
 
 Cycle API
 ~~~~~~~~~
@@ -316,7 +316,8 @@ The testbench is in ``dv/lks/tb``. In each cycle it samples the controller's out
 - ``rs_restart_o`` rises exactly in the cycle after the reference model flags a source, and at no other time but the boot;
 - the restore writes since the last stop are x1 to x31 and the listed CSRs in order, with the reference model's golden values, and the resume comes after all 40 of them with the golden next pc;
 - ``fatal_o`` and ``irq_o`` agree with the reference model;
-- on AXI, single aligned word beats with the IDs and protection of the specification, payloads held while not ready, at most 8 reads (4 per ID) and 4 writes outstanding, ``RREADY`` and ``BREADY`` high out of reset, and every valid low in reset.
+- on AXI, single beats with the IDs and protection of the specification, payloads held while not ready, at most 8 reads (4 per ID) and 4 writes outstanding, ``RREADY`` and ``BREADY`` high out of reset, and every valid low in reset;
+- every AW beat and every read but an I/O load is an aligned word with ``AxSIZE`` 2, and an I/O load (ARID 1, in the I/O window) is an aligned byte, halfword or word at its lowest enabled byte with ``ARSIZE`` 0, 1 or 2.
 
 The memory side is cocotbext-axi's RAM model with latency, backpressure on every channel and SLVERR or DECERR on chosen words, as for Raglan-VPU. For the throughput figures, which need a RAM that answers in the cycle after AR, a cycle-exact subordinate with the same memory, devices and error map drives the port directly. Both hold the CLINT of the test programs (its ``msip`` drives ``irq_software_i``) and an I/O device at 0x02100000 whose reads have side effects: a counter that advances on every read and a FIFO that pops, so a read performed twice or lost changes every later value. Its interrupt register drives ``irq_external_i``. Tests with the I/O window set it over 0x02000000 to 0x02FFFFFF, which covers both devices.
 
@@ -337,7 +338,7 @@ Data that a program keeps in its timing section is compared by address and strob
 Top-level tests
 ---------------
 
-``make lks-test-top-NAME`` runs ``dv/lks/tests/test_lks_NAME.py``. Random draws use ``SEED`` from the environment (default 1). Tests with upsets run the core model with its fetch depth drawn from the seed but without random stalls (see Known issues).
+``make lks-test-top-NAME`` runs ``dv/lks/tests/test_lks_NAME.py``. Random draws use ``SEED`` from the environment (default 1). The upset tests (upsets, recovery and random) run the core model with the seed's timing and with random stalls always on, since the stall draws are seeded again at every resume.
 
 .. list-table::
    :header-rows: 1
@@ -385,11 +386,17 @@ Top-level tests
      - ``voted_copy_upset``
      - six flips in one copy of each voted register (store buffer, recovery sequencer, AR, AW, W) under backpressure, with no rollback
    * - upsets
+     - ``voted_group_upset``
+     - eight flips, each of one bit of one drawn copy, in the held minstret increment count, the compare's output and the I/O window registers, in the second half of drawn cycles of a running program: the top's outputs do not move when the copy flips, the copies agree after the next edge, the golden words equal the reference model's in every cycle, and the run ends with no rollback and the program's stores and state
+   * - upsets
      - ``w_payload_upset_under_backpressure``, ``ar_payload_upset_io_read``
      - flips in one copy of the W payload of a committed store while WREADY is low, and of the AR payload of an I/O read while ARREADY is low, with the device's reads equal to the program's
    * - io
      - ``io_window_traffic``
      - the I/O program with and without latency: every I/O read first offered on AR with the store buffer empty, and the device's reads and log equal to the program's
+   * - io
+     - ``io_byte_and_halfword_loads``
+     - signed and unsigned byte and halfword loads of the device's counter and scratch register among word loads, with and without latency: each I/O read on AR once, at its lowest byte with ``ARSIZE`` 0 or 1, and the device's reads and the loaded values equal to the program's
    * - io
      - ``io_read_meets_rollback``, ``io_load_rolled_back_before_ar``
      - a forced mismatch while an I/O read is held on AR ends in the fatal error with cause I/O read lost and no second read, and one flagged before the read reaches AR rolls back with the read performed once
@@ -408,6 +415,29 @@ Top-level tests
    * - targets
      - see Targets
      - the measured figures. The stream runs have no program, so they end without the program checks
+
+Results
+~~~~~~~
+
+Every top-level module was run on SEED 1 and SEED 2 by ``make lks-test-top`` on the RTL of the branch as it stood, and random and memory again after the last changes to the core model and to the memory tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Tests
+     - SEED 1
+     - SEED 2
+   * - smoke, programs, memory, recovery, upsets, io, reset, review, random, targets, findings
+     - 2, 17, 13, 33, 31, 7, 4, 9, 8, 13, 45
+     - all pass
+     - all pass
+   * - regs
+     - 2
+     - all pass
+     - ``every_register`` fails
+
+On SEED 2 ``every_register`` (test seed 16338) sees a restore write or resume in cycle 419 after the reference model has raised the fatal error. The cause is not yet known, and it fails the same way with the stall draws of the older core model. It is not in the known-failure list, because the list does not depend on the seed and the test passes on SEED 1.
 
 Targets
 -------
@@ -538,8 +568,10 @@ Known issues
 
 Tests that fail on the design as it stands are listed in ``dv/lks/tests/known_failures.txt`` with their case, and the judge reports them without failing the run. Weaknesses of the top-level tests:
 
-- The core model draws its random stalls from a generator advanced by the instruction stream. After an upset the two instances have executed different instructions, their draws part, and the restore does not bring them back together, so the pair would disagree forever and reach the retry limit. Tests with upsets therefore run the core model without random stalls, and random stalls are exercised only in runs without upsets.
-- The path-parity source (code 5) has no test-access name, and these tests do not provoke it.
+- The I/O, registers, review and targets modules still run their upsets and directed cases without random stalls, as do the directed findings programs, whose cycle plans depend on fixed timing.
+- The monitor takes an AR as an I/O load by the I/O window as the testbench last wrote it, not by the window of the load's acceptance cycle, so a narrow read of a load accepted just before a write that moves the window would be refused.
+- ``test_lks_regs.every_register`` fails on SEED 2 with a restore after the reference model's fatal error (see Results), and is not yet explained.
+- ``voted_group_upset`` judges the outputs only in the cycle of each flip. Later cycles are judged through the reference model, the golden words and the end checks, not against a run without the flips.
 - The RW0 counters are not driven to saturation, which would take 2^32 events. Saturation is checked in the reference model's tests only.
 - cocotbext-axi's RAM model answers at the earliest two cycles after AR, and it returns R and B in order, so reads of the two IDs are never reordered. The cycle-exact subordinate answers in the cycle after AR but is used only for the figures.
 - The double-bit figure is measured against ``ckpt_ue`` and ``stb_ue``, the unit signals of the microarchitecture, since no port shows when the word was found.
