@@ -1,0 +1,82 @@
+# Lockstep controller targets, included by the Makefile. The block builds and tests without
+# Raglan-VPU's RTL.
+
+LKS_TOP := rgv_lks_top
+LKS_RTL_DIR := $(RTL_DIR)/lks
+LKS_RTL_F := $(LKS_RTL_DIR)/rgv_lks.f
+LKS_CHECKERS_F := dv/lks/checkers/checkers.f
+LKS_PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/lks/tests
+LKS_CASES_BUILD := $(CURDIR)/$(BUILD)/lks-cases
+
+.PHONY: lks-lint lks-elab lks-test lks-test-model lks-test-unit lks-test-top lks-cases \
+	lks-model lks-mutants lks-mutants-draw lks-synth
+
+# LINT
+# The bound checkers are modules of their own, which Verilator counts as further tops (MULTITOP).
+lks-lint:
+	verilator --lint-only -Wall -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) --top-module $(LKS_TOP)
+	verilator --lint-only -Wall -Wno-MULTITOP -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) -F $(LKS_CHECKERS_F) --top-module $(LKS_TOP)
+	slang -q -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) --top $(LKS_TOP)
+	slang -q -I$(LKS_RTL_DIR) -F $(LKS_RTL_F) -F $(LKS_CHECKERS_F) --top $(LKS_TOP)
+
+# ELABORATION RULES
+lks-elab:
+	$(call elab_check,$(LKS_TOP),$(LKS_RTL_F))
+
+# TESTS
+lks-test: lks-test-model lks-test-unit lks-test-top
+
+lks-cases:
+	$(PYTHON) -m dv.lks.model.build_cases --build $(LKS_CASES_BUILD)
+
+# the core model against the reference simulator, then the models' own tests
+lks-test-model: lks-cases
+	$(PYTHON) -m dv.lks.model.qemu_compare --build $(LKS_CASES_BUILD)
+	LKS_CASES_BUILD=$(LKS_CASES_BUILD) $(PYTHON) -m pytest -q -p no:cacheprovider dv/lks/model
+
+LKS_UNITS := stb
+
+lks-test-unit: $(addprefix lks-test-unit-,$(LKS_UNITS))
+
+# the upset cases deposit into check words and voted copies, which the checkers' no-upset invariants refuse
+lks-test-unit-stb:
+	$(call cocotb_run,$(BUILD)/lks-unit/stb,rgv_lks_stb,test_lks_stb,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,)
+	$(call cocotb_run,$(BUILD)/lks-unit/stb-upsets,rgv_lks_stb,test_lks_stb_upsets,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,+lks_upsets)
+
+LKS_TOP_TESTS := smoke programs memory recovery upsets io regs reset review random targets findings
+
+lks-test-top: lks-cases $(addprefix lks-test-top-,$(LKS_TOP_TESTS))
+
+LKS_KNOWN_FAILURES := $(CURDIR)/dv/lks/tests/known_failures.txt
+
+# the core model's reference runner imports the ELF loader from the repository root
+lks-test-top-%: lks-cases
+	LKS_CASES_BUILD=$(LKS_CASES_BUILD) SEED=$(SEED) KNOWN_FAILURES=$(LKS_KNOWN_FAILURES) \
+	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(CURDIR):$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
+
+# deposits into voted copies and check words break the checkers' no-upset invariants on purpose
+lks-test-top-upsets lks-test-top-targets lks-test-top-findings: LKS_TOP_OPTIONS = +lks_upsets
+
+# PROTOCOL MODELS
+# The release and rollback rules in Murphi, outside CI.
+lks-model:
+	$(PYTHON) dv/lks/murphi/run.py --build $(BUILD)/lks-model
+
+# MUTANTS
+# Each row is applied to a copy of rtl/, which its test reads through RTL_DIR.
+LKS_MUTANT_TABLE := dv/lks/mutants/mutants.tsv
+LKS_MUTANT_COUNT ?= 30
+
+# adds LKS_MUTANT_COUNT rows drawn on LKS_MUTANT_SEED, which goes into dv/lks/mutants/draws.tsv with them
+lks-mutants-draw:
+	test -n "$(LKS_MUTANT_SEED)" || { echo "set LKS_MUTANT_SEED"; exit 1; }
+	$(PYTHON) dv/mutants/draw.py --table $(LKS_MUTANT_TABLE) --units dv/lks/mutants/units.tsv \
+		--count $(LKS_MUTANT_COUNT) --seed $(LKS_MUTANT_SEED)
+
+lks-mutants:
+	$(PYTHON) dv/mutants/run.py --table $(LKS_MUTANT_TABLE) --build $(BUILD)/lks-mutants --jobs $(JOBS)
+
+# SYNTHESIS
+lks-synth:
+	$(TOOLS_DIR)synth-block $(LKS_TOP) $(LKS_RTL_F) 2500 $(BUILD)/lks-synth syn/rgv_lks_top.sdc syn/lks_stages.tcl
+	grep -A2 "^== stage" $(BUILD)/lks-synth/$(LKS_TOP).log
