@@ -27,7 +27,7 @@ all: ci
 ci: lint test elab formal mutants coverage
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lks-lint
 
 lint-verilator:
 	verilator --lint-only -Wall -Wno-MULTITOP -I$(RTL_DIR) -F $(RTL_F) --top-module $(TOP)
@@ -39,11 +39,11 @@ lint-slang:
 	slang -q -I$(RTL_DIR) -F $(RTL_F) -F $(CHECKERS_F) -F $(COVER_F) --top $(TOP)
 
 # ELABORATION RULES
-elab:
+elab: lks-elab
 	$(call elab_check,$(TOP),$(RTL_F))
 
 # TESTS
-test: test-model test-unit test-top test-verilator
+test: test-model test-unit test-top test-verilator lks-test
 
 cases:
 	$(PYTHON) -m dv.model.build_cases --build $(CASES_BUILD)
@@ -197,7 +197,7 @@ mutants-draw:
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv/equiv.py --rtl $(RTL_DIR) --build $(BUILD)/mutants-equiv
 
-mutants:
+mutants: lks-mutants
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
