@@ -133,7 +133,7 @@ Limits of the model:
 Protocol models
 ---------------
 
-The release and rollback rules were model-checked in Murphi before the RTL of the store buffer and the recovery sequencer was written. There are two models in ``dv/lks/murphi``, both at the smallest size at which requests collide. ``make lks-model`` translates each with Rumur (Debian package ``rumur``), compiles the C with ``-O2 -mcx16``, runs it on two threads with a limit of five minutes, and fails on an invariant or assertion failure, a deadlock, a translation or compile error or a time-out. It runs outside CI.
+The release and rollback rules were model-checked in Murphi while the RTL of the store buffer and the recovery sequencer was being written. There are two models in ``dv/lks/murphi``, both at the smallest size at which requests collide. ``make lks-model`` translates each with Rumur (Debian package ``rumur``), compiles the C with ``-O2 -mcx16``, runs it on two threads with a limit of five minutes, and fails on an invariant or assertion failure, a deadlock, a translation or compile error or a time-out. It runs outside CI.
 
 The program is the same in both:
 

@@ -4,6 +4,8 @@ Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload proces
 
 Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners, with recovery and removal of the reset checked (`make pnr-top`), and no data corruption or hang is known. The open points are listed under Known issues.
 
+The repository also holds the first companion block, the lockstep and rollback controller for the scalar core pair (see Lockstep and rollback controller below).
+
 ```
                  issue port (insn, rs1, rs2, tag)                 response port
                           |                                             ^
@@ -46,6 +48,8 @@ Version 1.0. Every feature of the specification is built and tested at the top l
 - [doc/verification.rst](doc/verification.rst): the verification plan, invariants, proofs, coverage, targets and mutants.
 - [include/rgv_regs.h](include/rgv_regs.h): CSR numbers, fields and trap causes for software.
 - [tools/README.rst](tools/README.rst): which tool runs each step, and their versions.
+
+The lockstep controller has its own documents, listed in its section below.
 
 ## Running the checks
 
@@ -95,31 +99,29 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (292,077 cells, 49,015 flops) its worst slack is -517 ps, on the load-store unit's read pointer into the arbiter's undo-log limit. Before the reset timing was merged into the constraints, the same RTL gave -739 ps, and the RTL without the WAR-record vote and the in-flight table's parity gave -569 ps, so the report moves by a few hundred picoseconds with small changes of the constraints or the RTL. The paths from the WAR record copies keep over 500 ps and the checks into the fault over 1500 ps in both runs of this RTL (rows marked new below). Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The same report moved by up to 290 ps between runs of nearly the same RTL in earlier work, and the synthesis inside `make pnr-top` gave -308 ps and -133 ps on two runs one commit apart, and -159 ps in a later run of the RTL before the WAR-record vote. On this RTL it gave -168 ps.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (290,083 cells, 49,015 flops) its worst slack is -345 ps, on the load-store unit's element width into the arbiter's read selects. The same logic before the restructuring of the ALU, multiply and load-store files gave -517 ps, the RTL without the WAR-record vote and the in-flight table's parity -569 ps, and earlier runs of nearly the same RTL moved by up to 290 ps, so the report moves by a few hundred picoseconds with small changes of the RTL or the constraints. The paths from the WAR record copies keep over 570 ps and the checks into the fault over 1600 ps. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The synthesis inside `make pnr-top` gave -183 ps on this RTL.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
-| dispatch (DS) | -86 ps | issue port into the dispatch stage's legality |
-| dispatch from the in-flight table (new) | +28 ps | in-flight table into the arbiter's undo-log limit |
-| issue table fault (new) | +1554 ps | in-flight table into the registered fault |
-| grant (GR) | -517 ps | load-store read pointer into the arbiter's undo-log limit |
-| grant from arbiter state | -46 ps | reservations into the undo-log limit |
-| grant from scoreboard | +2 ps | scoreboard copies into the undo-log limit |
-| grant from ROB | -126 ps | ROB tail into the undo-log limit |
-| grant to units | +104 ps | reservations into the reduction unit's request |
-| grant from WAR records (new) | +518 ps | WAR record copies through the vote and `gr_wr_ok` into the undo-log limit |
-| WAR records (new) | +796 ps | multiply sequencer state into the WAR record copies |
-| read stage (RD) | +825 ps | |
-| ALU execute (EX) | -381 ps | load-store read pointer into the request of the next micro-op, through the grant |
-| ALU result (EX to WB) | -208 ps | ALU datapath |
-| multiply (EX1 to EX3) | -317 ps | load-store read pointer into the multiply pipeline, through the grant |
-| multiply datapath | -308 ps | multiply EX1 to EX2 |
-| reduction and permute | -342 ps | load-store read pointer into the reduction unit's request through the grant |
-| load-store | -245 ps | read pointer into the issue of the older load's writes |
-| write-back (WB) | +153 ps | |
-| write ports | +324 ps | |
-| scoreboard | +103 ps | dispatch-stage increment range into the scoreboard copies |
-| commit | +262 ps | |
+| dispatch (DS) | -93 ps | issue port into the dispatch stage's legality |
+| dispatch from the in-flight table | +84 ps | in-flight table into the arbiter's read selects |
+| issue table fault | +1607 ps | in-flight table into the registered fault |
+| grant (GR) | -345 ps | load-store element width into the arbiter's read selects |
+| grant from arbiter state | -34 ps | reservations into the read selects |
+| grant from scoreboard | +187 ps | scoreboard copies into the read selects |
+| grant from ROB | +12 ps | ROB tail into the read selects |
+| grant to units | -39 ps | reservations into the reduction unit's request |
+| grant from WAR records | +574 ps | WAR record copies through the vote into the read selects |
+| WAR records | +701 ps | ALU sequencer state into the WAR record copies |
+| read stage (RD) | +1116 ps | |
+| ALU execute (EX), and ALU result (EX to WB) | -303 ps | ALU datapath into the result |
+| multiply (EX1 to EX3), and its datapath | -273 ps | multiply EX1 to EX2 |
+| reduction and permute | -280 ps | load-store bank into the reduction unit's request through the grant |
+| load-store | -208 ps | element width into the address generator's product |
+| write-back (WB) | +434 ps | |
+| write ports | +326 ps | |
+| scoreboard | +31 ps | dispatch-stage destination into the scoreboard copies |
+| commit | +131 ps | |
 
 ### Layout
 
@@ -158,7 +160,7 @@ The layout also reports the worst setup path at the slow corner into each stage 
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On a layout of the RTL before the WAR-record vote, with the reset untimed, it took 18 minutes. It was not run on a layout of the present RTL. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the RTL before the WAR-record vote, with the reset timed, `make gate-reset` passes (control outputs known from X through reset), and on the one before it so did `make gate-test` (the smoke test, the first single-upset replay case, and every chained-pair and accumulate-chain replay case). Neither was run on a layout of the present RTL.
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 7 minutes. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) GATE_RADIATION_RESULT.
 
 ### Reset timing
 
@@ -168,7 +170,7 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 517 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 165.4 ps of setup slack at WC), and six layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those six.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 345 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 165.4 ps of setup slack at WC), and six layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those six.
 - Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 743 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
@@ -190,3 +192,97 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
 - Mutant M80 (index-read bound of the load-store unit) is waived on reasoning, because its equivalence proof on the whole unit did not finish within 600 s. The reason is in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded, and six rows of the second draw left the table when the chaining and load-store changes removed their lines; six rows drawn on the new RTL took their place.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
+
+## Lockstep and rollback controller
+
+The lockstep controller (`rgv_lks_top`, RTL in `rtl/lks`) is a companion block, usable without Raglan-VPU. It runs two identical RV32IM cores as one: the main core's requests reach memory, the shadow core gets every input of the main core D = 2 cycles later, and every output of the two is compared. On a difference both cores are restored from the controller's own protected copy of the last identically retired state, and no store of an instruction that did not retire identically in both cores ever reaches memory. It has its own file list (`rtl/lks/rgv_lks.f`), constraints (`syn/rgv_lks_top.sdc`), tests (`dv/lks`) and make targets (`lockstep.mk`), and builds and tests without Raglan-VPU's RTL.
+
+```
+  main core ----requests, retirement----+---------------------------> rgv_lks_axi --> AXI4 manager
+     ^                                  |                               ^   |            (32-bit)
+     | ready, responses, restore,       v                               |   v
+     | interrupts, I/O window     rgv_lks_delay (D) --> rgv_lks_cmp --> rgv_lks_stb (8 stores)
+     |                                                   ^    |   events      |
+     +--> rgv_lks_delay (D) --> shadow core -------------+    v               v
+                                                         rgv_lks_ckpt <-- rgv_lks_rec --> core resets,
+                                                         (golden state)   (stop, restore,    fatal_o
+                                                                          resume, epoch)
+                                          APB4 --> rgv_lks_regs --> irq_o
+```
+
+### Features
+
+- Time-shifted lockstep: the shadow core gets the main core's inputs, its reset release and its restore sequence D = 2 cycles late, so a difference is flagged D + 2 cycles after the main core presented it, in three compared groups (fetch, data, retirement).
+- Golden state (x1 to x31, nine machine CSRs, minstret and the next pc) in flip-flops with SECDED, written only from retirements compared equal in the current epoch, and scrubbed one word a cycle.
+- An 8-entry store buffer whose entries go pending, confirmed, committed, sent and freed. A rollback discards only pending and confirmed stores, so every golden store is written exactly once and in order. Loads and fetches look up the buffer beside the read and take forwarded data, or read again after a partial overlap.
+- An I/O window (base, mask and enable in registers, also given to both cores) whose reads are performed only after the shadow's request compared equal and every older store was written, at their byte address. A mismatch while an I/O read is open raises the fatal error instead of reading the device twice.
+- Recovery in 43 cycles from the flagged mismatch to the main core's first fetch: stop, drain of the reads on AXI, restore of 40 words, resume. A retry limit, a 2-bit epoch on every compared output, and fatal causes for the retry limit, uncorrectable words and a lost I/O read.
+- Voted control state (recovery sequencer, store-buffer states, read path, compare events, I/O window registers) and voted AR, AW and W payload registers, and parity or check bits on every word offered to the main core.
+- An APB4 register port with status, counters, the last mismatch, interrupts and a forced mismatch for self-test. The register header is `include/rgv_lks_regs.h`.
+
+### Documents
+
+- [doc/lockstep/interface.rst](doc/lockstep/interface.rst): ports, the core contract, timing, where requests meet, registers, reset, upset protection and test access.
+- [doc/lockstep/microarchitecture.rst](doc/lockstep/microarchitecture.rst): units and the signals between them, each unit, voted register layouts and the upset table.
+- [doc/lockstep/design_review.rst](doc/lockstep/design_review.rst): the review of the plan, the review of the specification and the protocol models' counterexamples, each with its fix and test.
+- [doc/lockstep/verification.rst](doc/lockstep/verification.rst): the core model, the protocol models, the reference model, the tests, the targets and the mutants.
+
+### Running its checks
+
+The CI command above runs the block's checks too: `make lint` includes `make lks-lint` (Verilator `-Wall` and slang, with and without the bound checkers), `make elab` includes `make lks-elab`, `make test` includes `make lks-test`, and `make mutants` includes `make lks-mutants`.
+
+- `make lks-test`: builds the rv32im test programs of `dv/lks/tests/cases`, checks the core model against QEMU's system emulator (qemu-system-riscv32 on its virt machine, machine mode, per-instruction logging) instruction by instruction, runs the models' own tests, the store buffer's unit test and the top-level test modules `dv/lks/tests/test_lks_*.py` (programs, memory, recovery, upsets, I/O, registers, reset, the review findings, random runs on fixed seeds and the targets) with the checkers bound. Tests listed in `dv/lks/tests/known_failures.txt` are reported without failing the run; the list is empty now.
+- `make lks-mutants`: the 30 deliberate test bugs of `dv/lks/mutants/mutants.tsv`, drawn on a recorded seed, each on a copy of the RTL against the test named in its row.
+- Outside CI: `make lks-model` (the release and rollback rules in Murphi, with Rumur from Debian) and `make lks-synth` (the whole block at the ASAP7 slow corner, per-stage worst paths before repair).
+
+The core model stands in for the cores, and three programs are not compared with the emulator: `misaligned` (the emulator performs misaligned accesses instead of trapping), and `io_traffic` and `irq_loop` (they use the testbench's I/O device). Coverage, proofs and layout of this block are not done yet.
+
+### Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Fetch or RAM load without a store-buffer hit: AR after acceptance, response after R | 1 and 1 cycle | 1 and 1 cycle | `make lks-test-top-targets` |
+| Forwarded load, acceptance to response | 2 cycles | 2 cycles | `make lks-test-top-targets` |
+| One fetch stream or one load stream, RAM answering in the cycle after AR | one request a cycle | 1.000 each | `make lks-test-top-targets` |
+| Fetches and loads together, AR handshakes a cycle | 1 | 1.000 | `make lks-test-top-targets` |
+| Stores accepted back to back until the buffer is full | one a cycle, 8 | 8 in 8 cycles | `make lks-test-top-targets` |
+| Detection after the main core's output | D + 2 = 4 cycles | 4 cycles (each group) | `make lks-test-top-targets` |
+| Flagged mismatch to the main core's first fetch after restore, RAM within 8 cycles | at most 64 cycles | 43 cycles (8 rollbacks) | `make lks-test-top-targets` |
+| Double-bit golden or store-buffer word found to the fatal error | at most 8 cycles | 0 cycles | `make lks-test-top-targets` |
+| Protocol models: states, run time | under 5 minutes each | 211,899 states in 4.6 s, 220,072 in 112 s | `make lks-model` |
+| Mutants killed or proved equivalent | every row, at most two waived | 29 killed, 1 proved equivalent, none waived | `make lks-mutants` |
+
+### Synthesis
+
+`make lks-synth` synthesizes the block for ASAP7 (RVT, slow corner) at 2500 ps with the port delays of `syn/rgv_lks_top.sdc`: 29,690 cells and 7,280 flops. The synthesis tool's estimate of the finished layout meets the clock with 9 ps to spare. Its path report before repair, with ideal clocks, misses by 236 ps, because the tool builds two register-to-register adders as slow ripple chains while its own estimate leaves room: the counters' precomputed next value (`u_regs`, -236 ps) and the held minstret increment into the encoded golden word (-146 ps). No layout of this block has been run, so 400 MHz is not shown.
+
+| Stage (endpoint registers) | Worst slack before repair | Path |
+| --- | --- | --- |
+| core resets | +2153 ps | |
+| delay to the shadow | +984 ps | forwarded word into the shadow's delay line |
+| delay to the compare | +1483 ps | core port into the main side's delay line |
+| compare inputs, shadow side | +1720 ps | shadow core port into the compare |
+| compare to result | +1385 ps | compare input registers into the registered result |
+| golden words | -146 ps | held minstret count through the 64-bit increment into minstreth |
+| event to golden words | +206 ps | voted compare event into the golden words |
+| store order to golden words | +633 ps | store-buffer state into the golden write enable |
+| minstret held count | +1124 ps | |
+| golden scrub | +881 ps | |
+| restore read | +927 ps | |
+| recovery state and rollback sources | +543 ps | read slots into the recovery sequencer |
+| interrupt lines | +1720 ps | |
+| store buffer | +133 ps | entry state into the scrub |
+| AXI manager | +172 ps | entry state into the AW payload |
+| registers | -236 ps | a counter's precomputed next value |
+
+### Known issues of the lockstep controller
+
+- The stage table of `make lks-synth` misses the clock before repair (see Synthesis), the design is not laid out, and no layout-level timing exists for the block.
+- Line and branch coverage, SymbiYosys proofs (store release order, exactly-once release, voted-copy repair, recovery within a bound) and the layout are not done for this block.
+- Upsets not caught by design, listed in the microarchitecture's upset table: the interrupt-line register (a spurious one-cycle interrupt to both cores), `RETRY_LIMIT`, `IRQ_ENABLE`, the counters and their precomputed next values, the status registers, the shadow's reset-delay chain (a reset of the shadow in mid-run, which a program reading mcycle turns into the fatal error), a registered parity check (a needless rollback), and a transient in the decoder between the store buffer's forwarding register and the core port. An upset that loses a request-acceptance count can hang both cores alike.
+- `test_lks_regs.every_register` fails with `SEED=2` (test seed 16338, cycle 419: a restore write or resume after the reference model raised the fatal error). The default seed passes, so it is not in the known-failure list, which does not depend on the seed.
+- The core model runs one instruction at a time and issues only loads ahead. Some modules (I/O, registers, review, targets and the directed findings programs) run it without random stalls.
+- The testbench's AXI monitor decides whether a read is an I/O load from the window as the testbench last wrote it, not from the window in force when the load was accepted.
+- Mutant M16 is proved equivalent only on `rgv_lks_ckpt`, assuming restore reads name one of the 41 golden words; the proof on the whole block did not finish.
+- The core model reuses Raglan-VPU's Python ELF loader and sparse memory (`dv/model/elf.py`, `memory.py`), which are testbench files, not RTL.
+- `rgv_lks_top.v` (725 lines) is past the 600-line guideline, nearly all of it ports and instance connections. The duplicates tool lists the two request-port instances in `rgv_lks_axi.v` (separate hardware from one module), the port lists repeated between the top and its units, and the bit-position function that `rgv_lks_secded_enc.v` and `rgv_lks_secded_fix.v` each carry.
