@@ -459,7 +459,7 @@ class LockstepModel:
             self.registers.count(SOURCE_COUNTER[code])
         if self.io_open_since is not None:
             flag.fatal = FATAL_IO_LOST
-        elif self.retry == self.retry_limit:
+        elif self.retry >= self.retry_limit:
             flag.fatal = FATAL_RETRY
         if flag.fatal is not None:
             self._fatal(flag.fatal, cycle)

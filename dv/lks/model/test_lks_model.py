@@ -225,6 +225,20 @@ def test_retry_limit_register():
     assert model.fatal == FATAL_RETRY and not model.rollbacks()
 
 
+def test_retry_limit_lowered_below_count():
+    model = LockstepModel(BOOT)
+    pair = Pair(model)
+    for attempt in range(2):
+        pair.run([retirement(BOOT)], corrupt={DELAY: shadow_change(rt_pc=0)})
+        model.resumed(pair.cycle)
+    assert model.retry == 2 and model.fatal is None
+    model.apb_write(pair.cycle, REG_RETRY_LIMIT, 1)
+    pair.run([retirement(BOOT)], corrupt={DELAY: shadow_change(rt_pc=0)})
+    assert model.fatal == FATAL_RETRY
+    assert len(model.rollbacks()) == 2
+    assert model.registers.values[REG_CNT_ROLLBACK] == 2
+
+
 def test_mismatch_with_io_read_open_is_fatal():
     model = LockstepModel(BOOT)
     pair = Pair(model)
