@@ -1,6 +1,6 @@
 import random
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import cocotb
 from cocotb.triggers import Event, RisingEdge, Timer
@@ -13,6 +13,7 @@ PAGE_BITS = 12
 PAGE_SIZE = 1 << PAGE_BITS
 MAX_READS = 8
 MAX_READS_PER_ID = 4
+REQUEST_HISTORY = 16       # accepted reads kept per ARID for the window of their acceptance cycle
 MAX_WRITES = 4
 RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 
@@ -417,6 +418,8 @@ class AxiMonitor:
         self.reset()
 
     def reset(self):
+        self.requests = {ID_FETCH: deque(), ID_DATA: deque()}   # (word address, Window) of accepted reads
+        self.offer_io = False      # the AR on offer is an I/O read
         self.reads = []
         self.outstanding = {ID_FETCH: deque(), ID_DATA: deque()}
         self.stores = []
@@ -429,6 +432,23 @@ class AxiMonitor:
         self.ar_offers = []
         self.ar_offered = []       # (cycle, ARID, ARADDR) of each first cycle on AR
         self.r_cycles = []
+
+    def accepted(self, arid, addr, window):
+        """A read request taken from the main core, with the window of its acceptance cycle."""
+        queue = self.requests[arid]
+        queue.append((addr & ~3, replace(window)))
+        if len(queue) > REQUEST_HISTORY:
+            queue.popleft()
+
+    def _classify(self, arid, addr):
+        # A read is an I/O read by the window of its request's acceptance cycle, which a write
+        # of the window registers may have changed before the read reaches AR.
+        queue = self.requests.get(arid, ())
+        for index, (word, window) in enumerate(queue):
+            if word == addr & ~3:
+                del queue[index]
+                return window.contains(addr)
+        return self.window.contains(addr)
 
     def _value(self, name):
         value = getattr(self.dut, name).value
@@ -497,7 +517,7 @@ class AxiMonitor:
     def _check_read_beat(self, cycle, fields):
         # an I/O load goes out at its lowest enabled byte with the size of its enabled bytes
         size, addr = fields["size"], fields["addr"]
-        narrow = fields["id"] == ID_DATA and size in (0, 1) and self.window.contains(addr)
+        narrow = fields["id"] == ID_DATA and size in (0, 1) and self.offer_io
         if fields["len"] != 0 or fields["burst"] != 1 or size not in (0, 1, 2) or addr & ((1 << size) - 1) \
                 or (size != 2 and not narrow):
             self.fail(f"cycle {cycle}: AR is not a single beat of an aligned word, or of an aligned byte or "
@@ -508,7 +528,7 @@ class AxiMonitor:
         expected_prot = {ID_FETCH: PROT_FETCH, ID_DATA: PROT_DATA}[fields["id"]]
         if fields["prot"] != expected_prot:
             self.fail(f"cycle {cycle}: ARPROT {fields['prot']:#o} with ARID {fields['id']}")
-        read = Read(cycle, fields["id"], fields["addr"], self.window.contains(fields["addr"]), fields["size"])
+        read = Read(cycle, fields["id"], fields["addr"], self.offer_io, fields["size"])
         self.reads.append(read)
         self.ar_cycles.append(cycle)
         queue = self.outstanding[read.id]
@@ -522,7 +542,8 @@ class AxiMonitor:
         # an I/O read is open from its first cycle on AR, since ARVALID cannot be taken back
         self.ar_offers.append(cycle)
         self.ar_offered.append((cycle, arid, addr))
-        if self.window.contains(addr):
+        self.offer_io = self._classify(arid, addr)
+        if self.offer_io:
             if self.on_io_read is not None:
                 self.on_io_read(cycle, addr)
             for check in self.on_io_read_checks:

@@ -12,7 +12,7 @@ from ..model import lks_model as ref
 from ..model.isa import load_program
 from . import access
 from .apb import ApbDriver
-from .axi_ram import AxiMonitor, AxiRam, DirectRam
+from .axi_ram import ID_DATA, ID_FETCH, AxiMonitor, AxiRam, DirectRam
 from .reference import run_reference
 
 CLOCK_PERIOD_NS = 2.5
@@ -81,6 +81,14 @@ class Side:
                                     for name, value in values.items()})
         return values
 
+    def io_window(self):
+        """(enabled, base, mask) on this core's I/O window ports."""
+        values = [self.port(name).value for name in ("io_en_o", "io_base_o", "io_mask_o")]
+        if not all(value.is_resolvable for value in values):
+            self.env.fail(f"{self.prefix} core I/O window ports not resolvable: {values}")
+        enabled, base, mask = (int(value) for value in values)
+        return bool(enabled), base, mask
+
     def drive(self, outputs):
         self.driven = outputs
         for name in OUTPUT_FIELDS:
@@ -117,7 +125,6 @@ class LksEnv:
         self.apb.on_complete = self._apb_complete
         self.main = Side(self, "main")
         self.shadow = Side(self, "shadow")
-        self.io_window = (0, 0, False)   # for the core models, as CTRL, IO_BASE and IO_MASK
 
         self.cycle = 0
         self.in_reset = True
@@ -200,7 +207,6 @@ class LksEnv:
         self.expect_restart_at = None
         self.booting = True
         self.ram.window.enabled = False
-        self.io_window = (0, 0, False)
         for side in (self.main, self.shadow):
             side.drive(ref.CoreOutputs())
             side.next = None
@@ -311,6 +317,15 @@ class LksEnv:
         # RESTART, RESTORE AND RESUME
         self._check_restore(cycle, main_values)
 
+        # READS TAKEN WITH THE WINDOW OF THEIR CYCLE
+        window = self.ram.window
+        window.enabled, window.base, window.mask = main.io_window()
+        main_out = main.driven
+        if main_out is not None and main_out.ireq_valid and main_values["ireq_ready"]:
+            self.monitor.accepted(ID_FETCH, main_out.ireq_addr, window)
+        if main_out is not None and main_out.dreq_valid and not main_out.dreq_we and main_values["dreq_ready"]:
+            self.monitor.accepted(ID_DATA, main_out.dreq_addr, window)
+
         # APB, AXI AND THE REFERENCE MODEL
         self.io_read_now = False
         irq_expected = self.model.irq()     # registers of this cycle show the events and writes up to the last
@@ -318,7 +333,6 @@ class LksEnv:
         self.monitor.sample(cycle, in_reset=False)
         if self.check_golden_at == cycle or (self.golden_every_cycle and self.resumes):
             self._compare_golden(cycle)
-        main_out = main.driven
         shadow_out = shadow.driven
         flags = len(self.model.flags)
         fatal = self.model.fatal
@@ -339,6 +353,10 @@ class LksEnv:
             if side.core is None:
                 side.next = None
                 continue
+            set_window = getattr(side.core, "set_io_window", None)
+            if set_window is not None:
+                enabled, base, mask = side.io_window()
+                set_window(base, mask, enabled)
             side.next = side.core.cycle(side.inputs)
 
         if main_out.rt_valid or self.model.fatal is not None:
@@ -352,8 +370,7 @@ class LksEnv:
     def _new_core(self):
         if self.core_factory is not None:
             return self.core_factory()
-        base, mask, enabled = self.io_window
-        return CoreModel(seed=self.seed, timing=self.timing, io_base=base, io_mask=mask, io_enable=enabled)
+        return CoreModel(seed=self.seed, timing=self.timing)
 
     def _check_restore(self, cycle, values):
         restart = values["rs_restart"]
@@ -472,25 +489,11 @@ class LksEnv:
             if access.slverr != error:
                 self.fail(f"cycle {access.end}: PSLVERR {int(access.slverr)} on a write of {access.addr:#05x}, "
                           f"expected {int(error)}")
-            if not error:
-                self._configure(access.addr)
         else:
             known = access.addr in ref.REGISTER_MAP
             if access.slverr != (not known):
                 self.fail(f"cycle {access.end}: PSLVERR {int(access.slverr)} on a read of {access.addr:#05x}")
             access.expected = self.model.register(access.addr) if known else None
-
-    def _configure(self, addr):
-        values = self.model.registers.values
-        if addr in (ref.REG_CTRL, ref.REG_IO_BASE, ref.REG_IO_MASK):
-            window = self.ram.window
-            window.base = values[ref.REG_IO_BASE]
-            window.mask = values[ref.REG_IO_MASK]
-            window.enabled = bool(values[ref.REG_CTRL] & 2)
-            self.io_window = (window.base, window.mask, window.enabled)
-            for side in (self.main, self.shadow):
-                if side.core is not None:
-                    side.core.io_base, side.core.io_mask, side.core.io_enable = self.io_window
 
     def _retired(self, cycle, record, golden):
         if record.rt_store and self.model.committed and self.model.committed[-1].addr == FINISHER \
