@@ -309,7 +309,7 @@ Two points that the specification left open were settled in it, in a commit of t
 Testbench
 ---------
 
-The testbench is in ``dv/lks/tb``. In each cycle it samples the controller's outputs to both cores, steps both core models and the reference model, and drives the cores' next outputs gated by that cycle's ``rs_restart_o``. It checks in every cycle:
+The testbench is in ``dv/lks/tb``. In each cycle it samples the controller's outputs to both cores, steps both core models and the reference model, and drives the cores' next outputs gated by that cycle's ``rs_restart_o``. Each core model takes its I/O window from its own ``io_en_o``, ``io_base_o`` and ``io_mask_o`` in every cycle, like its other inputs. The AXI monitor takes a read as an I/O read by the main core's window in the cycle its request was accepted, and tells the reference model so in the read's first cycle on AR. The testbench checks in every cycle:
 
 - the shadow core's inputs equal the main core's of D cycles before, every bit;
 - the main core's interrupt outputs follow the interrupt inputs one cycle later while running and are low otherwise, and the core ports are not ready while the controller is not running;
@@ -419,7 +419,7 @@ Top-level tests
 Results
 ~~~~~~~
 
-Every top-level module was run on SEED 1 and SEED 2 by ``make lks-test-top`` on the RTL of the branch as it stood, and random and memory again after the last changes to the core model and to the memory tests.
+The top-level modules were run on SEED 1 and SEED 2 by ``make lks-test-top-<module>`` after the testbench took the I/O window from the core ports. Smoke, regs and the SEED 2 programs run used the first form of that change, which differed from the final one only for the scripted cores of other tests. The rows marked not run had not finished when these notes were written.
 
 .. list-table::
    :header-rows: 1
@@ -428,16 +428,20 @@ Every top-level module was run on SEED 1 and SEED 2 by ``make lks-test-top`` on 
      - Tests
      - SEED 1
      - SEED 2
-   * - smoke, programs, memory, recovery, upsets, io, reset, review, random, targets, findings
-     - 2, 17, 13, 33, 31, 7, 4, 9, 8, 13, 45
+   * - smoke, regs, io, findings, upsets, targets, recovery, memory, reset
+     - 2, 2, 7, 45, 31, 13, 33, 13, 4
      - all pass
      - all pass
-   * - regs
-     - 2
+   * - programs
+     - 17
+     - not run
      - all pass
-     - ``every_register`` fails
+   * - review, random
+     - 9, 8
+     - not run
+     - not run
 
-On SEED 2 ``every_register`` (test seed 16338) sees a restore write or resume in cycle 419 after the reference model has raised the fatal error. The cause is not yet known, and it fails the same way with the stall draws of the older core model. It is not in the known-failure list, because the list does not depend on the seed and the test passes on SEED 1.
+``every_register`` failed on SEED 2 (test seed 16338) with a restore after the reference model's fatal error. The testbench had handed a new window to both core models and to the AXI monitor in the cycle of the ``CTRL`` write, while the specification gives it to the main core in the next cycle and to the shadow D cycles later. The shadow model refused a fetch that the main core presented, and the monitor took a fetch accepted before the change as an I/O read, so the reference model expected the I/O read lost error where the design rolled back. It passes on both seeds with the window taken from the ports. The pytest tests of ``dv/lks/model`` pass, 205 of them, among them the retry-limit case where ``RETRY_LIMIT`` is lowered below the retry count.
 
 Targets
 -------
@@ -569,8 +573,7 @@ Known issues
 Tests that fail on the design as it stands are listed in ``dv/lks/tests/known_failures.txt`` with their case, and the judge reports them without failing the run. Weaknesses of the top-level tests:
 
 - The I/O, registers, review and targets modules still run their upsets and directed cases without random stalls, as do the directed findings programs, whose cycle plans depend on fixed timing.
-- The monitor takes an AR as an I/O load by the I/O window as the testbench last wrote it, not by the window of the load's acceptance cycle, so a narrow read of a load accepted just before a write that moves the window would be refused.
-- ``test_lks_regs.every_register`` fails on SEED 2 with a restore after the reference model's fatal error (see Results), and is not yet explained.
+- The monitor finds the acceptance cycle of a read by its word address among the last 16 reads the main core handed over with the same ARID. A read with no such request is judged by the window of its AR cycle, and a flushed request to the same word as a later one can lend it its window.
 - ``voted_group_upset`` judges the outputs only in the cycle of each flip. Later cycles are judged through the reference model, the golden words and the end checks, not against a run without the flips.
 - The RW0 counters are not driven to saturation, which would take 2^32 events. Saturation is checked in the reference model's tests only.
 - cocotbext-axi's RAM model answers at the earliest two cycles after AR, and it returns R and B in order, so reads of the two IDs are never reordered. The cycle-exact subordinate answers in the cycle after AR but is used only for the figures.
