@@ -53,7 +53,7 @@ The lockstep controller has its own documents, listed in its section below.
 
 ## Running the checks
 
-`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 25 minutes on an eight-core machine from a fresh clone with an empty HOME:
+`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 40 minutes on an eight-core machine shared with other work, from a fresh clone with an empty HOME:
 
 ```
 make -j"$(nproc)" lint test elab formal mutants coverage
@@ -160,7 +160,7 @@ The layout also reports the worst setup path at the slow corner into each stage 
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 7 minutes. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) GATE_RADIATION_RESULT.
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 7 minutes. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) pass too, 8 of 8.
 
 ### Reset timing
 
@@ -280,9 +280,8 @@ The core model stands in for the cores, and three programs are not compared with
 - The stage table of `make lks-synth` misses the clock before repair (see Synthesis), the design is not laid out, and no layout-level timing exists for the block.
 - Line and branch coverage, SymbiYosys proofs (store release order, exactly-once release, voted-copy repair, recovery within a bound) and the layout are not done for this block.
 - Upsets not caught by design, listed in the microarchitecture's upset table: the interrupt-line register (a spurious one-cycle interrupt to both cores), `RETRY_LIMIT`, `IRQ_ENABLE`, the counters and their precomputed next values, the status registers, the shadow's reset-delay chain (a reset of the shadow in mid-run, which a program reading mcycle turns into the fatal error), a registered parity check (a needless rollback), and a transient in the decoder between the store buffer's forwarding register and the core port. An upset that loses a request-acceptance count can hang both cores alike.
-- `test_lks_regs.every_register` fails with `SEED=2` (test seed 16338, cycle 419: a restore write or resume after the reference model raised the fatal error). The default seed passes, so it is not in the known-failure list, which does not depend on the seed.
 - The core model runs one instruction at a time and issues only loads ahead. Some modules (I/O, registers, review, targets and the directed findings programs) run it without random stalls.
-- The testbench's AXI monitor decides whether a read is an I/O load from the window as the testbench last wrote it, not from the window in force when the load was accepted.
+- The testbench's AXI monitor finds a read's acceptance cycle, and so the I/O window that classifies it, by its word address among the last 16 accepted reads of its ID. A read with no matching request is judged by the window of its AR cycle.
 - Mutant M16 is proved equivalent only on `rgv_lks_ckpt`, assuming restore reads name one of the 41 golden words; the proof on the whole block did not finish.
 - The core model reuses Raglan-VPU's Python ELF loader and sparse memory (`dv/model/elf.py`, `memory.py`), which are testbench files, not RTL.
 - `rgv_lks_top.v` (725 lines) is past the 600-line guideline, nearly all of it ports and instance connections. The duplicates tool lists the two request-port instances in `rgv_lks_axi.v` (separate hardware from one module), the port lists repeated between the top and its units, and the bit-position function that `rgv_lks_secded_enc.v` and `rgv_lks_secded_fix.v` each carry.
