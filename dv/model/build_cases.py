@@ -15,46 +15,61 @@ class BuildError(Exception):
     pass
 
 
-def case_sources():
-    return sorted(path for path in CASES.iterdir()
-                  if path.suffix in (".S", ".c") and path.name != STARTUP)
+class CaseSet:
+    """The test programs of one folder, each linked with the folder's startup code and script."""
 
+    def __init__(self, cases, flags, name):
+        self.cases = Path(cases)
+        self.flags = list(flags)
+        self.name = name
 
-def build_case(source, build_dir):
-    build_dir = Path(build_dir)
-    build_dir.mkdir(parents=True, exist_ok=True)
-    output = build_dir / (Path(source).stem + ".elf")
-    command = [COMPILER, *FLAGS, "-T", str(CASES / "link.ld"), "-I", str(CASES),
-               str(CASES / STARTUP), str(source), "-o", str(output)]
-    try:
-        result = subprocess.run(command, check=False, capture_output=True, text=True, timeout=120)
-    except (OSError, subprocess.TimeoutExpired) as error:
-        raise BuildError(f"{Path(source).name}: {error}") from error
-    if result.returncode != 0:
-        raise BuildError(f"{Path(source).name}:\n{result.stderr}")
-    return output
+    def sources(self):
+        return sorted(path for path in self.cases.iterdir()
+                      if path.suffix in (".S", ".c") and path.name != STARTUP)
 
-
-def build_all(build_dir):
-    built, failures = {}, {}
-    for source in case_sources():
+    def build(self, source, build_dir):
+        build_dir = Path(build_dir)
+        build_dir.mkdir(parents=True, exist_ok=True)
+        output = build_dir / (Path(source).stem + ".elf")
+        command = [COMPILER, *self.flags, "-T", str(self.cases / "link.ld"), "-I", str(self.cases),
+                   str(self.cases / STARTUP), str(source), "-o", str(output)]
         try:
-            built[source.stem] = build_case(source, build_dir)
-        except BuildError as error:
-            failures[source.stem] = str(error)
-    return built, failures
+            result = subprocess.run(command, check=False, capture_output=True, text=True, timeout=120)
+        except (OSError, subprocess.TimeoutExpired) as error:
+            raise BuildError(f"{Path(source).name}: {error}") from error
+        if result.returncode != 0:
+            raise BuildError(f"{Path(source).name}:\n{result.stderr}")
+        return output
+
+    def build_all(self, build_dir):
+        built, failures = {}, {}
+        for source in self.sources():
+            try:
+                built[source.stem] = self.build(source, build_dir)
+            except BuildError as error:
+                failures[source.stem] = str(error)
+        return built, failures
+
+    def main(self, default_build):
+        parser = argparse.ArgumentParser(description=f"Build the {self.name} test programs.")
+        parser.add_argument("--build", default=str(default_build))
+        args = parser.parse_args()
+        built, failures = self.build_all(args.build)
+        for name, path in built.items():
+            print(f"built {name}: {path}")
+        for name, message in failures.items():
+            print(f"FAILED {name}: {message}")
+        return 1 if failures or not built else 0
+
+
+PROGRAMS = CaseSet(CASES, FLAGS, "vector")
+case_sources = PROGRAMS.sources
+build_case = PROGRAMS.build
+build_all = PROGRAMS.build_all
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Build the vector test programs.")
-    parser.add_argument("--build", default=str(DEFAULT_BUILD))
-    args = parser.parse_args()
-    built, failures = build_all(args.build)
-    for name, path in built.items():
-        print(f"built {name}: {path}")
-    for name, message in failures.items():
-        print(f"FAILED {name}: {message}")
-    return 1 if failures or not built else 0
+    return PROGRAMS.main(DEFAULT_BUILD)
 
 
 if __name__ == "__main__":
