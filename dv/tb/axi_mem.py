@@ -4,13 +4,14 @@ from dataclasses import dataclass, field
 from functools import cached_property
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
 
 from model.memory import PAGE_SIZE, SparseMemory
 from model.rvv_model import CAUSE_ILLEGAL, decode
+from tb.axi_ports import ByteView, DelayedResponses
 
 BEAT_BYTES = 16
 MAX_READS = 8
@@ -770,23 +771,9 @@ class AxiMonitor:
 
 # SUBORDINATE
 
-class _ReadPort(AxiRamRead):
-    def __init__(self, owner, bus, clock, reset, mem):
-        self.owner = owner
-        self.delayed = deque()
-        self.wake = Event()
-        self._respond_cr = None
-        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
-
-    def _handle_reset(self, state):
-        super()._handle_reset(state)
-        if state:
-            if self._respond_cr is not None:
-                self._respond_cr.cancel()
-                self._respond_cr = None
-            self.delayed.clear()
-        elif self._respond_cr is None:
-            self._respond_cr = cocotb.start_soon(self._respond())
+class _ReadPort(DelayedResponses, AxiRamRead):
+    def _response_channel(self):
+        return self.r_channel
 
     async def _process_read(self):
         while True:
@@ -802,38 +789,12 @@ class _ReadPort(AxiRamRead):
             else:
                 r.rresp = AxiResp.OKAY
                 r.rdata = int.from_bytes(self.read(address & ~(BEAT_BYTES - 1), BEAT_BYTES), "little")
-            self.delayed.append((self.owner.edges + self.owner.latency(), r))
-            self.wake.set()
-
-    async def _respond(self):
-        while True:
-            while not self.delayed:
-                self.wake.clear()
-                await self.wake.wait()
-            due, r = self.delayed[0]
-            while self.owner.edges < due:
-                await RisingEdge(self.clock)
-            self.delayed.popleft()
-            await self.r_channel.send(r)
+            self._hold(r)
 
 
-class _WritePort(AxiRamWrite):
-    def __init__(self, owner, bus, clock, reset, mem):
-        self.owner = owner
-        self.delayed = deque()
-        self.wake = Event()
-        self._respond_cr = None
-        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
-
-    def _handle_reset(self, state):
-        super()._handle_reset(state)
-        if state:
-            if self._respond_cr is not None:
-                self._respond_cr.cancel()
-                self._respond_cr = None
-            self.delayed.clear()
-        elif self._respond_cr is None:
-            self._respond_cr = cocotb.start_soon(self._respond())
+class _WritePort(DelayedResponses, AxiRamWrite):
+    def _response_channel(self):
+        return self.b_channel
 
     async def _process_write(self):
         while True:
@@ -853,35 +814,7 @@ class _WritePort(AxiRamWrite):
                 for lane in range(BEAT_BYTES):
                     if strobe >> lane & 1:
                         self.write(base + lane, data[lane:lane + 1])
-            self.delayed.append((self.owner.edges + self.owner.latency(write=True), b))
-            self.wake.set()
-
-    async def _respond(self):
-        while True:
-            while not self.delayed:
-                self.wake.clear()
-                await self.wake.wait()
-            due, b = self.delayed[0]
-            while self.owner.edges < due:
-                await RisingEdge(self.clock)
-            self.delayed.popleft()
-            await self.b_channel.send(b)
-
-
-class _ByteView:
-    """The slice interface that cocotbext-axi's Memory expects, over a SparseMemory."""
-
-    def __init__(self, memory):
-        self.memory = memory
-
-    def __len__(self):
-        return 1 << 32
-
-    def __getitem__(self, key):
-        return self.memory.read(key.start, key.stop - key.start)
-
-    def __setitem__(self, key, data):
-        self.memory.write(key.start, bytes(data))
+            self._hold(b, write=True)
 
 
 class _ScalarPort:
@@ -928,7 +861,7 @@ class AxiMemory:
         """Starts the RAM on the ports with the current image; call with the block in reset."""
         self.copy_reference()
         bus = AxiBus.from_prefix(self.dut, "m_axi")
-        view = _ByteView(self.system)
+        view = ByteView(self.system)
         self.write_port = _WritePort(self, bus.write, self.dut.clk_i, self.dut.rst_ni, view)
         self.read_port = _ReadPort(self, bus.read, self.dut.clk_i, self.dut.rst_ni, view)
         for port in (self.write_port, self.read_port):

@@ -3,14 +3,18 @@ from collections import deque
 from dataclasses import dataclass, replace
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge, Timer
+from cocotb.triggers import RisingEdge, Timer
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
 
+from dv.tb.axi_ports import ByteView, DelayedResponses
+
+from dv.model import memory as model_memory
+
 WORD_BYTES = 4
-PAGE_BITS = 12
-PAGE_SIZE = 1 << PAGE_BITS
+PAGE_BITS = model_memory.PAGE_BITS
+PAGE_SIZE = model_memory.PAGE_SIZE
 MAX_READS = 8
 MAX_READS_PER_ID = 4
 REQUEST_HISTORY = 16       # accepted reads kept per ARID for the window of their acceptance cycle
@@ -41,25 +45,8 @@ def _pauses(rng, rate):
 
 # MEMORY CONTENTS
 
-class SparseMemory:
-    """Byte memory over the 32-bit address space; unwritten bytes read as zero."""
-
-    def __init__(self):
-        self.pages = {}
-
-    def read(self, addr, count):
-        out = bytearray()
-        for offset in range(count):
-            byte = (addr + offset) & 0xFFFFFFFF
-            page = self.pages.get(byte >> PAGE_BITS)
-            out.append(page[byte & (PAGE_SIZE - 1)] if page is not None else 0)
-        return bytes(out)
-
-    def write(self, addr, data):
-        for offset, value in enumerate(bytes(data)):
-            byte = (addr + offset) & 0xFFFFFFFF
-            page = self.pages.setdefault(byte >> PAGE_BITS, bytearray(PAGE_SIZE))
-            page[byte & (PAGE_SIZE - 1)] = value
+class SparseMemory(model_memory.SparseMemory):
+    """The model's byte memory, with word access and the comparisons the testbench needs."""
 
     def read_word(self, addr):
         return int.from_bytes(self.read(addr & ~3, 4), "little")
@@ -90,22 +77,6 @@ class SparseMemory:
                     if len(found) >= limit:
                         return found
         return found
-
-
-class _ByteView:
-    """The slice interface that cocotbext-axi's Memory expects, over a SparseMemory."""
-
-    def __init__(self, memory):
-        self.memory = memory
-
-    def __len__(self):
-        return 1 << 32
-
-    def __getitem__(self, key):
-        return self.memory.read(key.start, key.stop - key.start)
-
-    def __setitem__(self, key, data):
-        self.memory.write(key.start, bytes(data))
 
 
 # I/O DEVICE
@@ -174,23 +145,9 @@ class Window:
 
 # SUBORDINATE
 
-class _ReadPort(AxiRamRead):
-    def __init__(self, owner, bus, clock, reset, mem):
-        self.owner = owner
-        self.delayed = deque()
-        self.wake = Event()
-        self._respond_cr = None
-        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
-
-    def _handle_reset(self, state):
-        super()._handle_reset(state)
-        if state:
-            if self._respond_cr is not None:
-                self._respond_cr.cancel()
-                self._respond_cr = None
-            self.delayed.clear()
-        elif self._respond_cr is None:
-            self._respond_cr = cocotb.start_soon(self._respond())
+class _ReadPort(DelayedResponses, AxiRamRead):
+    def _response_channel(self):
+        return self.r_channel
 
     async def _process_read(self):
         while True:
@@ -199,38 +156,12 @@ class _ReadPort(AxiRamRead):
             r.rid = int(ar.arid)
             r.rlast = 1
             r.rresp, r.rdata = self.owner.read(int(ar.araddr))
-            self.delayed.append((self.owner.edges + self.owner.latency(), r))
-            self.wake.set()
-
-    async def _respond(self):
-        while True:
-            while not self.delayed:
-                self.wake.clear()
-                await self.wake.wait()
-            due, r = self.delayed[0]
-            while self.owner.edges < due:
-                await RisingEdge(self.clock)
-            self.delayed.popleft()
-            await self.r_channel.send(r)
+            self._hold(r)
 
 
-class _WritePort(AxiRamWrite):
-    def __init__(self, owner, bus, clock, reset, mem):
-        self.owner = owner
-        self.delayed = deque()
-        self.wake = Event()
-        self._respond_cr = None
-        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
-
-    def _handle_reset(self, state):
-        super()._handle_reset(state)
-        if state:
-            if self._respond_cr is not None:
-                self._respond_cr.cancel()
-                self._respond_cr = None
-            self.delayed.clear()
-        elif self._respond_cr is None:
-            self._respond_cr = cocotb.start_soon(self._respond())
+class _WritePort(DelayedResponses, AxiRamWrite):
+    def _response_channel(self):
+        return self.b_channel
 
     async def _process_write(self):
         while True:
@@ -239,19 +170,7 @@ class _WritePort(AxiRamWrite):
             b = self.b_channel._transaction_obj()
             b.bid = int(aw.awid)
             b.bresp = self.owner.write(int(aw.awaddr), int(w.wdata), int(w.wstrb))
-            self.delayed.append((self.owner.edges + self.owner.latency(write=True), b))
-            self.wake.set()
-
-    async def _respond(self):
-        while True:
-            while not self.delayed:
-                self.wake.clear()
-                await self.wake.wait()
-            due, b = self.delayed[0]
-            while self.owner.edges < due:
-                await RisingEdge(self.clock)
-            self.delayed.popleft()
-            await self.b_channel.send(b)
+            self._hold(b, write=True)
 
 
 class AxiRam:
@@ -278,7 +197,7 @@ class AxiRam:
     def attach(self):
         """Starts the subordinate; call with the block in reset."""
         bus = AxiBus.from_prefix(self.dut, "m_axi")
-        view = _ByteView(self.memory)
+        view = ByteView(self.memory)
         self.write_port = _WritePort(self, bus.write, self.dut.clk_i, self.dut.rst_ni, view)
         self.read_port = _ReadPort(self, bus.read, self.dut.clk_i, self.dut.rst_ni, view)
         for port in (self.write_port, self.read_port):
