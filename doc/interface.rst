@@ -78,7 +78,7 @@ Ports
    * - ``busy_o``
      - out
      - 1
-     - an accepted instruction has no response yet
+     - an accepted instruction has not had its response taken (instructions that a trap discards do not count)
    * - ``m_axi_*``
      - 
      - 
@@ -117,7 +117,7 @@ The scalar core writes the response data to rd for instructions that have a scal
 Responses
 ---------
 
-Every accepted instruction gets exactly one response, and responses come in the order in which instructions were accepted. The one exception is a trap: every instruction accepted after a trapping instruction is discarded and gets no response. The scalar core must send those instructions again after it has handled the trap. A response carries the tag that came with its instruction.
+Every accepted instruction gets exactly one response, and responses come in the order in which instructions were accepted. The one exception is a trap: every instruction accepted after a trapping instruction is discarded and gets no response. ``issue_ready_o`` is low in every cycle in which a trap response is offered, so a trap discards exactly the instructions accepted after the trapping instruction and before its trap response. The scalar core must send those instructions again after it has handled the trap. A response carries the tag that came with its instruction.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +171,7 @@ A trap is precise. When the response with ``resp_trap_o`` set is offered, every 
      - the element's index
    * - 24
      - register file uncorrectable error
-     - the bad word: bits 11:5 the element group address (register times 4 plus element group), bits 1:0 the lane
+     - the bad word: bits 11:5 the element group address (register times 4 plus element group e, which holds bytes 16e to 16e+15 of the register), bits 1:0 the lane (lane L holds bytes 4L to 4L+3 of the element group)
      - first unwritten element of the oldest instruction
    * - 25
      - control state uncorrectable error
@@ -280,7 +280,7 @@ Ordering
 
 The results of a sequence of accepted instructions are those of executing them one at a time in the order accepted. The block overlaps them internally, but no overlap is visible at the ports, except in the following points, where the order is free:
 
-- Loads may read memory before older instructions have completed, and before older loads have returned. A load reads nothing until every older store has sent each of its writes once. After that a younger load may read while the store's write responses, and the resolution of its failed writes, are still due. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block.
+- Loads may read memory before older instructions have completed, and before older loads have returned. A load reads nothing until every older store has sent each of its writes once. After that a younger load may read while the store's write responses, and the resolution of its failed writes, are still due. A read is never offered while an older store has an unanswered write, or a failed write not yet resolved, to any byte of the same aligned 16-byte block. A failed write is resolved once its bytes have been written again and answered OKAY, or once the store has met its faulting element (a retry, or a strided or indexed write, answered with an error), because the store will then trap and discard every younger load.
 - A store and a younger memory instruction complete in either order.
 - A read that is offered on AR when a trap discards its instruction, or when its own instruction traps, stays offered until it is accepted, as AXI4 requires. It can therefore be accepted after the trap response, and its data is dropped. A read of such an instruction is offered for the first time no later than the cycle of the trap response.
 - The writes of one store may complete in any order. A store that takes an access fault at element i may already have written some elements above i. A store that traps at element i, for an access fault or an uncorrectable register-file error, may already have written some bytes of element i itself when the element lies at an address that is not a multiple of its width (a unit-stride store at an unaligned base), because its bytes in the earlier beat may have been sent. Restarting at vstart i writes them again with the same data, which RVV 1.0 allows.
@@ -292,9 +292,9 @@ Unit-stride accesses use aligned 16-byte beats, with ``AxSIZE`` 4 and ``WSTRB`` 
 
 An error response on a unit-stride beat is resolved to the element:
 
-- Once the error response has arrived, no further transaction of the access is issued until every transaction of it already on the bus has been answered. A write that has not been offered on AW is withdrawn.
+- Once the error response has arrived, a store issues no further transaction of the access until every transaction of it already on the bus has been answered, and a write that has not been offered on AW is withdrawn. A load sees the error response one cycle late, so it can still offer up to two reads, formed in the cycle of the error response and the next. They are answered like the reads on the bus, before anything else of the load is issued.
 - Then the active elements with bytes in the failed beat are retried alone, in increasing element order, each over its bytes in that beat only. An element whose address is a multiple of its width lies in one beat and is retried with one transaction of its width (``AxSIZE`` the element width, the element's address). An element at an address that is not a multiple of its width (the base is not a multiple of the EEW) is retried with one transaction per byte (``AxSIZE`` 0), over its bytes in the failed beat. No retry reads or writes a byte outside its element. Bytes of an element in other beats are not retried, and a store writes each retried byte with the element's data.
-- The first retry that ends in an error names the faulting element: cause 5 (load) or 7 (store), tval the element's address (the address of its first byte, which may lie in the beat before the failed one) and vstart its index. A retry of a later element that was already on the bus may still be performed.
+- The first retry that ends in an error names the faulting element: cause 5 (load) or 7 (store), tval the element's address (the address of its first byte, which may lie in the beat before the failed one) and vstart its index. A retry of a later element that was already on the bus may still be performed. A load can still offer up to two more reads after such a retry, formed in the cycle of its error response and the next.
 - If no retry ends in an error (the failed bytes belong to no active element), the access continues with the next beat. A beat that was on the bus when the error arrived and was answered OKAY is not sent again. A load reads such a beat again only if its data could not be held while the failed beat was resolved (the load buffer holds 8 element groups). A beat that was answered with an error is sent again and resolved in the same way.
 - A store whose error response arrives after its last write was sent is resolved by the same rules. Every write of it on the bus is answered first. Its failed beats are then taken in the order they were sent, each resolved by element retries as above, and a failed beat after the first is sent again whole before its elements are retried. Strided and indexed elements are single transactions, so the first failed one is the faulting element. Nothing else of the store is sent again, and nothing is sent once a retry has been answered with an error.
 
@@ -305,7 +305,7 @@ The block has one reset domain. While ``rst_ni`` is low, ``issue_ready_o``, ``re
 
 ``rst_ni`` may fall at any time, without a clock. Its rise must come from a register clocked by ``clk_i``, the last stage of the integrator's reset synchronizer, with no logic between that register and the port. That register must hang on the same clock tree as the block, with its clock edge no earlier than the earliest and no later than the latest edge at the block's own registers. The block's layout times recovery and removal at its registers for a rise that reaches ``rst_ni`` between 42 ps and 132 ps after that register's clock edge.
 
-After ``rst_ni`` rises, the block clears the register file to zero with valid check bits, which takes 64 cycles. ``issue_ready_o`` stays low until the clear has finished and rises in the following cycle. The CSRs take their reset values. An instruction offered in the first cycle in which ``issue_ready_o`` is high is accepted.
+After ``rst_ni`` rises, the block clears the register file to zero with valid check bits. Counting the cycle in which ``rst_ni`` rises as cycle 0, the clear takes cycles 0 to 63 and ``issue_ready_o`` is high from cycle 64. The CSRs take their reset values. An instruction offered in the first cycle in which ``issue_ready_o`` is high is accepted.
 
 Radiation
 ---------
@@ -332,7 +332,7 @@ Tests reach internal state through the following hierarchical names below the in
    * - Name
      - Meaning
    * - ``u_vrf.g_lane[L].u_lane.g_word[A].word_q``
-     - register-file word of lane L (0 to 3) at element group address A (0 to 127): bits 31:0 data, bits 38:32 check bits
+     - register-file word of lane L (0 to 3) at element group address A (0 to 127): bits 31:0 data (the lane's four bytes of the element group, as given for cause 24 under Traps, the lowest in bits 7:0), bits 38:32 check bits
    * - ``u_vrf.wp_valid_wb``
      - bit p is set in a cycle in which an instruction's write falls due on write port p. This includes a write suppressed for an uncorrectable old word, which leaves the element group unchanged. The post-reset clear, scrub writes and undo-log write-back are not shown
    * - ``u_vrf.wp_addr_wb``
@@ -342,4 +342,4 @@ Tests reach internal state through the following hierarchical names below the in
    * - ``u_vrf.err_valid_o``
      - set in the cycle after an uncorrectable register-file word was found
    * - ``u_sb.g_copy[C].u_copy.entry_q``
-     - scoreboard copy C (0 to 2): for register r, bits 9r+8 to 9r hold parity, valid, 3-bit writer tag and 4 ready bits (from the most significant end). The parity bit makes the nine bits of an entry even
+     - scoreboard copy C (0 to 2): for register r, bits 9r+2e+1 to 9r+2e hold the 2-bit pending-write count of element group e (0 to 3), and bit 9r+8 holds parity. The parity bit makes the nine bits of an entry even

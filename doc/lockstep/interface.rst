@@ -208,7 +208,7 @@ Every transaction is a single beat: ``AxLEN`` 0, ``AxBURST`` INCR and ``WLAST`` 
 APB4 subordinate
 ~~~~~~~~~~~~~~~~
 
-The register port uses the APB4 names with the prefix ``s_apb_``: ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits), ``pwdata`` (32 bits), ``pstrb`` (4 bits), ``pprot`` (3 bits, ignored), ``pready``, ``prdata`` (32 bits) and ``pslverr``. ``PREADY`` is high out of reset, so every access takes two cycles. An access to an address that is not in the register map, or a write with ``PSTRB`` other than 4'b1111, gets ``PSLVERR`` and changes nothing. A write to a read-only register is ignored without an error.
+The register port uses the APB4 names with the prefix ``s_apb_``: ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits), ``pwdata`` (32 bits), ``pstrb`` (4 bits), ``pprot`` (3 bits, ignored), ``pready``, ``prdata`` (32 bits) and ``pslverr``. ``PREADY`` is low in the first cycle after reset release (cycle 0, as under Boot) and high from cycle 1, so every access takes two cycles, also one started in cycle 0. An access to an address that is not in the register map, or a write with ``PSTRB`` other than 4'b1111, gets ``PSLVERR`` and changes nothing. A write to a read-only register is ignored without an error.
 
 Core contract
 -------------
@@ -293,8 +293,8 @@ Reads
 
 Fetches and loads of addresses outside the I/O window are performed for the main core at once, because they have no side effect. The shadow core's matching request is only compared.
 
-- Each port accepts a request while it has fewer than two requests waiting for AR and fewer than four outstanding, and while the controller is running. The data port also needs a free store-buffer entry, whatever the request. A request is outstanding from its acceptance until its response has been offered and, for a read, its R beat has arrived, so no more than four reads of one ID are ever on AXI. ``ireq_ready_o`` and ``dreq_ready_o`` depend only on the controller's state.
-- A request accepted in cycle a is offered on AR from cycle a + 1. When both ports have a request waiting, AR takes them in turn, starting with the port that was not taken last. Requests of one port go on AR in the order accepted.
+- Each port holds its requests in four slots taken in turn, and accepts a request while the next slot in turn is free, it has fewer than two requests waiting for AR, and the controller is running. The data port also needs a free store-buffer entry, whatever the request. A request is outstanding from its acceptance until its response has been offered and, for a read, its R beat has arrived, and a slot is free once the request that last used it is no longer outstanding. So no more than four reads of one ID are ever on AXI, and a forwarded read whose dropped R beat is late holds back the port's next request once the slots come round to it, even with fewer than four outstanding. A read held after a partial overlap counts as waiting for AR from the cycle after its lookup result. ``ireq_ready_o`` and ``dreq_ready_o`` depend only on the controller's state.
+- A request accepted in cycle a is offered on AR from cycle a + 1. When both ports have a request waiting, AR takes them in turn, starting with the port that was not taken last. Requests of one port go on AR for the first time in the order accepted. A read offered again after a partial overlap may go on AR before or after younger reads of its port.
 - The response to a read whose data comes from memory is offered in the cycle after its R beat is accepted, with ``RDATA`` as data and the bus error as ``err``, once every older response of its port has been offered. Otherwise it waits for them and follows the last in the next cycle.
 
 Store buffer
@@ -331,7 +331,7 @@ Every fetch and every load of the main core looks up the store buffer in the fir
 
 - no overlap: the data comes from memory;
 - the youngest overlapping entry has every byte of the read: the response is offered with that entry's bytes, corrected by its check bits, in the read's lanes and zero in the others, without error, in the cycle after the lookup (two cycles after acceptance when the read goes on AR at once), once every older response of its port has been offered, and the R beat is dropped when it arrives;
-- otherwise (a partial overlap): the R beat is dropped when it arrives, and the read is offered on AR again once every entry that overlapped it has been freed or discarded, and looked up again then.
+- otherwise (a partial overlap): the R beat is dropped when it arrives, and the read is offered on AR again once that beat has arrived and every entry that overlapped it has been freed or discarded, and looked up again then.
 
 An entry whose stored address word does not pass its check in the lookup cycle counts as a partial overlap of every read, whatever its address, until the scrub has corrected it. So an upset address can delay a read but never hide a store. An entry whose data word has an uncorrectable error is never forwarded: it counts as a partial overlap too, and the fatal error follows.
 
@@ -344,7 +344,7 @@ Addresses a with ``(a & IO_MASK) == (IO_BASE & IO_MASK)`` are in the I/O window 
 
 - An I/O load or fetch is offered on AR no earlier than the cycle after its own data or fetch event (the shadow's matching request compared equal), and only once every store-buffer entry allocated before it was accepted has been freed. It looks up nothing, and its response is the R beat as for a read from memory.
 - An I/O store is a store-buffer entry like any other and is performed when committed.
-- A request of a port is never offered on AR ahead of an older request of the same port, so an I/O request holds the younger requests of its port.
+- Requests of a port go on AR for the first time in the order accepted (see Reads), so an I/O request holds the younger requests of its port.
 
 A rollback must never make an I/O read happen twice. The I/O read of a request is open from the first cycle in which it is offered on AR, because ARVALID cannot be taken back once raised, until the first equal retirement event of the current epoch in a later cycle. A mismatch flagged while an I/O read is open is not rolled back: the controller stops both cores and raises the fatal error with cause I/O read lost. Because the core issues the I/O request only once every older record has been presented, and the I/O request's data event precedes its AR, the retirement event that closes the window is the I/O instruction's own, so the window lasts L + 1 + r + D + 2 cycles, where L is the memory's latency from the first cycle the read is offered on AR to R and r is the core's delay from the response to the retirement.
 
@@ -380,7 +380,7 @@ These start a rollback, in the cycle after they are flagged:
 
 The rollback runs these steps. Cycle m is the cycle in which the mismatch is flagged.
 
-1. Stop, from cycle m + 1: ``ireq_ready_o`` and ``dreq_ready_o`` are low, the interrupt outputs are low, ``rs_restart_o`` is high, and every pending and confirmed store entry is gone. No read is offered on AR for the first time from cycle m + 1. Requests not yet offered are discarded, and so are responses not yet offered. A read already offered on AR stays offered until it is accepted, because ARVALID cannot be taken back, and is then dropped like the reads of step 2.
+1. Stop, from cycle m + 1: ``ireq_ready_o`` and ``dreq_ready_o`` are low, the interrupt outputs are low, ``rs_restart_o`` is high, and every pending and confirmed store entry is gone. No read is offered on AR for the first time from cycle m + 1. Requests not yet offered are discarded, and so are responses not yet offered. A read already offered on AR stays offered until it is accepted, because ARVALID cannot be taken back, and is then dropped like the reads of step 2. A ``STATUS`` read in cycle m + 1 already shows the rollback in ``STATE`` and ``RETRY`` but still counts the discarded entries in ``STB_USED``.
 2. Drain: every read already accepted on AR is counted and its R beat dropped when it arrives. Committed and sent stores keep draining.
 3. Restore, alongside the drain: restore writes of x1 to x31 in increasing order, then mstatus, mie, mtvec, mscratch, mepc, mcause, mtval, minstret and minstreth, one a cycle in cycles m + 2 to m + 41, from the golden state.
 4. Resume: in cycle m + 42, or in the cycle after the last dropped R beat is accepted if that is later, ``rs_resume_o`` is high with ``rs_pc_o`` the golden next pc. A rollback source or the fatal error flagged in that cycle holds the resume off and wins. The controller runs again from the next cycle, when the ports accept requests and the interrupt outputs follow the inputs.
@@ -411,7 +411,7 @@ The fatal error
      - 4
      - a rollback source is flagged while an I/O read is open
 
-The fatal error is raised in the cycle in which its cause is found, and from the next cycle ``fatal_o`` is high, ``rs_restart_o`` is high to both cores, the core ports accept nothing and offer no response, and no store is sent. Stores already sent complete on AXI, and a read already offered on AR stays offered until it is accepted and its R beat is dropped. ``FATAL_INFO`` holds the cause and ``IRQ_STATUS.FATAL`` is set. An uncorrectable word is never handed to AW, W or a core port: the send holds its entry, and a lookup counts it as a partial overlap.
+The fatal error is raised in the cycle in which its cause is found, and from the next cycle ``fatal_o`` is high, ``rs_restart_o`` is high to both cores, the core ports accept nothing and offer no response, and no store is sent. Stores already sent complete on AXI. A read already offered on AR, or taken for AR in the cycle in which the fatal error is raised (and so first offered in the next cycle), stays offered until it is accepted, and its R beat is dropped. ``FATAL_INFO`` holds the cause and ``IRQ_STATUS.FATAL`` is set. An uncorrectable word is never handed to AW, W or a core port: the send holds its entry, and a lookup counts it as a partial overlap.
 
 Boot
 ~~~~
@@ -544,7 +544,7 @@ Registers are 32 bits wide at word addresses. Fields not listed read as zero and
      - ``MISMATCH_ADDR``
      - RO
      - 0
-     - address of the last rollback source: the fetch address (code 1), data address (2), retired pc (3, 4), or the golden next pc (5, 6)
+     - address of the last rollback source: for code 1 or 2 the fetch or data address that the main core presented in the compared cycle (also when its valid bit was low), for code 3 or 4 the retired pc, for code 5 or 6 the golden next pc
    * - 0x03C
      - ``MISMATCH_INFO``
      - RO
@@ -571,7 +571,7 @@ RW0 counters saturate at 0xFFFFFFFF, and a write of any value clears them. ``IRQ
 Reset
 -----
 
-The block has one reset domain. While ``rst_ni`` is low every AXI valid output and ``RREADY`` and ``BREADY`` are low, ``PREADY`` is low, both cores are held in reset, and no core request is accepted. ``irq_o`` and ``fatal_o`` are low. After ``rst_ni`` rises the boot restore runs, and the core ports accept requests once the main core has resumed. An APB access started in the first cycle after reset release is answered normally. Reset discards every accepted request, store entry and the golden state.
+The block has one reset domain. While ``rst_ni`` is low every AXI valid output and ``RREADY`` and ``BREADY`` are low, ``PREADY`` is low, both cores are held in reset, and no core request is accepted. ``irq_o`` and ``fatal_o`` are low. After ``rst_ni`` rises the boot restore runs, and the core ports accept requests once the main core has resumed. Reset discards every accepted request, store entry and the golden state.
 
 Upset protection
 ----------------

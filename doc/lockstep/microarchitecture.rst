@@ -366,7 +366,7 @@ AXI manager
 
 The AXI manager (``rgv_lks_axi``) contains one ``rgv_lks_axi_port`` per core port (``u_fetch`` for ARID 0, ``u_data`` for ARID 1), the voted AR, AW and W payload registers, the voted read tracking and the path parity.
 
-Each port keeps four request slots in acceptance order. A slot is free, waiting for AR, issued, holding (a partial overlap waiting for its entries to be freed) or ready with its response, and it stays in use after its response until the R beat of its last read has arrived. The port is ready while it runs, fewer than four slots are in use, fewer than two wait or hold, the tail slot is free and, for the data port, the store buffer has a free entry. Beats of one ID return in AR order and a re-read never forwards, so slots become free in ring order and the tail test only matters after an upset. All of these come from registers, so ``ireq_ready_o`` and ``dreq_ready_o`` do not depend on the request. A store is written into the store buffer in the cycle it is accepted and its slot is ready at once, with zero data.
+Each port keeps four request slots in acceptance order. A slot is free, waiting for AR, issued, holding (a partial overlap waiting for its entries to be freed) or ready with its response, and it stays in use after its response until the R beat of its last read has arrived. The port is ready while it runs, fewer than four slots are in use, fewer than two wait or hold, the tail slot is free and, for the data port, the store buffer has a free entry. A forwarded load's slot stays in use until its dropped R beat arrives, while a younger store's slot is free as soon as its response has been offered, so slots can become free out of ring order. The tail test then holds the port until that beat has arrived. All of these come from registers, so ``ireq_ready_o`` and ``dreq_ready_o`` do not depend on the request. A store is written into the store buffer in the cycle it is accepted and its slot is ready at once, with zero data.
 
 The AR candidate of a port is its oldest slot that waits or holds. If that slot holds, or is an I/O read not yet allowed, the port has no candidate, so no younger read passes it. A holding slot waits again once its overlapping entries are free and its first read's beat has arrived, so a slot never has two reads on AXI. An I/O read is allowed once its compare event has come in an earlier cycle, every store-buffer entry that was in use at its acceptance has been freed or discarded, and its request parity is good. The event is counted per slot: at acceptance the slot records how many of the port's accepted requests still owe their event, itself included, and every event of the port counts it down. With no slot waiting, a read accepted in this cycle that is not in the I/O window goes straight to AR. Its window check is the only logic between the request port and the AR payload register. No candidate is offered in a cycle with a rollback source, in the stop cycle or after the fatal error, so no read appears on AR for the first time from the first stop cycle on.
 
