@@ -548,7 +548,7 @@ Loads
 - A read that is offered on AR in the flush cycle stays offered until it is accepted, and its answer is dropped. A read that the outstanding limit or the block compare still holds back in the flush cycle is dropped. The trap response comes in the flush cycle at the earliest, so no read of a discarded or trapping load is offered for the first time after it.
 - A load write-back that the register file suppresses for an uncorrectable old word (``rp_wbkill``) counts as unwritten: the unit moves its write pointer back to that EG, issues no further write-back and reports that EG's first element as its stop point until the trap flushes it. The write pointer moves back one cycle after the suppression, so the suppression itself already keeps the load from completing or reporting an access fault.
 - Within one instruction, unit-stride beats, strided and indexed elements are sent at one per cycle, and answers are taken at one per cycle, while each answer comes within 7 cycles of its request (``throughput_targets`` in ``make test-top-memory``). An answer at 8 cycles costs one cycle in 32, because the count of outstanding requests is registered. A store hands over to the write tail, so the next memory instruction starts while its write responses are due.
-- A unit-stride load after a load overlaps. The unit takes it once the address generator has formed the last read of the older load and that load is not resolving a fault (in S_RUN). The younger is a unit-stride load, masked or not. A store, a strided or an indexed access after a load, and anything after a store until the hand-off to the write tail, keep ``ex_busy`` high. The unit therefore also looks at ``ds_op`` and ``ds_mop``, which come from the dispatch-stage register, when it forms ``ex_busy``, so the flag is not a pure register output in this unit. A third load is not taken while the older load's last writes are still in the sequencer, so at most two loads are held.
+- A unit-stride load after a load overlaps. The unit takes it once the address generator has formed the last read of the older load, that load is not resolving a fault (in S_RUN) and no error answer of it is taken from the response stage in that cycle. Such an answer starts the older's drain, and the address generator must then keep the older's fields for its retries. It is then taken once the older is back in S_RUN with its last read formed, or once the older has completed. The younger is a unit-stride load, masked or not. A store, a strided or an indexed access after a load, and anything after a store until the hand-off to the write tail, keep ``ex_busy`` high. The unit therefore also looks at ``ds_op`` and ``ds_mop``, which come from the dispatch-stage register, when it forms ``ex_busy``, so the flag is not a pure register output in this unit. A third load is not taken while the older load's last writes are still in the sequencer, so at most two loads are held.
 - The younger load waits in a context of its own (``y_*`` registers in ``rgv_lsu_overlap``). Its first beat is formed from the dispatch bus in the dispatch cycle and loaded straight into the address generator, which takes its fields from registers of its own (``ag_*``), loaded with those of the load whose reads it forms. Its first read is then offered two cycles after the older load's last read, within the 8 reads outstanding. Back-to-back unit-stride loads at LMUL 8 with answers 7 cycles after the request reach 0.985 beats per cycle (``back_to_back_loads`` in ``make test-top-memory``, target 0.95).
 - Each read tracking-queue entry carries the load buffer bank of its load, and the in-order answers are taken into that bank. The load buffer has two banks of 8 EGs, and the main context's bank changes when the younger moves up. A beat that starts on an EG boundary needs one free EG of its bank, and any other beat needs two.
 - The younger load requests no micro-op (mask-buffer load or write) until the older load has been granted its last write micro-op, so a younger micro-op that waits for a producer can never hold the request register against the older load's writes (``vle32.v v8``, ``vmsne.vi v0, v8, 0``, ``vle32.v v16, v0.t`` would otherwise hang). In the cycle after that grant the younger moves into the main context and takes the sequencer. The grant is registered first, so it does not reach the context registers. The older's write micro-ops still in RD, EX and write-back keep a context bit, with the older's group pointers, byte-mask fields and buffer bank (``ot_*`` in ``rgv_lsu_seq``). One that is killed or squashed is granted again before the younger requests anything, and the younger rewinds to its first micro-op as usual. The older completes from that record once its last write has passed write-back, ahead of the younger, and offers its stop point while it has writes left. A write-back of the older suppressed for an uncorrectable old word keeps it from completing, and the trap flushes both.

@@ -263,10 +263,10 @@ module rgv_lsu_ctl #(
   wire unit_q = (mop_q == RGV_MOP_UNIT);
 
   // OVERLAP
-  // The next unit-stride load is taken once every read of a load has been formed and that
-  // load is not resolving a fault. The address generator then forms the younger's reads.
+  // The next unit-stride load is taken once every read of a load has been formed, and that load
+  // is neither resolving a fault nor taking an error answer. The generator then forms its reads.
   wire overlap_ok = (state_q == S_RUN) && !store_q && !y_valid_q && !agen_young_q && ag_done_i &&
-                    !old_held_i;
+                    !old_held_i && !rsp_err_i;
   wire take_young = ds_valid_i && overlap_ok && ds_unit_load;
   wire take_main = ds_take && !take_young;
   wire load_main = take_main || promote;

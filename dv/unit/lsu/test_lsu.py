@@ -2489,6 +2489,243 @@ async def test_load_overlap_reset(dut):
         await run_program(bench, program)
 
 
+# ERROR ANSWER IN THE CYCLE OF A TAKE
+
+RAM_LATENCY = 7  # cycles from a read's acceptance on AR to its answer
+
+
+class AnswerLatency:
+    """Holds each read answer until RAM_LATENCY cycles after the read was accepted on AR, checks
+    that the RAM then offers it, and records the answers. It is added with no read outstanding,
+    and it clears bench.ar_log."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.answers = []              # (cycle, error) of each answer, in order
+        bench.ar_log = []
+        bench.mem_ram.held.add("r")
+        bench.hooks.append(self.tick)
+
+    def tick(self, c, queue):
+        bench = self.bench
+        dut = bench.dut
+        rvalid = int(dut.m_axi_rvalid.value)
+        rready = int(dut.m_axi_rready.value)
+        head = len(self.answers)
+        due = head < len(bench.ar_log) and c >= bench.ar_log[head][0] + RAM_LATENCY
+        if rvalid and rready:
+            self.answers.append((c, (int(dut.m_axi_rresp.value) >> 1) & 1))
+            if not due:
+                bench.error(f"test setup: read {head} answered in cycle {c}, before its latency")
+        elif due and rready:
+            bench.error(f"test setup: read {head} not offered in cycle {c}, after its latency")
+        # the RAM offers an answer in the cycle after the pause is lifted
+        head = len(self.answers)
+        if head < len(bench.ar_log) and c + 1 >= bench.ar_log[head][0] + RAM_LATENCY:
+            bench.mem_ram.held.discard("r")
+        else:
+            bench.mem_ram.held.add("r")
+
+    def close(self):
+        self.bench.hooks.remove(self.tick)
+        self.bench.mem_ram.held.discard("r")
+
+
+def set_mask_bits(init, vl, off):
+    """v0 bits of elements 0 to vl-1: clear for the elements listed, set for the others."""
+    for i in range(vl):
+        eg, bit = divmod(i, EG_BITS)
+        if i in off:
+            init[eg] &= ~(1 << bit)
+        else:
+            init[eg] |= 1 << bit
+
+
+def faulting_element(acc, byte):
+    nbytes = 1 << acc.data_eew
+    return next(i for i in range(acc.vl)
+                if element_address(acc, None, i) <= byte < element_address(acc, None, i) + nbytes)
+
+
+async def run_error_at_take(bench, program, error_byte, masked_off):
+    """Runs unit-stride loads in order with every read answered RAM_LATENCY cycles after its request.
+    The last but one load reads the byte at error_byte, which is answered SLVERR, and its element
+    there is masked off if masked_off is set. Checks its element retries against the model and that
+    none of its beats is read after it has completed. Returns the cycle in which its error answer
+    is in the response stage less the cycle in which its last beat was accepted on AR, or None if
+    that beat was not sent by then."""
+    faulting = program[-2]
+    element = faulting_element(faulting, error_byte)
+    faulting.failures_before = len(bench.failures)
+    bench.errors[:] = [(error_byte % MEM_SIZE, error_byte % MEM_SIZE + 1)]
+    init, mem = random_state(bench.rng)
+    if faulting.masked:
+        set_mask_bits(init, faulting.vl, {element} if masked_off else set())
+    for acc in program:
+        acc.head_delay = 0
+    latency = AnswerLatency(bench)
+    try:
+        await bench.run(program, init=init, mem_init=mem)
+        latency.close()
+        return check_error_at_take(bench, latency, program, init, error_byte, element, masked_off)
+    finally:
+        bench.errors[:] = []
+
+
+def check_error_at_take(bench, latency, program, init, error_byte, element, masked_off):
+    faulting = program[-2]
+    name = repr(faulting)
+    kind = "masked off" if masked_off else "active"
+    if faulting.expect is None:
+        bench.error(f"test setup: the load never committed: {name}")
+        return None
+    if faulting.expect.trap == masked_off or (not masked_off and faulting.expect.vstart != element):
+        bench.error(f"test setup: the model gives trap {faulting.expect.trap} at element "
+                    f"{faulting.expect.vstart}, element {element} is {kind}: {name}")
+
+    # the failed beat and the retries the specification asks for
+    failed = next((k for k, (_, err) in enumerate(latency.answers) if err), None)
+    if failed is None or failed >= len(bench.ar_log):
+        bench.error(f"test setup: no error answer: {name}")
+        return None
+    block = bench.ar_log[failed][1]
+    if block & ~0xF != error_byte & ~0xF:
+        bench.error(f"error answer for the read of {block:#x}, expected the beat of {error_byte:#x}: "
+                    f"{name}")
+        return None
+    want, fault = resolution(faulting, init, [(block, 4, [])],
+                             lambda addr, size, _: bench.mem_ram.touches(addr, FaultRam.span(addr, size)))
+    if fault != (None if masked_off else element):
+        bench.error(f"test setup: the retries end at element {fault}, expected {element}: {name}")
+    got = [(addr, size) for _, addr, size in bench.ar_log if size < 4]
+    text = ", ".join(f"{a:#x}/{s}" for a, s in got)
+    if got[:len(want)] != want:
+        bench.error(f"retries [{text}], expected [{', '.join(f'{a:#x}/{s}' for a, s in want)}]: {name}")
+    elif len(got) > len(want) and (fault is None or any(a & ~0xF != block for a, _ in got[len(want):])):
+        # only retries of later elements of the failed beat that were already on the bus may follow
+        bench.error(f"retries [{text}] go beyond the {len(want)} expected: {name}")
+
+    # no beat of the load is read once it has completed
+    low = faulting.base & ~0xF
+    high = faulting.base + (faulting.vl << faulting.data_eew)
+    late = [a for c, a, _ in bench.ar_log if c > faulting.cpl_cycle and low <= a < high]
+    if late:
+        bench.error(f"reads {[hex(a) for a in late]} of the load after its completion in cycle "
+                    f"{faulting.cpl_cycle}: {name}")
+
+    last_beat = (high - 1) & ~0xF
+    last = next((c for c, a, size in bench.ar_log if a == last_beat and size == 4), None)
+    answered = latency.answers[failed][0]
+    faulting.error_cycle = answered
+    offset = None if last is None or last > answered + 2 else answered + 1 - last
+    bench.dut._log.info(f"error at {error_byte:#x} (element {element}, {kind}) "
+                        f"answered in cycle {answered}, last beat sent in {last}, offset {offset}, "
+                        f"{len(got)} retries, completions {[acc.cpl for acc in program]}, "
+                        f"{len(bench.failures) - faulting.failures_before} errors: {name}")
+    return offset
+
+
+@cocotb.test()
+async def test_error_answer_at_take(dut):
+    """vle32.v at SEW 16 and LMUL 4 from 0x800007ea with vl 79, and vle8.v at LMUL 8 from 0x80000b63
+    with vl 512, each followed by a unit-stride load that waits at dispatch. Every read is answered
+    7 cycles after its request, so the error answer on the faulty byte is taken in the cycle in
+    which the last read has just been formed, unmasked and with the faulty element masked off. The
+    failed beat's active elements are retried inside that beat (byte by byte at an unaligned
+    base), the first failing retry names the element, a clean resolution leaves the register group
+    equal to memory, and the next load is exact."""
+    bench = Bench(dut, 60, [])
+    await bench.start()
+    bench.trap_flush = True
+    bench.dispatch_prob = 1.0
+    bench.gnt_prob = 1.0
+    cases = (
+        # vsetvli e16, m4 with AVL 79, then vle32.v v16, (a0) and vle32.v v8, (a1)
+        (2, 1, 2, 79, 0x800007ea, 0x800010b4, 0x800008ac),
+        # vle8.v at vl 512, e8, m8
+        (0, 0, 3, 512, 0x80000b63, 0x80000da6, 0x80000cef),
+    )
+    for eew, sew, lmul, vl, first_base, second_base, error_byte in cases:
+        for masked_off in (False, True):
+            first = Access(False, MOP_UNIT, eew, sew, lmul, vl, 16, first_base, masked=masked_off)
+            second = Access(False, MOP_UNIT, eew, sew, lmul, vl, 8, second_base)
+            offset = await run_error_at_take(bench, [first, second], error_byte, masked_off)
+            if offset != 0:
+                bench.error(f"test setup: the error answer is in the response stage {offset} cycles "
+                            f"after the last beat was sent, expected in that cycle: {first}")
+    bench.finish()
+
+
+def error_sweep(eew, base, vl):
+    """Faulty bytes of the beats 11 to 7 from the end of a unit-stride access, one per beat. With
+    RAM_LATENCY the error answer for the beat 9 from the end is in the response stage in the cycle
+    in which the last beat is sent."""
+    nbytes = 1 << eew
+    beats = ((base + vl * nbytes - 1) >> 4) - (base >> 4) + 1
+    first_beat = base & ~0xF
+    return [first_beat + 16 * (beats - back) + 9 for back in range(11, 6, -1)]
+
+
+@cocotb.test()
+async def test_error_answer_at_take_sweep(dut):
+    """Unit-stride loads at LMUL 8 behind which the next unit-stride load waits, at EEW 8 and 32,
+    aligned and unaligned, with the faulty byte on an active or a masked-off element. The faulty
+    beat moves over five beats near the end, so the error answer reaches the response stage before
+    the last read is formed, in the cycle in which the next load could be taken, or one or two
+    cycles after it, when the next load has been taken and its reads are dropped. Each load is
+    exact, and its retries are those the specification lists."""
+    bench = Bench(dut, 61, [])
+    await bench.start()
+    bench.trap_flush = True
+    bench.dispatch_prob = 1.0
+    bench.gnt_prob = 1.0
+    for eew in (0, 2):
+        vl = vlmax(eew, 3)
+        for first_base in (0x80004000, 0x80004003 if eew else 0x80004009):
+            for masked_off in (False, True):
+                offsets = set()
+                for error_byte in error_sweep(eew, first_base, vl):
+                    first = Access(False, MOP_UNIT, eew, eew, 3, vl, 16, first_base, masked=masked_off)
+                    second = Access(False, MOP_UNIT, eew, eew, 3, vl, 8, 0x80006005)
+                    offsets.add(await run_error_at_take(bench, [first, second], error_byte, masked_off))
+                if not {0, 1} <= offsets:
+                    bench.error(f"test setup: offsets {offsets} of the error answer from the last beat, "
+                                f"0 and 1 expected among them: EEW {8 << eew} base {first_base:#x}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_error_answer_at_take_promoted(dut):
+    """A short load, then a unit-stride load taken behind it, then a third: the second has moved up
+    and the first has completed when the second's error answer comes back, near the cycle in which
+    the third could be taken. The third is not taken with it, and every load is exact."""
+    bench = Bench(dut, 62, [])
+    await bench.start()
+    bench.trap_flush = True
+    bench.dispatch_prob = 1.0
+    bench.gnt_prob = 1.0
+    vl = vlmax(2, 3)
+    for second_base in (0x80004000, 0x80004002):
+        for masked_off in (False, True):
+            offsets = set()
+            for error_byte in error_sweep(2, second_base, vl):
+                first = Access(False, MOP_UNIT, 2, 2, 0, 16, 4, 0x80003004)
+                second = Access(False, MOP_UNIT, 2, 2, 3, vl, 16, second_base, masked=masked_off)
+                third = Access(False, MOP_UNIT, 2, 2, 3, vl, 8, 0x80006005)
+                watch = Overlap(bench, first, second)
+                offsets.add(await run_error_at_take(bench, [first, second, third], error_byte, masked_off))
+                bench.hooks.remove(watch.tick)
+                if not watch.held:
+                    bench.error(f"test setup: the second load was not taken behind the first: {second}")
+                if first.cpl_cycle is None or first.cpl_cycle >= getattr(second, "error_cycle", 0):
+                    bench.error(f"test setup: the first load completed in cycle {first.cpl_cycle}, not "
+                                f"before the second's error answer: {second}")
+            if not {0, 1} <= offsets:
+                bench.error(f"test setup: offsets {offsets} of the error answer from the last beat, "
+                            f"0 and 1 expected among them: base {second_base:#x}")
+    bench.finish()
+
+
 async def test_second_failed_beat_far(dut):
     """A unit-stride store whose first beat fails with the seven beats after it answered OKAY while
     draining, and whose beat 8, 9 or 11 beats later fails too once the first is retried clean. The
