@@ -1,10 +1,12 @@
 import os
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from model.rvv_model import Response
+from tb.axi_mem import BEAT_BYTES, SIZE_OF_WIDTH
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, Op, alu, csr_write, reduction, set_vtype, vlmax
 from tb.vrf_access import VLENB
@@ -446,6 +448,195 @@ async def unit_stride_store_beat_fails_again(dut, case):
     harness.axi.check(f"after {store.text}")
     assert far_okay_beats(trace, 8), \
         f"the test set-up is wrong: no beat answered OKAY lay more than 8 beats after a second failed beat"
+    await harness.finish()
+
+
+# ERROR ANSWER MEETING THE NEXT LOAD
+# A unit-stride load whose beat is answered with an error while the unit takes the next unit-stride
+# load. The cycle of the meeting is the block's own, so each case moves the faulty byte by a few beats
+# either side of its place in the table (shift 0, run first), with every read answered 7 cycles after
+# its request. Each run checks the retries on AR, the response and the register file against the model.
+
+@dataclass
+class Meeting:
+    sew: int
+    lmul: int
+    avl: int                       # None for VLMAX
+    eew: int
+    first: int                     # base of the load that meets the error
+    second: int                    # base of the next load
+    fault: int                     # faulty byte at shift 0
+
+
+MEETING_CASES = {
+    "unaligned": Meeting(16, 4, 79, 32, 0x8000_07EA, 0x8000_10B4, 0x8000_08AC),
+    "aligned": Meeting(16, 4, 79, 32, 0x8000_07E8, 0x8000_10B4, 0x8000_08AC),
+    "bytes": Meeting(8, 8, None, 8, 0x8000_0B63, 0x8000_0DA6, 0x8000_0CEF),
+}
+MEETING_SHIFTS = (0, -1, 1, -2, 2, -3, 3)   # beats
+MEETING_REGION = (0x8000_0000, 0x2000)
+FIRST_VD, SECOND_VD = 16, 8
+
+
+def independent_adds(lmul):
+    """Four adds that touch neither load's registers nor each other's results."""
+    loads = set(range(FIRST_VD, FIRST_VD + 8)) | set(range(SECOND_VD, SECOND_VD + 8))
+    free = [r for r in range(0, 32, lmul) if r not in loads]
+    half = max(1, len(free) // 2)
+    sources, targets = free[:half], free[half:]
+    pairs = [(vs2, vs1) for vs2 in sources for vs1 in sources]
+    return [alu("vadd", "v", targets[k % len(targets)], *pairs[k % len(pairs)]) for k in range(4)]
+
+
+def load_beats(plan):
+    low, high = plan.body
+    return low & ~(BEAT_BYTES - 1), (high - 1) & ~(BEAT_BYTES - 1)
+
+
+def error_resolution_problems(trace, plan, answered, vstart=None):
+    """Reads on AR against the resolution of the plan's failed beats: every read narrower than a beat
+    is a retry of an active element inside a failed beat, of the element's width at its address (one
+    byte for an element at an unaligned address), in increasing element order, and covers every
+    element below vstart over its bytes in that beat. Nothing of the load is read after its response."""
+    first_beat, last_beat = load_beats(plan)
+    unaligned = plan.width > 1 and plan.body[0] % plan.width
+    failed, retried, problems = {}, {}, []
+    for cycle, channel, txn in trace:
+        beat = txn.address & ~(BEAT_BYTES - 1)
+        if channel == "r" and txn.resp and txn.size == 4 and first_beat <= beat <= last_beat:
+            failed.setdefault(beat, cycle)
+        if channel != "ar":
+            continue
+        if cycle > answered and first_beat <= beat <= last_beat:
+            problems.append(f"cycle {cycle}: {txn.describe()} reads the load after its response in "
+                            f"cycle {answered}")
+        if txn.size == 4:
+            continue
+        if failed.get(beat, cycle) >= cycle:
+            problems.append(f"cycle {cycle}: {txn.describe()} lies in no beat of the load answered with "
+                            f"an error ({', '.join(f'{b:#010x}' for b in failed) or 'none yet'})")
+            continue
+        low, count = txn.span
+        owners = [e for e in plan.elements if txn.address in e.byte_addresses()]
+        reach = {(low + k) & 0xFFFFFFFF for k in range(count)}
+        if not owners or not reach <= set(owners[0].byte_addresses()):
+            problems.append(f"cycle {cycle}: {txn.describe()} reaches outside every active element")
+            continue
+        element = owners[0]
+        size = 0 if unaligned else SIZE_OF_WIDTH[plan.width]
+        if txn.size != size or (not unaligned and txn.address != element.address):
+            problems.append(f"cycle {cycle}: {txn.describe()} retries element {element.index} at "
+                            f"{element.address:#010x}, expected size {size}"
+                            + (" per byte" if unaligned else " at the element's address"))
+            continue
+        order = retried.setdefault(beat, [])
+        if order and element.index < order[-1][0]:
+            problems.append(f"cycle {cycle}: element {element.index} retried after element {order[-1][0]}")
+        order.append((element.index, txn.address))
+    if not failed:
+        problems.append("no beat of the load was answered with an error")
+    for beat in failed:
+        done = {address for _, address in retried.get(beat, [])}
+        for element in plan.beat_elements(beat):
+            if vstart is not None and element.index >= vstart:
+                continue
+            wanted = {beat + lane for lane, _ in element.bytes_in(beat)} if unaligned else {element.address}
+            if not wanted <= done:
+                problems.append(f"element {element.index} at {element.address:#010x} was not retried "
+                                f"over its bytes in the failed beat {beat:#010x}")
+    return problems, failed
+
+
+def meeting_mask(rng, vl, setup, fault):
+    """Random mask with the element of the faulty byte off and every other element of its beat on."""
+    width = setup.eew // 8
+    beat = fault & ~(BEAT_BYTES - 1)
+    bits = [rng.random() < 0.7 for _ in range(vl)]
+    for index in range(vl):
+        address = setup.first + index * width
+        if address <= fault < address + width:
+            bits[index] = False
+        elif address < beat + BEAT_BYTES and beat < address + width:
+            bits[index] = True
+    return mask_bytes(bits)
+
+
+@cocotb.test()
+@cocotb.parametrize(case=tuple(MEETING_CASES), masked=(False, True))
+async def unit_stride_error_meets_next_load(dut, case, masked):
+    """An error answer on a beat of a unit-stride load in or near the cycle in which the unit takes the
+    next unit-stride load: the retries stay inside the failed beat and the faulting load's own elements,
+    the trap names the faulting element, and the next load and the adds leave no effect before it. With
+    masked set, v0 masks off the element of the faulty byte, so the load continues without a trap."""
+    setup = MEETING_CASES[case]
+    harness = await memory_harness(dut, seed_from_environment() * 5 + 11 + len(case) + masked,
+                                   resp_ready_rate=1.0)
+    harness.axi.set_traffic(RAM_LATENCY, 0.0, min_latency=RAM_LATENCY)
+    rng = random.Random(harness.seed)
+    harness.axi.preload(MEETING_REGION[0], rng.randbytes(MEETING_REGION[1]))
+    monitor = harness.axi.monitor
+    width = setup.eew // 8
+    first = memory_op(False, "unit", setup.eew, FIRST_VD, setup.first, vm=0 if masked else 1)
+    second = memory_op(False, "unit", setup.eew, SECOND_VD, setup.second)
+    adds = independent_adds(setup.lmul)
+
+    for shift in MEETING_SHIFTS:
+        fault = setup.fault + BEAT_BYTES * shift
+        where = f"{case}{' masked' if masked else ''} shift {shift} (faulty byte {fault:#010x})"
+        await harness.run_ops([set_vtype(setup.sew, setup.lmul, avl=setup.avl)])
+        vl = harness.model.vl
+        if masked:
+            await set_reg(harness, 0, meeting_mask(rng, vl, setup, fault))
+        await harness.drain()
+        harness.model.fault_addresses.add(fault)
+        faulting = (fault - setup.first) // width
+        assert setup.first + vl * width <= setup.second and setup.first <= fault < setup.first + vl * width, \
+            f"the test set-up is wrong: {where} puts the loads or the faulty byte out of place"
+
+        # the next load is planned from the state before the trap, and a trap discards it and the adds
+        later = harness.axi.plan(second.insn, second.rs1, second.rs2, second.text)
+        monitor.trace = []
+        pending = harness.issue_op(first)
+        record = monitor.records[-1]
+        trap = pending.expected.trap
+        assert record.pending is pending and trap != masked, \
+            f"the test set-up is wrong: the model answers {first.text} at {where} with {pending.expected}"
+        if trap:
+            assert pending.expected.cause == 5 and pending.expected.vstart == faulting \
+                and pending.expected.data == setup.first + faulting * width, \
+                f"the test set-up is wrong: the model answers {first.text} at {where} with {pending.expected}"
+            follower = harness.issue_unmodelled(second.insn, second.rs1, second.rs2,
+                                                second.text + " (younger than the trap)", Response())
+            harness.axi.announce(later, follower)
+            for op in adds:
+                harness.issue_unmodelled(op.insn, op.rs1, op.rs2, op.text + " (younger than the trap)",
+                                         Response())
+            await pending.done.wait()
+            harness.env.withdraw()
+        else:
+            for op in [second] + adds:
+                harness.issue_op(op)
+        await harness.drain()
+        trace, monitor.trace = monitor.trace, None
+
+        problems, failed = error_resolution_problems(trace, record.plan, pending.seen.cycle,
+                                                     pending.expected.vstart if trap else None)
+        start = pending.item.accept_cycle
+        answers = ", ".join(f"{beat:#010x} in cycle {cycle - start}" for beat, cycle in failed.items())
+        harness.log.info(f"{where}: error answers {answers or 'none'}, response in cycle "
+                         f"{pending.seen.cycle - start}, from the first load's acceptance")
+        if problems:
+            raise MismatchError(f"seed {harness.seed}: {first.text} at {where}, accepted in cycle "
+                                f"{start}:\n  " + "\n  ".join(problems))
+        harness.check_vrf(f"{where}, after {'the trap' if trap else 'the loads and adds'}")
+        harness.axi.check(where)
+        harness.model.fault_addresses.clear()
+
+        # the restart from vstart, then the next load and the adds
+        if trap:
+            await harness.run_ops([first, second] + adds)
+            await harness.drain()
+            harness.check_vrf(f"{where}, after the restart")
     await harness.finish()
 
 
