@@ -2726,6 +2726,7 @@ async def test_error_answer_at_take_promoted(dut):
     bench.finish()
 
 
+@cocotb.test()
 async def test_second_failed_beat_far(dut):
     """A unit-stride store whose first beat fails with the seven beats after it answered OKAY while
     draining, and whose beat 8, 9 or 11 beats later fails too once the first is retried clean. The
