@@ -38,7 +38,8 @@ LKS_UNITS := stb
 
 lks-test-unit: $(addprefix lks-test-unit-,$(LKS_UNITS))
 
-# the upset cases deposit into check words and voted copies, which the checkers' no-upset invariants refuse
+# The upset cases deposit into check words and voted copies throughout the run, so their module turns
+# the checker's checks on stored copies and words off for the whole run with +lks_upsets.
 lks-test-unit-stb:
 	$(call cocotb_run,$(BUILD)/lks-unit/stb,rgv_lks_stb,test_lks_stb,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,)
 	$(call cocotb_run,$(BUILD)/lks-unit/stb-upsets,rgv_lks_stb,test_lks_stb_upsets,$(CURDIR)/dv/lks/unit/stb:$(LKS_PYPATH),$(LKS_RTL_F) dv/lks/checkers/rgv_lks_stb_chk.sv,+lks_upsets)
@@ -53,9 +54,6 @@ LKS_KNOWN_FAILURES := $(CURDIR)/dv/lks/tests/known_failures.txt
 lks-test-top-%: lks-cases
 	LKS_CASES_BUILD=$(LKS_CASES_BUILD) SEED=$(SEED) KNOWN_FAILURES=$(LKS_KNOWN_FAILURES) \
 	$(call cocotb_run,$(BUILD)/lks-top/$*,$(LKS_TOP),test_lks_$*,$(CURDIR):$(LKS_PYPATH),$(LKS_RTL_F) $(LKS_CHECKERS_F),$(LKS_TOP_OPTIONS))
-
-# deposits into voted copies and check words break the checkers' no-upset invariants on purpose
-lks-test-top-upsets lks-test-top-targets lks-test-top-findings: LKS_TOP_OPTIONS = +lks_upsets
 
 # PROTOCOL MODELS
 # The release and rollback rules in Murphi, outside CI.

@@ -416,6 +416,40 @@ Top-level tests
      - see Targets
      - the measured figures. The stream runs have no program, so they end without the program checks
 
+Checkers during deposits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level module runs with every assertion of the bound checkers on, apart from the windows below. A deposit that breaks an assertion on purpose sets a switch in that assertion's checker. The switch is set by ``flip`` in ``dv/lks/tb/access.py``, through which every deposit into stored state is made, and cleared just after the first later edge at which the testbench sees the deposited state repaired, so the assertion is on again from the next edge. A reset clears every switch. Cases that deposit nothing run with no switch set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion (checker)
+     - Turned off by
+     - From the deposit until
+   * - ``a_copies_agree`` (compare, recovery, AXI, store buffer)
+     - a flip of one copy of a voted register of that unit
+     - the three copies agree again, which is the next edge
+   * - ``a_changed_by_write`` of the flipped word (golden state)
+     - any flip of a golden word
+     - the next edge
+   * - ``a_no_held_count`` (golden state)
+     - any flip of minstret or minstreth (words 38 and 39)
+     - both words decode clean and no increment is held, or the fatal error is raised with none held
+   * - ``a_addresses_clean`` (store buffer)
+     - a flip that leaves an address word with an error
+     - the word decodes clean or its entry is free
+   * - ``a_no_uncorrectable`` (store buffer)
+     - a flip that leaves a data or address word uncorrectable
+     - the word is no longer uncorrectable or its entry is free. The send holds such an entry, so after the fatal error that is the next reset
+   * - ``a_no_parity_error`` (AXI)
+     - a flip of a core port's response register, or a flip that changes the vote of the AR, AW or W payload
+     - the cores have gone into restart and left it again, that is, the rollback the parity error starts has resumed them
+
+Flips of the lookup data register and of the copies of the held minstret count and the I/O window registers break no assertion and set no switch. A switch whose repair never comes stays set until the next reset. The test that made the deposit checks the repair itself (the copies, the scrub, the rollback source or the fatal error), and fails then.
+
+The store buffer's unit test ``test_lks_stb_upsets`` deposits throughout its run, so ``make lks-test-unit-stb`` runs that module with ``+lks_upsets``. This turns ``a_copies_agree``, ``a_addresses_clean`` and ``a_no_uncorrectable`` of the store-buffer checker off for the whole module. It is the only whole-run switch.
+
 Results
 ~~~~~~~
 

@@ -61,10 +61,10 @@ module rgv_lks_axi_chk (
 
   `include "rgv_lks_defs.vh"
 
-  // Tests that deposit upsets into the voted copies pass +lks_upsets, which
-  // turns off the checks on stored copies and on path parity.
-  bit upsets_allowed;
-  initial upsets_allowed = $test$plusargs("lks_upsets");
+  // TESTBENCH SWITCHES
+  // The testbench sets these around a deposit that breaks the check on purpose.
+  bit copy_upset = '0;  // a deposit into one copy, until the copies agree again
+  bit parity_upset = '0;  // a deposit past the parity source, until the rollback it starts has resumed
 
   // VALID HELD AND PAYLOAD STABLE
   a_ar_held :
@@ -257,12 +257,12 @@ module rgv_lks_axi_chk (
 
   // STORED COPIES AND PATH PARITY
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || copy_upset)
       !ar_differ && !aw_differ && !w_differ && !track_differ && !fetch_differ && !data_differ)
   else $error("AXI payload or read-path copies disagree");
 
   a_no_parity_error :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !parity_err_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || parity_upset) !parity_err_o)
   else $error("path parity error");
 
 endmodule

@@ -24,9 +24,10 @@ module rgv_lks_ckpt_chk #(
   localparam int MSTATUS = 31;
   localparam logic [WORD_W-1:0] MSTATUS_RESET = {7'b000_0011, 32'h0000_1800};
 
-  // Deposits into the words change them without a write, on purpose.
-  bit upsets_allowed;
-  initial upsets_allowed = $test$plusargs("lks_upsets");
+  // TESTBENCH SWITCHES
+  // The testbench sets these around a deposit that breaks the check on purpose.
+  bit [WORDS-1:0] word_upset = '0;  // a deposit into the word, until the next edge
+  bit count_upset = '0;  // a deposit into minstret or minstreth, until both are clean and nothing is held
 
   // WRITE SOURCES
   for (genvar w = 0; w < WORDS; w++) begin : g_word
@@ -44,7 +45,7 @@ module rgv_lks_ckpt_chk #(
     else $error("golden word %0d written without an event that takes effect", w);
 
     a_changed_by_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || word_upset[w])
         words[w*WORD_W+:WORD_W] != $past(
         words[w*WORD_W+:WORD_W]
     ) |-> $past(
@@ -58,7 +59,7 @@ module rgv_lks_ckpt_chk #(
   else $error("scrub wrote a word that had no single-bit error");
 
   a_no_held_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) pend == 2'd0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || count_upset) pend == 2'd0)
   else $error("minstret increments held back without an upset");
 
   // RESET CHECKPOINT

@@ -21,12 +21,13 @@ module rgv_lks_cmp_chk #(
     input logic [2:0] mismatch_src_o
 );
 
-  bit upsets_allowed;
-  initial upsets_allowed = $test$plusargs("lks_upsets");
+  // TESTBENCH SWITCHES
+  // The testbench sets these around a deposit that breaks the check on purpose.
+  bit copy_upset = '0;  // a deposit into one copy, until the copies agree again
 
   // VOTED RESULT
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || copy_upset)
       event_copies[0+:EV_W] == event_copies[EV_W+:EV_W]
       && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
   else $error("compare result copies disagree");

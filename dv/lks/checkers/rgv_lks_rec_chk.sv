@@ -30,12 +30,13 @@ module rgv_lks_rec_chk #(
   localparam int RESTORE_WRITES = 40;
   localparam int RESUME_AGE = RESTORE_WRITES + 1;  // cycles from the stop cycle to the resume
 
-  bit upsets_allowed;
-  initial upsets_allowed = $test$plusargs("lks_upsets");
+  // TESTBENCH SWITCHES
+  // The testbench sets these around a deposit that breaks the check on purpose.
+  bit copy_upset = '0;  // a deposit into one copy, until the copies agree again
 
   // VOTED COPIES
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || copy_upset)
       copies[0+:STATE_W] == copies[STATE_W+:STATE_W]
       && copies[STATE_W+:STATE_W] == copies[2*STATE_W+:STATE_W])
   else $error("recovery state copies disagree");

@@ -38,10 +38,16 @@ module rgv_lks_stb_chk (
 
   `include "rgv_lks_defs.vh"
 
-  // Tests that deposit upsets into the voted copies or the check bits pass
-  // +lks_upsets, which turns off the checks on stored copies and words.
+  // TESTBENCH SWITCHES
+  // The unit's upset test deposits throughout its run and passes +lks_upsets,
+  // which turns off the checks on stored copies and words for the whole run.
   bit upsets_allowed;
   initial upsets_allowed = $test$plusargs("lks_upsets");
+
+  // The testbench sets these around a deposit that breaks the check on purpose.
+  bit copy_upset = '0;  // a deposit into one copy, until the copies agree again
+  bit addr_upset = '0;  // a deposit into the address word of an entry in use, until it is repaired or freed
+  bit double_upset = '0;  // a double-bit deposit into an entry in use, until the word is rewritten or freed
 
   // VOTED STATE
   logic [2:0] state[8];
@@ -223,15 +229,15 @@ module rgv_lks_stb_chk (
 
   // STORED COPIES AND WORDS
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !stb_control_differ && !lu_result_differ)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed || copy_upset) !stb_control_differ && !lu_result_differ)
   else $error("store-buffer state or lookup result copies disagree");
 
   a_addresses_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) (stb_addr_bad & busy_o) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed || addr_upset) (stb_addr_bad & busy_o) == '0)
   else $error("store-buffer address word fails its check");
 
   a_no_uncorrectable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !ue_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed || double_upset) !ue_o)
   else $error("uncorrectable store-buffer word");
 
 endmodule

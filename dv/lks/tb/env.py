@@ -182,6 +182,7 @@ class LksEnv:
         await Timer(CLOCK_PERIOD_NS * 0.3, unit="ns")
         self.dut.rst_ni.value = 0
         self.in_reset = True
+        access.release_all()
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
         await Timer(1, unit="ps")
