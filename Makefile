@@ -77,6 +77,8 @@ test-unit-vrf:
 	$(call unit_run,vrf,rgv_vrf,test_vrf,vrf,$(RTL_DIR)/rgv_vrf.f dv/checkers/rgv_vrf_chk.sv,)
 test-unit-sb:
 	$(call unit_run,sb,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,)
+# The upset benches deposit into the copies in almost every cycle, so the
+# checker's stored-state checks stay off for the whole run.
 test-unit-sb-upset:
 	$(call unit_run,sb_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,+rgv_upsets)
 test-unit-sb-small:
@@ -102,11 +104,6 @@ test-top: cases $(addprefix test-top-,$(TOP_TESTS)) test-top-random-init
 test-top-%: cases
 	CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) \
 	$(call cocotb_run,$(BUILD)/top/$*,$(TOP),test_top_$(or $(TOP_MODULE),$*),$(PYPATH),$(RTL_F) $(CHECKERS_F),$(TOP_OPTIONS))
-
-# deposits of upsets break the checkers' no-upset invariants on purpose
-test-top-radiation: TOP_OPTIONS = +rgv_upsets
-test-top-regress: TOP_OPTIONS = +rgv_upsets
-test-top-chain: TOP_OPTIONS = +rgv_upsets
 
 # the smoke test again with every flop starting from a random value
 test-top-random-init: TOP_MODULE = smoke
@@ -159,10 +156,6 @@ cov_run = status=0; CASES_BUILD=$(CASES_BUILD) SEED=$(SEED) $(VERILATOR_RUN) run
 coverage-build: cases
 	mkdir -p $(COV_DIR)
 	$(call cov_build,$(TOP),$(COV_DIR)/top,$(RTL_F) $(CHECKERS_F) $(COVER_F))
-
-# upsets are deposited on purpose, so the checks that they break are off
-COV_OPTIONS_radiation := --plusarg +rgv_upsets
-COV_OPTIONS_chain := --plusarg +rgv_upsets
 
 $(filter $(COV_DIR)/data/top_%,$(COV_DATA)): $(COV_DIR)/data/top_%.dat: coverage-build
 	mkdir -p $(COV_DIR)/data $(COV_DIR)/run/top_$*

@@ -28,10 +28,14 @@ module rgv_hazard_chk #(
     input logic                    fault_o
 );
 
-  // Tests that deposit upsets pass +rgv_upsets, which turns off the check on stored
-  // state and keeps the fault report checks.
-  bit upsets_allowed;
-  initial upsets_allowed = $test$plusargs("rgv_upsets");
+  // The testbench sets table_upset in the cycle it deposits into a table. The
+  // upset value stays until a flush clears the tables, so the flush clears
+  // the flag too.
+  bit table_upset;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) table_upset <= 1'b0;
+    else if (flush_i) table_upset <= 1'b0;
+  end
 
   // STORED CHECKS
   // An in-flight entry's fields count only while it is valid, and its valid bit is
@@ -53,7 +57,7 @@ module rgv_hazard_chk #(
   end
 
   a_tables_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !any_fail)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !table_upset |-> !any_fail)
   else $error("in-flight table, last-instruction register or generation table fails its check");
 
   // FAULT REPORT

@@ -31,15 +31,11 @@ module rgv_read_chk #(
     input logic [          NU-1:0] req_first,
     input logic [          NU-1:0] ds_unit_valid,
     input logic [          NU-1:0] kill,
-    input logic [         NWR-1:0] wp_fail
+    input logic [         NWR-1:0] wp_fail,
+    input logic                    sb_double_upset
 );
 
   localparam int ROB_DEPTH = 1 << ROB_W;
-
-  // Two scoreboard copies upset in one cycle can pass a read before the trap
-  // stops it, so tests that deposit upsets turn this check off.
-  bit upsets;
-  initial upsets = $test$plusargs("rgv_upsets");
 
   // WRITES STILL OWED
   // Set for the EGs a writer is dispatched to write, cleared as each write is
@@ -143,8 +139,11 @@ module rgv_read_chk #(
     else $error("early-chain read of a suppressed write was not killed");
   end
 
+  // A deliberate upset that can pass a read before its trap excuses the read
+  // rule through the block checker's flag, and the guard-vote part stays on.
   a_read_after_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets) !squash && !flush |-> !early_chain && !stray_array)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !squash && !flush |-> (!early_chain || sb_double_upset) && !stray_array)
   else $error("checked read of an element group that another in-flight writer has not yet written, or an ungranted one");
 
 endmodule
@@ -173,5 +172,6 @@ bind rgv_top rgv_read_chk u_read_chk (
     .req_first  (gr_first),
     .ds_unit_valid(ds_valid),
     .kill       (rp_kill),
-    .wp_fail    (u_vrf.wp_fail)
+    .wp_fail    (u_vrf.wp_fail),
+    .sb_double_upset(u_top_chk.sb_double_upset)
 );

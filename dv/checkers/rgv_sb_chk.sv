@@ -6,6 +6,7 @@ module rgv_sb_chk #(
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
+    input logic                        flush_i,
     input logic [3*NREG*(2*EGS+1)-1:0] copies_i,
     input logic [      2*NREG*EGS-1:0] pend_o,
     input logic                        fault_o
@@ -14,10 +15,27 @@ module rgv_sb_chk #(
   localparam int ENTRY_W = 2 * EGS + 1;  // parity, then a 2-bit count per EG
   localparam int SB_W = NREG * ENTRY_W;
 
-  // Tests that deposit upsets into the copies pass +rgv_upsets, which turns
-  // off the checks on stored state and keeps the fault report checks.
+  // DEPOSITS
+  // The unit bench deposits in almost every cycle and passes +rgv_upsets for
+  // the whole run. The block's testbench sets copy_upset in the cycle it
+  // flips a copy, and the next edge clears it with the repair. It sets
+  // count_upset for a deposit that can give a count of 3 before its trap (a
+  // vote changed in two copies, an in-flight entry upset that lets a third
+  // writer in), and the next flush clears it.
   bit upsets_allowed;
+  bit copy_upset;
+  bit count_upset;
   initial upsets_allowed = $test$plusargs("rgv_upsets");
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_upset  <= 1'b0;
+      count_upset <= 1'b0;
+    end else begin
+      copy_upset <= 1'b0;
+      if (flush_i) count_upset <= 1'b0;
+    end
+  end
 
   logic [SB_W-1:0] copy_a;
   logic [SB_W-1:0] copy_b;
@@ -42,13 +60,13 @@ module rgv_sb_chk #(
 
   // STORED STATE
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
-      copy_a == copy_b && copy_b == copy_c)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(upsets_allowed || copy_upset) |-> copy_a == copy_b && copy_b == copy_c)
   else $error("scoreboard copies disagree");
 
   a_parity_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed)
-      fail_a == '0 && fail_b == '0 && fail_c == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(upsets_allowed || copy_upset) |-> fail_a == '0 && fail_b == '0 && fail_c == '0)
   else $error("scoreboard entry fails parity");
 
   // VOTE AND REPAIR
@@ -73,9 +91,10 @@ module rgv_sb_chk #(
   else $error("scoreboard outputs differ from the majority of the copies");
 
   // At most two writers of an EG are in flight, so a voted count of 3
-  // follows only an undetected multi-bit upset.
+  // follows only an upset in the scoreboard or the in-flight table.
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) !count_full)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(upsets_allowed || count_upset) |-> !count_full)
   else $error("scoreboard count of 3 pending writes");
 
   a_repaired :
@@ -103,6 +122,7 @@ bind rgv_sb rgv_sb_chk #(
 ) u_sb_chk (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
+    .flush_i (flush_i),
     .copies_i(sb_copy_q),
     .pend_o  (pend_o),
     .fault_o (fault_o)

@@ -75,10 +75,10 @@ module rgv_top_chk (
   localparam int RAW_EG_W = RGV_RAW_EG_W;
   localparam int ORDER_DEPTH = 16;  // allocated entries awaiting their response
 
-  // A deposit of the same bit into two scoreboard copies can make the vote
-  // report a ready bit that no write set. The radiation test sets this flag
-  // through the checker's handle in the cycle of such a deposit, and the
-  // trap with cause 25 clears it.
+  // A deposit into two scoreboard copies, or a generation-table field raised
+  // to 3, can let a read or write through before its cause 25 trap. The
+  // testbench sets this flag in the cycle of such a deposit, and the trap
+  // clears it.
   bit sb_double_upset;
 
   int unsigned cycle;

@@ -10,10 +10,10 @@ module rgv_war_chk #(
     input logic [3*RECROB_W-1:0] copy_rob_i
 );
 
-  // Tests that deposit upsets pass +rgv_upsets, which turns off the check on stored
-  // state and keeps the repair check.
-  bit upsets_allowed;
-  initial upsets_allowed = $test$plusargs("rgv_upsets");
+  // The testbench sets copy_upset in the cycle it flips one copy, and the
+  // next edge, which repairs the copies, clears it.
+  bit copy_upset;
+  always_ff @(posedge clk_i) copy_upset <= 1'b0;
 
   logic agree;
   assign agree = copy_valid_i[0+:VALID_W] == copy_valid_i[VALID_W+:VALID_W] &&
@@ -22,7 +22,7 @@ module rgv_war_chk #(
       copy_rob_i[RECROB_W+:RECROB_W] == copy_rob_i[2*RECROB_W+:RECROB_W];
 
   a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || upsets_allowed) agree)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_upset |-> agree)
   else $error("WAR record copies disagree");
 
   // Deposits land at falling edges, so at every falling edge the copies must

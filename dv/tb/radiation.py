@@ -324,10 +324,19 @@ class Radiation:
         return (a & b) | (a & c) | (b & c)
 
     def flip_copies(self, reg, flips):
-        """flips: (copy, bit within the entry) pairs, deposited together."""
+        """flips: (copy, bit within the entry) pairs, deposited together. The copies are repaired
+        at the next edge. A vote changed by flips in two copies can pass a read or a count of 3
+        until the cause 25 trap, so the checkers are told of it until then."""
         values = self.copies()
+        voted = self.voted_entry(reg)
         for copy, bit in flips:
             values[copy] ^= 1 << (ENTRY_BITS * reg + bit)
+        checker = self.dut.u_sb.u_sb_chk
+        checker.copy_upset.value = 1
+        a, b, c = (self.entry(v, reg) for v in values)
+        if (a & b) | (a & c) | (b & c) != voted:
+            checker.count_upset.value = 1
+            self.dut.u_top_chk.sb_double_upset.value = 1
         for copy in {copy for copy, _ in flips}:
             self.copy_handle(copy).value = values[copy]
         return values
@@ -791,6 +800,7 @@ class WarRecords:
             scope = VrfAccess._child(dut, "g_alu", ALIGNED_UNITS.index(unit)).u_alu
         war = scope.u_seq.u_context.u_war
         self.copies = [VrfAccess._child(war, "g_copy", c) for c in range(SB_COPIES)]
+        self.checker = war.u_war_chk
 
     def values(self):
         return [(int(c.rec_valid_q.value), int(c.rec_rob_q.value)) for c in self.copies]
@@ -804,7 +814,9 @@ class WarRecords:
         return [k for k in range(RECORD_CONTEXTS * len(ALIGNED_UNITS)) if (valid >> k) & 1]
 
     def flip(self, copy, record, bit):
-        """bit None flips the valid bit, otherwise that bit of the recorded ROB index."""
+        """bit None flips the valid bit, otherwise that bit of the recorded ROB index. The checker's
+        copy check is off until the next edge repairs the copy."""
+        self.checker.copy_upset.value = 1
         handle = self.copies[copy]
         if bit is None:
             handle.rec_valid_q.value = int(handle.rec_valid_q.value) ^ (1 << record)

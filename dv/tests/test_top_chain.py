@@ -369,10 +369,7 @@ class ScoreboardDeposit:
         return (self.radiation.voted_entry(reg) >> (2 * eg)) & 3
 
     def flip(self, reg, field, index, copies):
-        """Flips the field in the given copies in this cycle. Two or more copies are a deliberate
-        double upset, which the block checker is told of."""
-        if len(copies) > 1:
-            self.harness.dut.u_top_chk.sb_double_upset.value = 1
+        """Flips the field in the given copies in this cycle."""
         self.radiation.flip_copies(reg, [(copy, self.bit(field, index)) for copy in copies])
 
     def check_agree_next_cycle(self, what):
@@ -469,6 +466,8 @@ class GenerationTable:
         hazard = dut.u_issue.u_hazard
         self.fields = hazard.own_q
         self.parities = hazard.own_par_q
+        self.checker = hazard.u_hazard_chk
+        self.block_checker = dut.u_top_chk
 
     def own(self, rob, reg):
         return (int(self.fields.value) >> (2 * (REGS * rob + reg))) & 3
@@ -494,6 +493,12 @@ class GenerationTable:
             raise MismatchError("generation table before the upset: " + "; ".join(problems))
 
     def flip(self, rob, reg, kind):
+        """The table check is off until the flush. A field of 3 can pass a read of the register
+        before the older write, as a two-copy scoreboard upset can, so the block checker is told of
+        that kind too."""
+        self.checker.table_upset.value = 1
+        if kind == "high":
+            self.block_checker.sb_double_upset.value = 1
         if kind == "parity":
             position = REGS * rob + reg
             self.parities.value = int(self.parities.value) ^ (1 << position)
@@ -569,10 +574,6 @@ async def generation_table_upset(dut, kind):
         def action(dispatches=dispatches):
             older, younger = dispatches.robs[:2]
             table.check_layout(older, younger)
-            # a field of 3 can pass a read of v8 before the older add's write, as a two-copy
-            # scoreboard upset can, so the block checker is told of it
-            if kind == "high":
-                dut.u_top_chk.sb_double_upset.value = 1
             table.flip(younger, 8, kind)
             seen.append((harness.env.cycle, older, younger))
         harness.injector.at(trigger, action, f"flip {kind} of the younger add's v8 field")
@@ -673,7 +674,9 @@ async def war_record_single_copy(dut, unit):
 
 
 class InFlightTable:
-    """Deposits into the issue unit's in-flight table and last-instruction registers."""
+    """Deposits into the issue unit's in-flight table and last-instruction registers. The table
+    check is off from the deposit until the flush. So is the scoreboard's count bound after an
+    in-flight entry upset, which can let a third writer of a group in before its trap."""
 
     FIELDS = (("valid_q", 1), ("valid_chk_q", 1), ("unit_q", 3), ("unit_par_q", 1), ("par_q", 1),
               ("dst_q", 32), ("src_q", 32), ("aligned_q", 1), ("emul_q", 2), ("mask_q", 1),
@@ -682,16 +685,21 @@ class InFlightTable:
     def __init__(self, dut):
         self.hazard = dut.u_issue.u_hazard
         self.slots = [VrfAccess._child(self.hazard, "g_fly", e) for e in range(8)]
+        self.checker = self.hazard.u_hazard_chk
+        self.count_checker = dut.u_sb.u_sb_chk
 
     def valid(self):
         return [e for e, slot in enumerate(self.slots) if int(slot.valid_q.value)]
 
     def flip(self, slot, field, bit):
+        self.checker.table_upset.value = 1
+        self.count_checker.count_upset.value = 1
         handle = getattr(self.slots[slot], field)
         handle.value = int(handle.value) ^ (1 << bit)
 
     def flip_last(self, unit, bit):
         """bit 3 is the unit's parity bit."""
+        self.checker.table_upset.value = 1
         if bit == ROB_BITS:
             self.hazard.last_par_q.value = int(self.hazard.last_par_q.value) ^ (1 << unit)
         else:

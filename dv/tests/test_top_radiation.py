@@ -447,8 +447,6 @@ async def scoreboard_two_copies_chained(dut, direction, pair):
         if (voted >> bit) & 1 != want:
             raise MismatchError(f"scoreboard entry of v{reg} is {voted:#05x} at the upset, bit {bit} is "
                                 f"not {want}")
-        # a deliberate two-copy upset may let a read through until its trap
-        harness.dut.u_top_chk.sb_double_upset.value = 1
         radiation.flip_copies(reg, [(pair[0], bit), (pair[1], bit)])
     injector.at(injector.on_write(group_address(8, 10)), action, f"flip v{reg} entry bit {bit}")
     harness.traps.clear()
@@ -476,7 +474,6 @@ async def scoreboard_two_copies_idle(dut, field):
         voted = radiation.voted_entry(reg)
         if voted != 0:
             raise MismatchError(f"idle entry of v{reg} is {voted:#05x}")
-        harness.dut.u_top_chk.sb_double_upset.value = 1
         radiation.flip_copies(reg, [(0, bit), (2, bit)])
     await deposit_now(harness, action)
     await harness.env.cycles(5)
