@@ -44,15 +44,54 @@ The block-level checks in ``rgv_top_chk`` and ``rgv_order_chk`` keep their own r
 - No consumer reads an EG that its producer has not written (``a_no_early_read``). The checker records the EGs that each in-flight writer still owes and checks every operand read in RD against the older writers, reads of the instruction's own destination group included.
 - No write of EG n passes an older in-flight reader of n or an older in-flight writer of n (``a_war_order`` and ``a_waw_order`` in ``rgv_order_chk``). At dispatch the checker records the EGs that the instruction must write, as for ``a_write_once``, and the EGs that it must read: for the ALU and multiply units the source groups at their EEW (vs2 wide for the ``.w`` and narrowing forms, the accumulator of ``vmacc`` and ``vnmsac``), for the load-store unit the store data and the index group, and the v0 EGs of the mask bits, in each case the EGs that hold an element from vstart to vl-1. When a write port reports a write of n, every older reader of n must have read it and every older writer of n must have reached it with a write (a suppressed write counts). The same write must come before any later read of n by an older instruction and any later write of n by an older writer, which also covers the reads of the reduction and permute unit, whose EGs are not predicted.
 - Under replay, a read counts only if it stands: a squash in its RD cycle, or a kill of its unit in that cycle or in the next, when the micro-op is in EX, takes it back, and the instruction must read n again before a younger write of n. A flush ends every record, so the undo-log restore writes, which are not reported on the write ports, are never judged as instruction writes.
-- All of these run in every top-level test, the radiation regression included. A deliberate two-copy scoreboard upset turns off ``a_no_early_read``, ``a_war_order`` and ``a_waw_order``, through ``rgv_top_chk``'s ``sb_double_upset`` flag, until the cause 25 trap.
-- ``rgv_sb_chk`` flags a voted pending-write count of 3, which only an undetected multi-bit upset can give.
+- All of these run in every top-level test, the radiation regression included, except while a deposit breaks them on purpose (see Checks under deposits below).
+- ``rgv_sb_chk`` flags a voted pending-write count of 3, because at most two writers of an EG are in flight.
 - A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
-- ``rgv_hazard_chk`` recomputes the checks of the generation table, the in-flight table (valid copy, unit parity, field parity, fields counted only while valid) and the last-instruction registers from their stored bits. Without ``+rgv_upsets`` every check must pass in every cycle. A failing check must raise ``iss_fault`` in the next cycle unless it was already reported since the last flush (``a_fault_raised``), ``iss_fault`` must follow a failing check (``a_fault_quiet``), and it is a one-cycle pulse.
-- ``rgv_war_chk`` holds the three copies of each unit's WAR records equal without ``+rgv_upsets``, and equal again at every falling edge with it, one edge after a deposit. The gate's use of the vote is judged by ``a_war_gate`` in ``rgv_ctx_chk``, whose records come from the dispatch bus and which stays on under upsets.
+- ``rgv_hazard_chk`` recomputes the checks of the generation table, the in-flight table (valid copy, unit parity, field parity, fields counted only while valid) and the last-instruction registers from their stored bits. Every check must pass in every cycle outside the deposits listed under Checks under deposits. A failing check must raise ``iss_fault`` in the next cycle unless it was already reported since the last flush (``a_fault_raised``), ``iss_fault`` must follow a failing check (``a_fault_quiet``), and it is a one-cycle pulse.
+- ``rgv_war_chk`` holds the three copies of each unit's WAR records equal at every rising edge except the one after a deposit, and equal again at every falling edge. The gate's use of the vote is judged by ``a_war_gate`` in ``rgv_ctx_chk``, whose records come from the dispatch bus and which stays on under upsets.
 
 Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``), and an undo log that is never written back or whose write-back flips one bit (``a_trap_restores_younger``), and the issue unit's WAR check and its WAW block each forced off (``a_war_order`` and ``a_waw_order``, in ``make test-top-chain``). With the WAR check off, the first failure came from a pair of ``test_top_chain.allocations`` in which the reference model saw no difference, because the younger write put back the value that the older reader needed.
 
 For the flipped bit, a copy of the RTL folder had ``.ul_restore_old_i (ul_restore_old ^ {{(RGV_NWR * OLD_W - 45){1'b0}}, 1'b1, 44'd0})`` at the register-file instance in ``rgv_top.v``, which flips data bit 5 of the lane 1 word in every write-back on port 0. ``make test-top-radiation RTL_DIR=`` with that folder (and a ``BUILD`` folder of its own) failed 22 of its 61 tests, each on ``a_trap_restores_younger``. The check with its former one-bit allowance let the same bug through in ``restore_deposit_orders`` and ``uncorrectable_source``, where only the testbench's comparison of the register file with the model at the trap failed.
+
+Checks under deposits
+---------------------
+
+Every checker runs in every top-level module. A deposit that breaks a check on purpose turns off that check alone, through a flag in its checker, from the cycle of the deposit until the event that ends the upset. The testbench helper that makes the deposit sets the flag through the simulator's access, which works the same on Verilator, and the checker clears it. The repair checks (``a_repaired``), the vote check (``a_outvoted``), the fault reports, the guard-vote part of ``a_read_after_write`` and every check not listed here stay on under every deposit. A register-file upset turns nothing off, so modules that deposit only into the register file (``test_top_cover``, ``test_top_tail``, ``test_top_dispatch``) run every check throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deposit (helper)
+     - Modules
+     - Turned off (flag)
+     - Until
+   * - one or more scoreboard copies (``Radiation.flip_copies``)
+     - ``test_top_radiation``, ``test_top_chain``, ``test_top_regress``
+     - ``a_copies_agree`` and ``a_parity_consistent`` in ``rgv_sb_chk`` (``copy_upset``)
+     - the next rising edge, which repairs the copies
+   * - flips of two or three scoreboard copies that change an entry's vote (``Radiation.flip_copies``)
+     - ``test_top_radiation``, ``test_top_chain``
+     - ``a_count_bound`` in ``rgv_sb_chk`` (``count_upset``)
+     - the next flush
+   * - flips that change a scoreboard entry's vote, and a generation-table field raised from 1 to 3 (``GenerationTable.flip``, kind ``high``)
+     - ``test_top_radiation``, ``test_top_chain``
+     - ``a_no_early_read``, the read rule of ``a_read_after_write``, ``a_war_order`` and ``a_waw_order`` (``sb_double_upset`` in ``rgv_top_chk``)
+     - the cause 25 trap response
+   * - one WAR-record copy (``WarRecords.flip``)
+     - ``test_top_chain``, ``test_top_regress``
+     - ``a_copies_agree`` in ``rgv_war_chk`` (``copy_upset``)
+     - the next rising edge
+   * - a generation-table field or parity bit (``GenerationTable.flip``), an in-flight entry (``InFlightTable.flip``) or a last-instruction register (``InFlightTable.flip_last``)
+     - ``test_top_chain``
+     - ``a_tables_consistent`` in ``rgv_hazard_chk`` (``table_upset``)
+     - the next flush
+   * - an in-flight entry (``InFlightTable.flip``), which can let a third writer of a group in before its trap
+     - ``test_top_chain``
+     - ``a_count_bound`` in ``rgv_sb_chk`` (``count_upset``)
+     - the next flush
+
+The scoreboard's unit benches under upsets (``make test-unit-sb-upset`` and ``make test-unit-sb-small-upset``) are the only runs with a whole-run switch. They deposit into the copies in almost every cycle, so they pass ``+rgv_upsets``, which keeps ``a_copies_agree``, ``a_parity_consistent`` and ``a_count_bound`` off for the whole run.
 
 Targets
 -------
@@ -232,7 +271,7 @@ Equivalent rows are proved equal to the original module at every output from res
      - 1 (M93)
      - none
 
-On the RTL of the per-EG hazard change every row was run again with ``make mutants`` on eight jobs (1057 s on a loaded machine), and every killed row was killed again by its case. The proofs of M02 on the multiply unit (13 minutes) and M07 on the commit unit (8 minutes) grew with those units and passed when run alone, so a proof step now has 25 minutes. M93 adds two to the count of writes to an EG per port, which a 2-bit sum with two ports wraps back, and its miter on ``rgv_sb_copy`` is combinational and unsatisfiable. Before that change, ``make mutants`` took 630 s with three jobs on a shared eight-core machine, most of it in the ten equivalence proofs. The 78 killing cases took 753 s together, the longest 189 s (M43). Before the rows named their case, whole unit targets ran for each row, and a run on the same machine had finished 51 of the 90 rows after 31 minutes, because a fault that hangs a unit costs one watchdog per test case. We have not run the whole CI with this table.
+On the RTL of the per-EG hazard change every row was run again with ``make mutants`` on eight jobs (1057 s on a loaded machine), and every killed row was killed again by its case. The proofs of M02 on the multiply unit (13 minutes) and M07 on the commit unit (8 minutes) grew with those units and passed when run alone, so a proof step now has 25 minutes. M93 adds two to the count of writes to an EG per port, which a 2-bit sum with two ports wraps back, and its miter on ``rgv_sb_copy`` is combinational and unsatisfiable. Before that change, ``make mutants`` took 630 s with three jobs on a shared eight-core machine, most of it in the ten equivalence proofs. The 78 killing cases took 753 s together, the longest 189 s (M43). Before the rows named their case, whole unit targets ran for each row, and a run on the same machine had finished 51 of the 90 rows after 31 minutes, because a fault that hangs a unit costs one watchdog per test case. CI runs the whole table in ``make mutants``.
 
 Nine of the first 30 rows change a reset value or a default that is written before it is read, which is why the second draw leaves those lines out. In the second draw 55 rows were killed by their unit tests. We gave M46 and M47 unit tests straight away, because a unit case costs seconds where a top-level module costs minutes in every run, and did not run the top-level tests against them. The five survivors were settled as follows:
 
@@ -258,19 +297,17 @@ The load-store unit bench (``dv/unit/lsu``) matches completions by ROB index, dr
 Dependency chains
 -----------------
 
-``dv/tests/test_top_chain.py`` (``make test-top-chain``) drives instructions that share register groups, each against the reference model with every checker on. The WAR and WAW rules of the design as it stands hold whole instructions, so these cases pass on it and check the EG-level freedoms once those are built.
+``dv/tests/test_top_chain.py`` (``make test-top-chain``) drives instructions that share register groups, each against the reference model. A pair that the microarchitecture document resolves per EG (Hazards per element group) can have both instructions in flight, and any other pair waits at dispatch.
 
 - A renamed pair, an in-place pair, a consumer that overwrites its producer's source and two ``vmacc`` into one accumulator, at every SEW and LMUL, masked and unmasked, once with vl below VLMAX and a nonzero vstart on the first instruction and once over the whole group. A vstart write waits for an empty ROB, so only the first instruction of a pair can start above zero and still overlap the second.
 - Two writers of one group in the two ALUs and in an ALU and the multiply unit, with the same vl and with either one shorter, a third writer while two are in flight, a reader between two writers of its source, and an older reader, accumulator or writer that waits for a load while a younger instruction is free to write the same group.
-- A single-bit upset in a source word that the producer has still to read, deposited in the cycle of the consumer's first write to the shared group. A double-bit upset in the older writer's source, deposited once the younger writer of the same group has written or the older one has reached EG 8, must trap at the older writer with vstart at the first element of the bad EG, and after the restart a store of the group and the register file must match the model. On this RTL the younger writer has not started when the upset lands.
+- A single-bit upset in a source word that the producer has still to read, deposited in the cycle of the consumer's first write to the shared group. A double-bit upset in the older writer's source, deposited once the younger writer of the same group has written or the older one has reached EG 8, must trap at the older writer with vstart at the first element of the bad EG, and after the restart a store of the group and the register file must match the model.
 - A trap at the first of two instructions for one unit (ALU or multiply), and single-copy and two-copy scoreboard upsets on a register with two writers in flight. The deposit code knows the entry layout in one helper.
 - Upsets in the dependency state, on dependency-dense streams: ten instructions at SEW 32 and LMUL 8 drawn on fixed seeds from in-place adds, ``vmacc`` chains, sources overwritten by their consumer and readers of v8 in the other units, so that writers carry WAR records of readers in other units. ``war_record_single_copy`` flips one bit (a valid bit or a ROB-index bit, on a live record when one exists at the drawn cycle) of one copy of the records of ALU 0, ALU 1 or the multiply unit, 8 seeds each. No trap is allowed, the copies must agree one cycle later, and every value must match the model at the end. At least half the flips of each unit must meet a live record. ``in_flight_upset`` flips one bit of each field of an in-flight entry (the valid bit, its copy, the unit, both parity bits and every dispatch field) and of a last-instruction register or its parity bit, 4 seeds each, at a drawn cycle while an entry is valid and a younger instruction is outstanding. Every other seed flips the valid bit or its copy in a free entry, where unchecked it could hold a later instruction until the next flush. Exactly one cause 25 trap with tval 0 is allowed, the register file at the trap must be the model's after the older instructions and the trapping one's elements below vstart, and the restart must match the model.
 
-Without upsets the change must leave behaviour as it was. Run by hand outside the make targets, the mutant rows' proof method (a miter from reset, ABC's dprove) proved ``rgv_war`` at its default unit equal at its output to the module before the copies were added. The same proof of ``rgv_issue_hazard`` against its earlier form, fault output included, was undecided after 25 minutes, so that module rests on the tests and ``a_tables_consistent``.
+Without upsets the copies and the parity must not change behaviour. Run by hand outside the make targets, the mutant rows' proof method (a miter from reset, ABC's dprove) proved ``rgv_war`` at its default unit equal at its output to the same module without the copies. The same proof of ``rgv_issue_hazard`` against the module without the parity and valid copy of its in-flight table and last-instruction registers, fault output included, was undecided after 25 minutes, so that module rests on the tests and ``a_tables_consistent``.
 
-Two deliberate test bugs, each on a copy of the RTL, show that these cases can fail. With the WAR records' vote replaced by copy 0, ``war_record_single_copy`` failed for ALU 0 and ALU 1 (``a_war_gate``, then the testbench's cycle watchdog), and passed for the multiply unit, whose copy-0 flips met no record that mattered. With the in-flight table and the last-instruction registers left out of the fault, every case of ``in_flight_upset`` failed, with no trap for its upset and ``a_fault_raised`` in ``rgv_hazard_chk``.
-
-The module runs with ``+rgv_upsets``, which turns off the checks that a deposit breaks on purpose (the array-read part of ``rgv_read_chk``, the copy checks of ``rgv_sb_chk`` and ``rgv_war_chk``, and the stored-state check of ``rgv_hazard_chk``), for every case in it.
+Two deliberate test bugs, each on a copy of the RTL, show that these cases can fail. With the WAR records' vote replaced by copy 0, ``war_record_single_copy`` failed for ALU 0 and ALU 1 (``a_war_gate``, then the testbench's cycle watchdog), and passed for the multiply unit, whose copy-0 flips met no record that mattered. With the in-flight table and the last-instruction registers left out of the fault, every case of ``in_flight_upset`` failed, with no trap for its upset and ``a_fault_raised`` in ``rgv_hazard_chk``. These two bugs and the two proofs above were run on an earlier RTL, in which ``rgv_war`` and ``rgv_issue_hazard`` had the logic they have now, and not again on the present one.
 
 Random regression
 -----------------
@@ -341,7 +378,7 @@ Coverage
 Known failures
 --------------
 
-A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. On this RTL it holds the four gap targets beside ``dependent_add_gap``, which need WAR and WAW resolved per EG and units that take their next instruction once the previous one has been granted its last micro-op. The back-to-back load rate and dependency-dense seed 106 came off the list with the load overlap and the AXI monitor's zero-stride rule. The write-tail tests were listed there while the tail was being built, and came off the list when it landed.
+A new test that fails on the design stays in the suite. ``dv/tests/known_failures.txt`` lists each such test with its reason. The results judge reports a listed failure without failing the run, and fails the run when a listed test passes, so the list stays exact. It is empty now.
 
 Netlists and layout
 -------------------
@@ -359,7 +396,7 @@ The testbench reaches the register-file words through the flip-flops that synthe
 Not run
 -------
 
+CI runs ``make lint test elab formal mutants coverage``. ``make synth``, ``make formal-faults`` and ``make test-unit-issue-sweep-full`` run only by hand outside it, like the layout and gate-level targets above. These are not run at all:
+
 - KLayout DRC or LVS.
-- ``make pnr-top-equiv``, ``make gate-test`` and ``make gate-reset`` on the RTL with the WAR-record vote and the in-flight table's parity. They ran on layouts of the RTL before that change.
-- ``make coverage``, ``make formal`` and the mutant rows outside the ALU and multiply files on that RTL. The formal harnesses hold neither ``rgv_war`` nor ``rgv_issue_hazard``. The 26 rows of the ALU and multiply files, whose unit tests and proofs take ``rgv_war``, were run again (22 killed, 4 proved equivalent).
-- The other cases that deposit on a write-port report (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``) and the rest of the radiation tests on the netlist. The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.
+- The radiation tests on the netlist other than the cases of ``make gate-test``, the other cases that deposit on a write-port report among them (the chained cases of ``uncorrectable_source`` and ``scoreboard_two_copies_chained``). The netlist has no bound checkers, so ``a_trap_restores_younger`` and the other block-level checks do not run there.
