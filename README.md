@@ -53,7 +53,7 @@ The lockstep controller has its own documents, listed in its section below.
 
 ## Running the checks
 
-`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 40 minutes on an eight-core machine shared with other work, from a fresh clone with an empty HOME:
+`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 52 minutes on an eight-core machine that was running the layout checks at the same time, from a fresh clone with an empty HOME:
 
 ```
 make -j"$(nproc)" lint test elab formal mutants coverage
@@ -99,29 +99,29 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Synthesis
 
-`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (290,083 cells, 49,015 flops) its worst slack is -345 ps, on the load-store unit's element width into the arbiter's read selects. The same logic before the restructuring of the ALU, multiply and load-store files gave -517 ps, the RTL without the WAR-record vote and the in-flight table's parity -569 ps, and earlier runs of nearly the same RTL moved by up to 290 ps, so the report moves by a few hundred picoseconds with small changes of the RTL or the constraints. The paths from the WAR record copies keep over 570 ps and the checks into the fault over 1600 ps. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The synthesis inside `make pnr-top` gave -183 ps on this RTL.
+`make synth` synthesizes the whole design for ASAP7 (RVT cells, slow corner) at 2500 ps, with 750 ps of input and output delay on every data port, and checks that the three scoreboard copies keep their 864 flops and the three copies of the WAR records their 216. The stage table is a diagnostic, not a sign-off figure. It is the tool's path report before repair, with ideal clocks and wires estimated by fan-out, and it shows where the logic is deepest. On this RTL (289,578 cells, 49,015 flops) its worst slack is -413 ps, on the multiply unit's sequenced context into the arbiter's read selects. The RTL before the load-store unit's last change gave -345 ps, the same logic before the restructuring of the ALU, multiply and load-store files -517 ps, the RTL without the WAR-record vote and the in-flight table's parity -569 ps, and earlier runs of nearly the same RTL moved by up to 290 ps, so the report moves by a few hundred picoseconds with small changes of the RTL or the constraints. The paths from the WAR record copies keep over 600 ps and the checks into the fault over 1600 ps. Timing is signed off on the routed design of `make pnr-top` (see Layout), which meets the clock at both corners. The synthesis inside `make pnr-top` gave -252 ps on this RTL.
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
-| dispatch (DS) | -93 ps | issue port into the dispatch stage's legality |
-| dispatch from the in-flight table | +84 ps | in-flight table into the arbiter's read selects |
-| issue table fault | +1607 ps | in-flight table into the registered fault |
-| grant (GR) | -345 ps | load-store element width into the arbiter's read selects |
-| grant from arbiter state | -34 ps | reservations into the read selects |
-| grant from scoreboard | +187 ps | scoreboard copies into the read selects |
-| grant from ROB | +12 ps | ROB tail into the read selects |
-| grant to units | -39 ps | reservations into the reduction unit's request |
-| grant from WAR records | +574 ps | WAR record copies through the vote into the read selects |
-| WAR records | +701 ps | ALU sequencer state into the WAR record copies |
-| read stage (RD) | +1116 ps | |
-| ALU execute (EX), and ALU result (EX to WB) | -303 ps | ALU datapath into the result |
-| multiply (EX1 to EX3), and its datapath | -273 ps | multiply EX1 to EX2 |
-| reduction and permute | -280 ps | load-store bank into the reduction unit's request through the grant |
-| load-store | -208 ps | element width into the address generator's product |
-| write-back (WB) | +434 ps | |
-| write ports | +326 ps | |
-| scoreboard | +31 ps | dispatch-stage destination into the scoreboard copies |
-| commit | +131 ps | |
+| dispatch (DS) | -98 ps | issue port into the dispatch stage's legality |
+| dispatch from the in-flight table | +88 ps | in-flight table into the arbiter's read addresses |
+| issue table fault | +1649 ps | in-flight table into the registered fault |
+| grant (GR) | -413 ps | the multiply unit's sequenced context into the arbiter's read selects |
+| grant from arbiter state | -347 ps | reservations into the read selects |
+| grant from scoreboard | -38 ps | scoreboard copies into the read selects |
+| grant from ROB | -344 ps | commit state into the read selects |
+| grant to units | -193 ps | reservations into the reduction unit's request |
+| grant from WAR records | +609 ps | WAR record copies through the vote into the read selects |
+| WAR records | +868 ps | ALU sequencer state into the WAR record copies |
+| read stage (RD) | +900 ps | |
+| ALU execute (EX), and ALU result (EX to WB) | -394 ps | ALU datapath into the result |
+| multiply (EX1 to EX3), and its datapath | -353 ps | multiply EX1 to EX2 |
+| reduction and permute | -316 ps | the multiply unit's sequenced context into the reduction unit's request through the grant |
+| load-store | -310 ps | access mode into the address generator's product |
+| write-back (WB) | +222 ps | |
+| write ports | +168 ps | |
+| scoreboard | -171 ps | dispatch-stage clear into the scoreboard copies |
+| commit | +105 ps | |
 
 ### Layout
 
@@ -129,49 +129,49 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 | Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `make pnr-top` | 337,841 | 46,829 | 54.3% | 165.4 ps | 48.2 ps | 743.3 ps | 178.0 ps | 814.4 ps | 18.6 ps | 1393.8 ps | 190.8 ps | 0 | 0 | `issue_insn_i[29]` to `u_issue.ds_clr_first_q[4]` | pass |
+| `make pnr-top` | 341,057 | 46,960 | 54.6% | 33.1 ps | 43.8 ps | 804.1 ps | 126.6 ps | 778.1 ps | 19.8 ps | 1412.3 ps | 173.0 ps | 0 | 0 | `u_lsu.u_axi.u_ld.rd_ptr_q[1]` to `m_axi_rready` | pass |
 
-Synthesis gave 294,163 cells and 49,015 flops, and repair and the clock tree add the rest. The layout took 25 minutes on 4 threads of a shared machine, and synthesis 4 more. The same logic before the restructuring of the ALU, multiply and load-store files gave 192.7 ps of setup slack at WC, the RTL before the WAR-record vote and the in-flight table's parity 121.4 ps with the reset timed and 158.2 ps with it untimed, and a layout one commit before that 88.7 ps, so runs of nearly the same RTL spread by about 100 ps. The worst path at WC runs from the issue port into the dispatch stage.
+Synthesis gave 293,391 cells and 49,015 flops, and repair and the clock tree add the rest. The layout took 16 minutes on 4 threads of a shared machine, and synthesis 4 more. The RTL before the load-store unit's last change (one gate in the condition for taking a younger load) gave 165.4 ps of setup slack at WC, the same logic before the restructuring of the ALU, multiply and load-store files 192.7 ps, the RTL before the WAR-record vote and the in-flight table's parity 121.4 ps with the reset timed and 158.2 ps with it untimed, and a layout one commit before that 88.7 ps, so runs of nearly the same RTL spread by about 160 ps. The worst path at WC now runs from the load buffer's read pointer to the `m_axi_rready` output, against the port's 750 ps of output delay. The next ones, at 133 ps and more, run into the register file's error report and from the issue port into the dispatch stage.
 
-The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group that was reported meets. The grant, whose paths cross from the units, the scoreboard and the ROB into the register file's arbiter, has 299 ps to spare. The two WAR-record groups were not reported on this layout, because their instance names in `syn/stages.tcl` still named the units' top modules after the WAR records moved into the shared context module; the names are fixed, and the figures in those rows are from the layout before the restructuring.
+The layout also reports the worst setup path at the slow corner into each stage group (`6_stages.rpt`). Every group meets. The grant, whose paths cross from the units, the scoreboard and the ROB into the register file's arbiter, has 176 ps to spare.
 
 | Stage (endpoint registers) | Setup WC | Path |
 | --- | --- | --- |
-| dispatch (DS) | 165.4 ps | `issue_insn_i` into the dispatch stage's first-EG decode |
-| dispatch from the in-flight table | 458.8 ps | in-flight table into the arbiter's read selects |
-| issue table fault | 1348.4 ps | in-flight table into the registered fault |
-| grant (GR) | 299.1 ps | an ALU's sequenced context into the arbiter's read selects |
-| grant from arbiter state | 332.5 ps | reservations into the read selects |
-| grant from scoreboard | 383.7 ps | a scoreboard copy into the read selects |
-| grant from ROB | 344.9 ps | ROB tail into the read addresses |
-| grant to units | 361.9 ps | reservations into the reduction unit's request |
-| grant from WAR records | 900.2 ps (before the restructuring) | a WAR record copy through the vote and `gr_wr_ok` into the read selects |
-| WAR records | 1060.7 ps (before the restructuring) | ALU sequencer state into the WAR record copies |
-| read stage (RD) | 805.4 ps | |
-| ALU execute (EX) | 245.3 ps | `issue_insn_i` into an ALU's staged write address |
-| ALU result (EX to WB) | 305.8 ps | ALU datapath into the result |
-| multiply (EX1 to EX3), and its datapath | 326.6 ps | multiply EX1 to EX2 |
-| reduction and permute | 318.5 ps | load-store read pointer into the reduction unit's request |
-| load-store | 336.6 ps | load-store element width into the address generator's address |
-| write-back (WB) | 468.3 ps | |
-| write ports | 281.6 ps | reservations into the write port's old word |
-| scoreboard | 575.4 ps | |
-| commit | 605.1 ps | |
+| dispatch (DS) | 143.3 ps | `issue_insn_i` into the dispatch stage's vset result |
+| dispatch from the in-flight table | 341.3 ps | in-flight table into the arbiter's read selects |
+| issue table fault | 1411.9 ps | in-flight table into the registered fault |
+| grant (GR) | 175.8 ps | an ALU's sequenced context into the arbiter's read selects |
+| grant from arbiter state | 227.7 ps | reservations into the read selects |
+| grant from scoreboard | 212.6 ps | a scoreboard copy into the read selects |
+| grant from ROB | 217.1 ps | ROB tail into the read selects |
+| grant to units | 264.2 ps | reservations into an ALU's request |
+| grant from WAR records | 741.3 ps | a WAR record copy of the multiply unit into the read selects |
+| WAR records | 909.1 ps | ALU sequencer state into the WAR record copies |
+| read stage (RD) | 580.5 ps | |
+| ALU execute (EX) | 161.0 ps | `issue_insn_i` into an ALU's staged read address |
+| ALU result (EX to WB) | 190.3 ps | ALU datapath into the result |
+| multiply (EX1 to EX3), and its datapath | 165.5 ps | multiply EX1 to EX2 |
+| reduction and permute | 223.4 ps | load-store read pointer into the reduction unit's request |
+| load-store | 230.4 ps | load-store element width into the address generator's product |
+| write-back (WB) | 329.5 ps | |
+| write ports | 175.2 ps | reservations into the write port's old word |
+| scoreboard | 519.7 ps | |
+| commit | 548.4 ps | |
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 7 minutes. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) pass too, 8 of 8.
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 13 minutes, on a machine shared with a CI run. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) pass too, 8 of 8.
 
 ### Reset timing
 
 The reset input is a false path in synthesis, where it is one net with 10,595 loads, and in the layout up to the clock tree. After clock tree synthesis the layout lifts that exception (`pnr/reset_timing.tcl`), so the repair after global routing and the final report check recovery and removal at every register pin of the reset, at both corners. The release is taken to come from a flop on the same clock tree, 132 ps after its clock edge at WC and 42 ps at BC (the synchronizer's clock to output, given in `syn/rgv_top.sdc`). Every register with an asynchronous reset or set maps to DFFASRHQNx1_ASAP7_75t_R, and the SS and FF Liberty files of the platform have `recovery_rising` and `removal_rising` arcs against CLK on both its RESETN and SETN pins. `make pnr-top-summary` fails if recovery or removal is missing at a corner, or covers fewer than the reset pins that are not tied off (10,595 here, 10,416 before the WAR-record vote).
 
-The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In the layout of the RTL before the WAR-record vote it had 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets), and five of them were hold buffers, two in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). These counts were not taken again on the present layout. There, from the port to a register pin, the reset takes 371 ps to 1,642 ps at WC and 186 ps to 810 ps at BC (`make pnr-top-summary`), and recovery at WC has 743 ps to spare, so the tree needs no balancing at this clock.
+The reset tree is not built as a clock tree. The layout's repair buffers the reset net before the clock tree for slew, capacitance and fan-out like any other net, and the repairs after it resize and pad it. In the layout of the RTL before the WAR-record vote it had 362 buffers, the port's input buffer included, in up to 20 levels and with at most 65 loads a buffer (counted on the routed design, outside the make targets), and five of them were hold buffers, two in the trunk. The reset feeds no data pin, so they were put in for removal, which missed by 0.9 ps at WC right after the clock tree (a check outside the make targets, on placement estimates). These counts were not taken again on the present layout. There, from the port to a register pin, the reset takes 345 ps to 1,580 ps at WC and 172 ps to 763 ps at BC (`make pnr-top-summary`), and recovery at WC has 804 ps to spare, so the tree needs no balancing at this clock.
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 345 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 165.4 ps of setup slack at WC), and six layout runs of nearly the same RTL gave 88.7 ps to 192.7 ps (see Layout), so the spread between runs is known only from those six.
-- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 743 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 413 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 33.1 ps of setup slack at WC, on a register-to-output path into `m_axi_rready`), and seven layout runs of nearly the same RTL gave 33.1 ps to 192.7 ps (see Layout), so the spread between runs is known only from those seven and the margin at WC is small.
+- Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 804 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
 - A load that meets an access fault while a register-file error is pending stops at its first unwritten EG with cause 24, because its write-backs below the fault need grants, which are stopped. The interface specification allows this (the lower of the two elements is named), and `test_top_tail.load_fault_with_vrf_error_pending` checks it, but the access fault does not win there.
@@ -191,6 +191,7 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 - The load-store unit's `ex_busy` looks at `ds_op` and `ds_mop` of the dispatch-stage register, so that it is low only for a unit-stride load behind a load. The load-store and reduction units drive `ex_idle` as the inverse of `ex_busy`, which only the ALU choice reads.
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
 - Mutant M80 (index-read bound of the load-store unit) is waived on reasoning, because its equivalence proof on the whole unit did not finish within 600 s. The reason is in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded, and six rows of the second draw left the table when the chaining and load-store changes removed their lines; six rows drawn on the new RTL took their place.
+- No check counts the reads that a load still offers after an error answer, which the interface specification bounds at two (Memory accesses). The AXI monitor and the tests check that every read belongs to a load in flight and that retries lie inside the failed beat, not how many beats follow the error.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
 
 ## Lockstep and rollback controller
