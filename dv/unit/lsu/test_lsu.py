@@ -1457,11 +1457,14 @@ class ResponseGate:
 
 
 def set_mask(init, vl, active):
-    """v0 bits of elements 0 to vl-1: set for the elements listed."""
-    bits = 0
-    for i in active:
-        bits |= 1 << i
-    init[0] = (init[0] & ~((1 << vl) - 1)) | bits
+    """v0 bits of elements 0 to vl-1: set for the elements listed, clear for the others."""
+    active = set(active)
+    for i in range(vl):
+        eg, bit = divmod(i, EG_BITS)
+        if i in active:
+            init[eg] |= 1 << bit
+        else:
+            init[eg] &= ~(1 << bit)
 
 
 def check_resolution(bench, acc, early_error_allowed=False):
@@ -2531,16 +2534,6 @@ class AnswerLatency:
         self.bench.mem_ram.held.discard("r")
 
 
-def set_mask_bits(init, vl, off):
-    """v0 bits of elements 0 to vl-1: clear for the elements listed, set for the others."""
-    for i in range(vl):
-        eg, bit = divmod(i, EG_BITS)
-        if i in off:
-            init[eg] &= ~(1 << bit)
-        else:
-            init[eg] |= 1 << bit
-
-
 def faulting_element(acc, byte):
     nbytes = 1 << acc.data_eew
     return next(i for i in range(acc.vl)
@@ -2560,7 +2553,7 @@ async def run_error_at_take(bench, program, error_byte, masked_off):
     bench.errors[:] = [(error_byte % MEM_SIZE, error_byte % MEM_SIZE + 1)]
     init, mem = random_state(bench.rng)
     if faulting.masked:
-        set_mask_bits(init, faulting.vl, {element} if masked_off else set())
+        set_mask(init, faulting.vl, [i for i in range(faulting.vl) if not (masked_off and i == element)])
     for acc in program:
         acc.head_delay = 0
     latency = AnswerLatency(bench)
