@@ -57,7 +57,9 @@ test-model: cases
 UNITS := issue issue-sweep secded vrf sb sb-upset sb-small sb-small-upset cmt alu mul rdp lsu
 SB_SMALL := -G NREG=8 -G EGS=2
 UNIT_CHK := dv/checkers/rgv_unit_chk.sv
-WAR_CHK := dv/checkers/rgv_war_chk.sv
+COPIES_CHK := dv/checkers/rgv_copies_chk.sv
+SB_CHK := $(COPIES_CHK) dv/checkers/rgv_sb_chk.sv
+WAR_CHK := $(COPIES_CHK) dv/checkers/rgv_war_chk.sv
 CTX_CHK := dv/checkers/rgv_ctx_chk.sv
 
 unit_run = $(call cocotb_run,$(BUILD)/unit/$(1),$(2),$(3),$(CURDIR)/dv/unit/$(4):$(PYPATH),$(5),$(6))
@@ -76,15 +78,15 @@ test-unit-secded:
 test-unit-vrf:
 	$(call unit_run,vrf,rgv_vrf,test_vrf,vrf,$(RTL_DIR)/rgv_vrf.f dv/checkers/rgv_vrf_chk.sv,)
 test-unit-sb:
-	$(call unit_run,sb,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,)
+	$(call unit_run,sb,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f $(SB_CHK),)
 # The upset benches deposit into the copies in almost every cycle, so the
 # checker's stored-state checks stay off for the whole run.
 test-unit-sb-upset:
-	$(call unit_run,sb_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,+rgv_upsets)
+	$(call unit_run,sb_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f $(SB_CHK),+rgv_upsets)
 test-unit-sb-small:
-	$(call unit_run,sb_small,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,$(SB_SMALL))
+	$(call unit_run,sb_small,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f $(SB_CHK),$(SB_SMALL))
 test-unit-sb-small-upset:
-	$(call unit_run,sb_small_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f dv/checkers/rgv_sb_chk.sv,$(SB_SMALL) +rgv_upsets)
+	$(call unit_run,sb_small_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f $(SB_CHK),$(SB_SMALL) +rgv_upsets)
 test-unit-cmt:
 	$(call unit_run,cmt,rgv_cmt,test_cmt,cmt,$(RTL_DIR)/rgv_cmt.f dv/checkers/rgv_cmt_chk.sv,)
 test-unit-alu:

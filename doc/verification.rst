@@ -46,9 +46,10 @@ The block-level checks in ``rgv_top_chk`` and ``rgv_order_chk`` keep their own r
 - Under replay, a read counts only if it stands: a squash in its RD cycle, or a kill of its unit in that cycle or in the next, when the micro-op is in EX, takes it back, and the instruction must read n again before a younger write of n. A flush ends every record, so the undo-log restore writes, which are not reported on the write ports, are never judged as instruction writes.
 - All of these run in every top-level test, the radiation regression included, except while a deposit breaks them on purpose (see Checks under deposits below).
 - ``rgv_sb_chk`` flags a voted pending-write count of 3, because at most two writers of an EG are in flight.
-- A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip.
+- A single scoreboard upset is outvoted and repaired within one cycle: ``dv/unit/sb`` (``test_sb_upset``) compares every copy with a model each cycle, and ``test_top_radiation`` checks that the copies agree again one cycle after each random single-copy flip. ``test_top_radiation.scoreboard_single_copy_mid_cycle`` flips one bit of one copy 100 ps to 1200 ps after a rising edge, before the falling edge, on six seeds of dependency-dense streams, mostly on registers with pending writes and about one flip in three followed by another in the next cycle, on the same register or another. No trap is allowed, the copies must agree just after the next rising edge, and every result must match the model.
+- Every rising edge rewrites the copies of the scoreboard and of each unit's WAR records from their vote, and ``a_repaired`` (in ``rgv_copies_chk``, instantiated by ``rgv_sb_chk`` and ``rgv_war_chk``) checks that at every rising edge. The deposit helpers add each bit they flip in a copy to the checker's flip record, so the checker takes back the bits flipped since the previous edge and compares what that edge wrote. The check therefore holds wherever in the cycle a flip lands and when flips land in consecutive cycles, and it is on in every run.
 - ``rgv_hazard_chk`` recomputes the checks of the generation table, the in-flight table (valid copy, unit parity, field parity, fields counted only while valid) and the last-instruction registers from their stored bits. Every check must pass in every cycle outside the deposits listed under Checks under deposits. A failing check must raise ``iss_fault`` in the next cycle unless it was already reported since the last flush (``a_fault_raised``), ``iss_fault`` must follow a failing check (``a_fault_quiet``), and it is a one-cycle pulse.
-- ``rgv_war_chk`` holds the three copies of each unit's WAR records equal at every rising edge except the one after a deposit, and equal again at every falling edge. The gate's use of the vote is judged by ``a_war_gate`` in ``rgv_ctx_chk``, whose records come from the dispatch bus and which stays on under upsets.
+- The gate's use of the WAR-record vote is judged by ``a_war_gate`` in ``rgv_ctx_chk``, whose records come from the dispatch bus and which stays on under upsets.
 
 Each check was shown to fail on a deliberate test bug applied to a copy of the RTL: an arbiter ready check forced true (``a_no_early_read``), a first micro-op that never writes (``a_exactly_once_at_commit``), and an undo log that is never written back or whose write-back flips one bit (``a_trap_restores_younger``), and the issue unit's WAR check and its WAW block each forced off (``a_war_order`` and ``a_waw_order``, in ``make test-top-chain``). With the WAR check off, the first failure came from a pair of ``test_top_chain.allocations`` in which the reference model saw no difference, because the younger write put back the value that the older reader needed.
 
@@ -57,7 +58,7 @@ For the flipped bit, a copy of the RTL folder had ``.ul_restore_old_i (ul_restor
 Checks under deposits
 ---------------------
 
-Every checker runs in every top-level module. A deposit that breaks a check on purpose turns off that check alone, through a flag in its checker, from the cycle of the deposit until the event that ends the upset. The testbench helper that makes the deposit sets the flag through the simulator's access, which works the same on Verilator, and the checker clears it. The repair checks (``a_repaired``), the vote check (``a_outvoted``), the fault reports, the guard-vote part of ``a_read_after_write`` and every check not listed here stay on under every deposit. A register-file upset turns nothing off, so modules that deposit only into the register file (``test_top_cover``, ``test_top_tail``, ``test_top_dispatch``) run every check throughout.
+Every checker runs in every top-level module. A deposit that breaks a check on purpose turns off that check alone, through a flag in its checker, from the cycle of the deposit until the event that ends the upset. The testbench helper that makes the deposit sets the flag through the simulator's access, which works the same on Verilator, and the checker clears it. A flip of a scoreboard or WAR-record copy is instead added to the flip record of ``rgv_copies_chk``, which excuses the flipped bits until the next rising edge. The repair checks (``a_repaired``), the vote check (``a_outvoted``), the fault reports, the guard-vote part of ``a_read_after_write`` and every check not listed here stay on under every deposit. A register-file upset turns nothing off, so modules that deposit only into the register file (``test_top_cover``, ``test_top_tail``, ``test_top_dispatch``) run every check throughout.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +69,7 @@ Every checker runs in every top-level module. A deposit that breaks a check on p
      - Until
    * - one or more scoreboard copies (``Radiation.flip_copies``)
      - ``test_top_radiation``, ``test_top_chain``, ``test_top_regress``
-     - ``a_copies_agree`` and ``a_parity_consistent`` in ``rgv_sb_chk`` (``copy_upset``)
+     - ``a_parity_consistent`` in ``rgv_sb_chk`` (the flip record of its ``rgv_copies_chk``)
      - the next rising edge, which repairs the copies
    * - flips of two or three scoreboard copies that change an entry's vote (``Radiation.flip_copies``)
      - ``test_top_radiation``, ``test_top_chain``
@@ -78,10 +79,6 @@ Every checker runs in every top-level module. A deposit that breaks a check on p
      - ``test_top_radiation``, ``test_top_chain``
      - ``a_no_early_read``, the read rule of ``a_read_after_write``, ``a_war_order`` and ``a_waw_order`` (``sb_double_upset`` in ``rgv_top_chk``)
      - the cause 25 trap response
-   * - one WAR-record copy (``WarRecords.flip``)
-     - ``test_top_chain``, ``test_top_regress``
-     - ``a_copies_agree`` in ``rgv_war_chk`` (``copy_upset``)
-     - the next rising edge
    * - a generation-table field or parity bit (``GenerationTable.flip``), an in-flight entry (``InFlightTable.flip``) or a last-instruction register (``InFlightTable.flip_last``)
      - ``test_top_chain``
      - ``a_tables_consistent`` in ``rgv_hazard_chk`` (``table_upset``)
@@ -91,7 +88,7 @@ Every checker runs in every top-level module. A deposit that breaks a check on p
      - ``a_count_bound`` in ``rgv_sb_chk`` (``count_upset``)
      - the next flush
 
-The scoreboard's unit benches under upsets (``make test-unit-sb-upset`` and ``make test-unit-sb-small-upset``) are the only runs with a whole-run switch. They deposit into the copies in almost every cycle, so they pass ``+rgv_upsets``, which keeps ``a_copies_agree``, ``a_parity_consistent`` and ``a_count_bound`` off for the whole run.
+The scoreboard's unit benches under upsets (``make test-unit-sb-upset`` and ``make test-unit-sb-small-upset``) are the only runs with a whole-run switch. They deposit into the copies in almost every cycle, so they pass ``+rgv_upsets``, which keeps ``a_parity_consistent`` and ``a_count_bound`` off for the whole run. They record their flips as the top-level helpers do, so ``a_repaired`` stays on.
 
 Targets
 -------
@@ -163,7 +160,7 @@ Proofs
      - ``a_war_order``, ``a_waw_order`` in ``rgv_order_chk``
    * - a single scoreboard upset is outvoted against an unupset reference, and the copies agree again one cycle later
      - unbounded (k-induction)
-     - ``a_outvoted``, ``a_repaired`` in ``rgv_sb_chk``
+     - ``a_outvoted`` in ``rgv_sb_chk``, ``a_repaired`` in its ``rgv_copies_chk``
    * - two copies of one register upset in one cycle raise the scoreboard fault, and nothing else raises it
      - unbounded
      - ``a_fault_raised``, ``a_fault_quiet`` in ``rgv_sb_chk``
@@ -303,7 +300,7 @@ Dependency chains
 - Two writers of one group in the two ALUs and in an ALU and the multiply unit, with the same vl and with either one shorter, a third writer while two are in flight, a reader between two writers of its source, and an older reader, accumulator or writer that waits for a load while a younger instruction is free to write the same group.
 - A single-bit upset in a source word that the producer has still to read, deposited in the cycle of the consumer's first write to the shared group. A double-bit upset in the older writer's source, deposited once the younger writer of the same group has written or the older one has reached EG 8, must trap at the older writer with vstart at the first element of the bad EG, and after the restart a store of the group and the register file must match the model.
 - A trap at the first of two instructions for one unit (ALU or multiply), and single-copy and two-copy scoreboard upsets on a register with two writers in flight. The deposit code knows the entry layout in one helper.
-- Upsets in the dependency state, on dependency-dense streams: ten instructions at SEW 32 and LMUL 8 drawn on fixed seeds from in-place adds, ``vmacc`` chains, sources overwritten by their consumer and readers of v8 in the other units, so that writers carry WAR records of readers in other units. ``war_record_single_copy`` flips one bit (a valid bit or a ROB-index bit, on a live record when one exists at the drawn cycle) of one copy of the records of ALU 0, ALU 1 or the multiply unit, 8 seeds each. No trap is allowed, the copies must agree one cycle later, and every value must match the model at the end. At least half the flips of each unit must meet a live record. ``in_flight_upset`` flips one bit of each field of an in-flight entry (the valid bit, its copy, the unit, both parity bits and every dispatch field) and of a last-instruction register or its parity bit, 4 seeds each, at a drawn cycle while an entry is valid and a younger instruction is outstanding. Every other seed flips the valid bit or its copy in a free entry, where unchecked it could hold a later instruction until the next flush. Exactly one cause 25 trap with tval 0 is allowed, the register file at the trap must be the model's after the older instructions and the trapping one's elements below vstart, and the restart must match the model.
+- Upsets in the dependency state, on dependency-dense streams: ten instructions at SEW 32 and LMUL 8 drawn on fixed seeds from in-place adds, ``vmacc`` chains, sources overwritten by their consumer and readers of v8 in the other units, so that writers carry WAR records of readers in other units. ``war_record_single_copy`` flips one bit (a valid bit or a ROB-index bit, on a live record when one exists at the drawn cycle) of one copy of the records of ALU 0, ALU 1 or the multiply unit, 8 seeds each. No trap is allowed, the copies must agree one cycle later, and every value must match the model at the end. At least half the flips of each unit must meet a live record. ``war_record_single_copy_mid_cycle`` flips live records of each unit 100 ps to 1200 ps after a rising edge, before the falling edge, through three dense streams a unit, some flips followed by another in the next cycle, with the same checks. ``in_flight_upset`` flips one bit of each field of an in-flight entry (the valid bit, its copy, the unit, both parity bits and every dispatch field) and of a last-instruction register or its parity bit, 4 seeds each, at a drawn cycle while an entry is valid and a younger instruction is outstanding. Every other seed flips the valid bit or its copy in a free entry, where unchecked it could hold a later instruction until the next flush. Exactly one cause 25 trap with tval 0 is allowed, the register file at the trap must be the model's after the older instructions and the trapping one's elements below vstart, and the restart must match the model.
 
 Without upsets the copies and the parity must not change behaviour. Run by hand outside the make targets, the mutant rows' proof method (a miter from reset, ABC's dprove) proved ``rgv_war`` at its default unit equal at its output to the same module without the copies. The same proof of ``rgv_issue_hazard`` against the module without the parity and valid copy of its in-flight table and last-instruction registers, fault output included, was undecided after 25 minutes, so that module rests on the tests and ``a_tables_consistent``.
 

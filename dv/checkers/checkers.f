@@ -4,6 +4,7 @@ rgv_hazard_chk.sv
 rgv_stage_chk.sv
 rgv_iq_chk.sv
 rgv_vrf_chk.sv
+rgv_copies_chk.sv
 rgv_sb_chk.sv
 rgv_unit_chk.sv
 rgv_war_chk.sv

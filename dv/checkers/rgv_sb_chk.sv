@@ -17,25 +17,28 @@ module rgv_sb_chk #(
 
   // DEPOSITS
   // The unit bench deposits in almost every cycle and passes +rgv_upsets for
-  // the whole run. The block's testbench sets copy_upset in the cycle it
-  // flips a copy, and the next edge clears it with the repair. It sets
-  // count_upset for a deposit that can give a count of 3 before its trap (a
-  // vote changed in two copies, an in-flight entry upset that lets a third
-  // writer in), and the next flush clears it.
+  // the whole run. The block's testbench records each flip of a copy in
+  // u_copies, which excuses the copy checks until the next edge repairs it.
+  // It sets count_upset for a deposit that can give a count of 3 before its
+  // trap (a vote changed in two copies, an in-flight entry upset that lets a
+  // third writer in), and the next flush clears it.
   bit upsets_allowed;
-  bit copy_upset;
   bit count_upset;
   initial upsets_allowed = $test$plusargs("rgv_upsets");
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_upset  <= 1'b0;
-      count_upset <= 1'b0;
-    end else begin
-      copy_upset <= 1'b0;
-      if (flush_i) count_upset <= 1'b0;
-    end
+    if (!rst_ni) count_upset <= 1'b0;
+    else if (flush_i) count_upset <= 1'b0;
   end
+
+  rgv_copies_chk #(
+      .W   (SB_W),
+      .NAME("scoreboard")
+  ) u_copies (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .copies_i(copies_i)
+  );
 
   logic [SB_W-1:0] copy_a;
   logic [SB_W-1:0] copy_b;
@@ -59,19 +62,13 @@ module rgv_sb_chk #(
   end
 
   // STORED STATE
-  a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(upsets_allowed || copy_upset) |-> copy_a == copy_b && copy_b == copy_c)
-  else $error("scoreboard copies disagree");
-
   a_parity_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(upsets_allowed || copy_upset) |-> fail_a == '0 && fail_b == '0 && fail_c == '0)
+      !(upsets_allowed || u_copies.fresh != '0) |-> fail_a == '0 && fail_b == '0 && fail_c == '0)
   else $error("scoreboard entry fails parity");
 
-  // VOTE AND REPAIR
-  // These hold also while upsets are deposited. Deposits land at falling
-  // edges, so at every falling edge the copies must already agree again.
+  // VOTE
+  // This holds also while upsets are deposited.
   logic [SB_W-1:0] majority;
   logic [2*NREG*EGS-1:0] vote_pend;
   logic count_full;
@@ -96,10 +93,6 @@ module rgv_sb_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(upsets_allowed || count_upset) |-> !count_full)
   else $error("scoreboard count of 3 pending writes");
-
-  a_repaired :
-  assert property (@(negedge clk_i) disable iff (!rst_ni) copy_a == copy_b && copy_b == copy_c)
-  else $error("scoreboard copies still differ one edge after an upset");
 
   // FAULT REPORT
   a_fault_raised :

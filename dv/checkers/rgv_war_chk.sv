@@ -10,27 +10,28 @@ module rgv_war_chk #(
     input logic [3*RECROB_W-1:0] copy_rob_i
 );
 
-  // The testbench sets copy_upset in the cycle it flips one copy, and the
-  // next edge, which repairs the copies, clears it.
-  bit copy_upset;
-  always_ff @(posedge clk_i) copy_upset <= 1'b0;
+  localparam int RECORD_W = VALID_W + RECROB_W;
 
-  logic agree;
-  assign agree = copy_valid_i[0+:VALID_W] == copy_valid_i[VALID_W+:VALID_W] &&
-      copy_valid_i[VALID_W+:VALID_W] == copy_valid_i[2*VALID_W+:VALID_W] &&
-      copy_rob_i[0+:RECROB_W] == copy_rob_i[RECROB_W+:RECROB_W] &&
-      copy_rob_i[RECROB_W+:RECROB_W] == copy_rob_i[2*RECROB_W+:RECROB_W];
+  // COPIES
+  // Each copy is its valid bits, then its ROB indices above them. The
+  // testbench records each flip of a copy in u_copies. The gate's use of the
+  // vote is checked against records of its own by rgv_ctx_chk (a_war_gate),
+  // which runs under upsets too.
+  logic [3*RECORD_W-1:0] copies;
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      copies[c*RECORD_W+:RECORD_W] = {copy_rob_i[c*RECROB_W+:RECROB_W], copy_valid_i[c*VALID_W+:VALID_W]};
+    end
+  end
 
-  a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_upset |-> agree)
-  else $error("WAR record copies disagree");
-
-  // Deposits land at falling edges, so at every falling edge the copies must
-  // already agree again. The gate's use of the vote is checked against records of
-  // its own by rgv_ctx_chk (a_war_gate), which runs under upsets too.
-  a_repaired :
-  assert property (@(negedge clk_i) disable iff (!rst_ni) agree)
-  else $error("WAR record copies still differ one edge after an upset");
+  rgv_copies_chk #(
+      .W   (RECORD_W),
+      .NAME("WAR record")
+  ) u_copies (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .copies_i(copies)
+  );
 
 endmodule
 

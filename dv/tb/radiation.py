@@ -28,6 +28,25 @@ RECORD_CONTEXTS = 2          # WAR records: two contexts of three records each
 RECORD_BITS = 3              # ROB index of a record
 
 RESTORE_LIMIT = 64           # cycles allowed for the undo-log restore after a trap response
+MID_CYCLE_DELAYS = (100, 1200)  # ps after a rising edge, before the falling edge at 1250 ps
+
+
+# DEPOSIT RECORDS
+# A checker of voted copies (rgv_copies_chk) excuses the bits flipped in a copy since the last
+# edge. The testbench adds each flip to the checker's record, and keeps the value it last wrote,
+# because a read in the time step of a write still returns the value from before it.
+_flip_records = {}
+
+
+def record_flips(checker, copy, mask):
+    """Adds the bits of mask, flipped in one copy, to the record of the checker's u_copies."""
+    handle = checker.u_copies.flips
+    value = _flip_records.get(handle._path)
+    if value is None:
+        value = int(handle.value)
+    value ^= mask << (copy * (len(handle) // SB_COPIES))
+    _flip_records[handle._path] = value
+    handle.value = value
 
 
 def report_target(name, value, limit):
@@ -326,18 +345,20 @@ class Radiation:
     def flip_copies(self, reg, flips):
         """flips: (copy, bit within the entry) pairs, deposited together. The copies are repaired
         at the next edge. A vote changed by flips in two copies can pass a read or a count of 3
-        until the cause 25 trap, so the checkers are told of it until then."""
+        until the cause 25 trap, so the checkers are told of it until then. A second call in one time
+        step reads the copies from before the first, which is then lost and fails the repair check."""
         values = self.copies()
+        before = list(values)
         voted = self.voted_entry(reg)
         for copy, bit in flips:
             values[copy] ^= 1 << (ENTRY_BITS * reg + bit)
         checker = self.dut.u_sb.u_sb_chk
-        checker.copy_upset.value = 1
         a, b, c = (self.entry(v, reg) for v in values)
         if (a & b) | (a & c) | (b & c) != voted:
             checker.count_upset.value = 1
             self.dut.u_top_chk.sb_double_upset.value = 1
         for copy in {copy for copy, _ in flips}:
+            record_flips(checker, copy, values[copy] ^ before[copy])
             self.copy_handle(copy).value = values[copy]
         return values
 
@@ -758,6 +779,82 @@ class RandomUpsets:
         self.by_lane[lane] += 1
 
 
+class MidCycleFlips:
+    """Flips one bit of one copy between a rising edge and the falling edge after it, at a drawn rate,
+    some flips followed by a second one in the very next cycle. Just after each flip the flipped bit
+    must be the only difference between the copies, and just after the next rising edge the copies
+    must agree. A subclass names the targets and makes the flips."""
+
+    def __init__(self, harness, seed, rate, second_rate=0.3):
+        self.harness = harness
+        self.rng = random.Random(seed)
+        self.rate = rate
+        self.second_rate = second_rate
+        self.flips = 0
+        self.on_live = 0
+        self.seconds = {"same": 0, "other": 0}
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+    def fail(self, text):
+        raise MismatchError(f"seed {self.harness.seed}: {text}")
+
+    def check_counts(self, least, live_text):
+        """At least least flips, half of them live, and a second flip of each kind."""
+        self.harness.log.info(f"seed {self.harness.seed}: {self.flips} mid-cycle flips, {self.on_live} "
+                              f"{live_text}, second flips {self.seconds}")
+        assert self.flips >= least, f"only {self.flips} flips deposited"
+        assert self.on_live >= self.flips // 2, f"only {self.on_live} flips {live_text}"
+        assert min(self.seconds.values()) >= 1, f"second flips {self.seconds}"
+
+    async def flip(self, target, delay, second):
+        copy, mask, what = self.deposit(target)
+        what += f", {delay} ps after the edge of cycle {self.harness.env.cycle}"
+        if second:
+            what += " (second in a row)"
+        self.flips += 1
+
+        # the copies agreed since the edge
+        await Timer(1, unit="ps")
+        values = self.copies()
+        if any(values[copy] ^ values[other] != mask for other in range(SB_COPIES) if other != copy):
+            self.fail(f"after the flip of {what} the copies differ in other bits than the flipped one")
+        return what
+
+    async def _run(self):
+        clock = self.harness.dut.clk_i
+        last, lead = None, False
+        while self.running or last is not None:
+            await RisingEdge(clock)
+            await Timer(1, unit="ps")
+            if last is not None:
+                self.check_repaired(last[1])
+            previous, second = last, lead
+            last, lead = None, False
+            if not self.running or self.harness.env.in_reset:
+                continue
+            if not second and self.rng.random() >= self.rate:
+                continue
+            delay = self.rng.randint(*MID_CYCLE_DELAYS)
+            await Timer(delay - 1, unit="ps")
+            live = self.live()
+            if second:
+                same = self.rng.random() < 0.5
+                target = previous[0] if same else self.rng.choice(self.others(previous[0], live))
+                self.seconds["same" if same else "other"] += 1
+            elif not live:
+                continue
+            else:
+                target = self.first(live)
+                lead = self.rng.random() < self.second_rate
+            self.on_live += target in live
+            last = (target, await self.flip(target, delay, second))
+
+
 class RandomCopyFlips:
     """Flips one bit of one scoreboard copy at random falling edges and checks the repair one cycle later."""
 
@@ -814,14 +911,16 @@ class WarRecords:
         return [k for k in range(RECORD_CONTEXTS * len(ALIGNED_UNITS)) if (valid >> k) & 1]
 
     def flip(self, copy, record, bit):
-        """bit None flips the valid bit, otherwise that bit of the recorded ROB index. The checker's
-        copy check is off until the next edge repairs the copy."""
-        self.checker.copy_upset.value = 1
+        """bit None flips the valid bit, otherwise that bit of the recorded ROB index."""
         handle = self.copies[copy]
+        valid_bits = len(handle.rec_valid_q)
         if bit is None:
             handle.rec_valid_q.value = int(handle.rec_valid_q.value) ^ (1 << record)
+            record_flips(self.checker, copy, 1 << record)
         else:
-            handle.rec_rob_q.value = int(handle.rec_rob_q.value) ^ (1 << (RECORD_BITS * record + bit))
+            position = RECORD_BITS * record + bit
+            handle.rec_rob_q.value = int(handle.rec_rob_q.value) ^ (1 << position)
+            record_flips(self.checker, copy, 1 << (valid_bits + position))
 
     def agree(self):
         values = self.values()

@@ -4,8 +4,9 @@ import cocotb
 
 from model.rvv_model import Response
 from tb.radiation import (ALIGNED_UNITS, CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS,
-                          ENTRY_PARITY, RECORD_BITS, RECORD_CONTEXTS, SB_COPIES, Radiation,
-                          RadiationHarness, WarRecords, deposit_now, register_contents, sweep_ops)
+                          ENTRY_PARITY, RECORD_BITS, RECORD_CONTEXTS, SB_COPIES, MidCycleFlips,
+                          Radiation, RadiationHarness, WarRecords, deposit_now, register_contents,
+                          sweep_ops)
 from tb.runner import Harness, MismatchError, seed_from_environment
 from tb.streams import CSR_VSTART, alu, csr_write, memory_op, mul, set_vtype, vlmax
 from tb.vrf_access import EG_BYTES, EGS_PER_REG, LANES, REGS, VrfAccess
@@ -671,6 +672,70 @@ async def war_record_single_copy(dut, unit):
         await harness.finish_radiation()
     assert live_hits >= WAR_RECORD_SEEDS // 2, \
         f"only {live_hits} of {WAR_RECORD_SEEDS} flips met a live record, so the streams miss the records"
+
+
+# FLIPS BETWEEN EDGES
+MID_CYCLE_STREAMS = 3
+MID_CYCLE_LENGTH = 30
+RECORDS = RECORD_CONTEXTS * len(ALIGNED_UNITS)
+
+
+class MidCycleWarFlips(MidCycleFlips):
+    """Copies of the unit's WAR records, each first flip on a live record. The copies of every
+    aligned unit must agree after the next edge."""
+
+    def __init__(self, harness, unit, seed):
+        self.unit = unit
+        self.records = WarRecords(harness.dut, unit)
+        self.every_unit = [WarRecords(harness.dut, name) for name in ALIGNED_UNITS]
+        self.valid_bits = len(self.records.copies[0].rec_valid_q)
+        super().__init__(harness, seed, rate=0.3)
+
+    def copies(self):
+        return [valid | rob << self.valid_bits for valid, rob in self.records.values()]
+
+    def live(self):
+        return self.records.live()
+
+    def first(self, live):
+        return self.rng.choice(live)
+
+    def others(self, previous, live):
+        return [k for k in live if k != previous] or [k for k in range(RECORDS) if k != previous]
+
+    def deposit(self, record):
+        copy, bit = self.rng.randrange(SB_COPIES), self.rng.choice([None] + list(range(RECORD_BITS)))
+        self.records.flip(copy, record, bit)
+        if bit is None:
+            return copy, 1 << record, f"copy {copy} record {record} valid bit of {self.unit}"
+        mask = 1 << (self.valid_bits + RECORD_BITS * record + bit)
+        return copy, mask, f"copy {copy} record {record} ROB bit {bit} of {self.unit}"
+
+    def check_repaired(self, what):
+        for name, records in zip(ALIGNED_UNITS, self.every_unit):
+            if not records.agree():
+                self.fail(f"WAR record copies of {name} differ ({records.values()}) after the rising "
+                          f"edge that follows the flip of {what}")
+
+
+@cocotb.test()
+@cocotb.parametrize(unit=ALIGNED_UNITS)
+async def war_record_single_copy_mid_cycle(dut, unit):
+    """One copy of a live WAR record of the unit flipped between a rising edge and the falling edge
+    after it, during dependency-dense streams, sometimes twice in a row: no trap, the copies agree
+    after the next rising edge, and every committed value matches the model."""
+    harness = await new_harness(dut, 140 + ALIGNED_UNITS.index(unit), radiation=True)
+    harness.allowed_causes = ()
+    flips = MidCycleWarFlips(harness, unit, harness.seed)
+    for number in range(MID_CYCLE_STREAMS):
+        rng = random.Random(f"war record mid cycle {unit} {harness.seed} {number}")
+        await harness.restart_from(register_contents(rng))
+        await harness.run_restartable([set_vtype(32, 8)]
+                                      + [rng.choice(DENSE_POOL) for _ in range(MID_CYCLE_LENGTH)])
+        await harness.env.cycles(2)
+        await harness.finish_radiation()
+    await flips.stop()
+    flips.check_counts(20, f"on a live record of {unit}")
 
 
 class InFlightTable:

@@ -2,13 +2,14 @@ import random
 
 import cocotb
 
-from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_PARITY,
-                          RadiationHarness, RandomCopyFlips, RandomUpsets, deposit_now, model_word,
-                          operand_groups, register_contents, report_target, sweep_ops)
+from tb.radiation import (CAUSE_CONTROL, CAUSE_VRF, CHECK_BIT_POSITIONS, DATA_BITS, ENTRY_BITS,
+                          ENTRY_PARITY, SB_COPIES, MidCycleFlips, Radiation, RadiationHarness,
+                          RandomCopyFlips, RandomUpsets, deposit_now, model_word, operand_groups,
+                          register_contents, report_target, sweep_ops)
 from tb.runner import MismatchError, seed_from_environment
 from tb.streams import (CSR_VSTART, CSR_VXSAT, Op, StreamGenerator, alu, csr_write, mul, reduction,
                         set_vtype, vlmax)
-from tb.vrf_access import EGS_PER_REG, LANES, VLENB, is_codeword
+from tb.vrf_access import EGS_PER_REG, LANES, REGS, VLENB, is_codeword
 
 REPLAY_COST_LIMIT = 14
 TRAP_LATENCY_LIMIT = 8
@@ -501,6 +502,64 @@ async def scoreboard_single_copy_random(dut, seed):
     await harness.finish_radiation()
     assert flips.flips > 100, f"only {flips.flips} flips deposited"
     harness.log.info(f"seed {harness.seed}: {flips.flips} single-copy flips")
+
+
+# FLIPS BETWEEN EDGES
+MID_CYCLE_SEEDS = (1, 2, 3, 4, 5, 6)
+COUNT_MASK = (1 << ENTRY_PARITY) - 1
+
+
+class MidCycleCopyFlips(MidCycleFlips):
+    """Scoreboard copies, three flips in four on a register with pending writes."""
+
+    def __init__(self, harness, seed):
+        self.radiation = harness.radiation
+        super().__init__(harness, seed, rate=0.2)
+
+    def copies(self):
+        return self.radiation.copies()
+
+    def live(self):
+        a, b, c = self.copies()
+        voted = (a & b) | (a & c) | (b & c)
+        return [reg for reg in range(REGS) if Radiation.entry(voted, reg) & COUNT_MASK]
+
+    def first(self, live):
+        return self.rng.choice(live) if self.rng.random() < 0.75 else self.rng.randrange(REGS)
+
+    def others(self, previous, live):
+        return [reg for reg in range(REGS) if reg != previous]
+
+    def deposit(self, reg):
+        copy, bit = self.rng.randrange(SB_COPIES), self.rng.randrange(ENTRY_BITS)
+        self.radiation.flip_copies(reg, [(copy, bit)])
+        return copy, 1 << (ENTRY_BITS * reg + bit), f"copy {copy} bit {bit} of v{reg}"
+
+    def check_repaired(self, what):
+        values = self.copies()
+        if not values[0] == values[1] == values[2]:
+            differing = [reg for reg in range(REGS) if len({Radiation.entry(v, reg) for v in values}) > 1]
+            self.fail(f"scoreboard copies differ on registers {differing} after the rising edge that "
+                      f"follows the flip of {what}")
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=MID_CYCLE_SEEDS)
+async def scoreboard_single_copy_mid_cycle(dut, seed):
+    """One copy flipped between a rising edge and the falling edge after it, during a dependency-dense
+    stream, sometimes twice in a row: no trap, the copies agree after the next rising edge, and every
+    result matches the model."""
+    harness = await new_harness(dut, 950 + seed, ready_rate=0.7)
+    harness.allowed_causes = ()
+    flips = MidCycleCopyFlips(harness, harness.seed)
+    stream = StreamGenerator(harness.seed, illegal_rate=0.01, wild_rate=0.0, mixed=True,
+                             dense=True).stream(200)
+    await harness.run_ops(stream)
+    await harness.drain()
+    await flips.stop()
+    await harness.env.cycles(2)
+    await harness.finish_radiation()
+    flips.check_counts(50, "on a register with pending writes")
 
 
 # SATURATION BELOW VSTART

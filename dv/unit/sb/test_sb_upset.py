@@ -1,12 +1,13 @@
 """Scoreboard with bit flips deposited into the copies under random traffic.
 
-Run with the plusarg +rgv_upsets, which turns off the checker's stored-state
-assertions that a deposited flip breaks on purpose.
+Run with the plusarg +rgv_upsets, which turns off the checker's parity and
+count checks for the whole run.
 """
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from tb.radiation import record_flips
 from sb_model import SbModel, Traffic, active, drive, geometry, seeded_rng
 from test_sb import check_copies, check_outputs, copies, start
 
@@ -18,7 +19,8 @@ def majority(a, b, c):
 
 
 def deposit(dut, values):
-    for c, value in enumerate(values):
+    for c, (value, held) in enumerate(zip(values, copies(dut))):
+        record_flips(dut.u_sb_chk, c, value ^ held)
         dut.g_copy[c].u_copy.entry_q.value = value
 
 
