@@ -389,6 +389,9 @@ Top-level tests
      - ``voted_group_upset``
      - eight flips, each of one bit of one drawn copy, in the held minstret increment count, the compare's output and the I/O window registers, in the second half of drawn cycles of a running program: the top's outputs do not move when the copy flips, the copies agree after the next edge, the golden words equal the reference model's in every cycle, and the run ends with no rollback and the program's stores and state
    * - upsets
+     - ``voted_upset_in_consecutive_cycles``
+     - six runs of two to five consecutive cycles, each with a flip of one bit of one copy of the recovery state or of the compare's output just after its edge, the flips after the first on the same copy and bit, the same copy and another bit, or another copy: the copies agree after every edge, the golden words equal the reference model's in every cycle of a run and the 8 after it, and the program ends with no rollback and its stores and state
+   * - upsets
      - ``w_payload_upset_under_backpressure``, ``ar_payload_upset_io_read``
      - flips in one copy of the W payload of a committed store while WREADY is low, and of the AR payload of an I/O read while ARREADY is low, with the device's reads equal to the program's
    * - io
@@ -427,7 +430,7 @@ Every top-level module runs with every assertion of the bound checkers on, apart
    * - Assertion (checker)
      - Turned off by
      - From the deposit until
-   * - ``a_copies_agree`` (compare, recovery, AXI, store buffer)
+   * - ``a_copies_agree`` (AXI, store buffer)
      - a flip of one copy of a voted register of that unit
      - the three copies agree again, which is the next edge
    * - ``a_changed_by_write`` of the flipped word (golden state)
@@ -445,6 +448,8 @@ Every top-level module runs with every assertion of the bound checkers on, apart
    * - ``a_no_parity_error`` (AXI)
      - a flip of a core port's response register, or a flip that changes the vote of the AR, AW or W payload
      - the cores have gone into restart and left it again, that is, the rollback the parity error starts has resumed them
+
+The repair of the recovery state and of the compare's output is judged by ``a_repaired`` in ``rgv_copies_chk``, the repair checker of the Raglan-VPU testbench, which the recovery and compare checkers instantiate. Every rising edge rewrites the three copies from their vote, so at every rising edge the copies, with the bits flipped since the previous edge taken back, must agree. ``flip`` adds each bit it deposits into one of these copies to the checker's flip record, so the check stays on through every deposit, wherever it lands in the cycle and when the same register is upset in consecutive cycles. It needs no switch.
 
 Flips of the lookup data register and of the copies of the held minstret count and the I/O window registers break no assertion and set no switch. A switch whose repair never comes stays set until the next reset. The test that made the deposit checks the repair itself (the copies, the scrub, the rollback source or the fatal error), and fails then.
 
@@ -474,6 +479,8 @@ The top-level modules were run on SEED 1 and SEED 2 by ``make lks-test-top-<modu
      - 9, 8
      - not run
      - not run
+
+Since the compare and recovery checkers judge the repair of their voted copies with ``rgv_copies_chk``, the upsets module (33 tests), the findings module (45) and the targets module (13) were run again on SEED 1, and the upsets module on SEED 2, and all pass.
 
 ``every_register`` failed on SEED 2 (test seed 16338) with a restore after the reference model's fatal error. The testbench had handed a new window to both core models and to the AXI monitor in the cycle of the ``CTRL`` write, while the specification gives it to the main core in the next cycle and to the shadow D cycles later. The shadow model refused a fetch that the main core presented, and the monitor took a fetch accepted before the change as an I/O read, so the reference model expected the I/O read lost error where the design rolled back. It passes on both seeds with the window taken from the ports. The pytest tests of ``dv/lks/model`` pass, 205 of them, among them the retry-limit case where ``RETRY_LIMIT`` is lowered below the retry count.
 

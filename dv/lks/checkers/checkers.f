@@ -1,4 +1,5 @@
 rgv_lks_top_chk.sv
+../../checkers/rgv_copies_chk.sv
 rgv_lks_cmp_chk.sv
 rgv_lks_ckpt_chk.sv
 rgv_lks_rec_chk.sv

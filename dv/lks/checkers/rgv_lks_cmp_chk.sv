@@ -21,24 +21,15 @@ module rgv_lks_cmp_chk #(
     input logic [2:0] mismatch_src_o
 );
 
-  // TESTBENCH SWITCHES
-  // The testbench sets these around a deposit that breaks the check on purpose.
-  bit copy_upset = '0;  // a deposit into one copy, until the copies agree again
-
-  // VOTED RESULT
-  a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || copy_upset)
-      event_copies[0+:EV_W] == event_copies[EV_W+:EV_W]
-      && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
-  else $error("compare result copies disagree");
-
-  a_repaired :
-  // Deposits land just after a rising edge, so a copy that differs at one edge
-  // must agree again at the next.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_copies[0+:EV_W] != event_copies[EV_W+:EV_W] || event_copies[EV_W+:EV_W] != event_copies[2*EV_W+:EV_W] |=>
-      event_copies[0+:EV_W] == event_copies[EV_W+:EV_W] && event_copies[EV_W+:EV_W] == event_copies[2*EV_W+:EV_W])
-  else $error("compare result copies still differ one edge after an upset");
+  // VOTED COPIES
+  rgv_copies_chk #(
+      .W   (EV_W),
+      .NAME("compare result")
+  ) u_copies (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .copies_i(event_copies)
+  );
 
   // HANDSHAKES
   logic ifire;

@@ -30,24 +30,15 @@ module rgv_lks_rec_chk #(
   localparam int RESTORE_WRITES = 40;
   localparam int RESUME_AGE = RESTORE_WRITES + 1;  // cycles from the stop cycle to the resume
 
-  // TESTBENCH SWITCHES
-  // The testbench sets these around a deposit that breaks the check on purpose.
-  bit copy_upset = '0;  // a deposit into one copy, until the copies agree again
-
   // VOTED COPIES
-  a_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || copy_upset)
-      copies[0+:STATE_W] == copies[STATE_W+:STATE_W]
-      && copies[STATE_W+:STATE_W] == copies[2*STATE_W+:STATE_W])
-  else $error("recovery state copies disagree");
-
-  a_repaired :
-  // Deposits land just after a rising edge, so a copy that differs at one edge
-  // must agree again at the next.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copies[0+:STATE_W] != copies[STATE_W+:STATE_W] || copies[STATE_W+:STATE_W] != copies[2*STATE_W+:STATE_W] |=>
-      copies[0+:STATE_W] == copies[STATE_W+:STATE_W] && copies[STATE_W+:STATE_W] == copies[2*STATE_W+:STATE_W])
-  else $error("recovery state copies still differ one edge after an upset");
+  rgv_copies_chk #(
+      .W   (STATE_W),
+      .NAME("recovery state")
+  ) u_copies (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .copies_i(copies)
+  );
 
   // SEQUENCE POSITION
   // Age counts from the stop cycle, or from the first cycle out of reset for the boot restore.

@@ -73,7 +73,9 @@ def peek(handle):
 
 
 def flip(handle, *bits):
-    """Deposits the handle's value with the given bits inverted; returns (before, after)."""
+    """Deposits the handle's value with the given bits inverted; returns (before, after). A second
+    call on the same handle in one time step reads the value from before the first, which is then
+    lost and fails the repair check, so several bits of one register go in one call."""
     before = peek(handle)
     width = len(handle)
     after = before
@@ -100,11 +102,17 @@ def golden_values(dut):
 MINSTRET_WORDS = (38, 39)
 AXI_PAYLOADS = ("u_axi.u_ar", "u_axi.u_aw", "u_axi.u_w")
 COPY_SWITCHES = {   # voted scope prefix -> its checker's switch
-    "u_cmp.": "u_cmp.u_cmp_chk.copy_upset",
-    "u_rec.": "u_rec.u_rec_chk.copy_upset",
     "u_axi.": "u_axi.u_axi_chk.copy_upset",
     "u_stb.": "u_stb.u_stb_chk.copy_upset",
 }
+# Voted registers whose repair checker takes back the bits deposited since the last edge, from a
+# record of every flip. The record's value as last written is kept here, because a read in the
+# time step of a write still returns the value from before it.
+FLIP_RECORDS = {   # voted scope -> its repair checker
+    "u_cmp.u_event": "u_cmp.u_cmp_chk.u_copies",
+    "u_rec.u_state": "u_rec.u_rec_chk.u_copies",
+}
+_flip_records = {}
 
 _switches = {}   # switch name -> [handle, holds (bit, repaired, time set), releasing task]
 _deposits = {}   # handle path -> (time, value) of its last deposit
@@ -216,6 +224,14 @@ def _suspend_checks(handle, before, after):
     match = re.fullmatch(r"(.+)\.g_copy\[(\d)\]\.copy_q", name)
     if match:
         scope, copy = match[1], int(match[2])
+        if scope in FLIP_RECORDS:
+            record = _path(dut, f"{FLIP_RECORDS[scope]}.flips")
+            value = _flip_records.get(scope)
+            if value is None:
+                value = peek(record)
+            value ^= (before ^ after) << (copy * len(handle))
+            _flip_records[scope] = value
+            record.value = value
         switch = next((switch for prefix, switch in COPY_SWITCHES.items() if scope.startswith(prefix)), None)
         if switch:
             suspend(switch, lambda: len(set(_copies(dut, scope))) == 1)

@@ -264,6 +264,80 @@ async def voted_group_upset(dut, name):
             env.fail(f"device reads {env.ram.io.reads[:6]}..., the program's {reference.device.reads[:6]}...")
 
 
+# ONE VOTED REGISTER IN CONSECUTIVE CYCLES
+
+REPEATED = {   # name -> copy handle
+    "rec": lambda dut, copy: access.voted_copy(dut, "rec", copy),
+    "event": lambda dut, copy: group_copy(dut, VOTED_GROUPS["event"][0], copy),
+}
+# One row per run of flips in consecutive cycles: how each flip after the first is drawn from
+# the one before it (the same copy and bit, the same copy and another bit, another copy).
+REPEATED_RUNS = (
+    ("same",),
+    ("bit",),
+    ("copy",),
+    ("same", "copy", "bit"),
+    ("copy", "bit", "same", "copy"),
+    ("bit", "copy"),
+)
+
+
+def following_flip(draw, width, copy, bit, follow):
+    if follow == "same":
+        return copy, bit
+    if follow == "bit":
+        return copy, draw.choice([other for other in range(width) if other != bit])
+    return draw.choice([other for other in range(3) if other != copy]), draw.randrange(width)
+
+
+@cocotb.test()
+@cocotb.parametrize(name=tuple(REPEATED))
+async def voted_upset_in_consecutive_cycles(dut, name):
+    """One bit of one copy of the recovery state or the compare's output flipped just after an
+    edge, and again after each of the next one to four edges: the copies agree after every edge,
+    and the run ends with no rollback source, the reference's stores and state."""
+    copy_handle = REPEATED[name]
+    seed = seed_for(390 + list(REPEATED).index(name))
+    env = await started(dut, "store_copy", seed=seed, timing=stalling(seed), latency=(0, 2), pause_rate=0.2)
+    await env.running()
+    draw = random.Random(f"consecutive-{seed}")
+    width = len(copy_handle(dut, 0))
+    runs = []
+    for follows in REPEATED_RUNS:
+        await env.cycles(draw.randint(30, 250))
+        if env.finished is not None:
+            break
+        await after_edge(env)
+        copy, bit = draw.randrange(3), draw.randrange(width)
+        run = []
+
+        # The golden words are compared in every cycle only around each run, because comparing
+        # them through the whole program makes the test three times as long.
+        env.golden_every_cycle = True
+        for follow in (None,) + follows:
+            if follow is not None:
+                copy, bit = following_flip(draw, width, copy, bit, follow)
+            cycle = env.cycle + 1
+            access.flip(copy_handle(dut, copy), bit)
+            run.append((cycle, copy, bit))
+            await after_edge(env)
+            copies = [access.peek(copy_handle(dut, index)) for index in range(3)]
+            if len(set(copies)) != 1:
+                env.fail(f"cycle {cycle}: bit {bit} of copy {copy} of {name} flipped after the flips {run[:-1]}, "
+                         f"and the copies still differ after the next edge: {[hex(value) for value in copies]}")
+        runs.append(run)
+        await env.cycles(8)
+        env.golden_every_cycle = False
+    dut._log.info(f"{name}: runs of upsets (cycle, copy, bit) {runs}")
+    if len(runs) < len(REPEATED_RUNS):
+        env.fail(f"only {len(runs)} of {len(REPEATED_RUNS)} runs of upsets of {name} made before the program "
+                 f"finished")
+    await finish(env)
+    if env.model.flags or env.model.fatal is not None:
+        env.fail(f"upsets of {name} in consecutive cycles {runs} caused rollback sources "
+                 f"{[(flag.cycle, flag.code) for flag in env.model.flags]}, fatal {env.model.fatal}")
+
+
 async def held_with(env, channel, condition, limit=3000):
     env.ram.hold(channel)
     for _ in range(limit):
