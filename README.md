@@ -192,6 +192,7 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 - The AXI monitor lets a load read a beat again once an older load has had an error answer, whether or not the younger was dropped, so a needless second read of such a load is not caught at the top level. The load-store unit tests check the drop and restart with two loads held.
 - Mutant M80 (index-read bound of the load-store unit) is waived on reasoning, because its equivalence proof on the whole unit did not finish within 600 s. The reason is in `dv/mutants/waivers.tsv`. The seed of the first 30 mutant rows was not recorded, and six rows of the second draw left the table when the chaining and load-store changes removed their lines; six rows drawn on the new RTL took their place.
 - No check counts the reads that a load still offers after an error answer, which the interface specification bounds at two (Memory accesses). The AXI monitor and the tests check that every read belongs to a load in flight and that retries lie inside the failed beat, not how many beats follow the error.
+- A failed assertion of a bound checker fails a test module's run through the simulator's exit status, not the test that was running, so the results file marks that test as passed and the log places the failure only by its time. A module with a listed known failure also ends with a failed status, and the run script passes such a module when its results file holds nothing but passes and listed failures, so an assertion failure in another test of that module would go unseen. This holds for both blocks. No known failure is listed now.
 - The load-store checker's read-hold property takes the RTL's own record of which tracking-queue entries still hold failed writes. Only writes on the bus are checked from the checker's own record, and the AXI monitor's byte-level read-order check covers the rest.
 
 ## Lockstep and rollback controller
@@ -284,5 +285,5 @@ The core model stands in for the cores, and three programs are not compared with
 - The core model runs one instruction at a time and issues only loads ahead. Some modules (I/O, registers, review, targets and the directed findings programs) run it without random stalls.
 - The testbench's AXI monitor finds a read's acceptance cycle, and so the I/O window that classifies it, by its word address among the last 16 accepted reads of its ID. A read with no matching request is judged by the window of its AR cycle.
 - Mutant M16 is proved equivalent only on `rgv_lks_ckpt`, assuming restore reads name one of the 41 golden words; the proof on the whole block did not finish.
-- The lockstep testbench shares Python testbench files with Raglan-VPU's, none of them RTL: the ELF loader, the sparse memory and the program builder (`dv/model/elf.py`, `memory.py`, `build_cases.py`) and the delayed-response RAM port (`dv/tb/axi_ports.py`).
+- The lockstep testbench shares testbench files with Raglan-VPU's, none of them RTL: the ELF loader, the sparse memory and the program builder (`dv/model/elf.py`, `memory.py`, `build_cases.py`), the delayed-response RAM port (`dv/tb/axi_ports.py`) and the repair checker of voted copies (`dv/checkers/rgv_copies_chk.sv`).
 - `rgv_lks_top.v` (725 lines) is past the 600-line guideline, nearly all of it ports and instance connections. The duplicates tool lists the two request-port instances in `rgv_lks_axi.v` (separate hardware from one module), the port lists repeated between the top and its units, and the bit-position function that `rgv_lks_secded_enc.v` and `rgv_lks_secded_fix.v` each carry.
