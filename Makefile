@@ -80,7 +80,7 @@ test-unit-vrf:
 test-unit-sb:
 	$(call unit_run,sb,rgv_sb,test_sb,sb,$(RTL_DIR)/rgv_sb.f $(SB_CHK),)
 # The upset benches deposit into the copies in almost every cycle, so the
-# checker's stored-state checks stay off for the whole run.
+# checker's parity and count checks stay off for the whole run.
 test-unit-sb-upset:
 	$(call unit_run,sb_upset,rgv_sb,test_sb_upset,sb,$(RTL_DIR)/rgv_sb.f $(SB_CHK),+rgv_upsets)
 test-unit-sb-small:
