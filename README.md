@@ -53,7 +53,7 @@ The lockstep controller has its own documents, listed in its section below.
 
 ## Running the checks
 
-`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 52 minutes on an eight-core machine that was running the layout checks at the same time, from a fresh clone with an empty HOME:
+`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 41 minutes on an eight-core machine with nothing else running, from a fresh clone with an empty HOME:
 
 ```
 make -j"$(nproc)" lint test elab formal mutants coverage
