@@ -6,6 +6,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from model.rvv_model import (ACCUMULATE, COMPARES, NARROWING, REDUCTIONS, WIDE_SOURCE, WIDENING,
                              decode)
+from tb.flip_record import record_flips
 from tb.runner import Harness, MismatchError
 from tb.streams import CSR_VSTART, Op, csr_write, reduction, set_vtype
 from tb.vrf_access import (EG_BYTES, EGS_PER_REG, LANES, REGS, VLENB, WORD_BYTES, VrfAccess,
@@ -29,24 +30,6 @@ RECORD_BITS = 3              # ROB index of a record
 
 RESTORE_LIMIT = 64           # cycles allowed for the undo-log restore after a trap response
 MID_CYCLE_DELAYS = (100, 1200)  # ps after a rising edge, before the falling edge at 1250 ps
-
-
-# DEPOSIT RECORDS
-# A checker of voted copies (rgv_copies_chk) excuses the bits flipped in a copy since the last
-# edge. The testbench adds each flip to the checker's record, and keeps the value it last wrote,
-# because a read in the time step of a write still returns the value from before it.
-_flip_records = {}
-
-
-def record_flips(checker, copy, mask):
-    """Adds the bits of mask, flipped in one copy, to the record of the checker's u_copies."""
-    handle = checker.u_copies.flips
-    value = _flip_records.get(handle._path)
-    if value is None:
-        value = int(handle.value)
-    value ^= mask << (copy * (len(handle) // SB_COPIES))
-    _flip_records[handle._path] = value
-    handle.value = value
 
 
 def report_target(name, value, limit):
@@ -358,7 +341,7 @@ class Radiation:
             checker.count_upset.value = 1
             self.dut.u_top_chk.sb_double_upset.value = 1
         for copy in {copy for copy, _ in flips}:
-            record_flips(checker, copy, values[copy] ^ before[copy])
+            record_flips(checker.u_copies, copy, values[copy] ^ before[copy])
             self.copy_handle(copy).value = values[copy]
         return values
 
@@ -916,11 +899,11 @@ class WarRecords:
         valid_bits = len(handle.rec_valid_q)
         if bit is None:
             handle.rec_valid_q.value = int(handle.rec_valid_q.value) ^ (1 << record)
-            record_flips(self.checker, copy, 1 << record)
+            record_flips(self.checker.u_copies, copy, 1 << record)
         else:
             position = RECORD_BITS * record + bit
             handle.rec_rob_q.value = int(handle.rec_rob_q.value) ^ (1 << position)
-            record_flips(self.checker, copy, 1 << (valid_bits + position))
+            record_flips(self.checker.u_copies, copy, 1 << (valid_bits + position))
 
     def agree(self):
         values = self.values()

@@ -4,6 +4,8 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+from dv.tb.flip_record import record_flips
+
 from ..model.lks_model import secded_decode
 
 GOLDEN_BITS = 39
@@ -105,14 +107,11 @@ COPY_SWITCHES = {   # voted scope prefix -> its checker's switch
     "u_axi.": "u_axi.u_axi_chk.copy_upset",
     "u_stb.": "u_stb.u_stb_chk.copy_upset",
 }
-# Voted registers whose repair checker takes back the bits deposited since the last edge, from a
-# record of every flip. The record's value as last written is kept here, because a read in the
-# time step of a write still returns the value from before it.
+# Voted registers whose repair checker takes back the bits flipped since the last edge
 FLIP_RECORDS = {   # voted scope -> its repair checker
     "u_cmp.u_event": "u_cmp.u_cmp_chk.u_copies",
     "u_rec.u_state": "u_rec.u_rec_chk.u_copies",
 }
-_flip_records = {}
 
 _switches = {}   # switch name -> [handle, holds (bit, repaired, time set), releasing task]
 _deposits = {}   # handle path -> (time, value) of its last deposit
@@ -225,13 +224,7 @@ def _suspend_checks(handle, before, after):
     if match:
         scope, copy = match[1], int(match[2])
         if scope in FLIP_RECORDS:
-            record = _path(dut, f"{FLIP_RECORDS[scope]}.flips")
-            value = _flip_records.get(scope)
-            if value is None:
-                value = peek(record)
-            value ^= (before ^ after) << (copy * len(handle))
-            _flip_records[scope] = value
-            record.value = value
+            record_flips(_path(dut, FLIP_RECORDS[scope]), copy, before ^ after)
         switch = next((switch for prefix, switch in COPY_SWITCHES.items() if scope.startswith(prefix)), None)
         if switch:
             suspend(switch, lambda: len(set(_copies(dut, scope))) == 1)

@@ -7,7 +7,7 @@ count checks for the whole run.
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from tb.radiation import record_flips
+from tb.flip_record import record_flips
 from sb_model import SbModel, Traffic, active, drive, geometry, seeded_rng
 from test_sb import check_copies, check_outputs, copies, start
 
@@ -20,7 +20,7 @@ def majority(a, b, c):
 
 def deposit(dut, values):
     for c, (value, held) in enumerate(zip(values, copies(dut))):
-        record_flips(dut.u_sb_chk, c, value ^ held)
+        record_flips(dut.u_sb_chk.u_copies, c, value ^ held)
         dut.g_copy[c].u_copy.entry_q.value = value
 
 
