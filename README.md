@@ -285,5 +285,5 @@ The core model stands in for the cores, and three programs are not compared with
 - The core model runs one instruction at a time and issues only loads ahead. Some modules (I/O, registers, review, targets and the directed findings programs) run it without random stalls.
 - The testbench's AXI monitor finds a read's acceptance cycle, and so the I/O window that classifies it, by its word address among the last 16 accepted reads of its ID. A read with no matching request is judged by the window of its AR cycle.
 - Mutant M16 is proved equivalent only on `rgv_lks_ckpt`, assuming restore reads name one of the 41 golden words; the proof on the whole block did not finish.
-- The lockstep testbench shares testbench files with Raglan-VPU's, none of them RTL: the ELF loader, the sparse memory and the program builder (`dv/model/elf.py`, `memory.py`, `build_cases.py`), the delayed-response RAM port (`dv/tb/axi_ports.py`) and the repair checker of voted copies (`dv/checkers/rgv_copies_chk.sv`).
+- The lockstep testbench shares testbench files with Raglan-VPU's, none of them RTL: the ELF loader, the sparse memory and the program builder (`dv/model/elf.py`, `memory.py`, `build_cases.py`), the delayed-response RAM port (`dv/tb/axi_ports.py`), and the repair checker of voted copies with the helper that writes its flip record (`dv/checkers/rgv_copies_chk.sv`, `dv/tb/flip_record.py`).
 - `rgv_lks_top.v` (725 lines) is past the 600-line guideline, nearly all of it ports and instance connections. The duplicates tool lists the two request-port instances in `rgv_lks_axi.v` (separate hardware from one module), the port lists repeated between the top and its units, and the bit-position function that `rgv_lks_secded_enc.v` and `rgv_lks_secded_fix.v` each carry.
