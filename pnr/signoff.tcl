@@ -22,6 +22,14 @@ foreach net [$block getNets] {
 puts $out "nets $signal_nets"
 puts $out "unrouted $unrouted_nets"
 
+# CONSTRAINTS
+# Every clock with its period, and the constraint check: every input but the clock has a minimum
+# and a maximum delay, and every register and output is timed.
+foreach clock [all_clocks] {
+  puts $out [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
+}
+puts $out "constraints complete [check_setup -verbose]"
+
 # TIMING BY CORNER
 # Setup and hold cover the data checks only. Recovery and removal are reported on their own below.
 proc async_check {path_end} {

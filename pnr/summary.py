@@ -28,6 +28,8 @@ def read_signoff(path):
             re.compile(r"^corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$"),
             lambda m: {f"setup {m[1]}": float(m[2]), f"hold {m[1]}": float(m[3])},
         ),
+        (re.compile(r"^clock (\S+) period ([\d.]+)$"), lambda m: {f"clock {m[1]}": float(m[2])}),
+        (re.compile(r"^constraints complete ([01])$"), lambda m: {"constraints": m[1] == "1"}),
         (re.compile(r"^reset pins (\d+)$"), lambda m: {"reset pins": int(m[1])}),
         (
             re.compile(r"^corner (\w+) (recovery|removal) (-?[\d.]+) pins (\d+) tree (-?[\d.]+)$"),
@@ -45,9 +47,11 @@ def read_signoff(path):
                 break
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
-    needed = ["nets", "unrouted", "cells", "area", "core", "reset pins"]
+    needed = ["nets", "unrouted", "cells", "area", "core", "constraints", "reset pins"]
     needed += [f"{kind} {corner}" for corner in CORNERS for kind in CHECKS]
     missing = [key for key in needed if key not in figures]
+    if not any(key.startswith("clock ") for key in figures):
+        missing.append("clock")
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
     return figures
@@ -108,7 +112,7 @@ def read_seconds(path):
     return int(text)
 
 
-def block_row(build, block, paths=False):
+def block_row(build, block, period, paths=False):
     layout = build / block / "layout"
     reports = layout / "reports" / "asap7" / block / "base"
     logs = layout / "logs" / "asap7" / block / "base"
@@ -118,6 +122,11 @@ def block_row(build, block, paths=False):
     if paths:
         figures["paths"] = read_paths(reports / "6_paths.rpt")
     faults = []
+    for key, value in figures.items():
+        if key.startswith("clock ") and value != period:
+            faults.append(f"{key} period {value:.1f} ps, not {period:.1f}")
+    if not figures["constraints"]:
+        faults.append("constraints incomplete (see the final report's log)")
     if figures["unrouted"]:
         faults.append(f"{figures['unrouted']} unrouted")
     if figures["drc"]:
@@ -146,6 +155,8 @@ def main():
     parser = argparse.ArgumentParser(
         description="One row per laid-out block from the flow's reports; fails on any gap or violation.")
     parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("--period", type=float, required=True,
+                        help="the clock period in ps that every clock of the block must have")
     parser.add_argument("--paths", action="store_true",
                         help="also list the worst setup paths of each corner with their units")
     parser.add_argument("blocks", nargs="+")
@@ -158,7 +169,7 @@ def main():
     failed = 0
     for block in args.blocks:
         try:
-            figures, faults = block_row(args.build, block, args.paths)
+            figures, faults = block_row(args.build, block, args.period, args.paths)
         except (ReportError, ValueError) as error:
             print(f"{block} | report error: {error}")
             failed += 1
