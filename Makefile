@@ -9,6 +9,9 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
+# 400 MHz, the clock shared with the scalar core
+CLOCK_PERIOD := 2500
+
 include tools/tools.mk
 include lockstep.mk
 
@@ -21,7 +24,7 @@ CASES_BUILD := $(CURDIR)/$(BUILD)/cases
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab \
 	cases mutants mutants-draw mutants-equiv formal formal-faults synth test-verilator coverage coverage-build \
-	clean pnr-top pnr-top-synth pnr-top-layout pnr-top-summary pnr-top-equiv gate-test gate-reset
+	clean pnr pnr-top pnr-top-synth pnr-top-layout pnr-top-summary pnr-top-equiv pnr-top-gate gate-test gate-reset
 
 all: ci
 ci: lint test elab formal mutants coverage
@@ -199,10 +202,10 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS
-# The whole design at the slow corner, with the per-stage worst paths before repair, a diagnostic
-# that make pnr-top signs off.
-synth:
-	$(TOOLS_DIR)synth-block $(TOP) $(RTL_F) 2500 $(BUILD)/synth syn/rgv_top.sdc syn/stages.tcl
+# Each block at the slow corner, with the per-stage worst paths before repair, a diagnostic that
+# make pnr signs off.
+synth: lks-synth
+	$(TOOLS_DIR)synth-block $(TOP) $(RTL_F) $(CLOCK_PERIOD) $(BUILD)/synth syn/rgv_top.sdc syn/stages.tcl
 	grep -A2 "^== stage" $(BUILD)/synth/$(TOP).log
 	@flops=$$(awk '/^module rgv_sb_copy/,/^endmodule/' $(BUILD)/synth/$(TOP).v | grep -cE '^ +DFF'); \
 	echo "scoreboard flops $$flops, expected 864"; test "$$flops" -eq 864
@@ -229,13 +232,31 @@ pnr-top-layout:
 	$(call block_layout,$(TOP),$(PNR_TOP_DIR)/synth/$(TOP).v,pnr/config.mk,$(PNR_TOP_DIR)/layout,$(PNR_CORES))
 
 pnr-top-summary:
-	$(PYTHON) pnr/summary.py --build $(PNR_TOP_BUILD) --paths $(TOP)
+	$(PYTHON) pnr/summary.py --build $(PNR_TOP_BUILD) --period $(CLOCK_PERIOD) --paths $(TOP)
 
 # The routed netlist against the RTL, after make pnr-top, within EQUIV_WALL seconds
 EQUIV_WALL ?= 3600
 
 pnr-top-equiv:
 	$(call block_equiv,$(TOP),$(PNR_TOP_DIR)/synth,$(PNR_TOP_NETLIST),$(PNR_TOP_DIR)/equiv,$(EQUIV_WALL))
+
+# RELEASE LAYOUT
+# Every block in turn: synthesis and layout with the summary, the equivalence of the routed netlist,
+# and the routed netlist from X through reset and through its top-level tests. Each step runs even
+# when an earlier one failed, and the target fails at the end if any did.
+PNR_STEPS := pnr-top pnr-top-equiv pnr-top-gate lks-pnr lks-pnr-equiv lks-pnr-gate
+
+pnr:
+	@failed=""; \
+	for step in $(PNR_STEPS); do \
+	  echo "== make $$step"; \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "make pnr failed in:$$failed"; exit 1; fi; \
+	echo "make pnr passed: $(PNR_STEPS)"
+
+pnr-top-gate:
+	$(MAKE) --no-print-directory gate-reset gate-test GATE_NETLIST=$(PNR_TOP_NETLIST)
 
 # GATE-LEVEL SIMULATION
 # A full-size netlist with the ASAP7 cell models, started from X: that of make synth unless

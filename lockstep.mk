@@ -9,7 +9,8 @@ LKS_PYPATH := $(CURDIR)/dv:$(CURDIR)/dv/lks/tests
 LKS_CASES_BUILD := $(CURDIR)/$(BUILD)/lks-cases
 
 .PHONY: lks-lint lks-elab lks-test lks-test-model lks-test-unit lks-test-top lks-cases \
-	lks-model lks-mutants lks-mutants-draw lks-synth
+	lks-model lks-mutants lks-mutants-draw lks-synth lks-pnr lks-pnr-synth lks-pnr-layout lks-pnr-summary lks-pnr-equiv \
+	lks-pnr-gate lks-gate-reset lks-gate-test
 
 # LINT
 # The bound checkers are modules of their own, which Verilator counts as further tops (MULTITOP).
@@ -76,5 +77,47 @@ lks-mutants:
 
 # SYNTHESIS
 lks-synth:
-	$(TOOLS_DIR)synth-block $(LKS_TOP) $(LKS_RTL_F) 2500 $(BUILD)/lks-synth syn/rgv_lks_top.sdc syn/lks_stages.tcl
+	$(TOOLS_DIR)synth-block $(LKS_TOP) $(LKS_RTL_F) $(CLOCK_PERIOD) $(BUILD)/lks-synth syn/rgv_lks_top.sdc syn/lks_stages.tcl
 	grep -A2 "^== stage" $(BUILD)/lks-synth/$(LKS_TOP).log
+
+# LAYOUT
+# The block is synthesized with its own constraints and laid out flat, in one piece, at both corners.
+LKS_PNR_BUILD := $(BUILD)/pnr-lks
+LKS_PNR_DIR := $(LKS_PNR_BUILD)/$(LKS_TOP)
+LKS_PNR_NETLIST := $(LKS_PNR_DIR)/layout/results/asap7/$(LKS_TOP)/base/6_final.v
+
+lks-pnr:
+	$(MAKE) --no-print-directory lks-pnr-synth
+	$(MAKE) --no-print-directory lks-pnr-layout
+	$(MAKE) --no-print-directory lks-pnr-summary
+
+lks-pnr-synth:
+	$(call block_synth,$(LKS_TOP),$(LKS_RTL_F),syn/rgv_lks_top.sdc,$(LKS_PNR_DIR)/synth)
+
+lks-pnr-layout:
+	$(call block_layout,$(LKS_TOP),$(LKS_PNR_DIR)/synth/$(LKS_TOP).v,pnr/lks_config.mk,$(LKS_PNR_DIR)/layout,$(PNR_CORES))
+
+lks-pnr-summary:
+	$(PYTHON) pnr/summary.py --build $(LKS_PNR_BUILD) --period $(CLOCK_PERIOD) --paths $(LKS_TOP)
+
+lks-pnr-equiv:
+	$(call block_equiv,$(LKS_TOP),$(LKS_PNR_DIR)/synth,$(LKS_PNR_NETLIST),$(LKS_PNR_DIR)/equiv,$(EQUIV_WALL))
+
+# GATE-LEVEL SIMULATION
+# A full-size netlist with the ASAP7 cell models, started from X: that of make lks-synth unless
+# LKS_GATE_NETLIST names another, such as the routed one of make lks-pnr ($(LKS_PNR_NETLIST)).
+LKS_GATE_NETLIST ?= $(BUILD)/lks-synth/$(LKS_TOP).v
+lks_gate_run = LKS_CASES_BUILD=$(LKS_CASES_BUILD) SEED=$(SEED) \
+	$(call cocotb_run,$(BUILD)/lks-gate/$(1),$(LKS_TOP),$(2),$(CURDIR):$(LKS_PYPATH),$(LKS_GATE_NETLIST) $(GATE_CELLS),$(GATE_SIM_OPTIONS))
+
+$(BUILD)/lks-synth/$(LKS_TOP).v:
+	$(MAKE) --no-print-directory lks-synth
+
+lks-gate-reset: $(LKS_GATE_NETLIST)
+	$(call lks_gate_run,reset,test_lks_gate_reset)
+
+lks-gate-test: $(LKS_GATE_NETLIST) lks-cases
+	$(call lks_gate_run,smoke,test_lks_gate_smoke)
+
+lks-pnr-gate:
+	$(MAKE) --no-print-directory lks-gate-reset lks-gate-test LKS_GATE_NETLIST=$(LKS_PNR_NETLIST)
