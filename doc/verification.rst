@@ -380,7 +380,7 @@ A new test that fails on the design stays in the suite. ``dv/tests/known_failure
 Netlists and layout
 -------------------
 
-``make pnr-top`` lays out the whole design in one piece, and ``make pnr-top-summary`` fails on any unrouted net, router DRC violation or negative setup, hold, recovery or removal slack at either corner. It also fails when recovery or removal is missing at a corner, or is checked on fewer pins than the registers have reset and set pins that are not tied off. ``make pnr-top-equiv`` proves the routed netlist equal to the RTL. These run outside CI. The README gives the figures and the RTL they were measured on.
+``make pnr-top`` lays out the whole design in one piece, and ``make pnr-top-summary`` fails on any unrouted net, router DRC violation or negative setup, hold, recovery or removal slack at either corner. It also fails when recovery or removal is missing at a corner, or is checked on fewer pins than the registers have reset and set pins that are not tied off, when a clock's period is not 2500 ps, and when the router's constraint check finds an input without both its delays or an output or register that is not timed. ``make pnr-top-equiv`` proves the routed netlist equal to the RTL. ``make pnr`` runs these, then the gate-level targets below on the routed netlist, and the same steps for the lockstep controller. These run outside CI. The README gives the figures and the RTL they were measured on.
 
 ``make gate-reset`` and ``make gate-test`` run on a full-size netlist, that of ``make synth`` or the routed one named by ``GATE_NETLIST``, also outside CI. The first checks the control outputs from X through reset. The second runs the smoke test and these radiation cases (``dv/tests/test_gate_radiation.py``), with expected values from the reference model as on the RTL:
 

@@ -608,6 +608,16 @@ After the counter timing change, the lines of M12 and M13 moved, and their rows 
 
 Every row was last run by the runner of ``make lks-mutants`` on the RTL after the counter timing change, which took 956 s on two jobs for the 29 rows with a test, and the proof of M16 took 67 s.
 
+Netlists and layout
+-------------------
+
+``make lks-pnr`` lays out the block in one piece, with the summary of Raglan-VPU's layout, and ``make lks-pnr-equiv`` proves the routed netlist equal to the RTL. ``make lks-gate-reset`` and ``make lks-gate-test`` run a full-size netlist in the simulator, four-state from X with the kit's cell models and no timing checks: that of ``make lks-synth``, or the routed one that ``make lks-pnr-gate`` names. ``make pnr`` runs all of these on the routed netlist. None of them runs in CI.
+
+- ``test_lks_gate_reset`` drives every input quiet and holds the reset low from time 0. Every control output of the block and of both core ports must be known and low before the first edge and at each reset edge. After the release it checks every cycle for 200 cycles: the core resets, the register port's ready, the boot restore's 40 writes and resume against the reference model's reset checkpoint, both ports ready from the cycle after the resume, no AXI request, response, interrupt, fatal error or I/O window, and each shadow output equal to the main core's of D cycles before.
+- ``test_lks_gate_smoke`` runs the ``arith`` case of the smoke module with its end checks: stores, memory and registers against the instruction-set run, and every golden word, read from the netlist's flip-flops, against the reference model.
+
+Each was seen to fail on deliberate test bugs in copies of the synthesized netlist: an output driver tied to X, a reset removed from the shadow's reset-delay flop, ``m_axi_rready`` tied low, a restore-sequencer reset value inverted in all three copies, a write-data bit tied off and a golden word bit stuck. A wrong reset value in state that no output shows during a quiet boot was not caught (the open I/O read bit of the recovery state), nor would one wrong copy of a voted register or one wrong bit of a golden word be, because the vote and the code correct them. Payloads other than the restore words and the resume pc are not judged by the reset test.
+
 Known issues
 ------------
 

@@ -2,7 +2,7 @@
 
 Raglan-VPU is a radiation-tolerant vector coprocessor for an RV32 payload processor. It executes a subset of RVV 1.0 Zve32x (SEW 8, 16 and 32, LMUL 1 to 8) at VLEN 512 on a four-lane, 128-bit datapath, next to the scalar core and on its clock. The register file is protected by a SECDED code, the scoreboard and the WAR records are held in three voted copies, the issue unit's dependency tables carry parity, and traps are precise to the element.
 
-Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners, with recovery and removal of the reset checked (`make pnr-top`), and no data corruption or hang is known. The open points are listed under Known issues.
+Version 1.0. Every feature of the specification is built and tested at the top level, the whole design laid out in one piece meets 400 MHz at both corners, with recovery and removal of the reset checked (`make pnr`), and no data corruption or hang is known. The open points are listed under Known issues.
 
 The repository also holds the first companion block, the lockstep and rollback controller for the scalar core pair (see Lockstep and rollback controller below).
 
@@ -65,7 +65,7 @@ make -j"$(nproc)" lint test elab formal mutants coverage
 - `make formal`: the SymbiYosys proofs of `dv/formal` (issue queue order, the grant side of the read rule, scoreboard upsets, commit order, the grant-wait bound) and the bounded checks of the read rule and the write order. `make formal-faults` shows each proof and check failing on a deliberate test bug.
 - `make mutants`: the 90 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against the unit test case named in its row, and the equivalence proofs of the rows marked equivalent (`make mutants-equiv` runs the proofs alone). `make mutants-draw MUTANT_SEED=...` adds rows drawn on a recorded seed.
 - `make coverage`: every top-level test module on Verilator with line, branch and cover-group counters, with a floor of 90% for line and branch coverage and every cover point hit or listed.
-- Outside CI: `make synth` (the whole design at the ASAP7 slow corner, per-stage worst paths before repair, the three scoreboard copies), `make pnr-top` with `make pnr-top-summary` and `make pnr-top-equiv` (layout of the whole design in one piece and the equivalence of its routed netlist), `make gate-test` and `make gate-reset` (a full-size netlist in the simulator, that of `make synth` unless `GATE_NETLIST` names another).
+- Outside CI: `make synth` (both blocks at the ASAP7 slow corner, per-stage worst paths before repair, the three scoreboard copies) and `make pnr`, the release checks of the layout of both blocks (see Layout). Its steps also run alone: `make pnr-top` with `make pnr-top-summary` and `make pnr-top-equiv` (layout of the whole design in one piece and the equivalence of its routed netlist), and `make gate-test` and `make gate-reset` (a full-size netlist in the simulator, that of `make synth` unless `GATE_NETLIST` names another).
 
 The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emulator (qemu-riscv32 with Zve32x, VLEN 512 and ELEN 32, per-instruction state logging), which stands in for Spike because no registry here serves Spike. Which tool runs each step is in [tools/README.rst](tools/README.rst).
 
@@ -125,6 +125,16 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 
 ### Layout
 
+`make pnr` runs the release checks of the layout for both blocks, one step after another, and each step runs even when an earlier one failed. The target fails at the end if any step did.
+
+| Step | Raglan-VPU | Lockstep controller |
+| --- | --- | --- |
+| Synthesis, layout at both corners, summary | `make pnr-top` | `make lks-pnr` |
+| Equivalence of the routed netlist and the RTL | `make pnr-top-equiv` | `make lks-pnr-equiv` |
+| The routed netlist in the simulator: from X through reset, then top-level tests | `make pnr-top-gate` (`make gate-reset`, `make gate-test`) | `make lks-pnr-gate` (`make lks-gate-reset`, `make lks-gate-test`) |
+
+Each block is laid out whole and flat, from one config and one SDC, so every unit is in its block's layout and none is laid out alone or at a reduced size. Raglan-VPU is past the 40,000 cells of the requirements (293,391 after synthesis) and still fits one layout of about 12 minutes. The summary fails on a missing report section or an unparsed line, an unrouted net, a router DRC violation, negative setup, hold, recovery or removal slack at either corner, recovery or removal on fewer pins than the reset reaches, a clock whose period is not 2500 ps, and a failed constraint check (an input without both delays, or an output or register that is not timed). The equivalence step fails on anything but a proof, and the simulator steps on any failed test or unknown control output. `make pnr` needs the Debian and Python packages that `.ci/run` installs.
+
 `make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold. The reset input is timed as the output of the integrator's reset synchronizer (see Reset timing below). The figures below were measured on this RTL with `make pnr-top`. Cells and area leave out fill and tap cells.
 
 | Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
@@ -160,7 +170,7 @@ The layout also reports the worst setup path at the slow corner into each stage 
 
 The units are no longer laid out one at a time. A quick check per unit would need port budgets that add up to no more than the period across every boundary, at most 50% a side, and that leaves nothing for a path from a port to a port inside a unit. The register file's grant has such paths by design, so these checks would fail there whatever the layout, while the whole design is synthesized and laid out in under half an hour.
 
-`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 13 minutes, on a machine shared with a CI run. The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) pass too, 8 of 8.
+`make pnr-top-equiv` proves the routed netlist of the whole design equal to the RTL in one run, without splitting it by unit (mode replace, registers not paired one to one, the RTL's unknown values as don't-care, because two array reads in the register file and the address generator can pass the end of their range). On the layout of the present RTL it proved the routed netlist equal in 6 minutes (13 minutes on a machine shared with a CI run). The gate-level tests take the routed netlist through `GATE_NETLIST` (`make gate-reset GATE_NETLIST=build/pnr-top/rgv_top/layout/results/asap7/rgv_top/base/6_final.v`, and the same for `make gate-test`). On the layout of the present RTL `make gate-reset` passes (control outputs known from X through reset), and so does the smoke test of `make gate-test`; its replay cases (the first single-upset case, and every chained-pair and accumulate-chain case) pass too, 8 of 8. The three modules took 25 minutes in `make pnr-top-gate`.
 
 ### Reset timing
 
@@ -170,7 +180,7 @@ The reset tree is not built as a clock tree. The layout's repair buffers the res
 
 ## Known issues
 
-- The stage table of `make synth`, the path report before repair, misses the clock by up to 413 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 33.1 ps of setup slack at WC, on a register-to-output path into `m_axi_rready`), and seven layout runs of nearly the same RTL gave 33.1 ps to 192.7 ps (see Layout), so the spread between runs is known only from those seven and the margin at WC is small.
+- The stage table of `make synth`, the path report before repair, misses the clock by up to 413 ps on this RTL (see Synthesis). The routed whole design meets it at both corners (`make pnr-top`, 33.1 ps of setup slack at WC, on a register-to-output path into `m_axi_rready`), and seven layout runs of nearly the same RTL gave 33.1 ps to 192.7 ps (see Layout). A run of the present RTL on another machine gave the same figures in every column, so the layout repeats on one RTL, but the spread between runs is known only from those seven and the margin at WC is small.
 - Recovery and removal of the reset are timed from the clock tree on, for a release from a synchronizer flop on the same clock as the interface specification requires. The reset input counts, like the data ports, from a virtual clock with one latency for both corners: 200.8 ps early, the earliest register clock at BC, and 382.6 ps late, against a latest register clock of 398.3 ps at WC (read on the routed design of the RTL before the WAR-record vote, outside the make targets, and not read again on the present one). Removal at WC is therefore timed 156 ps too pessimistically, which cost hold buffers in the reset tree, and recovery at WC can read up to 16 ps better than it is, against 804 ps of slack on the present layout. Synthesis and placement do not see the reset at all.
 - Only a unit-stride load overlaps a load. A strided or indexed access, or a store, behind a load still waits until the load's last write-back, and the write tail overlaps only a store's write responses with the next instruction. A store sends only as the oldest instruction, so in a vadd-to-vse chain the store's first data leaves 35 cycles after the add's first write-back.
 - A trap for an uncorrectable register-file word that meets the oldest store with writes on the bus waits for the store's completion, because a write on the bus cannot be withdrawn. With failed writes in the write tail that includes their resolution: eight failed beats retried byte by byte take about eight times a resend, sixteen retries and two round trips, a few hundred cycles at the RAM's latency (estimated, not measured), past the 8-cycle target. An uncorrectable word found while an access fault is being taken is held and taken at the next instruction after that trap, the handler's first one (`test_top_tail.store_fault_with_vrf_error_pending` and `load_fault_with_vrf_error_pending`), so it reaches the scalar core later than 8 cycles after detection.
@@ -235,9 +245,9 @@ The CI command above runs the block's checks too: `make lint` includes `make lks
 
 - `make lks-test`: builds the rv32im test programs of `dv/lks/tests/cases`, checks the core model against QEMU's system emulator (qemu-system-riscv32 on its virt machine, machine mode, per-instruction logging) instruction by instruction, runs the models' own tests, the store buffer's unit test and the top-level test modules `dv/lks/tests/test_lks_*.py` (programs, memory, recovery, upsets, I/O, registers, reset, the review findings, random runs on fixed seeds and the targets) with the checkers bound. Tests listed in `dv/lks/tests/known_failures.txt` are reported without failing the run; the list is empty now.
 - `make lks-mutants`: the 30 deliberate test bugs of `dv/lks/mutants/mutants.tsv`, drawn on a recorded seed, each on a copy of the RTL against the test named in its row.
-- Outside CI: `make lks-model` (the release and rollback rules in Murphi, with Rumur from Debian) and `make lks-synth` (the whole block at the ASAP7 slow corner, per-stage worst paths before repair).
+- Outside CI: `make lks-model` (the release and rollback rules in Murphi, with Rumur from Debian), `make lks-synth` (the whole block at the ASAP7 slow corner, per-stage worst paths before repair, also run by `make synth`), and the release checks of its layout in `make pnr` (`make lks-pnr`, `make lks-pnr-equiv`, `make lks-pnr-gate`, see Layout below).
 
-The core model stands in for the cores, and three programs are not compared with the emulator: `misaligned` (the emulator performs misaligned accesses instead of trapping), and `io_traffic` and `irq_loop` (they use the testbench's I/O device). Coverage, proofs and layout of this block are not done yet.
+The core model stands in for the cores, and three programs are not compared with the emulator: `misaligned` (the emulator performs misaligned accesses instead of trapping), and `io_traffic` and `irq_loop` (they use the testbench's I/O device). Coverage and proofs of this block are not done yet.
 
 ### Measured results
 
@@ -256,7 +266,7 @@ The core model stands in for the cores, and three programs are not compared with
 
 ### Synthesis
 
-`make lks-synth` synthesizes the block for ASAP7 (RVT, slow corner) at 2500 ps with the port delays of `syn/rgv_lks_top.sdc`: 29,690 cells and 7,280 flops. The synthesis tool's estimate of the finished layout meets the clock with 9 ps to spare. Its path report before repair, with ideal clocks, misses by 236 ps, because the tool builds two register-to-register adders as slow ripple chains while its own estimate leaves room: the counters' precomputed next value (`u_regs`, -236 ps) and the held minstret increment into the encoded golden word (-146 ps). No layout of this block has been run, so 400 MHz is not shown.
+`make lks-synth` synthesizes the block for ASAP7 (RVT, slow corner) at 2500 ps with the port delays of `syn/rgv_lks_top.sdc`: 29,690 cells and 7,280 flops. The synthesis tool's estimate of the finished layout meets the clock with 9 ps to spare. Its path report before repair, with ideal clocks, misses by 236 ps, because the tool builds two register-to-register adders as slow ripple chains while its own estimate leaves room: the counters' precomputed next value (`u_regs`, -236 ps) and the held minstret increment into the encoded golden word (-146 ps). The routed block meets the clock at both corners (see Layout).
 
 | Stage (endpoint registers) | Worst slack before repair | Path |
 | --- | --- | --- |
@@ -277,10 +287,23 @@ The core model stands in for the cores, and three programs are not compared with
 | AXI manager | +172 ps | entry state into the AW payload |
 | registers | -236 ps | a counter's precomputed next value |
 
+### Layout
+
+`make lks-pnr` synthesizes the block with its own constraints (`syn/rgv_lks_top.sdc`) and lays it out flat, in one piece, from `pnr/lks_config.mk`, on ASAP7 at 2500 ps at the WC and BC corners, with the same summary as Raglan-VPU's. Every data port has 750 ps of maximum delay on each side and separate minimum delays. The reset input counts from the block's clock at 200 ps late and 40 ps early, as the output of the integrator's synchronizer. The figures below were measured on this RTL with `make lks-pnr`, and the layout took 137 s on 4 threads.
+
+| Make target | Cells | Area (µm²) | Utilization | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Unrouted nets | Router DRC | Worst setup path (WC) | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `make lks-pnr` | 38,605 | 5,862 | 57.1% | 292.9 ps | 21.8 ps | 1491.4 ps | 98.0 ps | 624.3 ps | 20.9 ps | 1922.2 ps | 43.4 ps | 0 | 0 | `s_apb_paddr[11]` to `s_apb_prdata[1]` | pass |
+
+Synthesis gave 29,893 cells and 7,280 flops. The ten worst paths at WC all run from the APB address to the read data, through the register port's read select, which has no register, against 750 ps of delay at each port. Every stage group of the synthesis table meets in the layout. The least slack is in the golden words (604.7 ps), the store buffer (639.6 ps), the AXI manager (643.4 ps) and the registers (651.9 ps), where the synthesis report before repair gave -146 ps, +133 ps, +172 ps and -236 ps.
+
+`make lks-pnr-equiv` proved the routed netlist equal to the RTL in 21 s (mode replace, registers not paired one to one, the RTL's unknown values as don't-care). On the routed netlist `make lks-gate-reset` passes (control outputs known and at their specified values from X through reset and the boot restore) and so does `make lks-gate-test` (the `arith` program, with stores, memory, registers and golden words against the reference models), in 11 s and 5 minutes.
+
 ### Known issues of the lockstep controller
 
-- The stage table of `make lks-synth` misses the clock before repair (see Synthesis), the design is not laid out, and no layout-level timing exists for the block.
-- Line and branch coverage, SymbiYosys proofs (store release order, exactly-once release, voted-copy repair, recovery within a bound) and the layout are not done for this block.
+- The stage table of `make lks-synth` misses the clock before repair (see Synthesis). The routed block meets it at both corners with 292.9 ps of setup slack at WC (`make lks-pnr`), from one layout run only.
+- The reset input of `syn/rgv_lks_top.sdc` counts from the block's clock at the port, with no clock-tree latency, where Raglan-VPU's follows the tree. Recovery therefore reads better than it is by up to the tree's latency, about 200 ps at WC on this layout, against 1491.4 ps of slack, and removal reads worse by as much.
+- Line and branch coverage and SymbiYosys proofs (store release order, exactly-once release, voted-copy repair, recovery within a bound) are not done for this block.
 - Upsets not caught by design, listed in the microarchitecture's upset table: the interrupt-line register (a spurious one-cycle interrupt to both cores), `RETRY_LIMIT`, `IRQ_ENABLE`, the counters and their precomputed next values, the status registers, the shadow's reset-delay chain (a reset of the shadow in mid-run, which a program reading mcycle turns into the fatal error), a registered parity check (a needless rollback), and a transient in the decoder between the store buffer's forwarding register and the core port. An upset that loses a request-acceptance count can hang both cores alike.
 - The core model runs one instruction at a time and issues only loads ahead. Some modules (I/O, registers, review, targets and the directed findings programs) run it without random stalls.
 - The testbench's AXI monitor finds a read's acceptance cycle, and so the I/O window that classifies it, by its word address among the last 16 accepted reads of its ID. A read with no matching request is judged by the window of its AR cycle.
