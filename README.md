@@ -53,7 +53,7 @@ The lockstep controller has its own documents, listed in its section below.
 
 ## Running the checks
 
-`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 41 minutes on an eight-core machine with nothing else running, from a fresh clone with an empty HOME:
+`.ci/run` installs the Debian and Python packages it needs and runs the test command, which took 35 minutes on an eight-core machine, from a fresh clone with an empty HOME, while `make pnr` ran beside it:
 
 ```
 make -j"$(nproc)" lint test elab formal mutants coverage
@@ -133,7 +133,7 @@ The reference model in `dv/model` is checked against QEMU's user-mode RISC-V emu
 | Equivalence of the routed netlist and the RTL | `make pnr-top-equiv` | `make lks-pnr-equiv` |
 | The routed netlist in the simulator: from X through reset, then top-level tests | `make pnr-top-gate` (`make gate-reset`, `make gate-test`) | `make lks-pnr-gate` (`make lks-gate-reset`, `make lks-gate-test`) |
 
-Each block is laid out whole and flat, from one config and one SDC, so every unit is in its block's layout and none is laid out alone or at a reduced size. Raglan-VPU is past the 40,000 cells of the requirements (293,391 after synthesis) and still fits one layout of about 12 minutes. The summary fails on a missing report section or an unparsed line, an unrouted net, a router DRC violation, negative setup, hold, recovery or removal slack at either corner, recovery or removal on fewer pins than the reset reaches, a clock whose period is not 2500 ps, and a failed constraint check (an input without both delays, or an output or register that is not timed). The equivalence step fails on anything but a proof, and the simulator steps on any failed test or unknown control output. `make pnr` needs the Debian and Python packages that `.ci/run` installs.
+Each block is laid out whole and flat, from one config and one SDC, so every unit is in its block's layout and none is laid out alone or at a reduced size. Raglan-VPU is past the 40,000 cells of the requirements (293,391 after synthesis) and still fits one layout of about 12 minutes. The summary fails on a missing report section or an unparsed line, an unrouted net, a router DRC violation, negative setup, hold, recovery or removal slack at either corner, recovery or removal on fewer pins than the reset reaches, a clock whose period is not 2500 ps, and a failed constraint check (an input without both delays, or an output or register that is not timed). The equivalence step fails on anything but a proof, and the simulator steps on any failed test or unknown control output. `make pnr` needs the Debian and Python packages that `.ci/run` installs. After `make synth` (3 minutes), it passed in a fresh clone in 75 minutes on eight cores, with a CI run beside it for the first 35. The figures below are those of that run.
 
 `make pnr-top` synthesizes the whole design with the top-level constraints (`syn/rgv_top.sdc`) and lays it out flat, in one piece, under OpenROAD-flow-scripts from `pnr/config.mk`, on ASAP7 at 2500 ps at the WC and BC corners. The register file stays in flip-flops, with no memory macros. Every data port has 750 ps of maximum delay on each side for the scalar core and the RAM, and separate minimum delays for hold. The reset input is timed as the output of the integrator's reset synchronizer (see Reset timing below). The figures below were measured on this RTL with `make pnr-top`. Cells and area leave out fill and tap cells.
 
